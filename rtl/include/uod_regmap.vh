@@ -1,0 +1,117 @@
+// ============================================================================
+// uod_regmap.vh : register addresses and field positions
+// ============================================================================
+
+// Identification and status
+localparam [7:0] UOD_REG_ID          = 8'h00;
+localparam [7:0] UOD_REG_REV         = 8'h01;
+localparam [7:0] UOD_REG_STATUS      = 8'h02;
+localparam [7:0] UOD_REG_OPEN0       = 8'h03;
+localparam [7:0] UOD_REG_VIOL        = 8'h08;
+localparam [7:0] UOD_REG_VIOL_FCLASS = 8'h09;
+localparam [7:0] UOD_REG_VIOL_FBANK  = 8'h0A;
+
+localparam [7:0] UOD_ID_VALUE        = 8'hEC;
+localparam [7:0] UOD_REV_VALUE       = 8'h01;
+
+// STATUS bits
+localparam integer UOD_STATUS_INIT_DONE = 0;
+localparam integer UOD_STATUS_ALERT     = 1;
+localparam integer UOD_STATUS_ECS_BEHIND = 2;
+localparam integer UOD_STATUS_RPR_BUSY  = 3;
+
+// Host timing minima, one byte each
+localparam [7:0] UOD_REG_T_RCD       = 8'h10;
+localparam [7:0] UOD_REG_T_RP        = 8'h11;
+localparam [7:0] UOD_REG_T_RAS       = 8'h12;
+localparam [7:0] UOD_REG_T_RC        = 8'h13;
+localparam [7:0] UOD_REG_T_RRD_S     = 8'h14;
+localparam [7:0] UOD_REG_T_RRD_L     = 8'h15;
+localparam [7:0] UOD_REG_T_FAW       = 8'h16;
+localparam [7:0] UOD_REG_T_CCD_S     = 8'h17;
+localparam [7:0] UOD_REG_T_CCD_L     = 8'h18;
+localparam [7:0] UOD_REG_T_CCD_L_WR  = 8'h19;
+localparam [7:0] UOD_REG_T_CCD_M     = 8'h1A;
+localparam [7:0] UOD_REG_T_WTR_S     = 8'h1B;
+localparam [7:0] UOD_REG_T_WTR_L     = 8'h1C;
+localparam [7:0] UOD_REG_T_RTW       = 8'h1D;
+localparam [7:0] UOD_REG_T_WR        = 8'h1E;
+localparam [7:0] UOD_REG_T_RTP       = 8'h1F;
+
+// Slot lengths and refresh interval, two bytes each, low byte first
+localparam [7:0] UOD_REG_T_RFCAB     = 8'h20;
+localparam [7:0] UOD_REG_T_RFCSB     = 8'h22;
+localparam [7:0] UOD_REG_T_RFM       = 8'h24;
+localparam [7:0] UOD_REG_T_ECSM      = 8'h26;
+localparam [7:0] UOD_REG_T_REFI      = 8'h28;
+
+// Refresh readback for the bank in REF_SEL
+localparam [7:0] UOD_REG_REF_SEL     = 8'h2C;
+localparam [7:0] UOD_REG_REF_CREDIT  = 8'h2D;
+localparam [7:0] UOD_REG_REF_PTR     = 8'h2E;
+
+// ECC test modes and last host read capture
+localparam [7:0] UOD_REG_ECC_CTL     = 8'h30;
+localparam [7:0] UOD_REG_ECC_CHK     = 8'h31;
+localparam [7:0] UOD_REG_ECC_POS0    = 8'h32;
+localparam [7:0] UOD_REG_ECC_POS1    = 8'h33;
+localparam [7:0] UOD_REG_ECC_SYN     = 8'h34;
+localparam [7:0] UOD_REG_ECC_LCHK    = 8'h35;
+localparam [7:0] UOD_REG_ECC_LFLAGS  = 8'h36;
+
+localparam integer UOD_ECC_CTL_BYPASS  = 0;
+localparam integer UOD_ECC_CTL_CHK_OVR = 1;
+localparam integer UOD_ECC_CTL_INJ_ARM = 2;
+localparam integer UOD_ECC_CTL_INJ_TWO = 3;
+
+// Activation counting and mitigation
+localparam [7:0] UOD_REG_MIT_CTL     = 8'h40;
+localparam [7:0] UOD_REG_MIT_THR     = 8'h41;
+localparam [7:0] UOD_REG_MIT_PTHR    = 8'h43;
+localparam [7:0] UOD_REG_MIT_BOLIM   = 8'h45;
+localparam [7:0] UOD_REG_MIT_HOLD    = 8'h46;
+localparam [7:0] UOD_REG_MIT_PEND    = 8'h48;
+localparam [7:0] UOD_REG_MIT_STAT    = 8'h4C;
+localparam [7:0] UOD_REG_MIT_OVFCNT  = 8'h4D;
+localparam [7:0] UOD_REG_ACT_PERRCNT = 8'h4F;
+localparam [7:0] UOD_REG_MIT_CMD     = 8'h51;
+
+localparam integer UOD_MIT_CTL_RADIUS2 = 0;
+localparam integer UOD_MIT_STAT_OVF    = 0;
+localparam integer UOD_MIT_STAT_BOFLAG = 1;
+localparam integer UOD_MIT_CMD_CLRCNT  = 0;
+
+// ECS control
+localparam [7:0] UOD_REG_ECS_CTL     = 8'h60;
+localparam [7:0] UOD_REG_ECS_CMD     = 8'h61;
+localparam [7:0] UOD_REG_ECS_HOURS   = 8'h62;
+localparam [7:0] UOD_REG_ECS_RTHR    = 8'h63;
+localparam [7:0] UOD_REG_ECS_TMODE   = 8'h64;
+localparam [7:0] UOD_REG_ECS_STAT    = 8'h65;
+localparam [7:0] UOD_REG_ECS_POS     = 8'h68;
+
+localparam integer UOD_ECS_CMD_CLEAR   = 0;
+localparam integer UOD_ECS_TMODE_EN    = 7;
+localparam integer UOD_ECS_STAT_BEHIND = 0;
+localparam integer UOD_ECS_STAT_ACTIVE = 1;
+
+// Transparency snapshot
+localparam [7:0] UOD_REG_ECS_EC      = 8'h70;
+localparam [7:0] UOD_REG_ECS_UE      = 8'h73;
+localparam [7:0] UOD_REG_ECS_ROW     = 8'h76;
+localparam [7:0] UOD_REG_ECS_ROWCNT  = 8'h79;
+localparam [7:0] UOD_REG_ECS_PASSCNT = 8'h7A;
+
+// Repair
+localparam [7:0] UOD_REG_RPR_BANK    = 8'h80;
+localparam [7:0] UOD_REG_SPPR_ROW    = 8'h81;
+localparam [7:0] UOD_REG_HPPR_ROW    = 8'h84;
+localparam [7:0] UOD_REG_RPR_CMD     = 8'h87;
+localparam [7:0] UOD_REG_RPR_STAT    = 8'h88;
+localparam [7:0] UOD_REG_RPR_SOFT    = 8'h89;
+localparam [7:0] UOD_REG_RPR_HARD    = 8'h8A;
+
+localparam integer UOD_RPR_CMD_SOFT_CLR = 0;
+localparam integer UOD_RPR_STAT_BUSY    = 0;
+localparam integer UOD_RPR_STAT_ERR     = 1;
+localparam integer UOD_RPR_STAT_LOADED  = 2;
