@@ -1,0 +1,194 @@
+#!/usr/bin/env python3
+# ============================================================================
+# ecc_tables.py : checks the H matrix and writes error tables
+# ============================================================================
+"""Recompute the single- and double-error outcomes of the 128+8 SEC code.
+
+The H matrix is read from rtl/include/uod_hmatrix.vh (UOD_H_COLS, UOD_H_ROWS,
+UOD_POISON_SYN) and handled as a GF(2) array. The script exits with status 1
+when a rule of the code is broken or when more double-bit patterns are
+miscorrected than the specification's limit of 1,536. The rules are:
+
+* 136 distinct nonzero columns, all 128 odd-weight values among them;
+* check bit i (codeword bit 128+i) on the unit column with bit i set;
+* exactly 8 even columns, none the XOR of two other even columns;
+* the row masks agree with the columns over the 128 data bits;
+* the poison syndrome has even weight, is no column and is not the XOR of
+  two even columns.
+
+Codeword bit positions run from 0 to 135, data in 0 to 127 and check bits in
+128 to 135. Both tables hold one pattern per line as space-separated hex
+fields, which $readmemh reads as consecutive words.
+
+Single table, 136 lines "a pos": the error bit a and the bit the decoder
+flips (equal to a for every line of a correct code).
+
+Double table, 9,180 lines "a b outcome pos", with a < b, ordered by a and then
+by b. outcome 0 means flagged uncorrectable (pos is ff, nothing is flipped),
+and outcome 1 means miscorrected, pos being the bit the decoder flips.
+
+Usage: ecc_tables.py [--vh PATH] [--double PATH] [--single PATH]
+"""
+
+import argparse
+import os
+import re
+import sys
+
+import galois
+import numpy as np
+
+DATA_W = 128
+CHK_W = 8
+CW_W = DATA_W + CHK_W
+MISCORRECT_LIMIT = 1536
+FLAGGED = 0
+MISCORRECTED = 1
+NO_POS = 0xFF
+
+GF2 = galois.GF(2)
+
+
+def parse_include(path):
+    text = open(path, encoding="ascii").read()
+    values = {}
+    for match in re.finditer(r"localparam\s*\[(\d+):0\]\s*(\w+)\s*=\s*(\d+)'h([0-9a-fA-F_]+)\s*;", text):
+        msb, name, width, digits = match.groups()
+        if int(msb) + 1 != int(width):
+            raise ValueError("%s: range and literal width differ" % name)
+        values[name] = int(digits.replace("_", ""), 16)
+    for name in ("UOD_H_COLS", "UOD_H_ROWS", "UOD_POISON_SYN"):
+        if name not in values:
+            raise ValueError("%s missing from %s" % (name, path))
+    columns = [(values["UOD_H_COLS"] >> (CHK_W * p)) & 0xFF for p in range(CW_W)]
+    rows = [(values["UOD_H_ROWS"] >> (DATA_W * i)) & ((1 << DATA_W) - 1) for i in range(CHK_W)]
+    return columns, rows, values["UOD_POISON_SYN"]
+
+
+def to_matrix(columns):
+    bits = np.array([[(c >> i) & 1 for c in columns] for i in range(CHK_W)], dtype=np.uint8)
+    return GF2(bits)
+
+
+def weight(value):
+    return bin(value).count("1")
+
+
+def check_rules(columns, rows, poison, matrix):
+    faults = []
+    if len(set(columns)) != CW_W or 0 in columns:
+        faults.append("columns are not 136 distinct nonzero values")
+    odd_all = {v for v in range(256) if weight(v) % 2 == 1}
+    if not odd_all <= set(columns):
+        faults.append("not every odd-weight value is a column")
+    for i in range(CHK_W):
+        if columns[DATA_W + i] != 1 << i:
+            faults.append("check bit %d is not on unit column %02x" % (i, 1 << i))
+    even = [c for c in columns if weight(c) % 2 == 0]
+    if len(even) != CHK_W:
+        faults.append("%d even columns instead of 8" % len(even))
+    even_sums = {a ^ b for a in even for b in even if a != b}
+    for column in even:
+        if column in even_sums:
+            faults.append("even column %02x is the XOR of two others" % column)
+    if np.linalg.matrix_rank(matrix) != CHK_W:
+        faults.append("H does not have full rank")
+    for i in range(CHK_W):
+        expected = sum(1 << p for p in range(DATA_W) if (columns[p] >> i) & 1)
+        if rows[i] != expected:
+            faults.append("row mask %d disagrees with the columns" % i)
+    if poison == 0 or weight(poison) % 2 or poison in columns:
+        faults.append("poison syndrome %02x is zero, odd or a column" % poison)
+    if poison in even_sums:
+        faults.append("poison syndrome %02x is the XOR of two even columns" % poison)
+    return faults
+
+
+def syndromes(matrix, errors):
+    product = matrix @ GF2(errors)
+    weights = (1 << np.arange(CHK_W)).astype(np.int64)
+    return weights @ np.asarray(product, dtype=np.int64)
+
+
+def decode(columns, syndrome_values):
+    position_of = {c: p for p, c in enumerate(columns)}
+    return [position_of.get(int(s), None) for s in syndrome_values]
+
+
+def single_table(matrix, columns):
+    errors = np.eye(CW_W, dtype=np.uint8)
+    return decode(columns, syndromes(matrix, errors))
+
+
+def double_table(matrix, columns):
+    pairs = [(a, b) for a in range(CW_W) for b in range(a + 1, CW_W)]
+    errors = np.zeros((CW_W, len(pairs)), dtype=np.uint8)
+    for index, (a, b) in enumerate(pairs):
+        errors[a, index] = 1
+        errors[b, index] = 1
+    flips = decode(columns, syndromes(matrix, errors))
+    return pairs, flips
+
+
+def main():
+    root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+    parser = argparse.ArgumentParser(description="H matrix rules and error tables")
+    parser.add_argument("--vh", default=os.path.join(root, "rtl", "include", "uod_hmatrix.vh"))
+    parser.add_argument("--double", help="write the double-error table here")
+    parser.add_argument("--single", help="write the single-error table here")
+    args = parser.parse_args()
+
+    columns, rows, poison = parse_include(args.vh)
+    matrix = to_matrix(columns)
+    faults = check_rules(columns, rows, poison, matrix)
+
+    # Singles
+    single_flips = single_table(matrix, columns)
+    corrected = sum(1 for a, pos in enumerate(single_flips) if pos == a)
+    if corrected != CW_W:
+        faults.append("%d of 136 single-bit errors corrected" % corrected)
+
+    # Doubles
+    pairs, double_flips = double_table(matrix, columns)
+    kinds = {"odd+even": 0, "odd+odd": 0, "even+even": 0}
+    miscorrected = 0
+    for (a, b), pos in zip(pairs, double_flips):
+        if pos is None:
+            continue
+        if pos in (a, b):
+            faults.append("double error %d,%d decodes as a single" % (a, b))
+        miscorrected += 1
+        odd_count = (weight(columns[a]) % 2) + (weight(columns[b]) % 2)
+        kinds[{1: "odd+even", 2: "odd+odd", 0: "even+even"}[odd_count]] += 1
+    flagged = len(pairs) - miscorrected
+    if miscorrected > MISCORRECT_LIMIT:
+        faults.append("%d double-bit patterns miscorrected, limit %d" % (miscorrected, MISCORRECT_LIMIT))
+
+    # Poisoned codeword with one more error
+    alias = sum(1 for c in columns if (poison ^ c) in columns)
+
+    print("single-bit errors: %d corrected of %d" % (corrected, CW_W))
+    print("double-bit patterns: %d, miscorrected %d, flagged %d" % (len(pairs), miscorrected, flagged))
+    for name, count in kinds.items():
+        print("  miscorrected %-9s %d" % (name, count))
+    print("poisoned codeword, single-bit errors that alias to a column: %d of %d" % (alias, CW_W))
+
+    if args.single:
+        with open(args.single, "w", encoding="ascii") as handle:
+            for a, pos in enumerate(single_flips):
+                handle.write("%02x %02x\n" % (a, NO_POS if pos is None else pos))
+    if args.double:
+        with open(args.double, "w", encoding="ascii") as handle:
+            for (a, b), pos in zip(pairs, double_flips):
+                if pos is None:
+                    handle.write("%02x %02x %x %02x\n" % (a, b, FLAGGED, NO_POS))
+                else:
+                    handle.write("%02x %02x %x %02x\n" % (a, b, MISCORRECTED, pos))
+
+    for fault in faults:
+        print("FAIL: " + fault, file=sys.stderr)
+    return 1 if faults else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
