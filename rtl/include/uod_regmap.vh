@@ -46,6 +46,7 @@ localparam [7:0] UOD_REG_T_ECSM      = 8'h26;
 localparam [7:0] UOD_REG_T_REFI      = 8'h28;
 
 // Refresh readback for the bank in REF_SEL
+localparam [7:0] UOD_REG_REF_INIT    = 8'h2B;
 localparam [7:0] UOD_REG_REF_SEL     = 8'h2C;
 localparam [7:0] UOD_REG_REF_CREDIT  = 8'h2D;
 localparam [7:0] UOD_REG_REF_PTR     = 8'h2E;
@@ -78,7 +79,6 @@ localparam [7:0] UOD_REG_MIT_CMD     = 8'h51;
 
 localparam integer UOD_MIT_CTL_RADIUS2 = 0;
 localparam integer UOD_MIT_STAT_OVF    = 0;
-localparam integer UOD_MIT_STAT_BOFLAG = 1;
 localparam integer UOD_MIT_CMD_CLRCNT  = 0;
 
 // ECS control
@@ -115,3 +115,6 @@ localparam integer UOD_RPR_CMD_SOFT_CLR = 0;
 localparam integer UOD_RPR_STAT_BUSY    = 0;
 localparam integer UOD_RPR_STAT_ERR     = 1;
 localparam integer UOD_RPR_STAT_LOADED  = 2;
+
+// REF_INIT fields
+localparam integer UOD_REF_INIT_SHORT   = 7;

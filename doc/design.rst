@@ -1,0 +1,242 @@
+=====================================
+Ulysses-ODECC Microarchitecture
+=====================================
+
+1 Conventions
+=============
+
+The block runs on one clock (``clk``, 400 MHz) with one active-low reset,
+asserted asynchronously and released through the synchronizer wrapper
+``uod_rst_sync``. Every unit receives the synchronized reset ``rst_sync_n``.
+
+Cycle numbers in this document count from the cycle in which a host command
+is present on its lane at the top-level port (cycle 0). A signal with the
+suffix ``_pN`` carries a command in its cycle N. All inter-unit signals are
+driven from flops unless the table marks them combinational.
+
+Codeword bits are data ``[127:0]`` and check bits ``[135:128]``. A physical
+row address has 18 bits. Bit 17 selects the spare region, whose row index
+(0 to 11) sits in bits 3:0. The per-row counter field holds the count in
+bits 10:0 and even parity over all 12 bits in bit 11, so an all-zero field
+is valid.
+
+2 Pipeline offsets
+==================
+
+The fixed offsets below are held in the pipeline include file and are the
+same for every command of a kind.
+
+==========================================  ======  =========================
+Event                                       Cycle   Include name
+==========================================  ======  =========================
+Host command on its lane                    0
+Command checked in ``uod_cmd``              1
+Dispatch to ``uod_row``, ``uod_rmw``,       2       (``_p2`` signals)
+``uod_ref``
+Array read issued (RD, WRM)                 2       ``UOD_COL_RD_OFS``
+Array read data                             3       ``UOD_ARL``
+Write data and mask at the port             4       ``UOD_WL``
+Read data at the port                       5       ``UOD_RL``
+Merge and check bits (WR, WRM)              5
+Array write issued (WR, WRM)                6       ``UOD_COL_WR_OFS``
+ACT, PRE or PREA on array lane A            4       ``UOD_ROWA_OFS``
+Counter field returned (either lane)        ACT+1   ``UOD_CNT_RL``
+Counter field written back (either lane)    ACT+2   ``UOD_CNT_WB_OFS``
+==========================================  ======  =========================
+
+3 Internal interfaces
+=====================
+
+The top level ``uod_top`` holds only instances and nets. The tables below
+give the meaning and timing of every net between units. Widths are those of
+the nets in ``uod_top``.
+
+3.1 Command dispatch (uod_cmd)
+------------------------------
+
+``uod_cmd`` registers both host lanes in cycle 0, checks the commands in
+cycle 1 against the bank state, the busy vector, the spacing minima and the
+initialization state, and presents accepted commands in cycle 2. A dropped
+command never appears on a dispatch bus.
+
+=====================  ==========  ==================================================
+Net                    To          Meaning
+=====================  ==========  ==================================================
+cmd_row_valid_p2       uod_row     host ACT, PRE or PREA accepted
+cmd_row_op_p2          uod_row     array opcode (``UOD_AOP_ACT``, ``_PRE``, ``_PREA``)
+cmd_row_bank_p2        uod_row     bank index bg*4+ba
+cmd_row_row_p2         uod_row     logical row (ACT)
+cmd_slot_valid_p2      uod_ref     REFAB, REFSB, RFM or ECSM accepted
+cmd_slot_op_p2         uod_ref     ``UOD_SLOT_*``
+cmd_slot_bank_p2       uod_ref     RFM: bank; REFSB: bank with bg 0 (covers ba in
+                                   every bank group); others: 0
+cmd_col_valid_p2       uod_rmw     RD, WR or WRM accepted
+cmd_col_op_p2          uod_rmw     ``UOD_COP_*``
+cmd_col_bank_p2        uod_rmw     bank index
+cmd_col_row_p2         uod_rmw     open logical row of that bank (codeword tag)
+cmd_col_col_p2         uod_rmw     column
+cmd_open_banks         uod_reg     open-bank bit map
+cmd_viol_*             uod_reg     sticky flags by class, first violation latch
+=====================  ==========  ==================================================
+
+``reg_viol_clr`` is a one-cycle write-1-to-clear pulse per class. A flag
+being set in the same cycle stays set. The first-violation latch holds the
+class and bank of the first violation seen while every flag was clear, and
+re-arms once every flag is clear again. When several violations occur in one
+cycle the lowest class index is latched, and the row lane before the column
+lane.
+
+``mit_bo_viol_valid`` and ``ref_ref_viol_valid`` are one-cycle event pulses
+with a bank, which ``uod_cmd`` records in the back-off and refresh classes.
+
+Slot busy. For a slot command arriving in cycle s with length L, ``ref_busy``
+is high for every covered bank from cycle s+3 to cycle s+L. ``uod_cmd``
+covers check cycle s+2 itself from ``cmd_slot_*_p2``. A host command to a
+covered bank arriving in cycles s+1 to s+L-1 is therefore a slot violation,
+and one arriving in cycle s+L is accepted.
+
+Row commands are refused with the init class until both ``row_init_done``
+(fuse load finished) and ``ref_init_done`` (counter initialization finished)
+are high. Column commands need an open bank, so they are refused with the
+state class during that time.
+
+3.2 Row mapping and lane A (uod_row)
+------------------------------------
+
+``uod_row`` maps the logical row of a host ACT through the bank's soft and
+hard repair entries and drives array lane A in cycle 4. PRE and PREA pass
+through with the same offset, so lane A keeps the host's order. Lane A
+carries host operations only.
+
+=======================  ==========  ================================================
+Net                      Dir         Meaning
+=======================  ==========  ================================================
+arr_a_*                  port        lane A, cycle 4
+row_init_done            out         fuse load finished (level)
+ecs_map_req/bank/row     in          ECS mapping request, held until answered
+row_ecs_map_valid/prow   out         one-cycle answer with the physical row
+mit_nbr_prow             in          aggressor physical row (combinational)
+row_nbr_prow_m2..p2      out         rows at -2, -1, +1, +2 in the same region,
+                                     combinational
+row_nbr_valid            out         bit 0: -2, bit 1: -1, bit 2: +1, bit 3: +2;
+                                     low where the neighbour falls outside the
+                                     region (no wrap)
+reg_sppr_req/row         in          soft repair of ``reg_rpr_bank`` (pulse)
+reg_hppr_req/row         in          hard repair of ``reg_rpr_bank`` (pulse)
+reg_sppr_clr             in          release the soft entries of ``reg_rpr_bank``
+row_rpr_busy/err         out         program in progress, sticky error
+row_soft_used/hard_used  out         entry valid bits of ``reg_rpr_bank``
+row_ram_*                out/in      hard table, one 144-bit word per bank
+=======================  ==========  ================================================
+
+3.3 Column datapath (uod_rmw, uod_enc, uod_dec)
+-----------------------------------------------
+
+``uod_rmw`` drives the array read lane combinationally in cycle 2 from the
+``_p2`` command and the ECS request, host first, and tags each read with its
+source (``UOD_SRC_*``). ``uod_dec`` returns every decoded result in cycle 5
+with its tag. ``uod_rmw`` presents each array write to ``uod_enc``
+combinationally in cycle 5, and ``uod_enc`` registers the write lane, so the
+write is on the port in cycle 6.
+
+An ECS codeword read is granted (``rmw_ecs_col_gnt``, combinational) only in
+a cycle with ``cmd_col_valid_p2`` low, because every accepted host column
+command uses the read lane in its cycle 2 or the write lane in its cycle 6.
+``uod_rmw`` writes a corrected ECS codeword back itself in the write slot four
+cycles after the read. The row must stay open for at least five cycles after
+the last granted read.
+
+3.4 Slots, jobs and lane B (uod_ref)
+------------------------------------
+
+``uod_ref`` owns the maintenance slots, the refresh credit and pointers, the
+per-bank busy vector and array lane B. Jobs of ``uod_mit`` and ``uod_ecs``
+issue row operations on lane B through its arbiter.
+
+Lane B request. A requester (``mit_lb_*`` or ``ecs_lb_*``) holds ``req``
+with op, bank and physical row until it sees ``gnt`` (combinational, same
+cycle). The granted operation is on the lane B port in the next cycle. The
+requester times the array's own row timing from the grant (ACT to PRE at
+least ``UOD_ARR_TRAS``, PRE to ACT at least ``UOD_ARR_TRP``, ACT to the first
+column read at least ``UOD_ARR_TRCD``). ``mit_lb_reset`` marks a counter-reset
+ACT, and ``ref_lb_reset`` carries it alongside the lane B port for
+``uod_act``.
+
+Mitigation steps. ``ref_mit_go`` is a one-cycle pulse that lets bank
+``ref_mit_go_bank`` run one mitigation step of kind ``ref_mit_go_kind``
+(``UOD_MJOB_RFM``: the highest entry whatever its count, ``_PENDING``: pending
+work, ``_PROACT``: the highest entry at or above the proactive threshold).
+``mit_step_busy`` is high for the bank from the cycle after the pulse until
+its last lane B operation has been granted and its row timing has run out,
+and ``uod_mit`` never starts a step on its own. ``uod_ref`` issues a go only
+when the step fits in the slot with lane B shared among the jobs of every
+open slot. A bank whose step did not fit keeps its pending work.
+
+ECS jobs. ``ref_ecs_go`` is a one-cycle pulse that lets ``uod_ecs`` run one
+chunk (``ref_ecs_go_manual`` high: exactly one codeword) within
+``ref_ecs_go_budget`` cycles, counted from the pulse to the grant of its
+final PRE plus ``UOD_ARR_TRP``. ``ecs_busy`` is high from the cycle after the
+pulse until ``ecs_done`` pulses, by which time its row is closed. ``ecs_bank``
+is the bank of the current ECS position and ``ecs_want`` says that ECS has
+work (manual mode, or automatic mode with credit). ``uod_ref`` never gives
+ECS a bank with pending mitigation work.
+
+=====================  ======  ===============================================
+Net                    Dir     Meaning
+=====================  ======  ===============================================
+ref_busy               out     per-bank slot busy, see 3.1
+ref_init_done          out     counter initialization finished (level)
+ref_ref_viol_*         out     refresh credit would pass +5 (event, bank)
+ref_sel_credit         out     credit of bank ``reg_ref_sel``, two's complement
+ref_sel_ptr            out     refresh group pointer of bank ``reg_ref_sel``
+mit_pending            in      bank has pending work (entry at or above T, or
+                               an unfinished job)
+mit_proact             in      highest entry at or above the proactive
+                               threshold
+mit_any                in      bank table holds any entry
+=====================  ======  ===============================================
+
+3.5 Activation counting (uod_act)
+---------------------------------
+
+``uod_act`` watches both lane ports. For an ACT in cycle a it receives the
+counter field in cycle a+1 together with ``mit_*_track_hit`` and
+``mit_*_track_cnt`` (the tracked count of that row in the bank's aggressor
+table, from ``uod_mit``), and drives the counter write and the update event
+in cycle a+2, both from flops.
+
+New count, in this order: a counter-reset ACT (``ref_lb_reset``) writes 1;
+a field with bad parity becomes max(T, tracked count) + 1 and increments
+``act_perr_cnt``; otherwise the count plus 1, saturating at 2,047. The field
+is written with correct parity.
+
+``act_a_upd_*`` and ``act_b_upd_*`` carry bank, physical row and the new
+count to ``uod_mit`` (lane A is host, lane B is maintenance).
+``act_b_upd_reset`` marks the counter-reset ACT.
+
+3.6 Mitigation (uod_mit)
+------------------------
+
+``uod_mit`` keeps the per-bank aggressor tables and pending lists, decides
+each step's rows, requests lane B operations for running steps, and drives
+the alert. It counts host ACTs per bank from lane A while the alert is high
+and reports a host ACT beyond ``reg_mit_bolim`` with ``mit_bo_viol_*``.
+
+3.7 ECS and transparency (uod_ecs, uod_trn)
+-------------------------------------------
+
+``uod_ecs`` reports each finished codeword (``ecs_ev_cw_*``), each finished
+row with its tally (``ecs_ev_row_*``), and the end of a pass
+(``ecs_ev_pass_end``, in the same cycle as the last row event). ``uod_trn``
+counts them and snapshots at the pass end. ``reg_trn_clear`` zeroes the live
+and snapshot values and the pass counter. ``ecs_pos`` is the current
+position (column in 5:0, bank in 10:6, row in 27:11).
+
+3.8 Registers (uod_reg)
+-----------------------
+
+``uod_reg`` owns every configuration register and exports the effective
+value of each timing minimum, which is the larger of the programmed value and
+its floor. Command pulses (``reg_*_req``, ``reg_*_clr``, ``reg_ecs_preset``,
+``reg_trn_clear``) last one cycle, in the cycle after the register write that
+caused them.
