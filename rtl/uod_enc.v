@@ -1,0 +1,110 @@
+// ============================================================================
+// uod_enc.v : check-bit encoder and array write lane
+// ============================================================================
+
+module uod_enc (
+    input wire clk,
+    input wire rst_n,
+
+    // Merge stage
+    input wire         rmw_wr_valid,
+    input wire [  4:0] rmw_wr_bank,
+    input wire [  5:0] rmw_wr_col,
+    input wire [127:0] rmw_wr_data,
+    input wire         rmw_wr_poison,
+    input wire         rmw_wr_host,
+
+    // Test modes
+    input  wire       reg_chk_ovr_en,
+    input  wire [7:0] reg_chk_ovr_val,
+    input  wire       reg_inj_arm,
+    input  wire       reg_inj_two,
+    input  wire [7:0] reg_inj_pos0,
+    input  wire [7:0] reg_inj_pos1,
+    output reg        enc_inj_done,
+
+    // Array write lane
+    output reg         arr_wr_en,
+    output reg [  4:0] arr_wr_bank,
+    output reg [  5:0] arr_wr_col,
+    output reg [135:0] arr_wr_data
+);
+
+  // The include files hold more constants than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "uod_geom.vh"
+  `include "uod_hmatrix.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ==========================================================================
+  // Check bits
+  // ==========================================================================
+
+  wire [UOD_CHK_W-1:0] enc_calc_chk_p5;
+  wire [UOD_CHK_W-1:0] enc_chk_p5;
+  wire                 enc_ovr_p5;
+
+  genvar row;
+  generate
+    for (row = 0; row < UOD_CHK_W; row = row + 1) begin : g_chk
+      assign enc_calc_chk_p5[row] = ^(rmw_wr_data & UOD_H_ROWS[row*UOD_DATA_W+:UOD_DATA_W]);
+    end
+  endgenerate
+
+  assign enc_ovr_p5 = rmw_wr_host & reg_chk_ovr_en;
+  assign enc_chk_p5 = enc_ovr_p5 ? reg_chk_ovr_val
+                                 : enc_calc_chk_p5 ^ ({UOD_CHK_W{rmw_wr_poison}} & UOD_POISON_SYN);
+
+  // ==========================================================================
+  // Error injection
+  // ==========================================================================
+
+  // The arm bit stays high for a few cycles after enc_inj_done while the
+  // register file clears it, so hold off until it has been seen low.
+  reg                 enc_inj_wait_q;
+  wire                enc_inj_take_p5;
+  wire [UOD_CW_W-1:0] enc_flip_p5;
+
+  assign enc_inj_take_p5 = rmw_wr_valid & rmw_wr_host & reg_inj_arm & ~enc_inj_wait_q;
+
+  genvar pos;
+  generate
+    for (pos = 0; pos < UOD_CW_W; pos = pos + 1) begin : g_flip
+      assign enc_flip_p5[pos] = enc_inj_take_p5 &
+          ((reg_inj_pos0 == pos) | (reg_inj_two & (reg_inj_pos1 == pos)));
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enc_inj_wait_q <= 1'b0;
+      enc_inj_done   <= 1'b0;
+    end else begin
+      enc_inj_wait_q <= enc_inj_take_p5 | (enc_inj_wait_q & reg_inj_arm);
+      enc_inj_done   <= enc_inj_take_p5;
+    end
+  end
+
+  // ==========================================================================
+  // Write lane registers
+  // ==========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arr_wr_en   <= 1'b0;
+      arr_wr_bank <= {UOD_BANK_W{1'b0}};
+      arr_wr_col  <= {UOD_COL_W{1'b0}};
+    end else begin
+      arr_wr_en   <= rmw_wr_valid;
+      arr_wr_bank <= rmw_wr_bank;
+      arr_wr_col  <= rmw_wr_col;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rmw_wr_valid) begin
+      arr_wr_data <= {enc_chk_p5, rmw_wr_data} ^ enc_flip_p5;
+    end
+  end
+
+endmodule
