@@ -1,0 +1,680 @@
+====================================
+Ulysses-ODECC Interface Specification
+====================================
+
+1 Overview
+==========
+
+Ulysses-ODECC is the on-die ECC and reliability block of a 32 Gb x8 DDR5
+die. It sits between the die's command decoder and I/O deserializer on one
+side and the cell array on the other. Every column access passes through a
+128+8 single-error-correcting Hamming code. In the background the block
+scrubs the array (ECS), counts activations per row, refreshes the victims of
+heavily activated rows and maps failed rows to spare rows.
+
+The die has 8 bank groups of 4 banks, 131,072 rows per bank and 64 codewords
+of 128 data bits per row. The bank index is ``bg*4+ba``. A codeword carries
+128 data bits in bits 127:0 and 8 check bits in bits 135:128.
+
+The datapath has fixed latency and no backpressure. Every accepted host
+command is executed at a fixed offset from the cycle in which it arrives.
+Command spacing is the host's duty. The block checks it against programmed
+minima, flags violations, and drops the commands that it cannot execute.
+
+2 Clock and Reset
+=================
+
+The block has one clock, ``clk``, at 400 MHz (2.5 ns). The fuse and register
+ports are synchronous to it. There is no other clock domain.
+
+``rst_n`` is active low. It is asserted asynchronously and released through a
+two-stage synchronizer inside the block, so the block leaves reset on the
+second rising edge after ``rst_n`` rises. Reset returns every register, table,
+counter and pointer to its reset value, drops ``alert`` and every array
+request, and ends any fuse load or program request. The array contents, the
+per-row counter fields in the array and the fuses are not touched.
+
+No port accepts a transfer while the block is in reset. The register port
+accepts an access in the first cycle after reset ends. Row commands are
+refused with the init violation (section 9) until the fuse load and the
+counter initialization sweep (section 10.4) have ended, and STATUS bit 0
+shows when they have.
+
+3 Ports
+=======
+
+Every port is synchronous to ``clk``. Inputs are sampled on the rising edge
+and outputs are driven from flops except where the table says otherwise.
+
+=====================  ====  =====  ===========================================
+Port                   Dir   Width  Description
+=====================  ====  =====  ===========================================
+clk                    in    1      400 MHz clock
+rst_n                  in    1      reset, active low
+host_row_valid         in    1      row lane command valid
+host_row_op            in    3      row lane opcode (table 4.1)
+host_row_bg            in    3      bank group
+host_row_ba            in    2      bank
+host_row_row           in    17     row (ACT)
+host_col_valid         in    1      column lane command valid
+host_col_op            in    2      column lane opcode (table 4.2)
+host_col_bg            in    3      bank group
+host_col_ba            in    2      bank
+host_col_col           in    6      column (codeword index in the page)
+host_wdata             in    128    write data, WL cycles after WR or WRM
+host_wmask             in    16     byte mask, bit i = 1 keeps old byte i
+host_rvalid            out   1      read data valid, RL cycles after RD
+host_rdata             out   128    read data
+host_rcorr             out   1      a single-bit error was corrected
+host_rue               out   1      uncorrectable, data passed unchanged
+arr_a_valid            out   1      array row lane A valid (host)
+arr_a_op               out   3      ACT, PRE or PREA (table 6.1)
+arr_a_bank             out   5      bank
+arr_a_prow             out   18     physical row (ACT)
+arr_a_cnt_rdata        in    12     counter field of the row opened on lane A
+arr_a_cnt_wvalid       out   1      counter field write, lane A
+arr_a_cnt_wbank        out   5      bank of the counter write
+arr_a_cnt_wdata        out   12     counter field value
+arr_b_valid            out   1      array row lane B valid (maintenance)
+arr_b_op               out   3      ACT, PRE, REF or REFCLR
+arr_b_bank             out   5      bank
+arr_b_prow             out   18     physical row (ACT), group (REF, REFCLR)
+arr_b_cnt_rdata        in    12     counter field of the row opened on lane B
+arr_b_cnt_wvalid       out   1      counter field write, lane B
+arr_b_cnt_wbank        out   5      bank of the counter write
+arr_b_cnt_wdata        out   12     counter field value
+arr_rd_en              out   1      array codeword read
+arr_rd_bank            out   5      bank
+arr_rd_col             out   6      column
+arr_rd_data            in    136    codeword, one cycle after arr_rd_en
+arr_wr_en              out   1      array codeword write
+arr_wr_bank            out   5      bank
+arr_wr_col             out   6      column
+arr_wr_data            out   136    codeword
+alert                  out   1      alert to the host, active high
+fuse_load_req          out   1      fuse image load request
+fuse_load_valid        in    1      fuse image bit valid
+fuse_load_bit          in    1      fuse image bit
+fuse_prog_req          out   1      fuse program request
+fuse_prog_bank         out   5      bank of the hard entry
+fuse_prog_entry        out   3      hard entry index
+fuse_prog_row          out   17     logical row to repair
+fuse_prog_ack          in    1      program done (one-cycle pulse)
+reg_req                in    1      register access
+reg_wr                 in    1      1 write, 0 read
+reg_addr               in    8      register address
+reg_wdata              in    8      write data
+reg_rvalid             out   1      read data valid, one cycle after the read
+reg_rdata              out   8      read data
+=====================  ====  =====  ===========================================
+
+``arr_rd_en``, ``arr_rd_bank`` and ``arr_rd_col`` are driven from a small
+multiplexer of flops, so they carry an output delay budget of one gate level
+more than the other outputs.
+
+4 Host Command Lanes
+====================
+
+A host command is valid in the cycle in which its lane's valid is high. This
+cycle is cycle 0 of the command. The row lane and the column lane can both
+carry a command in the same cycle.
+
+4.1 Row lane opcodes
+--------------------
+
+The row lane carries the following operations.
+
+======  =====  ==============================================================
+Code    Name   Action
+======  =====  ==============================================================
+0       ACT    open ``row`` in bank (bg, ba)
+1       PRE    close bank (bg, ba)
+2       PREA   close every open bank
+3       REFAB  all-bank refresh slot (all 32 banks)
+4       REFSB  same-bank refresh slot (bank ba in every bank group; bg ignored)
+5       RFM    refresh management slot for bank (bg, ba)
+6       ECSM   manual ECS slot (all 32 banks)
+7       none   reserved, ignored
+======  =====  ==============================================================
+
+4.2 Column lane opcodes
+-----------------------
+
+The column lane carries the following operations.
+
+======  =====  ==============================================================
+Code    Name   Action
+======  =====  ==============================================================
+0       RD     read codeword ``col`` of the open row of bank (bg, ba)
+1       WR     write a full codeword
+2       WRM    masked write (read-modify-write)
+3       none   reserved, ignored
+======  =====  ==============================================================
+
+4.3 Latencies
+-------------
+
+The latencies below are fixed for every accepted command. Cycle numbers count
+from cycle 0 of the command.
+
+=========================================  =======  ===========================
+Event                                      Cycle    Name
+=========================================  =======  ===========================
+Write data and mask on host_wdata/wmask    4        WL
+Read data on host_rdata with host_rvalid   5        RL
+Array read of an RD or WRM                 2
+Array read data                            3
+Array write of a WR or WRM                 6
+ACT, PRE or PREA on lane A                 4
+Counter field write-back of a lane A ACT   6
+=========================================  =======  ===========================
+
+A read and full writes run at one codeword per cycle across banks and bank
+groups, as far as the programmed minima allow. A masked write holds its
+codeword in the block for four cycles, from its array read in cycle 2 to its
+write-back in cycle 6.
+
+5 Column Datapath
+=================
+
+5.1 Code
+--------
+
+The code is a (136,128) Hamming code. Its H matrix holds all 128 odd-weight
+8-bit columns and 8 even-weight columns, no even column being the XOR of two
+other even columns. The check bits take the 8 unit columns. The matrix and
+the poison syndrome P are listed in the generated include ``uod_hmatrix.vh``.
+The syndrome is the check byte recomputed from the received data, XORed with
+the received check byte.
+
+The decoder outcome is as follows.
+
+=============================  ==========  =====  ======  =====================
+Syndrome                       Data        rcorr  rue     Remark
+=============================  ==========  =====  ======  =====================
+zero                           unchanged   0      0
+equal to a data column         bit flipped 1      0       single error
+equal to a check-bit column    unchanged   1      0       check bit in error
+any other value (P included)   unchanged   0      1       never altered
+=============================  ==========  =====  ======  =====================
+
+Every single-bit error is corrected. Of the 9,180 double-bit patterns, 1,536
+are miscorrected (1,024 odd and even column pairs, whose sum is an odd column,
+and 512 odd pairs whose sum is an even column) and the others are flagged
+uncorrectable. A further single-bit error on a poisoned codeword can produce
+a syndrome of a column and be miscorrected, which is a limit of the code.
+
+5.2 Reads
+---------
+
+An accepted RD returns the decoded data of the open row's codeword in cycle 5
+with ``host_rvalid`` high for exactly one cycle. ``host_rdata``,
+``host_rcorr`` and ``host_rue`` are zero whenever ``host_rvalid`` is low. A
+dropped RD returns nothing. The corrected data is not written back by a read.
+
+5.3 Writes
+----------
+
+A WR writes ``host_wdata`` of cycle 4 with its computed check bits in cycle 6.
+The mask is ignored.
+
+A WRM reads the old codeword in cycle 2, corrects it, merges the bytes of
+``host_wdata`` whose mask bit is 0 into it, and writes the result with new
+check bits in cycle 6. A mask bit of 1 keeps the old byte. If the old codeword
+is uncorrectable and at least one old byte is kept, the merged data is
+written with its check bits XORed with P (poison), so later reads flag it
+uncorrectable. An all-zero mask replaces every byte and is never poisoned.
+
+A WRM to a codeword that an earlier WR or WRM writes after the WRM's own array
+read takes the earlier write's merged data and poison state instead of the
+array data. This holds for every gap of 1 to 4 cycles, so back-to-back writes
+to one codeword at any legal spacing lose no byte. A RD sees the array, so a
+RD after a write to the same codeword must keep tWTR_L, whose floor of 5
+cycles places its array read after the write.
+
+5.4 ECC test modes
+------------------
+
+Test modes are set in ECC_CTL (section 8).
+
+* Bypass. The decoder does not correct, and the flags are still reported. A
+  WRM then merges into uncorrected data. ECS stands still while bypass is
+  set.
+* Check-bit override. While set, every host write (WR or WRM) is written with
+  ECC_CHK as its check byte instead of the computed one.
+* Injection. Setting the arm bit makes the next host write flip codeword bit
+  ECC_POS0, and also ECC_POS1 when the two-bit bit is set, after the check
+  bits are computed. A position above 135 flips nothing. The arm bit clears
+  when the injected write is issued, and exactly one write is injected per
+  arming.
+* Capture. ECC_SYN, ECC_LCHK and ECC_LFLAGS hold the syndrome, the received
+  check byte and the flags of the last host read.
+
+6 Array Port
+============
+
+The array is outside the block. This section is the contract that the
+array (and the testbench's array model) must meet.
+
+6.1 Row lanes
+-------------
+
+The array has two row lanes. Lane A carries host operations only. Lane B
+carries the block's own maintenance operations. The two lanes never address
+the same bank in one cycle. Both use the opcodes below.
+
+======  ======  ================================================================
+Code    Name    Action
+======  ======  ================================================================
+0       ACT     open physical row ``prow`` of ``bank``
+1       PRE     close ``bank``
+2       PREA    close every open bank (lane A only)
+3       REF     refresh group ``prow[13:0]`` of ``bank`` (lane B only)
+4       REFCLR  as REF, and write the counter field of each refreshed row to
+                zero (lane B only)
+======  ======  ================================================================
+
+A physical row has 18 bits. Rows 0 to 131,071 with bit 17 clear are normal
+rows. With bit 17 set, bits 3:0 select one of 12 spare rows (0 to 11) and
+the other bits are zero. Adjacency is linear inside each region and does not
+wrap or cross regions. Refresh group g (0 to 8,191) holds normal rows 16g to
+16g+15, and group 8,192 holds the 12 spare rows.
+
+The block keeps the array's own row timing on lane B: ACT to PRE of a bank
+at least 13 cycles, PRE to ACT at least 7, REF or REFCLR to the next ACT at
+least 20. Lane A follows the host's commands, whose minima have floors at
+the same values (section 9).
+
+6.2 Counter fields
+------------------
+
+Every row has a 12-bit counter field. Bits 10:0 hold the activation count
+and bit 11 makes the parity of all 12 bits even, so an all-zero field is
+valid. For an ACT on a lane in cycle a the array returns the field of the
+opened row on that lane's ``cnt_rdata`` in cycle a+1. The block writes the
+new field with ``cnt_wvalid`` in cycle a+2, and the array keeps it for the
+open row of ``cnt_wbank`` and commits it at the row's PRE.
+
+6.3 Read and write lanes
+------------------------
+
+``arr_rd_en`` with bank and column in cycle c reads the codeword of the open
+row of that bank, and the array returns it on ``arr_rd_data`` in cycle c+1.
+``arr_wr_en`` writes ``arr_wr_data`` into the open row of ``arr_wr_bank``. A
+read and a write of the same codeword in one cycle return the old data. The
+block issues column operations only to open rows.
+
+7 Fuse Port
+===========
+
+7.1 Load
+--------
+
+After reset the block raises ``fuse_load_req`` and holds it until it has
+received 4,608 bits. The fuse block sends one bit per cycle in which
+``fuse_load_valid`` is high, and may pause by holding it low. The image is
+ordered by bank (0 first) and, within a bank, by hard entry (0 first). Each
+entry is 18 bits: the valid bit first, then row bits 16 down to 0.
+
+7.2 Program
+-----------
+
+A hard repair (section 13) raises ``fuse_prog_req`` with bank, entry and row,
+and holds them until the fuse block pulses ``fuse_prog_ack`` for one cycle.
+The request drops in the cycle after the acknowledge. The fuse block keeps
+the programmed entry across resets, so the next load returns it. A reset
+during a program drops the request, and the entry is not made live.
+
+8 Register Port and Map
+=======================
+
+8.1 Access
+----------
+
+A register access is one cycle with ``reg_req`` high. One access can be made
+every cycle. A read returns ``reg_rdata`` with ``reg_rvalid`` high exactly
+one cycle later, and ``reg_rvalid`` is low in every other cycle. A read
+returns the state at the start of its cycle. A write takes effect at the end
+of its cycle, and commands that it starts reach the units in the next cycle.
+An undefined address reads 0 and ignores writes. Unused bits read 0.
+
+Multi-byte registers are little-endian, with the low byte at the base
+address. A writable multi-byte register stages the bytes written to it and
+commits all of them when its highest byte is written. Reading it returns the
+committed value. Reading the low byte of a read-only multi-byte register
+latches the whole register, and its other bytes then read from the latch, so
+a value is read atomically when its bytes are read in ascending order.
+
+A status bit that hardware sets in the same cycle as a write-1-to-clear of
+that bit stays set.
+
+8.2 Register map
+----------------
+
+The register map below gives every register. Access types are RO (read
+only), RW, W1C (write 1 to clear) and WO (write only, reads 0).
+
+=======  ============  ======  =====  ===========  ====================================
+Addr     Name          Bytes   Type   Reset        Fields
+=======  ============  ======  =====  ===========  ====================================
+0x00     ID            1       RO     0xEC         identification
+0x01     REV           1       RO     0x01         revision
+0x02     STATUS        1       RO     0            0 init done, 1 alert, 2 ECS behind,
+                                                   3 repair busy
+0x03     OPEN          4       RO     0            open-bank bit map
+0x08     VIOL          1       W1C    0            0 spacing, 1 state, 2 slot, 3 init,
+                                                   4 back-off, 5 refresh
+0x09     VIOL_FCLASS   1       RO     0            7 valid, 2:0 class of first violation
+0x0A     VIOL_FBANK    1       RO     0            4:0 bank of first violation
+0x10     T_RCD         1       RW     7            minimum, floor 3
+0x11     T_RP          1       RW     7            floor 7
+0x12     T_RAS         1       RW     13           floor 13
+0x13     T_RC          1       RW     20           floor 20
+0x14     T_RRD_S       1       RW     1            floor 1
+0x15     T_RRD_L       1       RW     2            floor 1
+0x16     T_FAW         1       RW     4            floor 1
+0x17     T_CCD_S       1       RW     1            floor 1
+0x18     T_CCD_L       1       RW     2            floor 1
+0x19     T_CCD_L_WR    1       RW     4            floor 1
+0x1A     T_CCD_M       1       RW     4            floor 1
+0x1B     T_WTR_S       1       RW     4            floor 1
+0x1C     T_WTR_L       1       RW     9            floor 5
+0x1D     T_RTW         1       RW     4            floor 1
+0x1E     T_WR          1       RW     14           floor 3
+0x1F     T_RTP         1       RW     3            floor 1
+0x20     T_RFCAB       2       RW     164          REFAB slot length, floor 136
+0x22     T_RFCSB       2       RW     136          REFSB slot length, floor 136
+0x24     T_RFM         2       RW     120          RFM slot length, floor 120
+0x26     T_ECSM        2       RW     120          ECSM slot length, floor 120
+0x28     T_REFI        2       RW     1560         refresh interval, floor 200
+0x2B     REF_INIT      1       RW     0            7 short sweep, 3:0 k (section 10.4)
+0x2C     REF_SEL       1       RW     0            4:0 bank for REF_CREDIT and REF_PTR
+0x2D     REF_CREDIT    1       RO     0            refresh credit, two's complement
+0x2E     REF_PTR       2       RO     0            13:0 refresh group pointer
+0x30     ECC_CTL       1       RW     0            0 bypass, 1 check override,
+                                                   2 inject armed, 3 inject two bits
+0x31     ECC_CHK       1       RW     0            override check byte
+0x32     ECC_POS0      1       RW     0            first injected bit position
+0x33     ECC_POS1      1       RW     0            second injected bit position
+0x34     ECC_SYN       1       RO     0            syndrome of the last host read
+0x35     ECC_LCHK      1       RO     0            check byte of the last host read
+0x36     ECC_LFLAGS    1       RO     0            0 corrected, 1 uncorrectable
+0x40     MIT_CTL       1       RW     0x01         0 blast radius 2 (0: radius 1)
+0x41     MIT_THR       2       RW     1024         10:0 alert threshold T
+0x43     MIT_PTHR      2       RW     768          10:0 proactive threshold
+0x45     MIT_BOLIM     1       RW     8            host ACTs per bank in back-off
+0x46     MIT_HOLD      2       RW     64           minimum alert hold, cycles
+0x48     MIT_PEND      4       RO     0            banks with pending work
+0x4C     MIT_STAT      1       W1C    0            0 table or list overflow
+0x4D     MIT_OVFCNT    2       RO     0            overflow count, saturating
+0x4F     ACT_PERRCNT   2       RO     0            counter parity errors, saturating
+0x51     MIT_CMD       1       WO     0            0 clear MIT_OVFCNT and ACT_PERRCNT
+0x60     ECS_CTL       1       RW     0            1:0 mode (0 off, 1 manual, 2 auto)
+0x61     ECS_CMD       1       WO     0            0 clear transparency counts
+0x62     ECS_HOURS     1       RW     24           5:0 pass time in hours, 12 to 48
+0x63     ECS_RTHR      1       RW     1            6:0 errors-per-row threshold
+0x64     ECS_TMODE     1       RW     0            7 row limit, 4:0 k (2^k rows)
+0x65     ECS_STAT      1       RO     0            0 behind schedule, 1 active
+0x68     ECS_POS       4       RW     0            27:11 row, 10:6 bank, 5:0 column
+0x70     ECS_EC        3       RO     0            corrected codewords (snapshot)
+0x73     ECS_UE        3       RO     0            uncorrectable codewords (snapshot)
+0x76     ECS_ROW       3       RO     0            21:17 bank, 16:0 row of worst row
+0x79     ECS_ROWCNT    1       RO     0            6:0 error count of the worst row
+0x7A     ECS_PASSCNT   2       RO     0            completed passes, saturating
+0x80     RPR_BANK      1       RW     0            4:0 bank for repair
+0x81     SPPR_ROW      3       RW     0            16:0 soft repair row (commit starts it)
+0x84     HPPR_ROW      3       RW     0            16:0 hard repair row (commit starts it)
+0x87     RPR_CMD       1       WO     0            0 release soft entries of RPR_BANK
+0x88     RPR_STAT      1       mixed  0            0 busy (RO), 1 error (W1C),
+                                                   2 fuse load done (RO)
+0x89     RPR_SOFT      1       RO     0            3:0 soft entries in use, RPR_BANK
+0x8A     RPR_HARD      1       RO     0            7:0 hard entries in use, RPR_BANK
+=======  ============  ======  =====  ===========  ====================================
+
+The effective value of a minimum or slot length is the larger of the
+programmed value and its floor. ECS_HOURS outside 12 to 48 is used as the
+nearer limit. ECS_POS reads the current ECS position, and writing its top
+byte presets the position (section 12). ECS_EC to ECS_PASSCNT are the
+snapshot of the last completed pass.
+
+9 Spacing and Violations
+========================
+
+9.1 Minima
+----------
+
+The gap between two commands is the difference of their cycle-0 numbers. A
+command arriving earlier than a minimum after the earlier command named below
+sets the spacing flag and is still executed. The most recent earlier command
+of the named kind is used.
+
+=============  ==================================  ==================================
+Minimum        Earlier command                     Later command
+=============  ==================================  ==================================
+tRCD           ACT to bank b                       RD, WR or WRM to bank b
+tRP            PRE to b, or PREA                   ACT to b, slot command covering b
+tRAS           ACT to b                            PRE to b, PREA while b is open
+tRC            ACT to b                            ACT to b
+tRRD_S         ACT                                 ACT in another bank group
+tRRD_L         ACT to another bank, same group     ACT
+tFAW           the fourth previous ACT             ACT
+tCCD_S         RD (WR or WRM)                      RD (WR or WRM) in another group
+tCCD_L         RD                                  RD in the same group
+tCCD_L_WR      WR or WRM                           WR in the same group
+tCCD_M         WR or WRM                           WRM in the same group
+tWTR_S         WR or WRM                           RD in another group
+tWTR_L         WR or WRM                           RD in the same group
+tRTW           RD                                  WR or WRM
+tWR            WR or WRM to b                      PRE to b, PREA while b is open
+tRTP           RD to b                             PRE to b, PREA while b is open
+=============  ==================================  ==================================
+
+9.2 Dropped commands
+--------------------
+
+The conditions below drop a command and set the named flag. A dropped
+command has no effect.
+
+===================================================  ========  =================
+Condition                                            Flag      Result
+===================================================  ========  =================
+Row command before init done                         init      dropped
+RD, WR or WRM to a closed bank                       state     dropped, no rvalid
+ACT to an open bank                                  state     dropped
+REFAB or ECSM with any bank open                     state     dropped
+REFSB with a covered bank open                       state     dropped
+RFM to an open bank                                  state     dropped
+Any command to a bank inside a slot                  slot      dropped
+PREA, REFAB or ECSM while any bank is in a slot      slot      dropped
+PRE to a closed bank                                 none      no operation
+===================================================  ========  =================
+
+Back-off violations (section 11) and refresh violations (section 10) are
+flagged and never drop a command. When several violations occur in one
+cycle, the first-violation latch takes the lowest class number, and the row
+lane before the column lane. It keeps the first violation seen while every
+flag was clear and re-arms once every flag is clear again.
+
+9.3 Same-cycle commands
+-----------------------
+
+When the row lane and the column lane address the same bank in one cycle,
+the column command sees the bank state before the row command. An ACT and a
+RD to a closed bank in one cycle therefore drop the RD, and a PRE and a RD to
+an open bank in one cycle execute both (the RD reads before the PRE reaches
+the array).
+
+10 Maintenance Slots and Refresh
+================================
+
+10.1 Slots
+----------
+
+REFAB, REFSB, RFM and ECSM each open a slot whose length L is T_RFCAB,
+T_RFCSB, T_RFM or T_ECSM. A slot command in cycle s covers its banks (section
+4.1) for host commands arriving in cycles s+1 to s+L-1, which are dropped
+with the slot flag. A command arriving in cycle s+L is accepted. Inside the
+slot the block refreshes, mitigates and scrubs the covered banks on lane B
+and leaves them precharged.
+
+10.2 Refresh
+------------
+
+Each bank has a refresh credit from -5 to +5 and a group pointer. An internal
+timer adds one to every bank's credit every T_REFI cycles. In a REFAB or
+REFSB slot every covered bank with a credit above -5 refreshes the group at
+its pointer, its credit drops by one and its pointer advances (wrapping from
+the spare group 8,192 to 0). A bank whose credit is -5 skips its refresh. A
+timer tick that would take a credit above +5 leaves it at +5 and sets the
+refresh flag. The credit range is one wider than the host's allowance of 4
+postponed or 4 pulled-in refreshes, because the host's refreshes and the
+timer run at an unknown phase. RFM and ECSM slots do not refresh.
+
+10.3 Maintenance work
+---------------------
+
+After its refresh each covered bank may run one maintenance job, as below.
+The details of mitigation and ECS are in sections 11 and 12.
+
+======  ======================================================================
+Slot    Maintenance
+======  ======================================================================
+REFAB   a mitigation step in each bank with pending work, or a proactive step;
+        one ECS chunk in the ECS bank (automatic mode)
+REFSB   the same for the 8 covered banks
+RFM     a mitigation step from the highest entry of the bank, whatever its
+        count
+ECSM    one ECS codeword (manual mode), or a mitigation step when the ECS
+        bank has pending work
+======  ======================================================================
+
+ECS never opens a row in a bank with pending work. Where a proactive step and
+ECS contend for the ECS bank, ECS gets at least one of every four such slots.
+A step that cannot finish inside its slot, because lane B is shared by every
+open slot, is not started, and its bank keeps its pending work.
+
+10.4 Counter initialization
+---------------------------
+
+The counter fields in the array hold arbitrary values at power-up. After the
+fuse load the block sweeps every group of every bank with REFCLR, which
+clears the counter fields, and only then reports init done. With REF_INIT
+bit 7 set when the sweep starts, only groups 0 to 2^k-1 and the spare group
+of each bank are swept, which is a test mode. The sweep follows every reset.
+
+11 Activation Counting, Alert and Mitigation
+============================================
+
+11.1 Counting
+-------------
+
+Every ACT on either lane, host or maintenance, reads the row's counter field,
+adds one (saturating at 2,047) and writes it back. A field with bad parity is
+replaced by the larger of T and the count that the block tracks for that row,
+plus one, and ACT_PERRCNT counts the event. The counter-reset ACT of a
+mitigation step writes 1, because it is itself an activation.
+
+11.2 Alert and back-off
+-----------------------
+
+The alert rises at most 10 cycles after the host ACT that takes a row to the
+alert threshold (cycle 0 of the ACT to the cycle in which ``alert`` is high).
+It stays high for at least MIT_HOLD cycles and until no bank has pending
+work. MIT_PEND shows the banks with pending work, so that the host knows where
+to send RFM. While the alert is high the block counts host ACTs per bank, and
+an ACT beyond MIT_BOLIM in one bank sets the back-off flag and is executed.
+
+11.3 Mitigation
+---------------
+
+A mitigation step refreshes the victims of an aggressor row A (the rows at
+physical distance 1, or 1 and 2 with blast radius 2, in A's region, with no
+wrap) by activating and precharging each of them, and then activates A once
+to reset its counter to 1. A repaired row is an aggressor at its spare
+physical row, and its victims are the spare's physical neighbours. Each
+victim activation is counted on the victim.
+
+11.4 Bound
+----------
+
+With alert threshold T, and a host that issues at most 8 ACTs per bank after
+the alert rises and then sends RFM to the banks in MIT_PEND until the alert
+falls, no row exceeds T+8 activations before its victims are refreshed. This
+holds under many-sided hammering on all 32 banks.
+
+12 ECS and Transparency
+=======================
+
+12.1 Scrub
+----------
+
+ECS walks every codeword, column first, then bank, then row. For each
+codeword it reads, decodes and writes back only a corrected codeword. An
+uncorrectable codeword is counted and never written. A codeword whose
+syndrome matches no column is never altered by ECS. The position advances
+only when a codeword is finished, so every pass visits every logical codeword
+exactly once, whatever slots, preemption or repairs occur.
+
+In automatic mode ECS earns credit at exactly 2^28 codewords per ECS_HOURS
+hours and runs chunks in REFAB slots and in REFSB slots that cover the ECS
+bank. STATUS bit 2 and ECS_STAT bit 0 report a pass behind schedule. In
+manual mode each ECSM checks one codeword. ECS_TMODE limits a pass to the
+first 2^k rows of each bank and removes pacing, which is a test mode.
+
+12.2 Transparency
+-----------------
+
+ECS counts corrected and uncorrectable codewords (24 bits, saturating) and
+keeps per row a tally of codewords with any error. The worst row is the row
+with the highest tally among rows whose tally reaches ECS_RTHR, the first in
+scan order on a tie, and zero when there is none. At the end of a pass the
+pass counter increments and every value moves to the snapshot registers in
+the same cycle, after which the live values restart from zero. The pass
+counter is cleared only by ECS_CMD bit 0, which clears every live and
+snapshot value.
+
+13 Repair
+=========
+
+Each bank has 8 hard repair entries, loaded from the fuses, and 4 soft
+entries. Hard entry i maps to spare row i and soft entry j to spare row 8+j.
+A soft entry wins over a hard entry for the same row, and among hard entries
+the highest index wins. A row already open stays on its physical row until
+it is precharged, and the new mapping applies from the next ACT.
+
+Writing the top byte of SPPR_ROW takes the next free soft entry of RPR_BANK.
+RPR_CMD bit 0 releases every soft entry of RPR_BANK. Writing the top byte of
+HPPR_ROW takes the next free hard entry of RPR_BANK, programs the fuse and
+makes the entry live on the acknowledge, with RPR_STAT bit 0 high meanwhile.
+A full table, or a request during the fuse load or during a program, sets
+RPR_STAT bit 1 and changes nothing.
+
+14 Concurrent Requests
+======================
+
+The cases below are where two requests meet on one bank, codeword, register
+or table entry in the same cycle, with their outcome.
+
+===============================================  ================================
+Case                                             Outcome
+===============================================  ================================
+Row and column command to one bank, one cycle    column command sees the state
+                                                 before the row command (9.3)
+Two writes to one codeword 1 to 4 cycles apart   the later WRM merges into the
+                                                 earlier write's data (5.3)
+RD and write to one codeword                     RD sees the write only from a
+                                                 gap of 5 (tWTR_L floor)
+Host command to a bank whose slot starts         slot command first, host
+                                                 command in the slot dropped
+Register write and a hardware update of a        W1C: the set wins. RW: the
+register in one cycle                            write wins
+Read of a latched register's low byte and a      the latch takes the value from
+hardware update in one cycle                     before the update
+ECS pass end and ECS_CMD clear in one cycle      the clear wins, the snapshot
+                                                 and pass counter read 0
+Repair commit and a host ACT to the same bank    the ACT in the cycle of the
+                                                 register write or earlier uses
+                                                 the old mapping
+Host ACT and maintenance ACT on one bank         cannot happen: a bank in a slot
+                                                 takes no host command
+===============================================  ================================
