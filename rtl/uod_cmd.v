@@ -1,0 +1,484 @@
+// ============================================================================
+// uod_cmd.v : host command checks, bank state and dispatch
+// ============================================================================
+
+module uod_cmd (
+    input wire clk,
+    input wire rst_n,
+
+    // Host row lane (cycle 0)
+    input wire        host_row_valid,
+    input wire [ 2:0] host_row_op,
+    input wire [ 2:0] host_row_bg,
+    input wire [ 1:0] host_row_ba,
+    input wire [16:0] host_row_row,
+
+    // Host column lane (cycle 0)
+    input wire       host_col_valid,
+    input wire [1:0] host_col_op,
+    input wire [2:0] host_col_bg,
+    input wire [1:0] host_col_ba,
+    input wire [5:0] host_col_col,
+
+    // Effective minima
+    input wire [7:0] reg_t_rcd,
+    input wire [7:0] reg_t_rp,
+    input wire [7:0] reg_t_ras,
+    input wire [7:0] reg_t_rc,
+    input wire [7:0] reg_t_rrd_s,
+    input wire [7:0] reg_t_rrd_l,
+    input wire [7:0] reg_t_faw,
+    input wire [7:0] reg_t_ccd_s,
+    input wire [7:0] reg_t_ccd_l,
+    input wire [7:0] reg_t_ccd_l_wr,
+    input wire [7:0] reg_t_ccd_m,
+    input wire [7:0] reg_t_wtr_s,
+    input wire [7:0] reg_t_wtr_l,
+    input wire [7:0] reg_t_rtw,
+    input wire [7:0] reg_t_wr,
+    input wire [7:0] reg_t_rtp,
+    input wire [5:0] reg_viol_clr,
+
+    // Slot and initialization state
+    input wire [31:0] ref_busy,
+    input wire        ref_init_done,
+    input wire        row_init_done,
+
+    // Violation events of other units
+    input wire       mit_bo_viol_valid,
+    input wire [4:0] mit_bo_viol_bank,
+    input wire       ref_ref_viol_valid,
+    input wire [4:0] ref_ref_viol_bank,
+
+    // Row dispatch (cycle 2)
+    output reg        cmd_row_valid_p2,
+    output reg [ 2:0] cmd_row_op_p2,
+    output reg [ 4:0] cmd_row_bank_p2,
+    output reg [16:0] cmd_row_row_p2,
+
+    // Slot dispatch (cycle 2)
+    output reg       cmd_slot_valid_p2,
+    output reg [1:0] cmd_slot_op_p2,
+    output reg [4:0] cmd_slot_bank_p2,
+
+    // Column dispatch (cycle 2)
+    output reg        cmd_col_valid_p2,
+    output reg [ 1:0] cmd_col_op_p2,
+    output reg [ 4:0] cmd_col_bank_p2,
+    output reg [16:0] cmd_col_row_p2,
+    output reg [ 5:0] cmd_col_col_p2,
+
+    // Violations and bank state
+    output reg  [ 5:0] cmd_viol_flags,
+    output reg         cmd_viol_first_valid,
+    output reg  [ 2:0] cmd_viol_first_class,
+    output reg  [ 4:0] cmd_viol_first_bank,
+    output wire [31:0] cmd_open_banks
+);
+
+  // The include files hold more constants than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "uod_geom.vh"
+  `include "uod_ops.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer CLASS_W = 3;
+  localparam [UOD_NUM_BANKS-1:0] ALL_BANKS = {UOD_NUM_BANKS{1'b1}};
+  localparam [UOD_NUM_BANKS-1:0] NO_BANKS = {UOD_NUM_BANKS{1'b0}};
+
+  integer index;
+
+  function [UOD_BANK_W-1:0] lowest_bank;
+    input [UOD_NUM_BANKS-1:0] mask;
+    integer bit_index;
+    begin
+      lowest_bank = {UOD_BANK_W{1'b0}};
+      for (bit_index = UOD_NUM_BANKS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (mask[bit_index]) begin
+          lowest_bank = bit_index[UOD_BANK_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Lane registers (cycle 0 to 1)
+  // ==========================================================================
+
+  reg                  cmd_row_valid_p1;
+  reg [           2:0] cmd_row_op_p1;
+  reg [UOD_BANK_W-1:0] cmd_row_bank_p1;
+  reg [ UOD_ROW_W-1:0] cmd_row_row_p1;
+  reg                  cmd_col_valid_p1;
+  reg [           1:0] cmd_col_op_p1;
+  reg [UOD_BANK_W-1:0] cmd_col_bank_p1;
+  reg [ UOD_COL_W-1:0] cmd_col_col_p1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_row_valid_p1 <= 1'b0;
+      cmd_row_op_p1    <= UOD_ROP_ACT;
+      cmd_row_bank_p1  <= {UOD_BANK_W{1'b0}};
+      cmd_row_row_p1   <= {UOD_ROW_W{1'b0}};
+      cmd_col_valid_p1 <= 1'b0;
+      cmd_col_op_p1    <= UOD_COP_RD;
+      cmd_col_bank_p1  <= {UOD_BANK_W{1'b0}};
+      cmd_col_col_p1   <= {UOD_COL_W{1'b0}};
+    end else begin
+      cmd_row_valid_p1 <= host_row_valid;
+      cmd_row_op_p1    <= host_row_op;
+      cmd_row_bank_p1  <= {host_row_bg, host_row_ba};
+      cmd_row_row_p1   <= host_row_row;
+      cmd_col_valid_p1 <= host_col_valid;
+      cmd_col_op_p1    <= host_col_op;
+      cmd_col_bank_p1  <= {host_col_bg, host_col_ba};
+      cmd_col_col_p1   <= host_col_col;
+    end
+  end
+
+  // ==========================================================================
+  // Row lane decode (cycle 1)
+  // ==========================================================================
+
+  wire                     cmd_row_act_p1;
+  wire                     cmd_row_pre_p1;
+  wire                     cmd_row_prea_p1;
+  wire                     cmd_row_close_p1;
+  wire                     cmd_row_slot_p1;
+  wire                     cmd_row_all_p1;
+  wire                     cmd_row_sb_p1;
+  wire                     cmd_row_known_p1;
+  wire [UOD_NUM_BANKS-1:0] cmd_row_onehot_p1;
+  wire [UOD_NUM_BANKS-1:0] cmd_row_sb_mask_p1;
+  wire [UOD_NUM_BANKS-1:0] cmd_row_cover_p1;
+
+  assign cmd_row_act_p1 = cmd_row_valid_p1 & (cmd_row_op_p1 == UOD_ROP_ACT);
+  assign cmd_row_pre_p1 = cmd_row_valid_p1 & (cmd_row_op_p1 == UOD_ROP_PRE);
+  assign cmd_row_prea_p1 = cmd_row_valid_p1 & (cmd_row_op_p1 == UOD_ROP_PREA);
+  assign cmd_row_close_p1 = cmd_row_pre_p1 | cmd_row_prea_p1;
+  assign cmd_row_slot_p1 = cmd_row_valid_p1 &
+      ((cmd_row_op_p1 == UOD_ROP_REFAB) | (cmd_row_op_p1 == UOD_ROP_REFSB) |
+       (cmd_row_op_p1 == UOD_ROP_RFM) | (cmd_row_op_p1 == UOD_ROP_ECSM));
+  assign cmd_row_all_p1 = cmd_row_valid_p1 &
+      ((cmd_row_op_p1 == UOD_ROP_PREA) | (cmd_row_op_p1 == UOD_ROP_REFAB) |
+       (cmd_row_op_p1 == UOD_ROP_ECSM));
+  assign cmd_row_sb_p1 = cmd_row_valid_p1 & (cmd_row_op_p1 == UOD_ROP_REFSB);
+  assign cmd_row_known_p1 = cmd_row_act_p1 | cmd_row_close_p1 | cmd_row_slot_p1;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < UOD_NUM_BANKS; bank = bank + 1) begin : g_cover
+      localparam integer BANK_INDEX = bank;
+      localparam [UOD_BA_W-1:0] BANK_BA = BANK_INDEX[UOD_BA_W-1:0];
+
+      assign cmd_row_onehot_p1[bank] = (cmd_row_bank_p1 == bank);
+      assign cmd_row_sb_mask_p1[bank] = (cmd_row_bank_p1[UOD_BA_W-1:0] == BANK_BA);
+    end
+  endgenerate
+
+  // Banks that the row command touches: one bank, one bank in every group, or all
+  assign cmd_row_cover_p1 = cmd_row_all_p1 ? ALL_BANKS :
+                            cmd_row_sb_p1  ? cmd_row_sb_mask_p1 :
+                            cmd_row_known_p1 ? cmd_row_onehot_p1 : NO_BANKS;
+
+  // ==========================================================================
+  // Bank state
+  // ==========================================================================
+
+  reg  [UOD_NUM_BANKS-1:0] cmd_open_q;
+  reg  [    UOD_ROW_W-1:0] cmd_open_row_q       [0:UOD_NUM_BANKS-1];
+  reg  [UOD_NUM_BANKS-1:0] cmd_slot_cover_p2;
+  wire [UOD_NUM_BANKS-1:0] cmd_busy_p1;
+  wire                     cmd_init_done_p1;
+
+  assign cmd_open_banks   = cmd_open_q;
+  assign cmd_init_done_p1 = row_init_done & ref_init_done;
+
+  // The slot dispatched last cycle is not yet in ref_busy, so cover it here.
+  assign cmd_busy_p1      = ref_busy | cmd_slot_cover_p2;
+
+  // ==========================================================================
+  // Row lane checks
+  // ==========================================================================
+
+  wire [UOD_NUM_BANKS-1:0] cmd_row_busy_mask_p1;
+  wire [UOD_NUM_BANKS-1:0] cmd_row_open_mask_p1;
+  wire [UOD_NUM_BANKS-1:0] cmd_row_space_mask_p1;
+  wire                     cmd_row_space_viol_p1;
+  wire                     cmd_row_init_viol_p1;
+  wire                     cmd_row_slot_viol_p1;
+  wire                     cmd_row_state_viol_p1;
+  wire                     cmd_row_noop_p1;
+  wire                     cmd_row_accept_p1;
+
+  assign cmd_row_busy_mask_p1 = cmd_row_cover_p1 & cmd_busy_p1;
+  assign cmd_row_open_mask_p1 = cmd_row_cover_p1 & cmd_open_q;
+
+  assign cmd_row_init_viol_p1 = cmd_row_known_p1 & ~cmd_init_done_p1;
+  assign cmd_row_slot_viol_p1 = cmd_row_known_p1 & cmd_init_done_p1 & (|cmd_row_busy_mask_p1);
+  assign cmd_row_state_viol_p1 = (cmd_row_act_p1 | cmd_row_slot_p1) & cmd_init_done_p1 &
+      ~(|cmd_row_busy_mask_p1) & (|cmd_row_open_mask_p1);
+
+  // PRE to a closed bank is legal and does nothing
+  assign cmd_row_noop_p1 = cmd_row_pre_p1 & cmd_init_done_p1 & ~(|cmd_row_busy_mask_p1) &
+      ~(|cmd_row_open_mask_p1);
+
+  assign cmd_row_accept_p1 = cmd_row_known_p1 & cmd_init_done_p1 & ~cmd_row_slot_viol_p1 &
+      ~cmd_row_state_viol_p1 & ~cmd_row_noop_p1;
+
+  // ==========================================================================
+  // Column lane checks
+  // ==========================================================================
+
+  // The column lane sees the bank state from before the row command of the
+  // same cycle.
+  wire cmd_col_known_p1;
+  wire cmd_col_slot_viol_p1;
+  wire cmd_col_state_viol_p1;
+  wire cmd_col_accept_p1;
+  wire cmd_col_space_viol_p1;
+
+  assign cmd_col_known_p1 = cmd_col_valid_p1 &
+      ((cmd_col_op_p1 == UOD_COP_RD) | (cmd_col_op_p1 == UOD_COP_WR) |
+       (cmd_col_op_p1 == UOD_COP_WRM));
+  assign cmd_col_slot_viol_p1 = cmd_col_known_p1 & cmd_busy_p1[cmd_col_bank_p1];
+  assign cmd_col_state_viol_p1 = cmd_col_known_p1 & ~cmd_busy_p1[cmd_col_bank_p1] &
+      ~cmd_open_q[cmd_col_bank_p1];
+  assign cmd_col_accept_p1 = cmd_col_known_p1 & ~cmd_col_slot_viol_p1 & ~cmd_col_state_viol_p1;
+
+  // ==========================================================================
+  // Spacing
+  // ==========================================================================
+
+  uod_cmd_spacing u_spacing (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .reg_t_rcd            (reg_t_rcd),
+      .reg_t_rp             (reg_t_rp),
+      .reg_t_ras            (reg_t_ras),
+      .reg_t_rc             (reg_t_rc),
+      .reg_t_rrd_s          (reg_t_rrd_s),
+      .reg_t_rrd_l          (reg_t_rrd_l),
+      .reg_t_faw            (reg_t_faw),
+      .reg_t_ccd_s          (reg_t_ccd_s),
+      .reg_t_ccd_l          (reg_t_ccd_l),
+      .reg_t_ccd_l_wr       (reg_t_ccd_l_wr),
+      .reg_t_ccd_m          (reg_t_ccd_m),
+      .reg_t_wtr_s          (reg_t_wtr_s),
+      .reg_t_wtr_l          (reg_t_wtr_l),
+      .reg_t_rtw            (reg_t_rtw),
+      .reg_t_wr             (reg_t_wr),
+      .reg_t_rtp            (reg_t_rtp),
+      .cmd_row_act_p1       (cmd_row_act_p1),
+      .cmd_row_close_p1     (cmd_row_close_p1),
+      .cmd_row_slot_p1      (cmd_row_slot_p1),
+      .cmd_row_bank_p1      (cmd_row_bank_p1),
+      .cmd_row_cover_p1     (cmd_row_cover_p1),
+      .cmd_row_accept_p1    (cmd_row_accept_p1),
+      .cmd_col_op_p1        (cmd_col_op_p1),
+      .cmd_col_bank_p1      (cmd_col_bank_p1),
+      .cmd_col_accept_p1    (cmd_col_accept_p1),
+      .cmd_open_banks       (cmd_open_q),
+      .cmd_row_space_mask_p1(cmd_row_space_mask_p1),
+      .cmd_row_space_viol_p1(cmd_row_space_viol_p1),
+      .cmd_col_space_viol_p1(cmd_col_space_viol_p1)
+  );
+
+  // ==========================================================================
+  // Bank state update
+  // ==========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_open_q <= NO_BANKS;
+    end else if (cmd_row_accept_p1) begin
+      if (cmd_row_act_p1) begin
+        cmd_open_q <= cmd_open_q | cmd_row_onehot_p1;
+      end else if (cmd_row_close_p1) begin
+        cmd_open_q <= cmd_open_q & ~cmd_row_cover_p1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (index = 0; index < UOD_NUM_BANKS; index = index + 1) begin
+        cmd_open_row_q[index] <= {UOD_ROW_W{1'b0}};
+      end
+    end else if (cmd_row_accept_p1 & cmd_row_act_p1) begin
+      cmd_open_row_q[cmd_row_bank_p1] <= cmd_row_row_p1;
+    end
+  end
+
+  // ==========================================================================
+  // Dispatch (cycle 1 to 2)
+  // ==========================================================================
+
+  reg [2:0] cmd_row_aop_p1;
+  reg [1:0] cmd_row_slot_op_p1;
+  reg [4:0] cmd_row_slot_bank_p1;
+
+  always @(*) begin
+    cmd_row_aop_p1       = UOD_AOP_ACT;
+    cmd_row_slot_op_p1   = UOD_SLOT_REFAB;
+    cmd_row_slot_bank_p1 = {UOD_BANK_W{1'b0}};
+    case (cmd_row_op_p1)
+      UOD_ROP_PRE:   cmd_row_aop_p1 = UOD_AOP_PRE;
+      UOD_ROP_PREA:  cmd_row_aop_p1 = UOD_AOP_PREA;
+      UOD_ROP_REFSB: begin
+        cmd_row_slot_op_p1   = UOD_SLOT_REFSB;
+        cmd_row_slot_bank_p1 = {{UOD_BG_W{1'b0}}, cmd_row_bank_p1[UOD_BA_W-1:0]};
+      end
+      UOD_ROP_RFM: begin
+        cmd_row_slot_op_p1   = UOD_SLOT_RFM;
+        cmd_row_slot_bank_p1 = cmd_row_bank_p1;
+      end
+      UOD_ROP_ECSM:  cmd_row_slot_op_p1 = UOD_SLOT_ECSM;
+      default:       ;
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_row_valid_p2  <= 1'b0;
+      cmd_row_op_p2     <= UOD_AOP_ACT;
+      cmd_row_bank_p2   <= {UOD_BANK_W{1'b0}};
+      cmd_row_row_p2    <= {UOD_ROW_W{1'b0}};
+      cmd_slot_valid_p2 <= 1'b0;
+      cmd_slot_op_p2    <= UOD_SLOT_REFAB;
+      cmd_slot_bank_p2  <= {UOD_BANK_W{1'b0}};
+      cmd_slot_cover_p2 <= NO_BANKS;
+      cmd_col_valid_p2  <= 1'b0;
+      cmd_col_op_p2     <= UOD_COP_RD;
+      cmd_col_bank_p2   <= {UOD_BANK_W{1'b0}};
+      cmd_col_row_p2    <= {UOD_ROW_W{1'b0}};
+      cmd_col_col_p2    <= {UOD_COL_W{1'b0}};
+    end else begin
+      cmd_row_valid_p2  <= cmd_row_accept_p1 & ~cmd_row_slot_p1;
+      cmd_row_op_p2     <= cmd_row_aop_p1;
+      cmd_row_bank_p2   <= cmd_row_bank_p1;
+      cmd_row_row_p2    <= cmd_row_row_p1;
+      cmd_slot_valid_p2 <= cmd_row_accept_p1 & cmd_row_slot_p1;
+      cmd_slot_op_p2    <= cmd_row_slot_op_p1;
+      cmd_slot_bank_p2  <= cmd_row_slot_bank_p1;
+      cmd_slot_cover_p2 <= (cmd_row_accept_p1 & cmd_row_slot_p1) ? cmd_row_cover_p1 : NO_BANKS;
+      cmd_col_valid_p2  <= cmd_col_accept_p1;
+      cmd_col_op_p2     <= cmd_col_op_p1;
+      cmd_col_bank_p2   <= cmd_col_bank_p1;
+      cmd_col_row_p2    <= cmd_open_row_q[cmd_col_bank_p1];
+      cmd_col_col_p2    <= cmd_col_col_p1;
+    end
+  end
+
+  // ==========================================================================
+  // Violation classes of this cycle
+  // ==========================================================================
+
+  reg                  cmd_row_viol_p1;
+  reg [   CLASS_W-1:0] cmd_row_class_p1;
+  reg [UOD_BANK_W-1:0] cmd_row_viol_bank_p1;
+  reg                  cmd_col_viol_p1;
+  reg [   CLASS_W-1:0] cmd_col_class_p1;
+
+  // Each command raises at most one class: init, then slot, then state, and
+  // spacing only for a command that is executed.
+  always @(*) begin
+    cmd_row_viol_p1      = 1'b1;
+    cmd_row_class_p1     = UOD_VIOL_SPACING;
+    cmd_row_viol_bank_p1 = lowest_bank(cmd_row_cover_p1);
+    if (cmd_row_init_viol_p1) begin
+      cmd_row_class_p1 = UOD_VIOL_INIT;
+    end else if (cmd_row_slot_viol_p1) begin
+      cmd_row_class_p1     = UOD_VIOL_SLOT;
+      cmd_row_viol_bank_p1 = lowest_bank(cmd_row_busy_mask_p1);
+    end else if (cmd_row_state_viol_p1) begin
+      cmd_row_class_p1     = UOD_VIOL_STATE;
+      cmd_row_viol_bank_p1 = lowest_bank(cmd_row_open_mask_p1);
+    end else if (cmd_row_accept_p1 & cmd_row_space_viol_p1) begin
+      if (|cmd_row_space_mask_p1) begin
+        cmd_row_viol_bank_p1 = lowest_bank(cmd_row_space_mask_p1);
+      end
+    end else begin
+      cmd_row_viol_p1 = 1'b0;
+    end
+  end
+
+  always @(*) begin
+    cmd_col_viol_p1  = 1'b1;
+    cmd_col_class_p1 = UOD_VIOL_SPACING;
+    if (cmd_col_slot_viol_p1) begin
+      cmd_col_class_p1 = UOD_VIOL_SLOT;
+    end else if (cmd_col_state_viol_p1) begin
+      cmd_col_class_p1 = UOD_VIOL_STATE;
+    end else if (!(cmd_col_accept_p1 & cmd_col_space_viol_p1)) begin
+      cmd_col_viol_p1 = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Sticky flags and first-violation latch
+  // ==========================================================================
+
+  reg [UOD_NUM_VIOL-1:0] cmd_viol_set;
+  reg                    cmd_first_take;
+  reg [     CLASS_W-1:0] cmd_first_class;
+  reg [  UOD_BANK_W-1:0] cmd_first_bank;
+  wire [UOD_NUM_VIOL-1:0] cmd_viol_kept;
+  wire [UOD_NUM_VIOL-1:0] cmd_viol_next;
+
+  // Lowest class wins, and the row lane wins a tie with the column lane.
+  always @(*) begin
+    cmd_viol_set = {UOD_NUM_VIOL{1'b0}};
+    if (cmd_row_viol_p1) begin
+      cmd_viol_set[cmd_row_class_p1] = 1'b1;
+    end
+    if (cmd_col_viol_p1) begin
+      cmd_viol_set[cmd_col_class_p1] = 1'b1;
+    end
+    cmd_viol_set[UOD_VIOL_BACKOFF] = mit_bo_viol_valid;
+    cmd_viol_set[UOD_VIOL_REFRESH] = ref_ref_viol_valid;
+
+    cmd_first_take  = 1'b1;
+    cmd_first_class = UOD_VIOL_SPACING;
+    cmd_first_bank  = {UOD_BANK_W{1'b0}};
+    if (cmd_row_viol_p1 & (!cmd_col_viol_p1 | (cmd_row_class_p1 <= cmd_col_class_p1))) begin
+      cmd_first_class = cmd_row_class_p1;
+      cmd_first_bank  = cmd_row_viol_bank_p1;
+    end else if (cmd_col_viol_p1) begin
+      cmd_first_class = cmd_col_class_p1;
+      cmd_first_bank  = cmd_col_bank_p1;
+    end else if (mit_bo_viol_valid) begin
+      cmd_first_class = UOD_VIOL_BACKOFF;
+      cmd_first_bank  = mit_bo_viol_bank;
+    end else if (ref_ref_viol_valid) begin
+      cmd_first_class = UOD_VIOL_REFRESH;
+      cmd_first_bank  = ref_ref_viol_bank;
+    end else begin
+      cmd_first_take = 1'b0;
+    end
+  end
+
+  // A flag being set wins over its clear in the same cycle.
+  assign cmd_viol_kept = cmd_viol_flags & ~reg_viol_clr;
+  assign cmd_viol_next = cmd_viol_kept | cmd_viol_set;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_viol_flags       <= {UOD_NUM_VIOL{1'b0}};
+      cmd_viol_first_valid <= 1'b0;
+      cmd_viol_first_class <= {CLASS_W{1'b0}};
+      cmd_viol_first_bank  <= {UOD_BANK_W{1'b0}};
+    end else begin
+      cmd_viol_flags       <= cmd_viol_next;
+      cmd_viol_first_valid <= |cmd_viol_next;
+      if (~(|cmd_viol_next)) begin
+        cmd_viol_first_class <= {CLASS_W{1'b0}};
+        cmd_viol_first_bank  <= {UOD_BANK_W{1'b0}};
+      end else if (~(|cmd_viol_kept) & cmd_first_take) begin
+        cmd_viol_first_class <= cmd_first_class;
+        cmd_viol_first_bank  <= cmd_first_bank;
+      end
+    end
+  end
+
+endmodule
