@@ -1,0 +1,76 @@
+# ============================================================================
+# synth.tcl : synthesis of the block for the ASAP7 slow corner
+# ============================================================================
+
+# Words: top, file list, SDC, netlist, threads, dont-use patterns, libraries
+lassign $argv top file_list sdc_file netlist threads dont_use
+set libraries [lrange $argv 6 end]
+
+# ----------------------------------------------------------------------------
+# File list
+# ----------------------------------------------------------------------------
+proc read_file_list {path} {
+    set sources {}
+    set includes {}
+    set defines {}
+    set handle [open $path r]
+    foreach line [split [read $handle] "\n"] {
+        regsub {//.*$} $line {} line
+        regsub {#.*$} $line {} line
+        foreach word $line {
+            if {[string match +incdir+* $word]} {
+                lappend includes {*}[lsearch -all -inline -not [split [string range $word 8 end] +] {}]
+            } elseif {[string match +define+* $word]} {
+                lappend defines {*}[lsearch -all -inline -not [split [string range $word 8 end] +] {}]
+            } else {
+                lappend sources $word
+            }
+        }
+    }
+    close $handle
+    return [list $sources $includes $defines]
+}
+
+lassign [read_file_list $file_list] sources includes defines
+
+# ----------------------------------------------------------------------------
+# Libraries and design
+# ----------------------------------------------------------------------------
+set_thread_count $threads
+foreach library $libraries {
+    read_liberty $library
+}
+set_dont_use $dont_use
+
+set read_options [list -top $top]
+foreach dir $includes {
+    lappend read_options -include $dir
+}
+foreach define $defines {
+    lappend read_options -define $define
+}
+read_rtl {*}$read_options {*}$sources
+set_design_rules -same_polarity -no_loops
+read_sdc $sdc_file
+
+# ----------------------------------------------------------------------------
+# Build
+# ----------------------------------------------------------------------------
+synthesize
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+puts "#### report results"
+report_results
+puts "#### report cells"
+report_cell_usage
+puts "#### report area"
+report_design_area
+puts "#### report memories"
+report_memories
+puts "#### report timing"
+report_checks -path_count 20
+puts "#### report end"
+
+write_netlist $netlist

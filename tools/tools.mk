@@ -1,0 +1,38 @@
+# ============================================================================
+# tools.mk : commands of the team's simulator and implementation tools
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Tools that the targets need on PATH
+# ----------------------------------------------------------------------------
+TOOL_COMMANDS      := poppy gatesyn
+
+# ----------------------------------------------------------------------------
+# Simulator
+# ----------------------------------------------------------------------------
+SIM_LABEL          := poppy
+SIM                := poppy sim
+SIM_FLAGS          :=
+SIM_RUN             = $(SIM) $(SIM_FLAGS) -f {filelist} --top {top} --seed {seed}
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+LINTSYN            := gatesyn lint
+LINTSYN_FLAGS      := --rules chip --no-latches
+LINTSYN_RUN         = $(LINTSYN) --top $(TOP) $(LINTSYN_FLAGS) -f $(RTL_LIST)
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+SYNTH              := gatesyn
+SYNTH_SCRIPT       := tools/synth.tcl
+SYNTH_THREADS      ?= $(JOBS)
+SYNTH_RUN           = $(SYNTH) $(SYNTH_SCRIPT) $(TOP) $(SYN_LIST) $(SYN_SDC) $(SYN_NETLIST) \
+                      $(SYNTH_THREADS) "$(SYN_DONT_USE)" $(SYN_LIBS)
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+PNR_EXE            := $(shell command -v laypnr)
+PNR_FLOW_VARS       = OPENROAD_EXE=$(PNR_EXE)
