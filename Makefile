@@ -1,0 +1,167 @@
+# ============================================================================
+# Makefile : lint, simulation, synthesis and layout of the block
+# ============================================================================
+
+SHELL         := /bin/bash
+.SHELLFLAGS   := -o pipefail -ec
+
+TOP           := uod_top
+RTL_LIST      := rtl/uod.f
+TESTS_LIST    := dv/tests/tests.list
+KNOWN_LIST    := dv/tests/known_issues.list
+BUILD         ?= build
+JOBS          ?= $(shell n=$$(nproc); echo $$(( n < 8 ? n : 8 )))
+TEST_TIMEOUT  ?= 900
+
+include tools/tools.mk
+
+need_command   = command -v $(1) >/dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
+
+.PHONY: ci lint test elab coverage synth pnr clean
+
+ci:
+	$(MAKE) lint
+	$(MAKE) test
+	$(MAKE) elab
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+LINT_BUILDS   := $(TOP):$(RTL_LIST)
+LINT_WAIVERS  := rtl/lint.vlt
+LINT_DIR      := $(BUILD)/lint
+
+lint:
+	@$(call need_command,verilator)
+	@$(call need_command,slang)
+	@mkdir -p $(LINT_DIR)
+	@status=0; \
+	for build in $(LINT_BUILDS); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  echo "lint $$top ($$list): verilator"; \
+	  verilator --lint-only -Wall --default-language 1364-2005 $(LINT_WAIVERS) \
+	    -f $$list --top-module $$top 2>&1 | tee $(LINT_DIR)/$$top.verilator.log || status=1; \
+	  echo "lint $$top ($$list): slang"; \
+	  slang -q --std 1364-2005 -Wextra -Werror --error-limit 0 \
+	    -f $$list --top $$top 2>&1 | tee $(LINT_DIR)/$$top.slang.log || status=1; \
+	done; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Simulation
+# ----------------------------------------------------------------------------
+ECC_TABLES    := +ecc_double_table=$(BUILD)/ecc_double_table.hex \
+                 +ecc_single_table=$(BUILD)/ecc_single_table.hex
+VERILATOR_SIM := verilator --binary --timing --assert \
+                 --coverage-line --coverage-user \
+                 --x-assign unique --x-initial unique \
+                 -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) dv/coverage.vlt
+RUN_TESTS      = python3 scripts/run_tests.py \
+                 --tests $(TESTS_LIST) --known $(KNOWN_LIST) \
+                 --build $(BUILD) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+                 --sim-label '$(SIM_LABEL)' --sim-run '$(SIM_RUN)' \
+                 --verilator '$(VERILATOR_SIM)' --plusargs '$(ECC_TABLES)'
+
+define ecc_tables
+	@test -f scripts/ecc_tables.py || { echo "error: scripts/ecc_tables.py is missing" >&2; exit 1; }
+	@mkdir -p $(BUILD)
+	python3 scripts/ecc_tables.py --double $(BUILD)/ecc_double_table.hex \
+	  --single $(BUILD)/ecc_single_table.hex
+endef
+
+test:
+	@$(call need_command,$(firstword $(SIM)))
+	@$(call need_command,verilator)
+	$(ecc_tables)
+	$(RUN_TESTS)
+
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+COVERAGE_DIR  := $(BUILD)/coverage
+COVERAGE_MIN  := 90
+
+coverage:
+	@$(call need_command,verilator_coverage)
+	$(ecc_tables)
+	rm -rf $(COVERAGE_DIR)
+	$(RUN_TESTS) --simulators verilator
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat
+	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat
+	verilator_coverage --report summary $(COVERAGE_DIR)/merged.dat | tee $(COVERAGE_DIR)/summary.txt
+	@for kind in line branch; do \
+	  value=$$(awk -v kind=$$kind '$$1 == kind && $$2 == ":" { sub("%", "", $$3); print $$3 }' \
+	    $(COVERAGE_DIR)/summary.txt); \
+	  if [ -z "$$value" ]; then echo "error: no $$kind coverage in the summary" >&2; exit 1; fi; \
+	  if awk -v v=$$value -v m=$(COVERAGE_MIN) 'BEGIN { exit !(v < m) }'; then \
+	    echo "error: $$kind coverage $$value% is below $(COVERAGE_MIN)%" >&2; exit 1; \
+	  fi; \
+	  echo "$$kind coverage $$value% (minimum $(COVERAGE_MIN)%)"; \
+	done
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+ELAB_DIR      := $(BUILD)/elab
+
+elab:
+	@$(call need_command,$(firstword $(LINTSYN)))
+	@mkdir -p $(ELAB_DIR)
+	$(LINTSYN_RUN) 2>&1 | tee $(ELAB_DIR)/elab.log
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+FLOW_HOME     ?= /opt/orfs/flow
+PLATFORM_DIR  := $(FLOW_HOME)/platforms/asap7
+SYN_DIR       := $(BUILD)/synth
+SYN_LIST      := $(SYN_DIR)/uod_syn.f
+SYN_SDC       := syn/uod_top.sdc
+SYN_NETLIST   := $(SYN_DIR)/$(TOP).v
+SYN_RAM_MODEL := rtl/lib/uod_ram_1r1w.v
+SYN_RAM_MACRO := rtl/lib/uod_ram_1r1w_macro.v
+SYN_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_LIBS      := $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                 $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                 $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                 $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                 $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                 $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
+                 $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                 $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+SYN_REPORTS   := results cells area memories timing
+SYN_LATCHES   := D[HL]Lx[0-9]
+
+synth:
+	@$(call need_command,$(firstword $(SYNTH)))
+	@mkdir -p $(SYN_DIR)
+	@grep -qx '$(SYN_RAM_MODEL)' $(RTL_LIST) || \
+	  { echo "error: $(RTL_LIST) does not list $(SYN_RAM_MODEL)" >&2; exit 1; }
+	sed 's#^$(SYN_RAM_MODEL)$$#$(SYN_RAM_MACRO)#' $(RTL_LIST) > $(SYN_LIST)
+	$(SYNTH_RUN) > $(SYN_DIR)/synth.log 2>&1 || { tail -n 40 $(SYN_DIR)/synth.log; exit 1; }
+	awk -v dir=$(SYN_DIR) '/^#### report end/ { name = "" } \
+	  /^#### report / && $$3 != "end" { name = $$3; printf "" > (dir "/" name ".rpt"); next } \
+	  name != "" { print >> (dir "/" name ".rpt") }' $(SYN_DIR)/synth.log
+	@for report in $(SYN_REPORTS); do \
+	  test -s $(SYN_DIR)/$$report.rpt || [ $$report = memories ] || \
+	    { echo "error: synthesis report $$report is missing or empty" >&2; exit 1; }; \
+	done
+	@if grep -E '$(SYN_LATCHES)' $(SYN_DIR)/cells.rpt; then \
+	  echo "error: the netlist contains latches" >&2; exit 1; fi
+	@cat $(SYN_DIR)/results.rpt
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+PNR_DIR       := $(BUILD)/pnr
+
+pnr: synth
+	@mkdir -p $(PNR_DIR)
+	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  SYNTH_NETLIST_FILES=$(abspath $(SYN_NETLIST)) \
+	  NUM_CORES=$(JOBS) $(PNR_FLOW_VARS)
+
+clean:
+	rm -rf $(BUILD)

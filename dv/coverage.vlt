@@ -1,0 +1,12 @@
+// ============================================================================
+// coverage.vlt : coverage scope and exclusions of the RTL
+// ============================================================================
+
+`verilator_config
+
+// Testbench scope
+// Only the RTL is measured, so testbench files carry no coverage points.
+coverage_off -file "dv/*"
+
+// Exclusions
+// Each line below names its file and lines and gives its reason first.

@@ -1,0 +1,282 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py : runs the test list in both simulators
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import threading
+import time
+from dataclasses import dataclass, field
+from pathlib import Path
+
+TOP_BENCH = "top"
+TOP_LIST = "dv/tb.f"
+TOP_MODULE = "tb_top"
+UNIT_DIR = "dv/unit"
+VERILATOR = "verilator"
+
+# A run passes on exit status 0, a line that reads exactly TEST PASSED, and no
+# line that starts with Error or Fatal (after an optional time stamp or %) or
+# reports a failed assertion.
+PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
+FAIL_LINE = re.compile(
+    r"^\s*(\[[^\]]*\]\s*)?%?(error|fatal)\b|assert\w*\s*fail",
+    re.IGNORECASE | re.MULTILINE,
+)
+METRIC_LINE = re.compile(r"^\s*METRIC\s+(\S+)\s+(\S+)\s*$", re.MULTILINE)
+
+
+@dataclass
+class Test:
+    bench: str
+    name: str
+    seed: int
+    plusargs: list
+    run_id: str
+
+
+@dataclass
+class Result:
+    test: Test
+    simulator: str
+    status: str
+    seconds: float
+    log: Path
+    metrics: list = field(default_factory=list)
+
+
+# ----------------------------------------------------------------------------
+# Lists
+# ----------------------------------------------------------------------------
+def read_lines(path):
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        text = line.split("#", 1)[0].strip()
+        if text:
+            yield number, text
+
+
+def read_tests(path):
+    tests = []
+    seen = {}
+    for number, text in read_lines(path):
+        words = text.split()
+        if len(words) < 3 or not words[2].isdigit() or int(words[2]) < 1:
+            sys.exit(f"error: {path}:{number}: expected '<bench> <test> <seed> [+plusargs]' "
+                     f"with a seed of 1 or more")
+        bench, name, seed = words[0], words[1], int(words[2])
+        plusargs = words[3:]
+        for plusarg in plusargs:
+            if not plusarg.startswith("+"):
+                sys.exit(f"error: {path}:{number}: '{plusarg}' is not a plusarg")
+        run_id = f"{bench}.{name}.{seed}"
+        seen[run_id] = seen.get(run_id, 0) + 1
+        if seen[run_id] > 1:
+            run_id += f".{seen[run_id]}"
+        tests.append(Test(bench, name, seed, plusargs, run_id))
+    return tests
+
+
+def read_known_issues(path):
+    known = {}
+    if not Path(path).exists():
+        return known
+    for number, text in read_lines(path):
+        words = text.split(None, 1)
+        if len(words) < 2:
+            sys.exit(f"error: {path}:{number}: expected '<test-name> <reason>'")
+        known[words[0]] = words[1]
+    return known
+
+
+def bench_sources(bench):
+    if bench == TOP_BENCH:
+        return TOP_LIST, TOP_MODULE
+    return f"{UNIT_DIR}/{bench}.f", bench
+
+
+# ----------------------------------------------------------------------------
+# Processes
+# ----------------------------------------------------------------------------
+def run_logged(command, log, timeout):
+    """Runs a command in its own process group; returns (status, output)."""
+    start = time.monotonic()
+    with open(log, "w") as handle:
+        handle.write("$ " + shlex.join(command) + "\n")
+        handle.flush()
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    seconds = time.monotonic() - start
+    return code, seconds
+
+
+def build_verilator(bench, args):
+    file_list, top = bench_sources(bench)
+    object_dir = Path(args.build) / "verilator" / bench
+    object_dir.mkdir(parents=True, exist_ok=True)
+    log = object_dir.parent / f"{bench}.build.log"
+    if not Path(file_list).exists():
+        log.write_text(f"error: file list {file_list} is missing\n")
+        return None, log
+    command = shlex.split(args.verilator) + [
+        "-f", file_list, "--top-module", top,
+        "-Mdir", str(object_dir), "-o", f"{bench}_sim",
+    ]
+    code, _ = run_logged(command, log, args.timeout)
+    binary = object_dir / f"{bench}_sim"
+    if code != 0 or not binary.exists():
+        return None, log
+    return binary, log
+
+
+def judge(code, log):
+    if code is None:
+        return "TIMEOUT", []
+    text = Path(log).read_text(errors="replace")
+    metrics = METRIC_LINE.findall(text)
+    if code == 0 and PASS_LINE.search(text) and not FAIL_LINE.search(text):
+        return "PASS", metrics
+    return "FAIL", metrics
+
+
+def run_simulator(test, args):
+    file_list, top = bench_sources(test.bench)
+    log = Path(args.build) / "tests" / f"{test.run_id}.{args.sim_label}.log"
+    if not Path(file_list).exists():
+        log.write_text(f"error: file list {file_list} is missing\n")
+        return Result(test, args.sim_label, "FAIL", 0.0, log)
+    command = shlex.split(args.sim_run.format(filelist=file_list, top=top, seed=test.seed))
+    command += test_plusargs(test, args)
+    code, seconds = run_logged(command, log, args.timeout)
+    status, metrics = judge(code, log)
+    return Result(test, args.sim_label, status, seconds, log, metrics)
+
+
+def run_verilator(test, binary, args):
+    log = Path(args.build) / "tests" / f"{test.run_id}.{VERILATOR}.log"
+    coverage = Path(args.build) / "coverage" / "data" / f"{test.run_id}.dat"
+    command = [
+        str(binary),
+        f"+verilator+seed+{test.seed}",
+        "+verilator+rand+reset+2",
+        f"+verilator+coverage+file+{coverage}",
+    ] + test_plusargs(test, args)
+    code, seconds = run_logged(command, log, args.timeout)
+    status, metrics = judge(code, log)
+    return Result(test, VERILATOR, status, seconds, log, metrics)
+
+
+def test_plusargs(test, args):
+    return [f"+UOD_TEST={test.name}"] + shlex.split(args.plusargs) + test.plusargs
+
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+def write_summary(results, known, tests, path):
+    rows = [("test", "simulator", "result", "seconds")]
+    for result in sorted(results, key=lambda r: (r.test.run_id, r.simulator)):
+        rows.append((result.test.run_id, result.simulator, result.status,
+                     f"{result.seconds:.1f}"))
+    widths = [max(len(row[column]) for row in rows) for column in range(4)]
+    table = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
+             for row in rows]
+
+    metrics = []
+    for result in sorted(results, key=lambda r: (r.test.run_id, r.simulator)):
+        for name, value in result.metrics:
+            metrics.append(f"METRIC {result.test.run_id} {result.simulator} {name} {value}")
+
+    names = {test.name for test in tests}
+    stale = [f"known issue {name} matches no test in the list" for name in known
+             if name not in names]
+
+    counts = {}
+    for result in results:
+        counts[result.status] = counts.get(result.status, 0) + 1
+    passed = counts.get("PASS", 0)
+    failed = sum(counts.get(status, 0) for status in ("FAIL", "TIMEOUT", "BUILD-FAIL"))
+    known_line = (f"known issues: {counts.get('KNOWN-FAIL', 0)} known failures, "
+                  f"{counts.get('UNEXPECTED-PASS', 0)} unexpected passes")
+    closing = f"{passed} passed, {failed} failed"
+
+    text = "\n".join(table + [""] + metrics + ([""] if metrics else []) + stale +
+                     [known_line, closing]) + "\n"
+    Path(path).write_text(text)
+    print()
+    print(text, end="")
+    return failed
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description="Run the test list in the simulators.")
+    parser.add_argument("--tests", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--timeout", type=float, default=900)
+    parser.add_argument("--sim-label", required=True)
+    parser.add_argument("--sim-run", required=True)
+    parser.add_argument("--verilator", required=True)
+    parser.add_argument("--plusargs", default="")
+    parser.add_argument("--simulators", default="all", choices=["all", "verilator"])
+    args = parser.parse_args()
+
+    if not Path(args.tests).exists():
+        sys.exit(f"error: test list {args.tests} is missing")
+    tests = read_tests(args.tests)
+    if not tests:
+        sys.exit(f"error: test list {args.tests} holds no test")
+    known = read_known_issues(args.known)
+    for folder in ("tests", "verilator", "coverage/data"):
+        (Path(args.build) / folder).mkdir(parents=True, exist_ok=True)
+
+    results = []
+    lock = threading.Lock()
+
+    def finish(result):
+        if result.test.name in known:
+            result.status = "UNEXPECTED-PASS" if result.status == "PASS" else "KNOWN-FAIL"
+        with lock:
+            results.append(result)
+            print(f"{result.status:<15} {result.test.run_id:<40} {result.simulator:<10} "
+                  f"{result.seconds:7.1f} s  {result.log}", flush=True)
+
+    benches = sorted({test.bench for test in tests})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        builds = {pool.submit(build_verilator, bench, args): bench for bench in benches}
+        runs = []
+        if args.simulators == "all":
+            runs += [pool.submit(run_simulator, test, args) for test in tests]
+        for future in concurrent.futures.as_completed(builds):
+            bench = builds[future]
+            binary, build_log = future.result()
+            for test in (t for t in tests if t.bench == bench):
+                if binary is None:
+                    finish(Result(test, VERILATOR, "BUILD-FAIL", 0.0, build_log))
+                else:
+                    runs.append(pool.submit(run_verilator, test, binary, args))
+        for future in concurrent.futures.as_completed(runs):
+            finish(future.result())
+
+    failed = write_summary(results, known, tests, Path(args.build) / "test_summary.txt")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
