@@ -19,7 +19,7 @@ SIM_RUN             = $(SIM) $(SIM_FLAGS) -f {filelist} --top {top} --seed {seed
 # Elaboration check
 # ----------------------------------------------------------------------------
 LINTSYN            := gatesyn lint
-LINTSYN_FLAGS      := --rules chip --no-latches
+LINTSYN_FLAGS      := --rules chip --no-latches --portable
 LINTSYN_RUN         = $(LINTSYN) --top $(TOP) $(LINTSYN_FLAGS) -f $(RTL_LIST)
 
 # ----------------------------------------------------------------------------
