@@ -179,7 +179,8 @@ def run_verilator(test, binary, args):
 
 
 def test_plusargs(test, args):
-    return [f"+UOD_TEST={test.name}"] + shlex.split(args.plusargs) + test.plusargs
+    return ([f"+UOD_TEST={test.name}", f"+seed={test.seed}"] + shlex.split(args.plusargs)
+            + test.plusargs)
 
 
 # ----------------------------------------------------------------------------
