@@ -1,0 +1,69 @@
+// ============================================================================
+// uod_enc_sva.sv : encoder checker, bound into uod_enc
+// ============================================================================
+
+module uod_enc_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         rmw_wr_valid,
+    input logic [127:0] rmw_wr_data,
+    input logic         rmw_wr_poison,
+    input logic         rmw_wr_host,
+    input logic         reg_chk_ovr_en,
+    input logic         reg_inj_arm,
+    input logic         enc_inj_done,
+    input logic         arr_wr_en,
+    input logic [135:0] arr_wr_data
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "uod_geom.vh"
+  `include "uod_hmatrix.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Column-wise syndrome, independent of the encoder's row masks
+  function automatic logic [UOD_CHK_W-1:0] syndrome(input logic [UOD_CW_W-1:0] codeword);
+    logic [UOD_CHK_W-1:0] result;
+    result = '0;
+    for (int pos = 0; pos < UOD_CW_W; pos++) begin
+      if (codeword[pos]) result ^= UOD_H_COLS[pos*UOD_CHK_W+:UOD_CHK_W];
+    end
+    return result;
+  endfunction
+
+  // Injection bookkeeping
+  logic inj_blocked;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) inj_blocked <= 1'b0;
+    else inj_blocked <= enc_inj_done | (inj_blocked & reg_inj_arm);
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_wr_lane_follows : assert property (arr_wr_en == $past(rmw_wr_valid))
+  else $error("write lane enable is not the registered merge-stage request");
+
+  a_inj_with_write : assert property (enc_inj_done |-> arr_wr_en && $past(rmw_wr_host))
+  else $error("injection reported without a host write");
+
+  a_inj_once_per_arm : assert property (!(enc_inj_done && inj_blocked))
+  else $error("second injection before the arm bit was seen low");
+
+  a_data_passes : assert property (arr_wr_en && !enc_inj_done |->
+      arr_wr_data[UOD_DATA_W-1:0] == $past(rmw_wr_data))
+  else $error("written data differs from the merged data");
+
+  a_check_bits : assert property (arr_wr_en && !enc_inj_done &&
+      !($past(rmw_wr_host) && $past(reg_chk_ovr_en)) |->
+      syndrome(arr_wr_data) == ($past(rmw_wr_poison) ? UOD_POISON_SYN : '0))
+  else $error("written codeword has syndrome %02x", syndrome(arr_wr_data));
+
+  a_ecs_wb_clean : assert property (arr_wr_en && !$past(rmw_wr_host) |->
+      !enc_inj_done && !$past(rmw_wr_poison) && syndrome(arr_wr_data) == '0)
+  else $error("ECS write-back is not a clean codeword");
+
+endmodule
+
+bind uod_enc uod_enc_sva u_enc_sva (.*);

@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/uod_enc.v
+rtl/uod_dec.v
+rtl/uod_rmw.v
+dv/sva/uod_enc_sva.sv
+dv/sva/uod_dec_sva.sv
+dv/sva/uod_rmw_sva.sv
+dv/unit/uod_datapath_tb.sv

@@ -1,0 +1,1076 @@
+// ============================================================================
+// uod_datapath_tb.sv : column datapath unit testbench
+// ============================================================================
+
+module uod_datapath_tb;
+
+  `include "uod_geom.vh"
+  `include "uod_ops.vh"
+  `include "uod_pipe.vh"
+  `include "uod_hmatrix.vh"
+
+  localparam int NUM_SINGLES = UOD_CW_W;
+  localparam int NUM_DOUBLES = UOD_CW_W * (UOD_CW_W - 1) / 2;
+  localparam int MISCORRECT_LIMIT = 1536;
+  localparam longint WATCHDOG_CYCLES = 200000;
+  localparam int DRAIN_CYCLES = 12;
+  localparam longint READ_DUE = UOD_RL - UOD_COL_RD_OFS;
+  localparam longint WDATA_DUE = UOD_WL - UOD_COL_RD_OFS;
+  localparam longint WRITE_DUE = UOD_COL_WR_OFS - UOD_COL_RD_OFS;
+
+  typedef logic [UOD_BANK_W+UOD_ROW_W+UOD_COL_W-1:0] key_t;
+  typedef logic [UOD_CW_W-1:0] cw_t;
+  typedef logic [UOD_DATA_W-1:0] data_t;
+
+  // ==========================================================================
+  // Clock, reset and DUT nets
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic                   cmd_col_valid_p2 = 1'b0;
+  logic  [           1:0] cmd_col_op_p2 = UOD_COP_RD;
+  logic  [UOD_BANK_W-1:0] cmd_col_bank_p2 = '0;
+  logic  [ UOD_ROW_W-1:0] cmd_col_row_p2 = '0;
+  logic  [ UOD_COL_W-1:0] cmd_col_col_p2 = '0;
+  data_t                  host_wdata = '0;
+  logic  [UOD_MASK_W-1:0] host_wmask = '0;
+
+  logic                   ecs_col_req = 1'b0;
+  logic  [UOD_BANK_W-1:0] ecs_col_bank = '0;
+  logic  [ UOD_ROW_W-1:0] ecs_col_row = '0;
+  logic  [ UOD_COL_W-1:0] ecs_col_col = '0;
+  logic                   rmw_ecs_col_gnt;
+
+  logic                   reg_ecc_bypass = 1'b0;
+  logic                   reg_chk_ovr_en = 1'b0;
+  logic  [ UOD_CHK_W-1:0] reg_chk_ovr_val = '0;
+  logic                   reg_inj_arm = 1'b0;
+  logic                   reg_inj_two = 1'b0;
+  logic  [ UOD_CHK_W-1:0] reg_inj_pos0 = '0;
+  logic  [ UOD_CHK_W-1:0] reg_inj_pos1 = '0;
+  logic                   enc_inj_done;
+
+  logic                   arr_rd_en;
+  logic  [UOD_BANK_W-1:0] arr_rd_bank;
+  logic  [ UOD_COL_W-1:0] arr_rd_col;
+  cw_t                    arr_rd_data;
+  logic                   arr_wr_en;
+  logic  [UOD_BANK_W-1:0] arr_wr_bank;
+  logic  [ UOD_COL_W-1:0] arr_wr_col;
+  cw_t                    arr_wr_data;
+
+  logic                   rmw_rd_valid;
+  logic  [           1:0] rmw_rd_src;
+  logic                   rmw_wr_valid;
+  logic  [UOD_BANK_W-1:0] rmw_wr_bank;
+  logic  [ UOD_COL_W-1:0] rmw_wr_col;
+  data_t                  rmw_wr_data;
+  logic                   rmw_wr_poison;
+  logic                   rmw_wr_host;
+
+  logic                   dec_res_valid;
+  logic  [           1:0] dec_res_src;
+  data_t                  dec_res_data;
+  logic                   dec_res_corr;
+  logic                   dec_res_ue;
+  logic                   host_rvalid;
+  data_t                  host_rdata;
+  logic                   host_rcorr;
+  logic                   host_rue;
+  logic  [ UOD_CHK_W-1:0] dec_last_syn;
+  logic  [ UOD_CHK_W-1:0] dec_last_chk;
+  logic                   dec_last_corr;
+  logic                   dec_last_ue;
+
+  uod_rmw u_rmw (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cmd_col_valid_p2(cmd_col_valid_p2),
+      .cmd_col_op_p2   (cmd_col_op_p2),
+      .cmd_col_bank_p2 (cmd_col_bank_p2),
+      .cmd_col_row_p2  (cmd_col_row_p2),
+      .cmd_col_col_p2  (cmd_col_col_p2),
+      .host_wdata      (host_wdata),
+      .host_wmask      (host_wmask),
+      .dec_res_valid   (dec_res_valid),
+      .dec_res_src     (dec_res_src),
+      .dec_res_data    (dec_res_data),
+      .dec_res_corr    (dec_res_corr),
+      .dec_res_ue      (dec_res_ue),
+      .ecs_col_req     (ecs_col_req),
+      .ecs_col_bank    (ecs_col_bank),
+      .ecs_col_row     (ecs_col_row),
+      .ecs_col_col     (ecs_col_col),
+      .rmw_ecs_col_gnt (rmw_ecs_col_gnt),
+      .reg_ecc_bypass  (reg_ecc_bypass),
+      .arr_rd_en       (arr_rd_en),
+      .arr_rd_bank     (arr_rd_bank),
+      .arr_rd_col      (arr_rd_col),
+      .rmw_rd_valid    (rmw_rd_valid),
+      .rmw_rd_src      (rmw_rd_src),
+      .rmw_wr_valid    (rmw_wr_valid),
+      .rmw_wr_bank     (rmw_wr_bank),
+      .rmw_wr_col      (rmw_wr_col),
+      .rmw_wr_data     (rmw_wr_data),
+      .rmw_wr_poison   (rmw_wr_poison),
+      .rmw_wr_host     (rmw_wr_host)
+  );
+
+  uod_dec u_dec (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rmw_rd_valid  (rmw_rd_valid),
+      .rmw_rd_src    (rmw_rd_src),
+      .arr_rd_data   (arr_rd_data),
+      .reg_ecc_bypass(reg_ecc_bypass),
+      .host_rvalid   (host_rvalid),
+      .host_rdata    (host_rdata),
+      .host_rcorr    (host_rcorr),
+      .host_rue      (host_rue),
+      .dec_res_valid (dec_res_valid),
+      .dec_res_src   (dec_res_src),
+      .dec_res_data  (dec_res_data),
+      .dec_res_corr  (dec_res_corr),
+      .dec_res_ue    (dec_res_ue),
+      .dec_last_syn  (dec_last_syn),
+      .dec_last_chk  (dec_last_chk),
+      .dec_last_corr (dec_last_corr),
+      .dec_last_ue   (dec_last_ue)
+  );
+
+  uod_enc u_enc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rmw_wr_valid   (rmw_wr_valid),
+      .rmw_wr_bank    (rmw_wr_bank),
+      .rmw_wr_col     (rmw_wr_col),
+      .rmw_wr_data    (rmw_wr_data),
+      .rmw_wr_poison  (rmw_wr_poison),
+      .rmw_wr_host    (rmw_wr_host),
+      .reg_chk_ovr_en (reg_chk_ovr_en),
+      .reg_chk_ovr_val(reg_chk_ovr_val),
+      .reg_inj_arm    (reg_inj_arm),
+      .reg_inj_two    (reg_inj_two),
+      .reg_inj_pos0   (reg_inj_pos0),
+      .reg_inj_pos1   (reg_inj_pos1),
+      .enc_inj_done   (enc_inj_done),
+      .arr_wr_en      (arr_wr_en),
+      .arr_wr_bank    (arr_wr_bank),
+      .arr_wr_col     (arr_wr_col),
+      .arr_wr_data    (arr_wr_data)
+  );
+
+  // ==========================================================================
+  // Array model
+  // ==========================================================================
+
+  cw_t                  array_mem[        key_t];
+  logic [UOD_ROW_W-1:0] open_row [UOD_NUM_BANKS];
+
+  function automatic key_t key_of(input int bank, input int col);
+    return {bank[UOD_BANK_W-1:0], open_row[bank], col[UOD_COL_W-1:0]};
+  endfunction
+
+  function automatic cw_t array_get(input key_t key);
+    return array_mem.exists(key) ? array_mem[key] : '0;
+  endfunction
+
+  // A read and a write of one codeword in the same cycle return the old data.
+  always @(posedge clk) begin
+    arr_rd_data <= arr_rd_en ? array_get(key_of(int'(arr_rd_bank), int'(arr_rd_col))) : 'x;
+    if (arr_wr_en) begin
+      array_mem[key_of(int'(arr_wr_bank), int'(arr_wr_col))] = arr_wr_data;
+    end
+  end
+
+  // ==========================================================================
+  // Reference model of the code
+  // ==========================================================================
+
+  function automatic logic [UOD_CHK_W-1:0] column(input int pos);
+    return UOD_H_COLS[pos*UOD_CHK_W+:UOD_CHK_W];
+  endfunction
+
+  function automatic logic [UOD_CHK_W-1:0] model_syndrome(input cw_t codeword);
+    logic [UOD_CHK_W-1:0] result = '0;
+    for (int pos = 0; pos < UOD_CW_W; pos++) begin
+      if (codeword[pos]) result ^= column(pos);
+    end
+    return result;
+  endfunction
+
+  function automatic cw_t model_encode(input data_t data, input logic poison);
+    cw_t codeword = {{UOD_CHK_W{1'b0}}, data};
+    codeword[UOD_CW_W-1:UOD_DATA_W] = model_syndrome(codeword) ^ (poison ? UOD_POISON_SYN : '0);
+    return codeword;
+  endfunction
+
+  // Position the decoder flips, -1 for a clean or uncorrectable codeword
+  function automatic int model_flip(input logic [UOD_CHK_W-1:0] syndrome);
+    if (syndrome == '0) return -1;
+    for (int pos = 0; pos < UOD_CW_W; pos++) begin
+      if (column(pos) == syndrome) return pos;
+    end
+    return -1;
+  endfunction
+
+  typedef struct {
+    data_t                corrected;
+    data_t                raw;
+    logic                 corr;
+    logic                 ue;
+    logic [UOD_CHK_W-1:0] syn;
+  } decoded_t;
+
+  function automatic decoded_t model_decode(input cw_t codeword);
+    decoded_t result;
+    int       flip;
+    result.syn       = model_syndrome(codeword);
+    result.raw       = codeword[UOD_DATA_W-1:0];
+    result.corrected = result.raw;
+    flip             = model_flip(result.syn);
+    result.corr      = flip >= 0;
+    result.ue        = (result.syn != '0) && flip < 0;
+    if (flip >= 0 && flip < UOD_DATA_W) result.corrected[flip] = ~result.corrected[flip];
+    return result;
+  endfunction
+
+  // ==========================================================================
+  // Scoreboard state
+  // ==========================================================================
+
+  typedef struct {
+    longint               due;
+    data_t                data;
+    logic                 corr;
+    logic                 ue;
+    logic [UOD_CHK_W-1:0] syn;
+    logic [UOD_CHK_W-1:0] chk;
+  } read_exp_t;
+
+  typedef struct {
+    longint due;
+    key_t   key;
+    cw_t    codeword;
+  } write_exp_t;
+
+  typedef struct {
+    int  bank;
+    int  col;
+    bit  stale;
+    cw_t read_cw;
+  } ecs_req_t;
+
+  cw_t                                    ref_cw              [key_t];
+  longint                                 last_write          [key_t];
+  read_exp_t                              read_q              [    $];
+  write_exp_t                             write_q             [    $];
+  read_exp_t                              ecs_res_q           [    $];
+  ecs_req_t                               ecs_q               [    $];
+  logic       [UOD_DATA_W+UOD_MASK_W-1:0] wdata_sched         [longint];
+  longint                                 inj_done_due        [    $];
+
+  longint                                 cycle = 0;
+  int                                     errors = 0;
+  int                                     checks = 0;
+  bit                                     model_bypass = 1'b0;
+  bit                                     model_ovr = 1'b0;
+  bit                                     model_inj = 1'b0;
+  longint                                 inj_clear_delay = 0;
+  longint                                 inj_clear_at = -1;
+  int                                     ecs_grants = 0;
+  int                                     ecs_writebacks = 0;
+
+  // Per-phase counts of what the decoder reported on the host port
+  string                                  phase = "reset";
+  int                                     host_reads = 0;
+  int                                     host_corr = 0;
+  int                                     host_ue = 0;
+
+  function automatic cw_t ref_get(input key_t key);
+    return ref_cw.exists(key) ? ref_cw[key] : '0;
+  endfunction
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  // ==========================================================================
+  // Monitor
+  // ==========================================================================
+
+  always @(posedge clk) begin : monitor
+    read_exp_t  expected;
+    write_exp_t expected_write;
+    if (!rst_n) begin
+      if (arr_wr_en || host_rvalid || dec_res_valid || enc_inj_done) fail("activity during reset");
+      ecs_col_req <= 1'b0;
+    end else begin
+      // Host reads
+      if (host_rvalid) begin
+        host_reads++;
+        host_corr += host_rcorr;
+        host_ue += host_rue;
+        if (read_q.size() == 0 || read_q[0].due != cycle) begin
+          fail("unexpected host read result");
+        end else begin
+          expected = read_q.pop_front();
+          checks++;
+          if (host_rdata !== expected.data || host_rcorr !== expected.corr ||
+              host_rue !== expected.ue) begin
+            fail($sformatf(
+                 "host read %h corr %b ue %b, expected %h corr %b ue %b",
+                 host_rdata,
+                 host_rcorr,
+                 host_rue,
+                 expected.data,
+                 expected.corr,
+                 expected.ue
+                 ));
+          end
+          if (dec_last_syn !== expected.syn || dec_last_chk !== expected.chk ||
+              dec_last_corr !== expected.corr || dec_last_ue !== expected.ue) begin
+            fail($sformatf(
+                 "last read capture syn %h chk %h, expected syn %h chk %h",
+                 dec_last_syn,
+                 dec_last_chk,
+                 expected.syn,
+                 expected.chk
+                 ));
+          end
+        end
+      end
+      if (read_q.size() != 0 && read_q[0].due <= cycle && !host_rvalid) begin
+        fail("host read result missing");
+        void'(read_q.pop_front());
+      end
+
+      // Array writes
+      if (arr_wr_en) begin
+        if (write_q.size() == 0 || write_q[0].due != cycle) begin
+          fail($sformatf("unexpected array write to bank %0d col %0d", arr_wr_bank, arr_wr_col));
+        end else begin
+          expected_write = write_q.pop_front();
+          checks++;
+          if (key_of(
+                  int'(arr_wr_bank), int'(arr_wr_col)
+              ) !== expected_write.key || arr_wr_data !== expected_write.codeword) begin
+            fail($sformatf(
+                 "array write %h to key %h, expected %h to key %h",
+                 arr_wr_data,
+                 key_of(
+                     int'(arr_wr_bank), int'(arr_wr_col)
+                 ),
+                 expected_write.codeword,
+                 expected_write.key
+                 ));
+          end
+        end
+      end
+      if (write_q.size() != 0 && write_q[0].due <= cycle && !arr_wr_en) begin
+        fail("array write missing");
+        void'(write_q.pop_front());
+      end
+
+      // ECS results
+      if (dec_res_valid && dec_res_src == UOD_SRC_ECS) begin
+        if (ecs_res_q.size() == 0 || ecs_res_q[0].due != cycle) begin
+          fail("unexpected ECS result");
+        end else begin
+          expected = ecs_res_q.pop_front();
+          checks++;
+          if (dec_res_data !== expected.data || dec_res_corr !== expected.corr ||
+              dec_res_ue !== expected.ue) begin
+            fail($sformatf(
+                 "ECS result %h corr %b ue %b, expected %h corr %b ue %b",
+                 dec_res_data,
+                 dec_res_corr,
+                 dec_res_ue,
+                 expected.data,
+                 expected.corr,
+                 expected.ue
+                 ));
+          end
+        end
+      end
+
+      // Injection pulses
+      if (enc_inj_done) begin
+        if (inj_done_due.size() == 0 || inj_done_due[0] != cycle) fail("unexpected injection");
+        else void'(inj_done_due.pop_front());
+        inj_clear_at = cycle + inj_clear_delay;
+      end
+      if (inj_done_due.size() != 0 && inj_done_due[0] < cycle) begin
+        fail("injection pulse missing");
+        void'(inj_done_due.pop_front());
+      end
+      if (cycle == inj_clear_at) reg_inj_arm <= 1'b0;
+
+      // ECS grants
+      if (rmw_ecs_col_gnt && cmd_col_valid_p2) fail("ECS granted in a host slot");
+      if (ecs_col_req && !cmd_col_valid_p2 && !rmw_ecs_col_gnt)
+        fail("free slot not granted to ECS");
+      if (rmw_ecs_col_gnt) begin
+        if (ecs_q.size() == 0) fail("grant without a request");
+        else ecs_granted(ecs_q.pop_front());
+      end
+      if (ecs_q.size() != 0) begin
+        ecs_col_req  <= 1'b1;
+        ecs_col_bank <= ecs_q[0].bank[UOD_BANK_W-1:0];
+        ecs_col_row  <= open_row[ecs_q[0].bank];
+        ecs_col_col  <= ecs_q[0].col[UOD_COL_W-1:0];
+      end else begin
+        ecs_col_req <= 1'b0;
+      end
+    end
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  // Expected result and write-back of a granted ECS read
+  function automatic void ecs_granted(input ecs_req_t request);
+    key_t      key = key_of(request.bank, request.col);
+    cw_t       current = request.stale ? request.read_cw : ref_get(key);
+    decoded_t  decoded = model_decode(current);
+    read_exp_t result;
+    ecs_grants++;
+    result.due  = cycle + 3;
+    result.data = model_bypass ? decoded.raw : decoded.corrected;
+    result.corr = decoded.corr;
+    result.ue   = decoded.ue;
+    result.syn  = decoded.syn;
+    result.chk  = current[UOD_CW_W-1:UOD_DATA_W];
+    ecs_res_q.push_back(result);
+    if (!request.stale && decoded.corr && !decoded.ue && !model_bypass) begin
+      write_exp_t write;
+      write.due      = cycle + 4;
+      write.key      = key;
+      write.codeword = model_encode(decoded.corrected, 1'b0);
+      write_q.push_back(write);
+      ref_cw[key] = write.codeword;
+      ecs_writebacks++;
+    end
+  endfunction
+
+  // Write data lane, random when no write is due
+  always @(negedge clk) begin
+    if (wdata_sched.exists(cycle)) begin
+      {host_wmask, host_wdata} = wdata_sched[cycle];
+      wdata_sched.delete(cycle);
+    end else begin
+      host_wdata = random_data();
+      host_wmask = 16'($urandom);
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus helpers
+  // ==========================================================================
+
+  function automatic data_t random_data();
+    return {$urandom, $urandom, $urandom, $urandom};
+  endfunction
+
+  function automatic data_t merge(input data_t old_data, input data_t new_data,
+                                  input logic [UOD_MASK_W-1:0] keep);
+    data_t result = new_data;
+    for (int byte_index = 0; byte_index < UOD_MASK_W; byte_index++) begin
+      if (keep[byte_index]) result[byte_index*8+:8] = old_data[byte_index*8+:8];
+    end
+    return result;
+  endfunction
+
+  // One idle cycle on the command lane
+  task automatic idle(input int count = 1);
+    repeat (count) begin
+      @(negedge clk);
+      cmd_col_valid_p2 = 1'b0;
+    end
+  endtask
+
+  // Backdoor write into the array and the model
+  function automatic void plant(input int bank, input int col, input cw_t codeword);
+    key_t key = key_of(bank, col);
+    if (last_write.exists(key) && cycle - last_write[key] < 6) fail("plant over a write in flight");
+    array_mem[key] = codeword;
+    ref_cw[key]    = codeword;
+  endfunction
+
+  function automatic bit can_read(input key_t key);
+    return !last_write.exists(key) || cycle - last_write[key] > WRITE_DUE;
+  endfunction
+
+  // Host column command in this cycle, with its expected outcome
+  task automatic issue(input logic [1:0] op, input int bank, input int col, input data_t data,
+                       input logic [UOD_MASK_W-1:0] mask);
+    key_t     key;
+    cw_t      codeword;
+    decoded_t old;
+    key              = key_of(bank, col);
+    cmd_col_valid_p2 = 1'b1;
+    cmd_col_op_p2    = op;
+    cmd_col_bank_p2  = bank[UOD_BANK_W-1:0];
+    cmd_col_row_p2   = open_row[bank];
+    cmd_col_col_p2   = col[UOD_COL_W-1:0];
+    codeword         = ref_get(key);
+    old              = model_decode(codeword);
+    if (op == UOD_COP_RD) begin
+      read_exp_t expected;
+      if (!can_read(key)) fail("testbench issued a read inside the write-to-read window");
+      expected.due  = cycle + READ_DUE;
+      expected.data = model_bypass ? old.raw : old.corrected;
+      expected.corr = old.corr;
+      expected.ue   = old.ue;
+      expected.syn  = old.syn;
+      expected.chk  = codeword[UOD_CW_W-1:UOD_DATA_W];
+      read_q.push_back(expected);
+    end else begin
+      write_exp_t write;
+      data_t      merged;
+      logic       poison;
+      wdata_sched[cycle+WDATA_DUE] = {mask, data};
+      if (op == UOD_COP_WR) begin
+        merged = data;
+        poison = 1'b0;
+      end else begin
+        merged = merge(model_bypass ? old.raw : old.corrected, data, mask);
+        poison = old.ue && mask != '0;
+      end
+      write.due      = cycle + WRITE_DUE;
+      write.key      = key;
+      write.codeword = model_encode(merged, poison);
+      if (model_ovr) write.codeword[UOD_CW_W-1:UOD_DATA_W] = reg_chk_ovr_val;
+      if (model_inj) begin
+        if (int'(reg_inj_pos0) < UOD_CW_W)
+          write.codeword[reg_inj_pos0] = ~write.codeword[reg_inj_pos0];
+        if (reg_inj_two && int'(reg_inj_pos1) < UOD_CW_W) begin
+          write.codeword[reg_inj_pos1] = ~write.codeword[reg_inj_pos1];
+        end
+        inj_done_due.push_back(write.due);
+        model_inj = 1'b0;
+      end
+      write_q.push_back(write);
+      ref_cw[key]     = write.codeword;
+      last_write[key] = cycle;
+    end
+  endtask
+
+  task automatic host_cmd(input logic [1:0] op, input int bank, input int col, input data_t data,
+                          input logic [UOD_MASK_W-1:0] mask);
+    @(negedge clk);
+    issue(op, bank, col, data, mask);
+  endtask
+
+  // Host read in this cycle whose outcome is given by the caller
+  task automatic read_expect(input int bank, input int col, input data_t data, input logic corr,
+                             input logic ue);
+    issue(UOD_COP_RD, bank, col, '0, '0);
+    read_q[$].data = data;
+    read_q[$].corr = corr;
+    read_q[$].ue   = ue;
+  endtask
+
+  task automatic drain();
+    idle(DRAIN_CYCLES);
+    while (read_q.size() != 0 || write_q.size() != 0 || ecs_q.size() != 0 || ecs_res_q.size() != 0)
+      idle();
+    idle(2);
+  endtask
+
+  task automatic start_phase(input string name);
+    drain();
+    phase      = name;
+    host_reads = 0;
+    host_corr  = 0;
+    host_ue    = 0;
+  endtask
+
+  function automatic int pick_flagged_pair(output int a, output int b);
+    decoded_t decoded;
+    do begin
+      a       = $urandom_range(UOD_DATA_W - 1);
+      b       = $urandom_range(UOD_DATA_W - 1);
+      decoded = model_decode((cw_t'(1) << a) ^ (cw_t'(1) << b));
+    end while (a == b || !decoded.ue);
+    return 0;
+  endfunction
+
+  // ==========================================================================
+  // Error tables from the table script
+  // ==========================================================================
+
+  logic [7:0] single_table[2*NUM_SINGLES];
+  logic [7:0] double_table[4*NUM_DOUBLES];
+
+  task automatic load_tables();
+    string single_path;
+    string double_path;
+    if (!$value$plusargs("ecc_single_table=%s", single_path))
+      $fatal(1, "+ecc_single_table missing");
+    if (!$value$plusargs("ecc_double_table=%s", double_path))
+      $fatal(1, "+ecc_double_table missing");
+    for (int index = 0; index < 2 * NUM_SINGLES; index++) single_table[index] = 'x;
+    for (int index = 0; index < 4 * NUM_DOUBLES; index++) double_table[index] = 'x;
+    $readmemh(single_path, single_table);
+    $readmemh(double_path, double_table);
+    if ($isunknown(single_table[2*NUM_SINGLES-1])) $fatal(1, "single table short: %s", single_path);
+    if ($isunknown(double_table[4*NUM_DOUBLES-1])) $fatal(1, "double table short: %s", double_path);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  // Every single-bit error, one read per cycle
+  task automatic test_singles();
+    start_phase("singles");
+    for (int pos = 0; pos < NUM_SINGLES; pos++) begin
+      int    bank = pos % UOD_NUM_BANKS;
+      int    col = pos / UOD_NUM_BANKS;
+      data_t data = random_data();
+      cw_t   codeword = model_encode(data, 1'b0);
+      if (single_table[2*pos] != pos || single_table[2*pos+1] != pos) begin
+        fail($sformatf(
+             "single table line %0d is %h %h", pos, single_table[2*pos], single_table[2*pos+1]));
+      end
+      if (model_flip(column(pos)) != pos) fail($sformatf("model does not correct bit %0d", pos));
+      codeword[pos] = ~codeword[pos];
+      @(negedge clk);
+      plant(bank, col, codeword);
+      read_expect(bank, col, data, 1'b1, 1'b0);
+    end
+    drain();
+    $display("singles: %0d of %0d corrected", host_corr, NUM_SINGLES);
+    if (host_reads != NUM_SINGLES || host_corr != NUM_SINGLES || host_ue != 0)
+      fail("singles count");
+  endtask
+
+  // Every double-bit pattern against the table, one read per cycle
+  task automatic test_doubles();
+    int index = 0;
+    int table_miscorrected = 0;
+    start_phase("doubles");
+    for (int a = 0; a < UOD_CW_W; a++) begin
+      for (int b = a + 1; b < UOD_CW_W; b++) begin
+        int    bank = index % UOD_NUM_BANKS;
+        int    col = (index / UOD_NUM_BANKS) % UOD_NUM_COLS;
+        data_t data = random_data();
+        cw_t   codeword = model_encode(data, 1'b0);
+        int    outcome = double_table[4*index+2];
+        int    pos = double_table[4*index+3];
+        data_t expected;
+        if (double_table[4*index] != a || double_table[4*index+1] != b || outcome > 1) begin
+          fail($sformatf("double table line %0d malformed", index));
+        end
+        codeword[a] = ~codeword[a];
+        codeword[b] = ~codeword[b];
+        expected    = codeword[UOD_DATA_W-1:0];
+        if (outcome == 1) begin
+          table_miscorrected++;
+          if (pos < UOD_DATA_W) expected[pos] = ~expected[pos];
+          if (model_flip(model_syndrome(codeword)) != pos) fail("model and table disagree");
+        end else if (model_flip(model_syndrome(codeword)) >= 0) begin
+          fail("model and table disagree");
+        end
+        @(negedge clk);
+        plant(bank, col, codeword);
+        read_expect(bank, col, expected, outcome == 1, outcome == 0);
+        index++;
+      end
+    end
+    drain();
+    $display("doubles: %0d read, %0d miscorrected, %0d flagged (table %0d miscorrected)",
+             host_reads, host_corr, host_ue, table_miscorrected);
+    if (host_reads != NUM_DOUBLES || host_corr + host_ue != NUM_DOUBLES ||
+        host_corr != table_miscorrected) begin
+      fail("doubles count");
+    end
+    if (host_corr > MISCORRECT_LIMIT) fail("more double-bit patterns miscorrected than the limit");
+  endtask
+
+  // Masked writes onto double errors and onto poisoned codewords
+  task automatic test_poison();
+    int a, b;
+    start_phase("poison");
+    for (int trial = 0; trial < 16; trial++) begin
+      int                    bank = trial;
+      int                    col = 3;
+      logic [UOD_MASK_W-1:0] keep = trial < 4 ? 16'h0000 : 16'($urandom) | 16'h0001;
+      cw_t                   codeword = model_encode(random_data(), 1'b0);
+      void'(pick_flagged_pair(a, b));
+      codeword[a] = ~codeword[a];
+      codeword[b] = ~codeword[b];
+      idle();
+      plant(bank, col, codeword);
+      host_cmd(UOD_COP_WRM, bank, col, random_data(), keep);
+      idle(5);
+      host_cmd(UOD_COP_RD, bank, col, '0, '0);
+      if (read_q[$].ue !== (keep != '0)) fail("poison model");
+
+      // A second masked write keeps the poison, a full write clears it
+      host_cmd(UOD_COP_WRM, bank, col, random_data(), 16'h8000);
+      idle(trial % 4);
+      host_cmd(UOD_COP_WRM, bank, col, random_data(), 16'h0100);
+      idle(5);
+      host_cmd(UOD_COP_RD, bank, col, '0, '0);
+      host_cmd(UOD_COP_WR, bank, col, random_data(), 16'hFFFF);
+      idle(5);
+      host_cmd(UOD_COP_RD, bank, col, '0, '0);
+      if (read_q[$].ue !== 1'b0) fail("full write left poison");
+    end
+    drain();
+    $display("poison: %0d reads, %0d flagged", host_reads, host_ue);
+  endtask
+
+  // WR or WRM followed by WRM to the same codeword at gaps 1 to 8
+  task automatic test_forwarding_sweep();
+    start_phase("forwarding");
+    for (int first_wrm = 0; first_wrm < 2; first_wrm++) begin
+      for (int gap = 1; gap <= 8; gap++) begin
+        for (int variant = 0; variant < 4; variant++) begin
+          int                    bank = (gap * 4 + variant) % UOD_NUM_BANKS;
+          int                    col = 10 + first_wrm;
+          int                    other = (bank + 9) % UOD_NUM_BANKS;
+          logic [UOD_MASK_W-1:0] first_keep = first_wrm ? 16'h00FF << (variant * 2) : 16'h0000;
+          logic [UOD_MASK_W-1:0] second_keep;
+          second_keep = first_wrm ? ~first_keep | 16'h0001 : 16'h5555 << (variant % 2);
+          if (second_keep == 16'hFFFF) second_keep = 16'h7FFF;
+          idle();
+          plant(bank, col, model_encode(random_data(), 1'b0));
+          if (variant == 3) begin
+            cw_t codeword = model_encode(random_data(), 1'b0);
+            codeword[variant*17] = ~codeword[variant*17];
+            plant(bank, col, codeword);
+          end
+          idle(5);
+          host_cmd(first_wrm ? UOD_COP_WRM : UOD_COP_WR, bank, col, random_data(), first_keep);
+          for (int filler = 1; filler < gap; filler++) begin
+            host_cmd(UOD_COP_RD, other, filler, '0, '0);
+          end
+          host_cmd(UOD_COP_WRM, bank, col, random_data(), second_keep);
+          idle(5);
+          host_cmd(UOD_COP_RD, bank, col, '0, '0);
+        end
+      end
+    end
+    drain();
+    $display("forwarding: sweep of gaps 1 to 8 done, %0d reads", host_reads);
+  endtask
+
+  // Random same-codeword writes at one command per cycle
+  task automatic test_random_stream(input int length);
+    int banks[3] = '{0, 5, 0};
+    int cols [3] = '{20, 20, 21};
+    start_phase("random");
+    for (int step = 0; step < length; step++) begin
+      int                    target = $urandom_range(2);
+      key_t                  key = key_of(banks[target], cols[target]);
+      int                    choice = $urandom_range(99);
+      logic [UOD_MASK_W-1:0] keep;
+      case ($urandom_range(
+          3
+      ))
+        0: keep = '0;
+        1: keep = 16'hFFFF;
+        default: keep = 16'($urandom);
+      endcase
+      if (choice < 3) begin
+        // Quiet spell with a planted error on a settled codeword
+        idle(6);
+        if (can_read(key)) begin
+          cw_t codeword = ref_get(key);
+          if (model_syndrome(codeword) == '0) begin
+            if ($urandom_range(3) == 0) begin
+              int a, b;
+              void'(pick_flagged_pair(a, b));
+              codeword[a] = ~codeword[a];
+              codeword[b] = ~codeword[b];
+            end else begin
+              int pos = $urandom_range(UOD_CW_W - 1);
+              codeword[pos] = ~codeword[pos];
+            end
+            plant(banks[target], cols[target], codeword);
+          end
+        end
+      end else if (choice < 20 && can_read(key)) begin
+        host_cmd(UOD_COP_RD, banks[target], cols[target], '0, '0);
+      end else if (choice < 45) begin
+        host_cmd(UOD_COP_WR, banks[target], cols[target], random_data(), keep);
+      end else begin
+        host_cmd(UOD_COP_WRM, banks[target], cols[target], random_data(), keep);
+      end
+    end
+    idle(6);
+    for (int target = 0; target < 3; target++)
+      host_cmd(UOD_COP_RD, banks[target], cols[target], '0, '0);
+    drain();
+    $display("random: %0d commands, %0d reads, %0d corrected, %0d flagged", length, host_reads,
+             host_corr, host_ue);
+  endtask
+
+  // Read five cycles after a write to the same codeword
+  task automatic test_read_after_write();
+    start_phase("read after write");
+    for (int trial = 0; trial < 32; trial++) begin
+      int bank = trial;
+      int col = 30;
+      host_cmd(trial % 2 ? UOD_COP_WRM : UOD_COP_WR, bank, col, random_data(), 16'($urandom));
+      idle(UOD_COL_WR_OFS - UOD_COL_RD_OFS);
+      host_cmd(UOD_COP_RD, bank, col, '0, '0);
+    end
+    drain();
+    $display("read after write: %0d reads at gap 5", host_reads);
+  endtask
+
+  // Check-bit override, host writes only
+  task automatic test_override();
+    start_phase("override");
+    reg_chk_ovr_val = 8'h5A;
+    reg_chk_ovr_en  = 1'b1;
+    model_ovr       = 1'b1;
+    for (int trial = 0; trial < 8; trial++) begin
+      host_cmd(trial % 2 ? UOD_COP_WRM : UOD_COP_WR, trial, 40, random_data(), 16'h00F0);
+    end
+    // ECS write-back during the override keeps its computed check bits
+    begin
+      cw_t codeword = model_encode(random_data(), 1'b0);
+      codeword[77] = ~codeword[77];
+      idle();
+      plant(20, 40, codeword);
+      ecs_q.push_back('{bank: 20, col: 40, stale: 1'b0, read_cw: '0});
+    end
+    drain();
+    reg_chk_ovr_en = 1'b0;
+    model_ovr      = 1'b0;
+    for (int trial = 0; trial < 8; trial++) host_cmd(UOD_COP_RD, trial, 40, '0, '0);
+    host_cmd(UOD_COP_RD, 20, 40, '0, '0);
+    drain();
+    $display("override: %0d reads, %0d corrected, %0d flagged", host_reads, host_corr, host_ue);
+  endtask
+
+  // One- and two-bit injection on the next host write
+  task automatic arm_injection(input int pos0, input int pos1, input bit two, input int delay);
+    idle(6);
+    reg_inj_pos0    = pos0[7:0];
+    reg_inj_pos1    = pos1[7:0];
+    reg_inj_two     = two;
+    inj_clear_delay = delay;
+    reg_inj_arm     = 1'b1;
+    model_inj       = 1'b1;
+  endtask
+
+  task automatic test_injection();
+    int cases[8][3] = '{
+        '{5, 0, 0},
+        '{130, 0, 0},
+        '{3, 100, 1},
+        '{0, 120, 1},
+        '{200, 0, 0},
+        '{64, 250, 1},
+        '{135, 128, 1},
+        '{127, 1, 1}
+    };
+    start_phase("injection");
+    for (int trial = 0; trial < 8; trial++) begin
+      int bank = trial;
+      arm_injection(cases[trial][0], cases[trial][1], cases[trial][2], trial % 4);
+      if (trial == 2) begin
+        // An ECS write-back while armed is not injected
+        cw_t codeword = model_encode(random_data(), 1'b0);
+        codeword[9] = ~codeword[9];
+        plant(21, 50, codeword);
+        ecs_q.push_back('{bank: 21, col: 50, stale: 1'b0, read_cw: '0});
+        idle(8);
+      end
+      host_cmd(trial % 3 == 1 ? UOD_COP_WRM : UOD_COP_WR, bank, 50, random_data(), 16'h0F00);
+      host_cmd(UOD_COP_WR, bank, 51, random_data(), '0);
+      host_cmd(UOD_COP_WRM, bank, 52, random_data(), 16'h000F);
+      host_cmd(UOD_COP_WR, bank, 53, random_data(), '0);
+      idle(8);
+      if (reg_inj_arm) fail("arm bit never cleared");
+      for (int col = 50; col < 54; col++) host_cmd(UOD_COP_RD, bank, col, '0, '0);
+    end
+    drain();
+    if (inj_done_due.size() != 0) fail("injection pulses missing at the end");
+    $display("injection: %0d reads, %0d corrected, %0d flagged", host_reads, host_corr, host_ue);
+  endtask
+
+  // Decoder bypass
+  task automatic test_bypass();
+    int a, b;
+    start_phase("bypass");
+    reg_ecc_bypass = 1'b1;
+    model_bypass   = 1'b1;
+    for (int trial = 0; trial < 8; trial++) begin
+      cw_t codeword = model_encode(random_data(), 1'b0);
+      if (trial % 2 == 0) begin
+        codeword[trial*15] = ~codeword[trial*15];
+      end else begin
+        void'(pick_flagged_pair(a, b));
+        codeword[a] = ~codeword[a];
+        codeword[b] = ~codeword[b];
+      end
+      idle();
+      plant(trial, 60, codeword);
+      plant(trial, 61, codeword);
+      plant(trial + 16, 60, codeword);
+      host_cmd(UOD_COP_RD, trial, 60, '0, '0);
+      host_cmd(UOD_COP_WRM, trial, 61, random_data(), 16'hF0F0);
+      ecs_q.push_back('{bank: trial + 16, col: 60, stale: 1'b0, read_cw: '0});
+    end
+    drain();
+    reg_ecc_bypass = 1'b0;
+    model_bypass   = 1'b0;
+    for (int trial = 0; trial < 8; trial++) begin
+      host_cmd(UOD_COP_RD, trial, 61, '0, '0);
+      host_cmd(UOD_COP_RD, trial + 16, 60, '0, '0);
+    end
+    drain();
+    $display("bypass: %0d reads, %0d corrected, %0d flagged", host_reads, host_corr, host_ue);
+  endtask
+
+  // ECS reads among host traffic, write-back of corrected codewords only
+  task automatic test_ecs(input int count);
+    int planted_single = 0;
+    int grants_before = ecs_grants;
+    int writebacks_before = ecs_writebacks;
+    start_phase("ecs");
+    idle();
+    for (int index = 0; index < count; index++) begin
+      int  bank = 16 + index % 16;
+      int  col = index / 16;
+      cw_t codeword = model_encode(random_data(), 1'b0);
+      case (index % 6)
+        1, 2: begin
+          int pos = $urandom_range(UOD_CW_W - 1);
+          codeword[pos] = ~codeword[pos];
+          planted_single++;
+        end
+        3: begin
+          int a, b;
+          void'(pick_flagged_pair(a, b));
+          codeword[a] = ~codeword[a];
+          codeword[b] = ~codeword[b];
+        end
+        4: begin
+          codeword[0]   = ~codeword[0];
+          codeword[120] = ~codeword[120];
+        end
+        5: codeword = model_encode(random_data(), 1'b1);
+        default: ;
+      endcase
+      plant(bank, col, codeword);
+      ecs_q.push_back('{bank: bank, col: col, stale: 1'b0, read_cw: '0});
+    end
+    while (ecs_q.size() != 0) begin
+      int   bank = $urandom_range(15);
+      int   col = $urandom_range(7);
+      key_t key = key_of(bank, col);
+      int   choice = $urandom_range(99);
+      if (choice < 30) idle();
+      else if (choice < 55 && can_read(key)) host_cmd(UOD_COP_RD, bank, col, '0, '0);
+      else if (choice < 75) host_cmd(UOD_COP_WR, bank, col, random_data(), '0);
+      else host_cmd(UOD_COP_WRM, bank, col, random_data(), 16'($urandom));
+    end
+    drain();
+    $display("ecs: %0d grants, %0d write-backs, %0d codewords with one flipped bit",
+             ecs_grants - grants_before, ecs_writebacks - writebacks_before, planted_single);
+
+    // Host write to the codeword issued before the ECS read but landing after it
+    for (int landing = -1; landing <= 3; landing++) begin
+      int  bank = 30;
+      int  col = 60 + (landing + 1) % 4;
+      cw_t codeword = model_encode(random_data(), 1'b0);
+      codeword[33] = ~codeword[33];
+      idle(6);
+      plant(bank, col, codeword);
+      host_cmd(UOD_COP_WR, bank, col, random_data(), '0);
+      idle(3 - landing);
+      ecs_q.push_back('{bank: bank, col: col, stale: landing >= 0, read_cw: codeword});
+      idle(8);
+      host_cmd(UOD_COP_RD, bank, col, '0, '0);
+      drain();
+    end
+    $display("ecs: host writes landing after the ECS read win");
+  endtask
+
+  // Reset in mid-traffic, then a read in the first cycle after it ends
+  task automatic test_reset();
+    start_phase("reset");
+    for (int step = 0; step < 6; step++) begin
+      host_cmd(step % 2 ? UOD_COP_WR : UOD_COP_RD, step, 62, random_data(), '0);
+    end
+    @(negedge clk);
+    rst_n            = 1'b0;
+    cmd_col_valid_p2 = 1'b0;
+    read_q.delete();
+    write_q.delete();
+    ecs_res_q.delete();
+    wdata_sched.delete();
+    repeat (3) @(negedge clk);
+    // Writes that were in flight are lost, so the model takes the array
+    foreach (ref_cw[key]) ref_cw[key] = array_get(key);
+    last_write.delete();
+    @(negedge clk);
+    rst_n = 1'b1;
+    issue(UOD_COP_RD, 1, 62, '0, '0);
+    host_cmd(UOD_COP_WRM, 2, 62, random_data(), 16'h00FF);
+    idle(5);
+    host_cmd(UOD_COP_RD, 2, 62, '0, '0);
+    drain();
+    $display("reset: %0d reads after reset", host_reads);
+  endtask
+
+  // Array against the model
+  task automatic check_array();
+    int compared = 0;
+    foreach (ref_cw[key]) begin
+      compared++;
+      if (array_get(key) !== ref_cw[key]) begin
+        fail($sformatf("array key %h holds %h, model %h", key, array_get(key), ref_cw[key]));
+      end
+    end
+    foreach (array_mem[key]) begin
+      if (!ref_cw.exists(key)) fail($sformatf("array key %h written behind the model", key));
+    end
+    $display("array: %0d codewords match the model", compared);
+  endtask
+
+  initial begin
+    int seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    for (int bank = 0; bank < UOD_NUM_BANKS; bank++) open_row[bank] = 17'(bank * 4099 + 7);
+    load_tables();
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    idle(2);
+
+    test_singles();
+    test_doubles();
+    test_poison();
+    test_forwarding_sweep();
+    test_random_stream(3000);
+    test_read_after_write();
+    test_override();
+    test_injection();
+    test_bypass();
+    test_ecs(240);
+    test_reset();
+    drain();
+    check_array();
+
+    $display("%0d checks, %0d errors, %0d cycles", checks, errors, cycle);
+    if (errors != 0) $fatal(1, "TEST FAILED");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
