@@ -171,7 +171,7 @@ module uod_cmd (
       localparam integer BANK_INDEX = bank;
       localparam [UOD_BA_W-1:0] BANK_BA = BANK_INDEX[UOD_BA_W-1:0];
 
-      assign cmd_row_onehot_p1[bank] = (cmd_row_bank_p1 == bank);
+      assign cmd_row_onehot_p1[bank]  = (cmd_row_bank_p1 == bank);
       assign cmd_row_sb_mask_p1[bank] = (cmd_row_bank_p1[UOD_BA_W-1:0] == BANK_BA);
     end
   endgenerate
@@ -186,7 +186,7 @@ module uod_cmd (
   // ==========================================================================
 
   reg  [UOD_NUM_BANKS-1:0] cmd_open_q;
-  reg  [    UOD_ROW_W-1:0] cmd_open_row_q       [0:UOD_NUM_BANKS-1];
+  reg  [    UOD_ROW_W-1:0] cmd_open_row_q    [0:UOD_NUM_BANKS-1];
   reg  [UOD_NUM_BANKS-1:0] cmd_slot_cover_p2;
   wire [UOD_NUM_BANKS-1:0] cmd_busy_p1;
   wire                     cmd_init_done_p1;
@@ -323,8 +323,8 @@ module uod_cmd (
     cmd_row_slot_op_p1   = UOD_SLOT_REFAB;
     cmd_row_slot_bank_p1 = {UOD_BANK_W{1'b0}};
     case (cmd_row_op_p1)
-      UOD_ROP_PRE:   cmd_row_aop_p1 = UOD_AOP_PRE;
-      UOD_ROP_PREA:  cmd_row_aop_p1 = UOD_AOP_PREA;
+      UOD_ROP_PRE:  cmd_row_aop_p1 = UOD_AOP_PRE;
+      UOD_ROP_PREA: cmd_row_aop_p1 = UOD_AOP_PREA;
       UOD_ROP_REFSB: begin
         cmd_row_slot_op_p1   = UOD_SLOT_REFSB;
         cmd_row_slot_bank_p1 = {{UOD_BG_W{1'b0}}, cmd_row_bank_p1[UOD_BA_W-1:0]};
@@ -333,8 +333,8 @@ module uod_cmd (
         cmd_row_slot_op_p1   = UOD_SLOT_RFM;
         cmd_row_slot_bank_p1 = cmd_row_bank_p1;
       end
-      UOD_ROP_ECSM:  cmd_row_slot_op_p1 = UOD_SLOT_ECSM;
-      default:       ;
+      UOD_ROP_ECSM: cmd_row_slot_op_p1 = UOD_SLOT_ECSM;
+      default:      ;
     endcase
   end
 
@@ -419,10 +419,10 @@ module uod_cmd (
   // Sticky flags and first-violation latch
   // ==========================================================================
 
-  reg [UOD_NUM_VIOL-1:0] cmd_viol_set;
-  reg                    cmd_first_take;
-  reg [     CLASS_W-1:0] cmd_first_class;
-  reg [  UOD_BANK_W-1:0] cmd_first_bank;
+  reg  [UOD_NUM_VIOL-1:0] cmd_viol_set;
+  reg                     cmd_first_take;
+  reg  [     CLASS_W-1:0] cmd_first_class;
+  reg  [  UOD_BANK_W-1:0] cmd_first_bank;
   wire [UOD_NUM_VIOL-1:0] cmd_viol_kept;
   wire [UOD_NUM_VIOL-1:0] cmd_viol_next;
 
@@ -438,9 +438,9 @@ module uod_cmd (
     cmd_viol_set[UOD_VIOL_BACKOFF] = mit_bo_viol_valid;
     cmd_viol_set[UOD_VIOL_REFRESH] = ref_ref_viol_valid;
 
-    cmd_first_take  = 1'b1;
+    cmd_first_take = 1'b1;
     cmd_first_class = UOD_VIOL_SPACING;
-    cmd_first_bank  = {UOD_BANK_W{1'b0}};
+    cmd_first_bank = {UOD_BANK_W{1'b0}};
     if (cmd_row_viol_p1 & (!cmd_col_viol_p1 | (cmd_row_class_p1 <= cmd_col_class_p1))) begin
       cmd_first_class = cmd_row_class_p1;
       cmd_first_bank  = cmd_row_viol_bank_p1;

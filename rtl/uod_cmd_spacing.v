@@ -56,19 +56,19 @@ module uod_cmd_spacing (
   localparam [SINCE_W-1:0] SINCE_ONE = {{(SINCE_W - 1) {1'b0}}, 1'b1};
   localparam integer FAW_DEPTH = 4;
 
-  integer index;
+  integer                index;
 
   // ==========================================================================
   // Check-cycle decode
   // ==========================================================================
 
-  wire [UOD_BG_W-1:0] cmd_row_bg_p1;
-  wire [UOD_BG_W-1:0] cmd_col_bg_p1;
-  wire                cmd_col_rd_p1;
-  wire                cmd_col_wrm_p1;
-  wire                cmd_act_take_p1;
-  wire                cmd_rd_take_p1;
-  wire                cmd_write_take_p1;
+  wire    [UOD_BG_W-1:0] cmd_row_bg_p1;
+  wire    [UOD_BG_W-1:0] cmd_col_bg_p1;
+  wire                   cmd_col_rd_p1;
+  wire                   cmd_col_wrm_p1;
+  wire                   cmd_act_take_p1;
+  wire                   cmd_rd_take_p1;
+  wire                   cmd_write_take_p1;
 
   assign cmd_row_bg_p1     = cmd_row_bank_p1[UOD_BANK_W-1:UOD_BA_W];
   assign cmd_col_bg_p1     = cmd_col_bank_p1[UOD_BANK_W-1:UOD_BA_W];
@@ -82,18 +82,22 @@ module uod_cmd_spacing (
   // Per-bank counters and checks
   // ==========================================================================
 
-  reg  [SINCE_W-1:0] cmd_act_since_q  [0:UOD_NUM_BANKS-1];
-  reg  [SINCE_W-1:0] cmd_pre_since_q  [0:UOD_NUM_BANKS-1];
-  reg  [SINCE_W-1:0] cmd_rd_since_q   [0:UOD_NUM_BANKS-1];
-  reg  [SINCE_W-1:0] cmd_wr_since_q   [0:UOD_NUM_BANKS-1];
+  reg  [SINCE_W-1:0] cmd_act_since_q   [0:UOD_NUM_BANKS-1];
+  reg  [SINCE_W-1:0] cmd_pre_since_q   [0:UOD_NUM_BANKS-1];
+  reg  [SINCE_W-1:0] cmd_rd_since_q    [0:UOD_NUM_BANKS-1];
+  reg  [SINCE_W-1:0] cmd_wr_since_q    [0:UOD_NUM_BANKS-1];
 
   wire [       31:0] cmd_close_mask_p1;
   wire [       31:0] cmd_open_mask_p1;
   wire [       31:0] cmd_rcd_mask_p1;
+  wire [       31:0] cmd_rrd_l_mask_p1;
 
   genvar bank;
   generate
     for (bank = 0; bank < UOD_NUM_BANKS; bank = bank + 1) begin : g_bank
+      localparam integer BANK_INDEX = bank;
+      localparam [UOD_BG_W-1:0] BANK_BG = BANK_INDEX[UOD_BANK_W-1:UOD_BA_W];
+
       wire cmd_act_here_p1;
       wire cmd_pre_here_p1;
       wire cmd_rd_here_p1;
@@ -116,6 +120,10 @@ module uod_cmd_spacing (
           (cmd_row_act_p1 & (cmd_act_since_q[bank] < reg_t_rc));
 
       assign cmd_rcd_mask_p1[bank] = (cmd_act_since_q[bank] < reg_t_rcd);
+
+      // tRRD_L counts only ACTs to the other banks of the group
+      assign cmd_rrd_l_mask_p1[bank] = (cmd_row_bg_p1 == BANK_BG) &
+          (cmd_row_bank_p1 != bank) & (cmd_act_since_q[bank] < reg_t_rrd_l);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -141,12 +149,12 @@ module uod_cmd_spacing (
   // Per-bank-group counters and checks
   // ==========================================================================
 
-  reg  [SINCE_W-1:0] cmd_grp_act_since_q[0:UOD_NUM_BG-1];
-  reg  [SINCE_W-1:0] cmd_grp_rd_since_q [0:UOD_NUM_BG-1];
-  reg  [SINCE_W-1:0] cmd_grp_wr_since_q [0:UOD_NUM_BG-1];
+  reg [SINCE_W-1:0] cmd_grp_act_since_q[0:UOD_NUM_BG-1];
+  reg [SINCE_W-1:0] cmd_grp_rd_since_q[0:UOD_NUM_BG-1];
+  reg [SINCE_W-1:0] cmd_grp_wr_since_q[0:UOD_NUM_BG-1];
 
-  wire [ UOD_NUM_BG-1:0] cmd_rrd_hit_p1;
-  wire [ UOD_NUM_BG-1:0] cmd_ccd_hit_p1;
+  wire [UOD_NUM_BG-1:0] cmd_rrd_hit_p1;
+  wire [UOD_NUM_BG-1:0] cmd_ccd_hit_p1;
 
   genvar group;
   generate
@@ -159,9 +167,7 @@ module uod_cmd_spacing (
       assign cmd_row_same_p1 = (cmd_row_bg_p1 == group);
       assign cmd_col_same_p1 = (cmd_col_bg_p1 == group);
 
-      assign cmd_rrd_hit_p1[group] = cmd_row_same_p1 ?
-          (cmd_grp_act_since_q[group] < reg_t_rrd_l) :
-          (cmd_grp_act_since_q[group] < reg_t_rrd_s);
+      assign cmd_rrd_hit_p1[group] = ~cmd_row_same_p1 & (cmd_grp_act_since_q[group] < reg_t_rrd_s);
 
       // Minimum gap from the last RD and from the last write in this group
       assign cmd_rd_min_p1 = cmd_col_rd_p1 ? (cmd_col_same_p1 ? reg_t_ccd_l : reg_t_ccd_s) :
@@ -225,7 +231,7 @@ module uod_cmd_spacing (
   wire cmd_act_group_viol_p1;
 
   assign cmd_act_group_viol_p1 = cmd_row_act_p1 &
-      ((|cmd_rrd_hit_p1) | (cmd_faw_since_q[FAW_DEPTH-1] < reg_t_faw));
+      ((|cmd_rrd_hit_p1) | (|cmd_rrd_l_mask_p1) | (cmd_faw_since_q[FAW_DEPTH-1] < reg_t_faw));
 
   assign cmd_row_space_mask_p1 = cmd_row_cover_p1 &
       (cmd_row_close_p1 ? cmd_close_mask_p1 :
