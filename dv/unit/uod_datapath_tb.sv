@@ -27,7 +27,7 @@ module uod_datapath_tb;
   // ==========================================================================
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #5 clk = ~clk;
 
@@ -1049,6 +1049,8 @@ module uod_datapath_tb;
     for (int bank = 0; bank < UOD_NUM_BANKS; bank++) open_row[bank] = 17'(bank * 4099 + 7);
     load_tables();
 
+    // Reset by an edge, so that flops from a random start state see it
+    #1 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     idle(2);
