@@ -1,0 +1,165 @@
+// ============================================================================
+// uod_ref.v : refresh scheduler, maintenance slots and lane B
+// ============================================================================
+
+module uod_ref (
+    input wire clk,
+    input wire rst_n,
+
+    // Slot commands (cycle 2)
+    input wire       cmd_slot_valid_p2,
+    input wire [1:0] cmd_slot_op_p2,
+    input wire [4:0] cmd_slot_bank_p2,
+
+    // Configuration
+    input wire [11:0] reg_t_rfcab,
+    input wire [11:0] reg_t_rfcsb,
+    input wire [11:0] reg_t_rfm,
+    input wire [11:0] reg_t_ecsm,
+    input wire [15:0] reg_t_refi,
+    input wire [ 4:0] reg_ref_sel,
+    input wire        reg_ref_init_short,
+    input wire [ 3:0] reg_ref_init_k,
+    input wire        row_init_done,
+
+    // Mitigation
+    input  wire [31:0] mit_pending,
+    input  wire [31:0] mit_proact,
+    input  wire [31:0] mit_any,
+    input  wire [31:0] mit_step_busy,
+    output wire        ref_mit_go,
+    output wire [ 4:0] ref_mit_go_bank,
+    output wire [ 1:0] ref_mit_go_kind,
+    input  wire        mit_lb_req,
+    input  wire [ 2:0] mit_lb_op,
+    input  wire [ 4:0] mit_lb_bank,
+    input  wire [17:0] mit_lb_prow,
+    input  wire        mit_lb_reset,
+    output wire        ref_lb_mit_gnt,
+
+    // ECS
+    input  wire        ecs_want,
+    input  wire [ 4:0] ecs_bank,
+    input  wire        ecs_busy,
+    input  wire        ecs_done,
+    output wire        ref_ecs_go,
+    output wire        ref_ecs_go_manual,
+    output wire [11:0] ref_ecs_go_budget,
+    input  wire        ecs_lb_req,
+    input  wire [ 2:0] ecs_lb_op,
+    input  wire [ 4:0] ecs_lb_bank,
+    input  wire [17:0] ecs_lb_prow,
+    output wire        ref_lb_ecs_gnt,
+
+    // Array lane B
+    output wire        arr_b_valid,
+    output wire [ 2:0] arr_b_op,
+    output wire [ 4:0] arr_b_bank,
+    output wire [17:0] arr_b_prow,
+    output wire        ref_lb_reset,
+
+    // Status
+    output wire [31:0] ref_busy,
+    output wire        ref_init_done,
+    output wire        ref_ref_viol_valid,
+    output wire [ 4:0] ref_ref_viol_bank,
+    output wire [ 3:0] ref_sel_credit,
+    output wire [13:0] ref_sel_ptr
+);
+
+  wire [ 31:0] credit_at_min;
+  wire [447:0] group_ptr;
+  wire [ 31:0] slot_ref_need;
+  wire         lb_ref_gnt;
+  wire [  4:0] lb_ref_gnt_bank;
+
+  // ==========================================================================
+  // Slots and admission
+  // ==========================================================================
+
+  uod_ref_slot u_slot (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cmd_slot_valid_p2(cmd_slot_valid_p2),
+      .cmd_slot_op_p2   (cmd_slot_op_p2),
+      .cmd_slot_bank_p2 (cmd_slot_bank_p2),
+      .reg_t_rfcab      (reg_t_rfcab),
+      .reg_t_rfcsb      (reg_t_rfcsb),
+      .reg_t_rfm        (reg_t_rfm),
+      .reg_t_ecsm       (reg_t_ecsm),
+      .credit_at_min    (credit_at_min),
+      .slot_ref_need    (slot_ref_need),
+      .lb_ref_gnt       (lb_ref_gnt),
+      .lb_ref_gnt_bank  (lb_ref_gnt_bank),
+      .mit_pending      (mit_pending),
+      .mit_proact       (mit_proact),
+      .mit_any          (mit_any),
+      .mit_step_busy    (mit_step_busy),
+      .ref_mit_go       (ref_mit_go),
+      .ref_mit_go_bank  (ref_mit_go_bank),
+      .ref_mit_go_kind  (ref_mit_go_kind),
+      .ecs_want         (ecs_want),
+      .ecs_bank         (ecs_bank),
+      .ecs_busy         (ecs_busy),
+      .ecs_done         (ecs_done),
+      .ref_ecs_go       (ref_ecs_go),
+      .ref_ecs_go_manual(ref_ecs_go_manual),
+      .ref_ecs_go_budget(ref_ecs_go_budget),
+      .ref_busy         (ref_busy)
+  );
+
+  // ==========================================================================
+  // Credit and pointers
+  // ==========================================================================
+
+  uod_ref_credit u_credit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .timer_en          (ref_init_done),
+      .reg_t_refi        (reg_t_refi),
+      .ref_exec_valid    (lb_ref_gnt),
+      .ref_exec_bank     (lb_ref_gnt_bank),
+      .credit_at_min     (credit_at_min),
+      .group_ptr         (group_ptr),
+      .ref_ref_viol_valid(ref_ref_viol_valid),
+      .ref_ref_viol_bank (ref_ref_viol_bank),
+      .reg_ref_sel       (reg_ref_sel),
+      .ref_sel_credit    (ref_sel_credit),
+      .ref_sel_ptr       (ref_sel_ptr)
+  );
+
+  // ==========================================================================
+  // Lane B
+  // ==========================================================================
+
+  uod_ref_laneb u_laneb (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .row_init_done     (row_init_done),
+      .reg_ref_init_short(reg_ref_init_short),
+      .reg_ref_init_k    (reg_ref_init_k),
+      .ref_init_done     (ref_init_done),
+      .slot_ref_need     (slot_ref_need),
+      .mit_pending       (mit_pending),
+      .group_ptr         (group_ptr),
+      .lb_ref_gnt        (lb_ref_gnt),
+      .lb_ref_gnt_bank   (lb_ref_gnt_bank),
+      .mit_lb_req        (mit_lb_req),
+      .mit_lb_op         (mit_lb_op),
+      .mit_lb_bank       (mit_lb_bank),
+      .mit_lb_prow       (mit_lb_prow),
+      .mit_lb_reset      (mit_lb_reset),
+      .ref_lb_mit_gnt    (ref_lb_mit_gnt),
+      .ecs_lb_req        (ecs_lb_req),
+      .ecs_lb_op         (ecs_lb_op),
+      .ecs_lb_bank       (ecs_lb_bank),
+      .ecs_lb_prow       (ecs_lb_prow),
+      .ref_lb_ecs_gnt    (ref_lb_ecs_gnt),
+      .arr_b_valid       (arr_b_valid),
+      .arr_b_op          (arr_b_op),
+      .arr_b_bank        (arr_b_bank),
+      .arr_b_prow        (arr_b_prow),
+      .ref_lb_reset      (ref_lb_reset)
+  );
+
+endmodule
