@@ -297,7 +297,7 @@ module uod_datapath_tb;
 
   function automatic void fail(input string message);
     errors++;
-    $error("cycle %0d: %s", cycle, message);
+    $error("cycle %0d, %s test: %s", cycle, phase, message);
   endfunction
 
   // ==========================================================================
