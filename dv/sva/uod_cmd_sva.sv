@@ -1,0 +1,176 @@
+// ============================================================================
+// uod_cmd_sva.sv : dispatch and violation checker, bound into uod_cmd
+// ============================================================================
+
+module uod_cmd_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        host_row_valid,
+    input logic        host_col_valid,
+    input logic [ 5:0] reg_viol_clr,
+    input logic [31:0] ref_busy,
+    input logic        mit_bo_viol_valid,
+    input logic        ref_ref_viol_valid,
+    input logic        cmd_row_valid_p2,
+    input logic [ 2:0] cmd_row_op_p2,
+    input logic [ 4:0] cmd_row_bank_p2,
+    input logic [16:0] cmd_row_row_p2,
+    input logic        cmd_slot_valid_p2,
+    input logic [ 1:0] cmd_slot_op_p2,
+    input logic [ 4:0] cmd_slot_bank_p2,
+    input logic        cmd_col_valid_p2,
+    input logic [ 4:0] cmd_col_bank_p2,
+    input logic [16:0] cmd_col_row_p2,
+    input logic [ 5:0] cmd_viol_flags,
+    input logic        cmd_viol_first_valid,
+    input logic [31:0] cmd_open_banks
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "uod_geom.vh"
+  `include "uod_ops.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Shadow state from the dispatch buses
+  // ==========================================================================
+
+  logic [UOD_NUM_BANKS-1:0] row_cover;
+  logic [UOD_NUM_BANKS-1:0] slot_cover;
+  logic [UOD_NUM_BANKS-1:0] busy_prev;
+  logic [UOD_NUM_BANKS-1:0] open_prev;
+  logic [UOD_NUM_BANKS-1:0] open_shadow;
+  logic [UOD_NUM_BANKS-1:0] open_shadow_next;
+  logic [UOD_ROW_W-1:0]     row_shadow      [UOD_NUM_BANKS];
+  logic                     lane_prev;
+  logic                     lane_prev2;
+
+  always_comb begin
+    row_cover = '0;
+    if (cmd_row_valid_p2) begin
+      if (cmd_row_op_p2 == UOD_AOP_PREA) row_cover = '1;
+      else row_cover[cmd_row_bank_p2] = 1'b1;
+    end
+
+    slot_cover = '0;
+    if (cmd_slot_valid_p2) begin
+      case (cmd_slot_op_p2)
+        UOD_SLOT_RFM: slot_cover[cmd_slot_bank_p2] = 1'b1;
+        UOD_SLOT_REFSB: begin
+          for (int group = 0; group < UOD_NUM_BG; group++) begin
+            slot_cover[group*UOD_NUM_BA+int'(cmd_slot_bank_p2[UOD_BA_W-1:0])] = 1'b1;
+          end
+        end
+        default: slot_cover = '1;
+      endcase
+    end
+
+    open_shadow_next = open_shadow;
+    if (cmd_row_valid_p2) begin
+      case (cmd_row_op_p2)
+        UOD_AOP_ACT:  open_shadow_next[cmd_row_bank_p2] = 1'b1;
+        UOD_AOP_PRE:  open_shadow_next[cmd_row_bank_p2] = 1'b0;
+        UOD_AOP_PREA: open_shadow_next = '0;
+        default:      ;
+      endcase
+    end
+  end
+
+  // Busy as the check cycle saw it: ref_busy plus the slot on the bus
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_prev   <= '0;
+      open_prev   <= '0;
+      open_shadow <= '0;
+      lane_prev   <= 1'b0;
+      lane_prev2  <= 1'b0;
+      for (int bank = 0; bank < UOD_NUM_BANKS; bank++) row_shadow[bank] <= '0;
+    end else begin
+      busy_prev   <= ref_busy | slot_cover;
+      open_prev   <= cmd_open_banks;
+      open_shadow <= open_shadow_next;
+      lane_prev   <= host_row_valid | host_col_valid;
+      lane_prev2  <= lane_prev;
+      if (cmd_row_valid_p2 && cmd_row_op_p2 == UOD_AOP_ACT) begin
+        row_shadow[cmd_row_bank_p2] <= cmd_row_row_p2;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+
+  a_row_not_busy :
+  assert property ((row_cover & busy_prev) == '0)
+  else $error("row command dispatched to a bank inside a slot");
+
+  a_col_not_busy :
+  assert property (cmd_col_valid_p2 |-> !busy_prev[cmd_col_bank_p2])
+  else $error("column command dispatched to a bank inside a slot");
+
+  a_slot_not_busy :
+  assert property ((slot_cover & busy_prev) == '0)
+  else $error("slot command dispatched over a busy bank");
+
+  a_col_open :
+  assert property (cmd_col_valid_p2 |-> open_prev[cmd_col_bank_p2])
+  else $error("column command dispatched to a closed bank");
+
+  a_col_row_tag :
+  assert property (cmd_col_valid_p2 |-> cmd_col_row_p2 == row_shadow[cmd_col_bank_p2])
+  else $error("column command tagged with a row other than the open one");
+
+  a_one_row_lane :
+  assert property (!(cmd_row_valid_p2 && cmd_slot_valid_p2))
+  else $error("row and slot buses both carry a command");
+
+  a_open_map :
+  assert property (cmd_open_banks == open_shadow_next)
+  else $error("open-bank map differs from the dispatched row commands");
+
+  a_act_closed :
+  assert property (cmd_row_valid_p2 && cmd_row_op_p2 == UOD_AOP_ACT |->
+      !open_shadow[cmd_row_bank_p2])
+  else $error("ACT dispatched to an open bank");
+
+  a_slot_closed :
+  assert property ((slot_cover & open_shadow) == '0)
+  else $error("slot command dispatched over an open bank");
+
+  // ==========================================================================
+  // Violation flags
+  // ==========================================================================
+
+  for (genvar index = 0; index < UOD_NUM_VIOL; index++) begin : g_flag
+    a_sticky :
+    assert property ($past(cmd_viol_flags[index]) && !$past(reg_viol_clr[index]) |->
+        cmd_viol_flags[index])
+    else $error("violation flag %0d fell without a clear", index);
+  end
+
+  for (genvar index = 0; index < 4; index++) begin : g_lane_flag
+    a_lane_cause :
+    assert property ($rose(cmd_viol_flags[index]) |-> lane_prev2)
+    else $error("lane violation flag %0d set without a host command", index);
+  end
+
+  a_backoff_cause :
+  assert property ($rose(cmd_viol_flags[UOD_VIOL_BACKOFF]) |-> $past(mit_bo_viol_valid))
+  else $error("back-off flag set without an event");
+
+  a_refresh_cause :
+  assert property ($rose(cmd_viol_flags[UOD_VIOL_REFRESH]) |-> $past(ref_ref_viol_valid))
+  else $error("refresh flag set without an event");
+
+  a_first_valid :
+  assert property (cmd_viol_first_valid == (|cmd_viol_flags))
+  else $error("first-violation valid differs from the flags");
+
+endmodule
+
+bind uod_cmd uod_cmd_sva u_cmd_sva (.*);
