@@ -1,0 +1,124 @@
+=============================
+Ulysses-ODECC Design Review
+=============================
+
+1 Method
+========
+
+The plan was reviewed before any design work by reviewers who had no part in
+it and who were given only the requirements and the plan. Each worked
+concrete cases through it step by step, hunting one kind of fault: ordinary
+operation, limits, errors and mode changes, and budgets. A second reading of
+the plan against the requirements added the cases of table 2. Only faults
+shown by a failing case are listed.
+
+2 Findings
+==========
+
+The table below lists every finding with its failing case, severity, fix and
+the test or run that covers it. A test named here is in the test list and runs
+under ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - DR-1
+     - WR or WRM A to codeword C, then WRM B to C a few cycles later. B reads
+       the array before A's write lands and writes back without A's bytes.
+     - high
+     - Array read latency 1, merge and check bits in one stage, write-back 4
+       cycles after the read. A four-entry history of array writes feeds the
+       youngest matching write into the WRM merge, the write issued in the
+       same cycle included.
+     - pending
+   * - DR-2
+     - Many-sided hammering with rows prepared at T-1 around the back-off
+       targets overflows a 12-entry table. A dropped row comes back at T+1
+       after the alert has fallen and reaches T+9.
+     - high
+     - Per-bank mitigation job with a pending list, processed highest first
+       across slots, alert held while any bank has pending work, overflow
+       flag and counter.
+     - pending
+   * - DR-3
+     - A row at T+8 is opened again by ECS or by its own counter-reset ACT
+       before its victims are refreshed.
+     - high
+     - ECS never opens a row in a bank with pending work. Victims are
+       refreshed before the aggressor's counter-reset ACT.
+     - pending
+   * - DR-4
+     - A parity error on a row tracked at T+6 replaces its count by T.
+     - medium
+     - A bad field becomes the larger of T and the tracked count, and a
+       table entry is never lowered except by mitigation.
+     - pending
+   * - DR-5
+     - A host that refreshes only with REFSB starves automatic ECS.
+     - medium
+     - ECS may run in REFSB slots that cover its bank, using read and write
+       lane cycles that host traffic leaves free. A status bit reports a
+       pass behind schedule.
+     - pending
+   * - DR-6
+     - The refresh timer and the host's REFs run at an unknown phase, so 4
+       postponed REFs raised the flag and a fourth pull-in was skipped.
+     - medium
+     - Credit range -5 to +5, flag above +5, skip only at -5.
+     - pending
+   * - DR-7
+     - The pass counter cleared at each pass end.
+     - medium
+     - The pass counter clears only on command.
+     - pending
+   * - DR-8
+     - A radius-2 mitigation step does not fit a DDR5-size RFM window.
+     - medium
+     - Slot-length floors that fit the work.
+     - pending
+   * - DR-9
+     - ECS pacing with an integer cycle count per codeword runs 0.008 %
+       fast, so a 12-hour pass ends early.
+     - low
+     - Fractional accumulator at exactly 2^28 codewords per programmed
+       period, with no divider.
+     - pending
+   * - R2-1
+     - A proactive step pushes a neighbour to T into the pending list, no
+       table entry reaches T and the alert stays low, so the host may keep
+       activating that row.
+     - high
+     - (to be filled in with the mitigation design)
+     - pending
+   * - R2-2
+     - Radius 2, three adjacent rows at T-1. Victim refreshes of the first two
+       steps take the third to T+1, and 8 back-off ACTs then take it to T+9.
+     - high
+     - (to be filled in with the mitigation design)
+     - pending
+   * - R2-3
+     - 32 RFM slots in consecutive cycles need 320 lane B operations, far
+       more than fit in the slots, so steps overrun their slots.
+     - high
+     - A step starts only when it fits in its slot with lane B shared among
+       every open slot. A step not started leaves its bank pending.
+     - pending
+   * - R2-4
+     - The counter fields hold arbitrary values at power-up, so most first
+       ACTs raise the alert.
+     - high
+     - A counter initialization sweep with REFCLR after the fuse load, before
+       row commands are accepted, with a shortened test mode.
+     - pending
+   * - R2-5
+     - Radius 2, a crafted region at T-1. The six-entry pending list must hold
+       seven rows and drops one at T, which later reaches T+9.
+     - high
+     - (to be filled in with the mitigation design)
+     - pending
