@@ -2,7 +2,10 @@
 // uod_trn.v : ECS transparency counters and pass snapshot
 // ============================================================================
 
-module uod_trn (
+module uod_trn #(
+    parameter integer COUNT_W = 24,
+    parameter integer PASS_W  = 16
+) (
     input wire clk,
     input wire rst_n,
 
@@ -20,21 +23,18 @@ module uod_trn (
     input wire        ecs_ev_pass_end,
 
     // Snapshot of the last completed pass
-    output reg [23:0] trn_ec,
-    output reg [23:0] trn_ue,
-    output reg [ 4:0] trn_row_bank,
+    output reg [COUNT_W-1:0] trn_ec,
+    output reg [COUNT_W-1:0] trn_ue,
+    output reg [4:0] trn_row_bank,
     output reg [16:0] trn_row_row,
-    output reg [ 6:0] trn_rowcnt,
-    output reg [15:0] trn_passcnt
+    output reg [6:0] trn_rowcnt,
+    output reg [PASS_W-1:0] trn_passcnt
 );
 
   // The include files hold more constants than this unit uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "uod_geom.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  localparam integer COUNT_W = 24;
-  localparam integer PASS_W = 16;
 
   // ==========================================================================
   // Updates of this cycle
