@@ -1,0 +1,1300 @@
+// ============================================================================
+// uod_row_tb.sv : row mapping, repair and counter unit testbench
+// ============================================================================
+
+module uod_row_tb;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  `include "uod_geom.vh"
+  `include "uod_ops.vh"
+  `include "uod_pipe.vh"
+  `include "uod_timing.vh"
+
+  localparam int WATCHDOG_CYCLES = 120000;
+  localparam int LANE_DELAY = UOD_ROWA_OFS - 2;
+  localparam int NEVER = 32'h7fff_ffff;
+  localparam int SPARE_LAST = UOD_NUM_SPARES - 1;
+  localparam int NORMAL_LAST = UOD_NUM_ROWS - 1;
+
+  typedef logic [UOD_PROW_W-1:0] prow_t;
+  typedef logic [UOD_ROW_W-1:0] row_t;
+
+  // ==========================================================================
+  // Clock, reset and DUT nets
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  wire  rst_sync_n;
+
+  always #1.25 clk = ~clk;
+
+  logic                        cmd_row_valid_p2 = 1'b0;
+  logic  [                2:0] cmd_row_op_p2 = UOD_AOP_ACT;
+  logic  [     UOD_BANK_W-1:0] cmd_row_bank_p2 = '0;
+  row_t                        cmd_row_row_p2 = '0;
+
+  logic                        arr_a_valid;
+  logic  [                2:0] arr_a_op;
+  logic  [     UOD_BANK_W-1:0] arr_a_bank;
+  prow_t                       arr_a_prow;
+  logic  [     UOD_CNTF_W-1:0] arr_a_cnt_rdata = '0;
+  logic                        arr_a_cnt_wvalid;
+  logic  [     UOD_BANK_W-1:0] arr_a_cnt_wbank;
+  logic  [     UOD_CNTF_W-1:0] arr_a_cnt_wdata;
+
+  logic                        arr_b_valid = 1'b0;
+  logic  [                2:0] arr_b_op = UOD_AOP_ACT;
+  logic  [     UOD_BANK_W-1:0] arr_b_bank = '0;
+  prow_t                       arr_b_prow = '0;
+  logic                        ref_lb_reset = 1'b0;
+  logic  [     UOD_CNTF_W-1:0] arr_b_cnt_rdata = '0;
+  logic                        arr_b_cnt_wvalid;
+  logic  [     UOD_BANK_W-1:0] arr_b_cnt_wbank;
+  logic  [     UOD_CNTF_W-1:0] arr_b_cnt_wdata;
+
+  logic                        row_init_done;
+  logic                        fuse_load_req;
+  logic                        fuse_load_valid = 1'b0;
+  logic                        fuse_load_bit = 1'b0;
+  logic                        fuse_prog_req;
+  logic  [     UOD_BANK_W-1:0] fuse_prog_bank;
+  logic  [     UOD_HARD_W-1:0] fuse_prog_entry;
+  row_t                        fuse_prog_row;
+  logic                        fuse_prog_ack = 1'b0;
+
+  logic                        ecs_map_req = 1'b0;
+  logic  [     UOD_BANK_W-1:0] ecs_map_bank = '0;
+  row_t                        ecs_map_row = '0;
+  logic                        row_ecs_map_valid;
+  prow_t                       row_ecs_map_prow;
+
+  prow_t                       mit_nbr_prow = '0;
+  prow_t                       row_nbr_prow_m2;
+  prow_t                       row_nbr_prow_m1;
+  prow_t                       row_nbr_prow_p1;
+  prow_t                       row_nbr_prow_p2;
+  logic  [                3:0] row_nbr_valid;
+
+  logic  [     UOD_BANK_W-1:0] reg_rpr_bank = '0;
+  logic                        reg_sppr_req = 1'b0;
+  row_t                        reg_sppr_row = '0;
+  logic                        reg_hppr_req = 1'b0;
+  row_t                        reg_hppr_row = '0;
+  logic                        reg_sppr_clr = 1'b0;
+  logic                        reg_rpr_err_clr = 1'b0;
+  logic                        row_rpr_busy;
+  logic                        row_rpr_err;
+  logic  [   UOD_NUM_SOFT-1:0] row_soft_used;
+  logic  [   UOD_NUM_HARD-1:0] row_hard_used;
+
+  logic                        row_ram_rd_en;
+  logic  [     UOD_BANK_W-1:0] row_ram_rd_addr;
+  logic  [UOD_FUSE_BANK_W-1:0] row_ram_rd_data;
+  logic                        row_ram_wr_en;
+  logic  [     UOD_BANK_W-1:0] row_ram_wr_addr;
+  logic  [UOD_FUSE_BANK_W-1:0] row_ram_wr_data;
+
+  logic                        mit_a_track_hit = 1'b0;
+  logic  [      UOD_CNT_W-1:0] mit_a_track_cnt = '0;
+  logic                        mit_b_track_hit = 1'b0;
+  logic  [      UOD_CNT_W-1:0] mit_b_track_cnt = '0;
+  logic  [      UOD_CNT_W-1:0] reg_mit_thr = UOD_MIT_THR_RST;
+  logic                        reg_mit_cnt_clr = 1'b0;
+
+  logic                        act_a_upd_valid;
+  logic  [     UOD_BANK_W-1:0] act_a_upd_bank;
+  prow_t                       act_a_upd_prow;
+  logic  [      UOD_CNT_W-1:0] act_a_upd_cnt;
+  logic                        act_b_upd_valid;
+  logic  [     UOD_BANK_W-1:0] act_b_upd_bank;
+  prow_t                       act_b_upd_prow;
+  logic  [      UOD_CNT_W-1:0] act_b_upd_cnt;
+  logic                        act_b_upd_reset;
+  logic  [               15:0] act_perr_cnt;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  uod_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  uod_ram_1r1w #(
+      .DEPTH (UOD_NUM_BANKS),
+      .ADDR_W(UOD_BANK_W),
+      .WIDTH (UOD_FUSE_BANK_W)
+  ) u_hard_ram (
+      .clk    (clk),
+      .rd_en  (row_ram_rd_en),
+      .rd_addr(row_ram_rd_addr),
+      .rd_data(row_ram_rd_data),
+      .wr_en  (row_ram_wr_en),
+      .wr_addr(row_ram_wr_addr),
+      .wr_data(row_ram_wr_data)
+  );
+
+  uod_row u_row (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .cmd_row_valid_p2 (cmd_row_valid_p2),
+      .cmd_row_op_p2    (cmd_row_op_p2),
+      .cmd_row_bank_p2  (cmd_row_bank_p2),
+      .cmd_row_row_p2   (cmd_row_row_p2),
+      .arr_a_valid      (arr_a_valid),
+      .arr_a_op         (arr_a_op),
+      .arr_a_bank       (arr_a_bank),
+      .arr_a_prow       (arr_a_prow),
+      .row_init_done    (row_init_done),
+      .fuse_load_req    (fuse_load_req),
+      .fuse_load_valid  (fuse_load_valid),
+      .fuse_load_bit    (fuse_load_bit),
+      .fuse_prog_req    (fuse_prog_req),
+      .fuse_prog_bank   (fuse_prog_bank),
+      .fuse_prog_entry  (fuse_prog_entry),
+      .fuse_prog_row    (fuse_prog_row),
+      .fuse_prog_ack    (fuse_prog_ack),
+      .ecs_map_req      (ecs_map_req),
+      .ecs_map_bank     (ecs_map_bank),
+      .ecs_map_row      (ecs_map_row),
+      .row_ecs_map_valid(row_ecs_map_valid),
+      .row_ecs_map_prow (row_ecs_map_prow),
+      .mit_nbr_prow     (mit_nbr_prow),
+      .row_nbr_prow_m2  (row_nbr_prow_m2),
+      .row_nbr_prow_m1  (row_nbr_prow_m1),
+      .row_nbr_prow_p1  (row_nbr_prow_p1),
+      .row_nbr_prow_p2  (row_nbr_prow_p2),
+      .row_nbr_valid    (row_nbr_valid),
+      .reg_rpr_bank     (reg_rpr_bank),
+      .reg_sppr_req     (reg_sppr_req),
+      .reg_sppr_row     (reg_sppr_row),
+      .reg_hppr_req     (reg_hppr_req),
+      .reg_hppr_row     (reg_hppr_row),
+      .reg_sppr_clr     (reg_sppr_clr),
+      .reg_rpr_err_clr  (reg_rpr_err_clr),
+      .row_rpr_busy     (row_rpr_busy),
+      .row_rpr_err      (row_rpr_err),
+      .row_soft_used    (row_soft_used),
+      .row_hard_used    (row_hard_used),
+      .row_ram_rd_en    (row_ram_rd_en),
+      .row_ram_rd_addr  (row_ram_rd_addr),
+      .row_ram_rd_data  (row_ram_rd_data),
+      .row_ram_wr_en    (row_ram_wr_en),
+      .row_ram_wr_addr  (row_ram_wr_addr),
+      .row_ram_wr_data  (row_ram_wr_data)
+  );
+
+  uod_act u_act (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .arr_a_valid     (arr_a_valid),
+      .arr_a_op        (arr_a_op),
+      .arr_a_bank      (arr_a_bank),
+      .arr_a_prow      (arr_a_prow),
+      .arr_a_cnt_rdata (arr_a_cnt_rdata),
+      .arr_b_valid     (arr_b_valid),
+      .arr_b_op        (arr_b_op),
+      .arr_b_bank      (arr_b_bank),
+      .arr_b_prow      (arr_b_prow),
+      .ref_lb_reset    (ref_lb_reset),
+      .arr_b_cnt_rdata (arr_b_cnt_rdata),
+      .mit_a_track_hit (mit_a_track_hit),
+      .mit_a_track_cnt (mit_a_track_cnt),
+      .mit_b_track_hit (mit_b_track_hit),
+      .mit_b_track_cnt (mit_b_track_cnt),
+      .reg_mit_thr     (reg_mit_thr),
+      .reg_mit_cnt_clr (reg_mit_cnt_clr),
+      .arr_a_cnt_wvalid(arr_a_cnt_wvalid),
+      .arr_a_cnt_wbank (arr_a_cnt_wbank),
+      .arr_a_cnt_wdata (arr_a_cnt_wdata),
+      .arr_b_cnt_wvalid(arr_b_cnt_wvalid),
+      .arr_b_cnt_wbank (arr_b_cnt_wbank),
+      .arr_b_cnt_wdata (arr_b_cnt_wdata),
+      .act_a_upd_valid (act_a_upd_valid),
+      .act_a_upd_bank  (act_a_upd_bank),
+      .act_a_upd_prow  (act_a_upd_prow),
+      .act_a_upd_cnt   (act_a_upd_cnt),
+      .act_b_upd_valid (act_b_upd_valid),
+      .act_b_upd_bank  (act_b_upd_bank),
+      .act_b_upd_prow  (act_b_upd_prow),
+      .act_b_upd_cnt   (act_b_upd_cnt),
+      .act_b_upd_reset (act_b_upd_reset),
+      .act_perr_cnt    (act_perr_cnt)
+  );
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+
+  // Cycle n runs from posedge n to posedge n+1. The checker and the fuse model
+  // act at the falling edge, where the inputs still hold the previous cycle's
+  // values, and the stimulus tasks drive 0.2 ns later.
+  int cycle = 0;
+  int failures = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  function automatic void fail(input string message);
+    failures++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  int n_lane_checks = 0;
+  int n_spare_acts = 0;
+  int n_ecs_answers = 0;
+  int n_ecs_waits = 0;
+  int n_act_a = 0;
+  int n_act_b = 0;
+  int n_act_both = 0;
+  int n_perr = 0;
+  int n_perr_hit = 0;
+  int n_saturated = 0;
+  int n_reset_acts = 0;
+  int n_rpr_errors = 0;
+  int n_nbr_checks = 0;
+  int n_loads = 0;
+  int n_programs = 0;
+
+  // ==========================================================================
+  // Reference model of the repair tables
+  // ==========================================================================
+
+  logic model_soft_v[UOD_NUM_BANKS][UOD_NUM_SOFT];
+  row_t model_soft_r[UOD_NUM_BANKS][UOD_NUM_SOFT];
+  logic model_hard_v[UOD_NUM_BANKS][UOD_NUM_HARD];
+  row_t model_hard_r[UOD_NUM_BANKS][UOD_NUM_HARD];
+
+  // Fuse contents, kept across resets
+  logic image_v[UOD_NUM_BANKS][UOD_NUM_HARD];
+  row_t image_r[UOD_NUM_BANKS][UOD_NUM_HARD];
+
+  typedef enum int {
+    EV_SOFT_CLR,
+    EV_SOFT_SET,
+    EV_HARD_SET
+  } event_kind_e;
+
+  typedef struct {
+    int          due;
+    event_kind_e kind;
+    int          bank;
+    int          entry;
+    row_t        row;
+  } model_event_t;
+
+  model_event_t events[$];
+
+  logic model_err = 1'b0;
+  int release_cycle = NEVER;
+  int load_last_cycle = NEVER;
+  int busy_from = NEVER;
+  int busy_until = NEVER;
+  int prog_bank = 0;
+  int prog_entry = 0;
+  row_t prog_row = '0;
+
+  function automatic prow_t spare_prow(input int index);
+    return {1'b1, {(UOD_PROW_W - 1 - UOD_SPARE_W) {1'b0}}, index[UOD_SPARE_W-1:0]};
+  endfunction
+
+  function automatic prow_t model_map(input int bank, input row_t row);
+    for (int entry = UOD_NUM_SOFT - 1; entry >= 0; entry--) begin
+      if (model_soft_v[bank][entry] && model_soft_r[bank][entry] == row) begin
+        return spare_prow(UOD_NUM_HARD + entry);
+      end
+    end
+    for (int entry = UOD_NUM_HARD - 1; entry >= 0; entry--) begin
+      if (model_hard_v[bank][entry] && model_hard_r[bank][entry] == row) return spare_prow(entry);
+    end
+    return {1'b0, row};
+  endfunction
+
+  function automatic logic model_init(input int at);
+    return load_last_cycle != NEVER && at >= load_last_cycle + 2;
+  endfunction
+
+  function automatic logic model_busy(input int at);
+    return at >= busy_from && at <= busy_until;
+  endfunction
+
+  function automatic logic [UOD_NUM_SOFT-1:0] soft_bits(input int bank);
+    logic [UOD_NUM_SOFT-1:0] bits;
+    for (int entry = 0; entry < UOD_NUM_SOFT; entry++) bits[entry] = model_soft_v[bank][entry];
+    return bits;
+  endfunction
+
+  function automatic logic [UOD_NUM_HARD-1:0] hard_bits(input int bank);
+    logic [UOD_NUM_HARD-1:0] bits;
+    for (int entry = 0; entry < UOD_NUM_HARD; entry++) bits[entry] = model_hard_v[bank][entry];
+    return bits;
+  endfunction
+
+  // The next entry is the one above the highest entry in use.
+  function automatic int next_entry(input logic [7:0] used, input int size);
+    int next = 0;
+    for (int entry = 0; entry < size; entry++) if (used[entry]) next = entry + 1;
+    return next;
+  endfunction
+
+  function automatic logic image_bit(input int index);
+    int bank = index / (UOD_NUM_HARD * UOD_FUSE_ENT_W);
+    int entry = (index / UOD_FUSE_ENT_W) % UOD_NUM_HARD;
+    int bit_index = index % UOD_FUSE_ENT_W;
+    if (bit_index == 0) return image_v[bank][entry];
+    return image_r[bank][entry][UOD_FUSE_ENT_W-1-bit_index];
+  endfunction
+
+  function automatic void model_reset();
+    for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+      for (int entry = 0; entry < UOD_NUM_SOFT; entry++) model_soft_v[bank][entry] = 1'b0;
+      for (int entry = 0; entry < UOD_NUM_HARD; entry++) model_hard_v[bank][entry] = 1'b0;
+    end
+    events.delete();
+    model_err = 1'b0;
+    load_last_cycle = NEVER;
+    busy_from = NEVER;
+    busy_until = NEVER;
+  endfunction
+
+  function automatic void apply_events(input int at);
+    model_event_t later[$];
+    foreach (events[index]) begin
+      model_event_t item = events[index];
+      if (item.due < at) fail("model event left behind");
+      if (item.due != at) begin
+        later.push_back(item);
+      end else begin
+        case (item.kind)
+          EV_SOFT_CLR:
+          for (int entry = 0; entry < UOD_NUM_SOFT; entry++) model_soft_v[item.bank][entry] = 1'b0;
+          EV_SOFT_SET: begin
+            model_soft_v[item.bank][item.entry] = 1'b1;
+            model_soft_r[item.bank][item.entry] = item.row;
+          end
+          default: begin
+            model_hard_v[item.bank][item.entry] = 1'b1;
+            model_hard_r[item.bank][item.entry] = item.row;
+          end
+        endcase
+      end
+    end
+    events = later;
+  endfunction
+
+  // Repair requests are decided in the cycle after their pulse, against the
+  // tables in force in that cycle. Table changes take effect one cycle later.
+  function automatic void model_requests(input int at, input logic soft_req, input logic hard_req,
+                                         input logic clear, input logic err_clear, input int bank,
+                                         input row_t soft_row, input row_t hard_row);
+    logic [UOD_NUM_SOFT-1:0] soft_now;
+    logic blocked;
+    logic set_err = 1'b0;
+    soft_now = clear ? '0 : soft_bits(bank);
+    blocked  = !model_init(at) || model_busy(at);
+    if (clear) events.push_back(model_event_t'{at + 1, EV_SOFT_CLR, bank, 0, '0});
+    if (soft_req) begin
+      if (blocked || soft_now[UOD_NUM_SOFT-1]) begin
+        set_err = 1'b1;
+      end else begin
+        events.push_back(model_event_t
+'{at + 1, EV_SOFT_SET, bank, next_entry(8'(soft_now), UOD_NUM_SOFT), soft_row});
+      end
+    end
+    if (hard_req) begin
+      if (blocked || model_hard_v[bank][UOD_NUM_HARD-1]) begin
+        set_err = 1'b1;
+      end else begin
+        busy_from  = at + 1;
+        busy_until = NEVER;
+        prog_bank  = bank;
+        prog_entry = next_entry(8'(hard_bits(bank)), UOD_NUM_HARD);
+        prog_row   = hard_row;
+      end
+    end
+    if (set_err) n_rpr_errors++;
+    model_err = set_err | (model_err & ~err_clear);
+  endfunction
+
+  // ==========================================================================
+  // Counter field model
+  // ==========================================================================
+
+  logic [UOD_CNTF_W-1:0] field_mem[int];
+  int perr_rate = 0;
+  logic lane_b_on = 1'b0;
+  int lane_b_first = UOD_NUM_BANKS / 2;
+
+  typedef struct {
+    logic                  valid;
+    logic [UOD_BANK_W-1:0] bank;
+    prow_t                 prow;
+    logic [UOD_CNTF_W-1:0] field;
+    logic                  hit;
+    logic [UOD_CNT_W-1:0]  tracked;
+    logic                  reset;
+  } response_t;
+
+  response_t pend_a = '{default: '0};
+  response_t pend_b = '{default: '0};
+  response_t resp_a = '{default: '0};
+  response_t resp_b = '{default: '0};
+  int exp_perr = 0;
+
+  function automatic int field_key(input logic [UOD_BANK_W-1:0] bank, input prow_t prow);
+    return int'({bank, prow});
+  endfunction
+
+  function automatic logic [UOD_CNTF_W-1:0] make_field(input int count);
+    logic [UOD_CNT_W-1:0] value = count[UOD_CNT_W-1:0];
+    return {^value, value};
+  endfunction
+
+  function automatic logic [UOD_CNT_W-1:0] model_count(input response_t resp,
+                                                       input logic [UOD_CNT_W-1:0] threshold);
+    int base;
+    if (resp.reset) return 1;
+    if (^resp.field) begin
+      base = threshold;
+      if (resp.hit && resp.tracked > threshold) base = resp.tracked;
+    end else begin
+      base = resp.field[UOD_CNT_W-1:0];
+    end
+    return (base >= UOD_CNT_MAX) ? UOD_CNT_MAX[UOD_CNT_W-1:0] : UOD_CNT_W'(base + 1);
+  endfunction
+
+  function automatic response_t respond(input response_t pend);
+    response_t resp = pend;
+    int key = field_key(pend.bank, pend.prow);
+    resp.field = field_mem.exists(key) ? field_mem[key] : '0;
+    if (pend.valid && $urandom_range(99) < perr_rate) resp.field ^= 12'(1) << $urandom_range(11);
+    resp.hit = $urandom_range(1);
+    case ($urandom_range(
+        3
+    ))
+      0: resp.tracked = UOD_CNT_MAX;
+      1: resp.tracked = reg_mit_thr + $urandom_range(8);
+      2: resp.tracked = $urandom_range(UOD_CNT_MAX);
+      default: resp.tracked = reg_mit_thr - $urandom_range(8);
+    endcase
+    if (!pend.valid) resp.field = $urandom_range(4095);
+    return resp;
+  endfunction
+
+  function automatic void check_write(
+      input string lane, input response_t resp, input logic wvalid,
+      input logic [UOD_BANK_W-1:0] wbank, input logic [UOD_CNTF_W-1:0] wdata, input logic uvalid,
+      input logic [UOD_BANK_W-1:0] ubank, input prow_t uprow, input logic [UOD_CNT_W-1:0] ucnt,
+      input logic [UOD_CNT_W-1:0] threshold);
+    logic [UOD_CNT_W-1:0] expected;
+    if (wvalid !== resp.valid || uvalid !== resp.valid) begin
+      fail(
+          $sformatf(
+          "lane %s counter write valid %b, update %b, expected %b", lane, wvalid, uvalid, resp.valid
+          ));
+      return;
+    end
+    if (!resp.valid) return;
+    expected = model_count(resp, threshold);
+    if (wbank !== resp.bank || wdata !== make_field(
+            expected
+        ) || ubank !== resp.bank || uprow !== resp.prow || ucnt !== expected) begin
+      fail($sformatf(
+           "lane %s bank %0d row %h field %h: wrote %h count %0d, expected %h",
+           lane,
+           resp.bank,
+           resp.prow,
+           resp.field,
+           wdata,
+           ucnt,
+           make_field(
+               expected
+           )
+           ));
+    end
+    field_mem[field_key(resp.bank, resp.prow)] = make_field(expected);
+    if (^resp.field && !resp.reset) begin
+      n_perr++;
+      if (resp.hit && resp.tracked > threshold) n_perr_hit++;
+    end
+    if (expected == UOD_CNT_MAX) n_saturated++;
+  endfunction
+
+  // ==========================================================================
+  // Lane A and ECS expectations
+  // ==========================================================================
+
+  typedef struct {
+    int                    due;
+    logic [2:0]            op;
+    logic [UOD_BANK_W-1:0] bank;
+    prow_t                 prow;
+  } lane_exp_t;
+
+  lane_exp_t lane_q[$];
+  bit host_act_at[int];
+  prow_t ecs_exp[int];
+  logic ecs_on = 1'b0;
+  logic ecs_answered = 1'b0;
+  int ecs_start = 0;
+
+  // ==========================================================================
+  // Checker, fuse model and counter field responder
+  // ==========================================================================
+
+  logic prev_sync_n = 1'b0;
+  int prog_wait = -1;
+  int prog_hold = 0;
+  int fuse_index = 0;
+  int fuse_pause = 25;
+  int act_b_first_cycle = NEVER;
+
+  always @(negedge clk) begin
+    int now;
+    int choice;
+    now = cycle;
+
+    if (!rst_sync_n) begin
+      model_reset();
+      lane_q.delete();
+      ecs_exp.delete();
+      pend_a = '{default: '0};
+      pend_b = '{default: '0};
+      resp_a = '{default: '0};
+      resp_b = '{default: '0};
+      exp_perr = 0;
+      fuse_index = 0;
+      fuse_load_valid = 1'b0;
+      fuse_prog_ack = 1'b0;
+      prog_wait = -1;
+      release_cycle = NEVER;
+      arr_b_valid = 1'b0;
+      ref_lb_reset = 1'b0;
+      if (arr_a_valid || arr_a_cnt_wvalid || arr_b_cnt_wvalid || fuse_load_req || fuse_prog_req ||
+          row_ecs_map_valid || row_init_done || row_rpr_busy || row_rpr_err || act_perr_cnt != 0) begin
+        fail("output active in reset");
+      end
+    end else begin
+      if (!prev_sync_n) release_cycle = now;
+
+      // Registered outputs of this cycle
+      if (model_init(now - 1) && row_hard_used !== hard_bits(int'(reg_rpr_bank))) begin
+        fail($sformatf(
+             "hard entries of bank %0d read %b, expected %b",
+             reg_rpr_bank,
+             row_hard_used,
+             hard_bits(
+                 int'(reg_rpr_bank)
+             )
+             ));
+      end
+      if (now > release_cycle && row_soft_used !== soft_bits(int'(reg_rpr_bank))) begin
+        fail($sformatf(
+             "soft entries of bank %0d read %b, expected %b",
+             reg_rpr_bank,
+             row_soft_used,
+             soft_bits(
+                 int'(reg_rpr_bank)
+             )
+             ));
+      end
+      if (row_rpr_err !== model_err)
+        fail($sformatf("repair error %b, expected %b", row_rpr_err, model_err));
+      if (row_rpr_busy !== model_busy(now)) begin
+        fail($sformatf("repair busy %b, expected %b", row_rpr_busy, model_busy(now)));
+      end
+      if (row_init_done !== model_init(now)) begin
+        fail($sformatf("init done %b, expected %b", row_init_done, model_init(now)));
+      end
+      if (fuse_load_req !== (now > release_cycle && (load_last_cycle == NEVER || now <= load_last_cycle))) begin
+        fail($sformatf("fuse load request %b out of place", fuse_load_req));
+      end
+
+      // Lane A
+      if (lane_q.size() > 0 && lane_q[0].due < now) begin
+        fail("lane A operation missing");
+        void'(lane_q.pop_front());
+      end
+      if (arr_a_valid) begin
+        if (lane_q.size() == 0 || lane_q[0].due != now) begin
+          fail("lane A operation not expected in this cycle");
+        end else begin
+          lane_exp_t expected;
+          expected = lane_q.pop_front();
+          if (arr_a_op !== expected.op || arr_a_bank !== expected.bank ||
+              (expected.op == UOD_AOP_ACT && arr_a_prow !== expected.prow)) begin
+            fail($sformatf(
+                 "lane A op %0d bank %0d prow %h, expected op %0d bank %0d prow %h",
+                 arr_a_op,
+                 arr_a_bank,
+                 arr_a_prow,
+                 expected.op,
+                 expected.bank,
+                 expected.prow
+                 ));
+          end
+          n_lane_checks++;
+          if (expected.op == UOD_AOP_ACT && expected.prow[UOD_PROW_SPARE]) n_spare_acts++;
+        end
+      end
+
+      // ECS answers
+      ecs_answered = 1'b0;
+      if (row_ecs_map_valid) begin
+        if (!ecs_exp.exists(now - 2)) begin
+          fail("ECS answer without a request two cycles before");
+        end else if (row_ecs_map_prow !== ecs_exp[now-2]) begin
+          fail($sformatf(
+               "ECS bank %0d row %0d mapped to %h, expected %h",
+               ecs_map_bank,
+               ecs_map_row,
+               row_ecs_map_prow,
+               ecs_exp[now-2]
+               ));
+        end
+        if (host_act_at.exists(now - 2)) fail("ECS lookup granted in a host ACT cycle");
+        if (now - 2 > ecs_start) n_ecs_waits++;
+        n_ecs_answers++;
+        ecs_answered = 1'b1;
+      end
+
+      // Counter writes and parity errors
+      check_write("A", resp_a, arr_a_cnt_wvalid, arr_a_cnt_wbank, arr_a_cnt_wdata, act_a_upd_valid,
+                  act_a_upd_bank, act_a_upd_prow, act_a_upd_cnt, reg_mit_thr);
+      check_write("B", resp_b, arr_b_cnt_wvalid, arr_b_cnt_wbank, arr_b_cnt_wdata, act_b_upd_valid,
+                  act_b_upd_bank, act_b_upd_prow, act_b_upd_cnt, reg_mit_thr);
+      if (act_b_upd_valid && act_b_upd_reset !== resp_b.reset) fail("lane B reset flag wrong");
+      if (resp_a.valid) n_act_a++;
+      if (resp_b.valid) n_act_b++;
+      if (resp_a.valid && resp_b.valid) n_act_both++;
+      if (resp_b.valid && resp_b.reset) n_reset_acts++;
+      if (prev_sync_n) begin
+        exp_perr = reg_mit_cnt_clr ? 0 : exp_perr;
+        exp_perr += int'(resp_a.valid && ^resp_a.field);
+        exp_perr += int'(resp_b.valid && !resp_b.reset && ^resp_b.field);
+        if (exp_perr > 16'hffff) exp_perr = 16'hffff;
+      end
+      if (act_perr_cnt !== 16'(exp_perr)) begin
+        fail($sformatf("parity error count %0d, expected %0d", act_perr_cnt, exp_perr));
+      end
+
+      // Model state for this cycle, then the requests registered last cycle
+      apply_events(now);
+      if (prev_sync_n) begin
+        model_requests(now, reg_sppr_req, reg_hppr_req, reg_sppr_clr, reg_rpr_err_clr,
+                       int'(reg_rpr_bank), reg_sppr_row, reg_hppr_row);
+      end
+
+      // Fuse load, pausing at random
+      fuse_load_valid = 1'b0;
+      if (fuse_load_req && fuse_index < UOD_FUSE_BITS && $urandom_range(99) >= fuse_pause) begin
+        fuse_load_valid = 1'b1;
+        fuse_load_bit   = image_bit(fuse_index);
+        if (fuse_index == UOD_FUSE_BITS - 1) begin
+          load_last_cycle = now;
+          for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+            for (int entry = 0; entry < UOD_NUM_HARD; entry++) begin
+              model_hard_v[bank][entry] = image_v[bank][entry];
+              model_hard_r[bank][entry] = image_r[bank][entry];
+            end
+          end
+          n_loads++;
+        end
+        fuse_index++;
+      end else begin
+        fuse_load_bit = $urandom_range(1);
+      end
+
+      // Fuse program with a delay
+      fuse_prog_ack = 1'b0;
+      if (fuse_prog_req) begin
+        if (prog_wait < 0) begin
+          prog_wait = prog_hold > 0 ? prog_hold : $urandom_range(12, 2);
+          if (int'(fuse_prog_bank) != prog_bank || int'(fuse_prog_entry) != prog_entry ||
+              fuse_prog_row !== prog_row) begin
+            fail($sformatf(
+                 "fuse program bank %0d entry %0d row %0d, expected %0d %0d %0d",
+                 fuse_prog_bank,
+                 fuse_prog_entry,
+                 fuse_prog_row,
+                 prog_bank,
+                 prog_entry,
+                 prog_row
+                 ));
+          end
+        end else if (prog_wait == 0) begin
+          fuse_prog_ack = 1'b1;
+          prog_wait = -1;
+          image_v[prog_bank][prog_entry] = 1'b1;
+          image_r[prog_bank][prog_entry] = prog_row;
+          events.push_back(model_event_t'{now + 2, EV_HARD_SET, prog_bank, prog_entry, prog_row});
+          busy_until = now + 1;
+          n_programs++;
+        end else begin
+          prog_wait--;
+        end
+      end
+
+      // Counter fields of the ACTs seen last cycle
+      resp_a = respond(pend_a);
+      resp_b = respond(pend_b);
+      arr_a_cnt_rdata = resp_a.field;
+      mit_a_track_hit = resp_a.hit;
+      mit_a_track_cnt = resp_a.tracked;
+      arr_b_cnt_rdata = resp_b.field;
+      mit_b_track_hit = resp_b.hit;
+      mit_b_track_cnt = resp_b.tracked;
+
+      pend_a = '{default: '0};
+      if (arr_a_valid && arr_a_op == UOD_AOP_ACT) begin
+        pend_a.valid = 1'b1;
+        pend_a.bank  = arr_a_bank;
+        pend_a.prow  = arr_a_prow;
+      end
+
+      // Lane B traffic in the upper half of the banks
+      pend_b = '{default: '0};
+      arr_b_valid = 1'b0;
+      ref_lb_reset = 1'b0;
+      if (lane_b_on || now == act_b_first_cycle) begin
+        choice = $urandom_range(3);
+        if (choice < 2 || now == act_b_first_cycle) begin
+          arr_b_valid = 1'b1;
+          arr_b_op = UOD_AOP_ACT;
+          arr_b_bank = UOD_BANK_W'($urandom_range(UOD_NUM_BANKS - 1, lane_b_first));
+          arr_b_prow = pick_prow();
+          ref_lb_reset = ($urandom_range(5) == 0);
+          pend_b.valid = 1'b1;
+          pend_b.bank = arr_b_bank;
+          pend_b.prow = arr_b_prow;
+          pend_b.reset = ref_lb_reset;
+        end else if (choice == 2) begin
+          arr_b_valid = 1'b1;
+          arr_b_op = ($urandom_range(1) == 0) ? UOD_AOP_PRE : UOD_AOP_REF;
+          arr_b_bank = UOD_BANK_W'($urandom_range(UOD_NUM_BANKS - 1, lane_b_first));
+          ref_lb_reset = $urandom_range(1);
+        end
+      end
+    end
+    prev_sync_n = rst_sync_n;
+  end
+
+  // Rows that the counter tests keep returning to
+  function automatic prow_t pick_prow();
+    case ($urandom_range(
+        7
+    ))
+      0: return {1'b0, 17'd0};
+      1: return {1'b0, 17'd5};
+      2: return {1'b0, 17'd6};
+      3: return {1'b0, 17'd7};
+      4: return {1'b0, row_t'(NORMAL_LAST)};
+      5: return spare_prow(0);
+      6: return spare_prow(SPARE_LAST);
+      default: return {1'b0, row_t'($urandom_range(NORMAL_LAST))};
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // ECS requester
+  // ==========================================================================
+
+  always @(negedge clk) begin
+    #0.3;
+    if (!rst_sync_n) begin
+      ecs_map_req = 1'b0;
+    end else begin
+      if (ecs_map_req && ecs_answered) begin
+        ecs_map_req = 1'b0;
+      end else if (!ecs_map_req && ecs_on && $urandom_range(2) == 0) begin
+        ecs_map_req = 1'b1;
+        ecs_map_bank = UOD_BANK_W'($urandom_range(UOD_NUM_BANKS - 1));
+        ecs_map_row = pick_row(int'(ecs_map_bank));
+        ecs_start = cycle;
+      end
+      if (ecs_map_req) ecs_exp[cycle] = model_map(int'(ecs_map_bank), ecs_map_row);
+    end
+  end
+
+  // Mostly rows that are repaired somewhere
+  function automatic row_t pick_row(input int bank);
+    int entry = $urandom_range(UOD_NUM_HARD - 1);
+    case ($urandom_range(
+        3
+    ))
+      0: return image_r[bank][entry];
+      1: return model_soft_r[bank][entry%UOD_NUM_SOFT];
+      default: return row_t'($urandom_range(NORMAL_LAST));
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Stimulus tasks
+  // ==========================================================================
+
+  // Pulses last one cycle unless a task drives them again.
+  always @(negedge clk) begin
+    #0.1;
+    cmd_row_valid_p2 = 1'b0;
+    reg_sppr_req = 1'b0;
+    reg_hppr_req = 1'b0;
+    reg_sppr_clr = 1'b0;
+    reg_rpr_err_clr = 1'b0;
+    reg_mit_cnt_clr = 1'b0;
+  end
+
+  task automatic tick();
+    @(negedge clk);
+    #0.2;
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) tick();
+  endtask
+
+  task automatic row_cmd(input logic [2:0] op, input int bank, input row_t row);
+    tick();
+    cmd_row_valid_p2 = 1'b1;
+    cmd_row_op_p2 = op;
+    cmd_row_bank_p2 = UOD_BANK_W'(bank);
+    cmd_row_row_p2 = row;
+    if (op == UOD_AOP_ACT) host_act_at[cycle] = 1'b1;
+    lane_q.push_back(lane_exp_t'{cycle + LANE_DELAY, op, UOD_BANK_W'(bank), model_map(bank, row)});
+  endtask
+
+  // Every ACT needs a closed bank, so a legal host sends at most one ACT per
+  // bank between precharges. A PREA breaks runs longer than that.
+  int act_run = 0;
+  int last_act_cycle = NEVER;
+
+  task automatic act(input int bank, input row_t row);
+    if (act_run >= UOD_NUM_BANKS && last_act_cycle == cycle) row_cmd(UOD_AOP_PREA, 0, '0);
+    row_cmd(UOD_AOP_ACT, bank, row);
+    act_run = (last_act_cycle == cycle - 1) ? act_run + 1 : 1;
+    last_act_cycle = cycle;
+  endtask
+
+  task automatic soft_repair(input int bank, input row_t row);
+    tick();
+    reg_rpr_bank = UOD_BANK_W'(bank);
+    reg_sppr_row = row;
+    reg_sppr_req = 1'b1;
+  endtask
+
+  task automatic hard_repair(input int bank, input row_t row);
+    tick();
+    reg_rpr_bank = UOD_BANK_W'(bank);
+    reg_hppr_row = row;
+    reg_hppr_req = 1'b1;
+  endtask
+
+  task automatic soft_clear(input int bank);
+    tick();
+    reg_rpr_bank = UOD_BANK_W'(bank);
+    reg_sppr_clr = 1'b1;
+  endtask
+
+  task automatic err_clear();
+    tick();
+    reg_rpr_err_clr = 1'b1;
+  endtask
+
+  task automatic expect_err(input logic value, input string what);
+    idle(3);
+    if (row_rpr_err !== value)
+      fail($sformatf("%s: repair error %b, expected %b", what, row_rpr_err, value));
+  endtask
+
+  task automatic wait_init();
+    int limit = 3 * UOD_FUSE_BITS;
+    while (!row_init_done && limit > 0) begin
+      tick();
+      limit--;
+    end
+    if (!row_init_done) fail("fuse load did not end");
+  endtask
+
+  task automatic wait_idle_repair();
+    int limit = 200;
+    while (row_rpr_busy && limit > 0) begin
+      tick();
+      limit--;
+    end
+    if (row_rpr_busy) fail("repair stayed busy");
+  endtask
+
+  task automatic reset_block(input int cycles);
+    tick();
+    rst_n = 1'b0;
+    #0.05;
+    if (rst_sync_n !== 1'b0) fail("synchronized reset not asserted at once");
+    idle(cycles);
+    rst_n = 1'b1;
+    @(posedge clk);
+    #0.05;
+    if (rst_sync_n !== 1'b0) fail("synchronized reset released after one edge");
+    @(posedge clk);
+    #0.05;
+    if (rst_sync_n !== 1'b1) fail("synchronized reset not released after two edges");
+    tick();
+  endtask
+
+  // Every hard and soft row of every bank, and one unrepaired row, with PRE
+  // and PREA in between to check the lane order
+  task automatic sweep_mapping();
+    for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+      for (int entry = 0; entry < UOD_NUM_HARD; entry++) begin
+        act(bank, image_r[bank][entry]);
+        if (entry % 3 == 0) row_cmd(UOD_AOP_PRE, bank, '0);
+      end
+      for (int entry = 0; entry < UOD_NUM_SOFT; entry++) act(bank, model_soft_r[bank][entry]);
+      act(bank, row_t'(bank * 977 + 3));
+      row_cmd(UOD_AOP_PREA, 0, '0);
+    end
+  endtask
+
+  // ==========================================================================
+  // Neighbour check, combinational
+  // ==========================================================================
+
+  task automatic check_nbr(input prow_t prow);
+    int index = prow[UOD_PROW_SPARE] ? int'(prow[UOD_SPARE_W-1:0]) : int'(prow[UOD_ROW_W-1:0]);
+    int last = prow[UOD_PROW_SPARE] ? SPARE_LAST : NORMAL_LAST;
+    int offset[4] = '{-2, -1, 1, 2};
+    prow_t got[4];
+    mit_nbr_prow = prow;
+    #0.05;
+    got = '{row_nbr_prow_m2, row_nbr_prow_m1, row_nbr_prow_p1, row_nbr_prow_p2};
+    for (int side = 0; side < 4; side++) begin
+      int target = index + offset[side];
+      logic within_region = target >= 0 && target <= last;
+      prow_t expected = prow[UOD_PROW_SPARE] ? spare_prow(target) : {1'b0, row_t'(target)};
+      if (row_nbr_valid[side] !== within_region || (within_region && got[side] !== expected)) begin
+        fail($sformatf(
+             "neighbour %0d of %h: valid %b prow %h, expected %b %h",
+             offset[side],
+             prow,
+             row_nbr_valid[side],
+             got[side],
+             within_region,
+             expected
+             ));
+      end
+    end
+    n_nbr_checks++;
+  endtask
+
+  // ==========================================================================
+  // Fuse image
+  // ==========================================================================
+
+  // Bank 3: row 100 in entries 1 and 5, row 200 in entry 2, entry 6 for row
+  // 300 and entry 7 free. Bank 7 is full, bank 9 uses only entry 7 and bank 0
+  // is empty. The other banks get random entries with holes.
+  task automatic build_image();
+    for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+      for (int entry = 0; entry < UOD_NUM_HARD; entry++) begin
+        image_v[bank][entry] = ($urandom_range(2) == 0) && entry < UOD_NUM_HARD - 1;
+        image_r[bank][entry] = row_t'($urandom_range(NORMAL_LAST));
+        model_soft_r[bank][entry%UOD_NUM_SOFT] = row_t'($urandom_range(NORMAL_LAST));
+      end
+    end
+    for (int entry = 0; entry < UOD_NUM_HARD; entry++) begin
+      image_v[0][entry] = 1'b0;
+      image_v[3][entry] = 1'b0;
+      image_v[7][entry] = 1'b1;
+      image_r[7][entry] = row_t'(1000 + entry);
+      image_v[9][entry] = (entry == UOD_NUM_HARD - 1);
+    end
+    image_v[3][1] = 1'b1;
+    image_r[3][1] = 17'd100;
+    image_v[3][5] = 1'b1;
+    image_r[3][5] = 17'd100;
+    image_v[3][2] = 1'b1;
+    image_r[3][2] = 17'd200;
+    image_v[3][6] = 1'b0;
+    image_r[3][6] = 17'd300;
+    image_v[3][0] = 1'b1;
+    image_r[3][0] = NORMAL_LAST;
+  endtask
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+
+  int ack_cycle;
+  int pulse_cycle;
+  int choice;
+
+  initial begin
+    for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+      for (int entry = 0; entry < UOD_NUM_SOFT; entry++) model_soft_r[bank][entry] = '0;
+    end
+    build_image();
+    model_reset();
+
+    // Reset, a request in the first cycle after it, and a reset in mid-load
+    $display(
+        "phase at cycle %0d: Reset, a request in the first cycle after it, and a reset in mid-load",
+        cycle);
+    idle(3);
+    rst_n = 1'b1;
+    @(posedge rst_sync_n);
+    soft_repair(2, 17'd11);
+    expect_err(1'b1, "soft repair in the first cycle after reset");
+    err_clear();
+    idle(300);
+    hard_repair(2, 17'd12);
+    expect_err(1'b1, "hard repair during the fuse load");
+    if (fuse_prog_req) fail("fuse program started during the load");
+    reset_block(4);
+    if (row_rpr_err) fail("repair error survived reset");
+    wait_init();
+    idle(4);
+
+    // Mapping through the loaded hard entries, every bank
+    $display("phase at cycle %0d: Mapping through the loaded hard entries, every bank", cycle);
+    sweep_mapping();
+    for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+      tick();
+      reg_rpr_bank = UOD_BANK_W'(bank);
+    end
+    idle(4);
+
+    // Soft repair, with ACTs on both sides of the boundary
+    $display("phase at cycle %0d: Soft repair, with ACTs on both sides of the boundary", cycle);
+    soft_repair(3, 17'd100);
+    pulse_cycle = cycle;
+    act(3, 17'd100);
+    act(3, 17'd100);
+    if (cycle != pulse_cycle + 2) fail("boundary ACTs not back to back");
+    act(3, 17'd200);
+    soft_repair(3, 17'd100);
+    act(3, 17'd100);
+    act(3, 17'd100);
+    soft_repair(3, 17'd200);
+    soft_repair(3, 17'd555);
+    idle(2);
+    act(3, 17'd200);
+    act(3, 17'd555);
+    act(3, 17'd100);
+    expect_err(1'b0, "four soft repairs");
+
+    // Full soft table
+    $display("phase at cycle %0d: Full soft table", cycle);
+    soft_repair(3, 17'd777);
+    act(3, 17'd777);
+    act(3, 17'd777);
+    expect_err(1'b1, "fifth soft repair");
+    err_clear();
+    expect_err(1'b0, "error clear");
+
+    // Clear and request in one cycle leave only the new entry
+    $display("phase at cycle %0d: Clear and request in one cycle leave only the new entry", cycle);
+    tick();
+    reg_rpr_bank = 5'd3;
+    reg_sppr_clr = 1'b1;
+    reg_sppr_row = 17'd888;
+    reg_sppr_req = 1'b1;
+    act(3, 17'd100);
+    act(3, 17'd888);
+    act(3, 17'd100);
+    idle(2);
+    soft_clear(3);
+    act(3, 17'd888);
+    act(3, 17'd888);
+    act(3, 17'd100);
+    idle(4);
+
+    // Hard repair of an empty bank, with ACTs around the acknowledge
+    $display("phase at cycle %0d: Hard repair of an empty bank, with ACTs around the acknowledge",
+             cycle);
+    hard_repair(0, 17'd42);
+    while (!fuse_prog_req) begin
+      act(0, 17'd42);
+      tick();
+    end
+    while (!fuse_prog_ack) act(0, 17'd42);
+    ack_cycle = cycle;
+    act(0, 17'd42);
+    act(0, 17'd42);
+    act(0, 17'd42);
+    if (cycle != ack_cycle + 3) fail("ACTs after the acknowledge not back to back");
+    wait_idle_repair();
+    expect_err(1'b0, "hard repair");
+
+    // Requests during a program change nothing
+    $display("phase at cycle %0d: Requests during a program change nothing", cycle);
+    prog_hold = 30;
+    hard_repair(3, 17'd300);
+    idle(4);
+    soft_repair(3, 17'd301);
+    expect_err(1'b1, "soft repair during a program");
+    err_clear();
+    hard_repair(4, 17'd302);
+    expect_err(1'b1, "hard repair during a program");
+    err_clear();
+    prog_hold = 0;
+    wait_idle_repair();
+    act(3, 17'd300);
+    act(3, 17'd301);
+    act(4, 17'd302);
+
+    // Full hard tables: bank 3 takes entry 7 and is then full, bank 7 is
+    // full and bank 9 holds only entry 7
+    $display(
+        "phase at cycle %0d: Full hard tables: bank 3 takes entry 7 and is then full, bank 7 is full and bank 9 holds only entry 7",
+        cycle);
+    hard_repair(3, 17'd303);
+    wait_idle_repair();
+    expect_err(1'b0, "hard repair into entry 7");
+    hard_repair(3, 17'd306);
+    expect_err(1'b1, "hard repair of full bank 3");
+    err_clear();
+    hard_repair(9, 17'd304);
+    expect_err(1'b1, "hard repair of bank 9");
+    err_clear();
+    tick();
+    reg_rpr_bank = 5'd7;
+    reg_hppr_row = 17'd305;
+    reg_hppr_req = 1'b1;
+    reg_rpr_err_clr = 1'b1;
+    expect_err(1'b1, "error set and clear in one cycle");
+    err_clear();
+    idle(2);
+    for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+      tick();
+      reg_rpr_bank = UOD_BANK_W'(bank);
+    end
+
+    // Soft repairs on several banks, then a full sweep with ECS lookups
+    $display(
+        "phase at cycle %0d: Soft repairs on several banks, then a full sweep with ECS lookups",
+        cycle);
+    for (int bank = 10; bank < 20; bank++) begin
+      soft_repair(bank, image_r[bank][1]);
+      soft_repair(bank, model_soft_r[bank][1]);
+    end
+    idle(4);
+    ecs_on = 1'b1;
+    sweep_mapping();
+
+    // ECS against bursts of host ACTs
+    $display("phase at cycle %0d: ECS against bursts of host ACTs", cycle);
+    for (int burst = 0; burst < 20; burst++) begin
+      for (int step = 0; step < 24; step++) act($urandom_range(UOD_NUM_BANKS - 1), pick_row(3));
+      idle($urandom_range(3));
+    end
+    idle(10);
+
+    // Neighbours at both ends of both regions
+    $display("phase at cycle %0d: Neighbours at both ends of both regions", cycle);
+    for (int index = 0; index < 3; index++) begin
+      check_nbr({1'b0, row_t'(index)});
+      check_nbr({1'b0, row_t'(NORMAL_LAST - index)});
+    end
+    for (int index = 0; index < UOD_NUM_SPARES; index++) check_nbr(spare_prow(index));
+    for (int count = 0; count < 200; count++)
+    check_nbr({1'b0, row_t'($urandom_range(NORMAL_LAST))});
+
+    // Counters on both lanes at once
+    $display("phase at cycle %0d: Counters on both lanes at once", cycle);
+    for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+      field_mem[field_key(UOD_BANK_W'(bank), {1'b0, 17'd5})] = make_field(UOD_CNT_MAX - 1);
+      field_mem[field_key(UOD_BANK_W'(bank), {1'b0, 17'd6})] = make_field(UOD_CNT_MAX);
+      field_mem[field_key(UOD_BANK_W'(bank), spare_prow(0))] = make_field(UOD_CNT_MAX - 2);
+    end
+    perr_rate = 15;
+    lane_b_on = 1'b1;
+    for (int step = 0; step < 3000; step++) begin
+      choice = $urandom_range(9);
+      if (choice < 6) begin
+        act($urandom_range(lane_b_first - 1), pick_act_row());
+      end else if (choice == 6) begin
+        row_cmd(UOD_AOP_PRE, $urandom_range(lane_b_first - 1), '0);
+      end else if (choice == 7) begin
+        tick();
+        if ($urandom_range(9) == 0) reg_mit_cnt_clr = 1'b1;
+        case ($urandom_range(
+            4
+        ))
+          0: reg_mit_thr = UOD_CNT_MAX;
+          1: reg_mit_thr = '0;
+          2: reg_mit_thr = UOD_MIT_THR_RST;
+          default: reg_mit_thr = UOD_CNT_W'($urandom_range(UOD_CNT_MAX));
+        endcase
+      end else begin
+        tick();
+      end
+      if (step == 1500) soft_repair(2, 17'd5);
+    end
+
+    // Reset in mid-traffic, then a lane B ACT in the first cycle after it
+    $display(
+        "phase at cycle %0d: Reset in mid-traffic, then a lane B ACT in the first cycle after it",
+        cycle);
+    ecs_on = 1'b0;
+    while (ecs_map_req) tick();
+    reset_block(3);
+    act_b_first_cycle = cycle + 1;
+    lane_b_on = 1'b0;
+    idle(6);
+    if (n_reset_acts == 0) fail("no counter-reset ACT seen");
+
+    // Reset during a program: the entry does not go live and stays unfused
+    $display(
+        "phase at cycle %0d: Reset during a program: the entry does not go live and stays unfused",
+        cycle);
+    wait_init();
+    idle(2);
+    prog_hold = 40;
+    hard_repair(5, 17'd4321);
+    while (!fuse_prog_req) tick();
+    idle(5);
+    reset_block(2);
+    prog_hold = 0;
+    wait_init();
+    idle(2);
+    act(5, 17'd4321);
+    act(0, 17'd42);
+    act(3, 17'd300);
+    sweep_mapping();
+    idle(10);
+
+    if (lane_q.size() != 0) fail("lane A operations still expected at the end");
+    $display("lane A checks %0d (spare %0d), ECS answers %0d (waited %0d)", n_lane_checks,
+             n_spare_acts, n_ecs_answers, n_ecs_waits);
+    $display("counter writes A %0d B %0d both %0d, parity errors %0d (tracked %0d), saturated %0d",
+             n_act_a, n_act_b, n_act_both, n_perr, n_perr_hit, n_saturated);
+    $display("reset ACTs %0d, repair errors %0d, programs %0d, loads %0d, neighbour checks %0d",
+             n_reset_acts, n_rpr_errors, n_programs, n_loads, n_nbr_checks);
+    if (n_lane_checks < 1000 || n_spare_acts < 100 || n_ecs_answers < 100 || n_ecs_waits < 10 ||
+        n_act_both < 300 || n_perr < 100 || n_perr_hit < 20 || n_saturated < 50 ||
+        n_reset_acts < 50 || n_rpr_errors < 8 || n_programs < 3 || n_loads < 3) begin
+      fail("a test phase ran fewer checks than planned");
+    end
+    if (failures == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d checks failed", failures);
+    $finish;
+  end
+
+  function automatic row_t pick_act_row();
+    case ($urandom_range(
+        4
+    ))
+      0: return 17'd5;
+      1: return 17'd6;
+      2: return 17'd100;
+      3: return image_r[$urandom_range(lane_b_first-1)][$urandom_range(UOD_NUM_HARD-1)];
+      default: return row_t'($urandom_range(NORMAL_LAST));
+    endcase
+  endfunction
+
+endmodule
