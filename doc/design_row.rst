@@ -1,0 +1,250 @@
+=============================================
+Row Mapping, Repair and Activation Counting
+=============================================
+
+``uod_row`` maps the logical row of every host ACT and every ECS lookup to a
+physical row, loads the hard repair table from the fuses, carries out soft and
+hard repairs and computes the physical neighbours of an aggressor. ``uod_act``
+checks and updates the per-row counter field of every ACT on both array row
+lanes. Cycle numbers follow the conventions of the microarchitecture (cycle 0
+is the cycle in which a host command is on its lane at the port), and ``w``
+denotes the cycle of a register write on the register port, whose command
+pulse reaches ``uod_row`` in cycle w+1.
+
+1 Row Mapping
+=============
+
+1.1 Repair entries
+------------------
+
+Each bank has 8 hard entries and 4 soft entries. A hard entry is held in the
+hard table RAM (one 144-bit word per bank) and a soft entry in flops. Every
+entry is a valid bit and a 17-bit logical row. Hard entry i uses spare row i
+and soft entry j uses spare row 8+j.
+
+A lookup compares the logical row with every valid entry of its bank. A soft
+match wins over a hard match, among soft entries the highest index wins and
+among hard entries the highest index wins. Because a new repair always takes
+the entry above the highest one in use (section 3.1), a row repaired twice
+maps to its newest spare.
+
+The physical row is formed as follows.
+
+==========================  ======================================
+Lookup result               Physical row ``prow[17:0]``
+==========================  ======================================
+Soft entry j matches        ``{1'b1, 13'b0, 8+j}``
+Hard entry i matches        ``{1'b1, 13'b0, i}``
+No match                    ``{1'b0, row[16:0]}``
+==========================  ======================================
+
+1.2 Lane A
+----------
+
+A host ACT dispatched in cycle 2 (``cmd_row_*_p2``) reads its bank's hard word
+and compares the soft entries in cycle 2, compares the hard entries in cycle 3
+and is on array lane A in cycle 4, driven from flops. PRE and PREA take the
+same path with the same offset, so lane A carries the host's row commands in
+their original order, one cycle apart where they arrived one cycle apart. The
+``arr_a_prow`` field of a PRE or PREA is zero.
+
+The mapping used by an ACT is the one in force in its cycle 2. A row that is
+already open keeps its physical row until its PRE, and a new mapping applies
+from the next ACT.
+
+1.3 ECS lookups
+---------------
+
+The ECS sequencer holds ``ecs_map_req`` with bank and row until
+``row_ecs_map_valid`` pulses. The lookup shares the RAM read port with host
+ACTs, which keep their fixed latency. The read port is given out in each cycle
+in this order:
+
+1. a host ACT in its cycle 2;
+2. an ECS lookup, once the fuse load has ended, and not while a previous answer
+   is in flight;
+3. the word read of a hard repair (section 3.3).
+
+An ECS lookup granted in cycle g is answered in cycle g+2 with the mapping in
+force in cycle g. The requester may drop the request in the answer cycle.
+A host ACT needs a closed bank, so at most 32 host ACTs can follow each other
+on the row lane before a PRE or PREA leaves the port free. The checker bound
+into ``uod_row`` requires an answer within 64 cycles of a request.
+
+2 Fuse Image and Load
+=====================
+
+2.1 Image format
+----------------
+
+The fuse image is 4,608 bits, sent one bit per cycle in which
+``fuse_load_valid`` is high. It holds the 8 hard entries of bank 0, then those
+of bank 1 and so on to bank 31. The bits of one entry are sent in the order
+below.
+
+============  ==================================================
+Bit in entry  Content
+============  ==================================================
+0 (first)     valid
+1 to 17       logical row, bit 16 first, bit 0 last
+============  ==================================================
+
+Bit n of the image therefore belongs to bank n / 144, entry (n / 18) mod 8.
+In the RAM word of a bank, entry i occupies bits 18i+17 (valid) to 18i.
+
+2.2 Load sequence
+-----------------
+
+The load starts by itself after every reset. Let R be the first cycle in
+which ``uod_row`` is out of reset and L the cycle in which the last image bit
+is taken. The table below gives the timing.
+
+=============================  ===============================================
+Signal                         Behaviour
+=============================  ===============================================
+``fuse_load_req``              high from R+1 to L, low from L+1 until reset
+``fuse_load_valid``            a bit is taken in every cycle with the request
+                               and valid both high, and the fuse block may
+                               hold valid low for any number of cycles
+``row_init_done``              high from L+2 until reset
+hard table RAM                 each bank's word is written in the cycle after
+                               its last bit
+=============================  ===============================================
+
+A reset during the load restarts it from bit 0. Repair requests are refused
+until ``row_init_done`` is high (section 3.2), and ECS lookups wait for it.
+
+3 Repair
+========
+
+3.1 Entry allocation
+--------------------
+
+A soft repair takes the soft entry above the highest valid soft entry of
+``reg_rpr_bank``, or entry 0 where none is valid. A hard repair takes the hard
+entry above the highest valid hard entry, or entry 0. An entry below the
+highest valid one that the fuse image left invalid is never reused, because a
+later repair of the same row must win over the earlier one. The soft table is
+full when soft entry 3 is valid, and the hard table is full when hard entry 7
+is valid.
+
+``reg_sppr_clr`` releases every soft entry of ``reg_rpr_bank``. It is always
+carried out. A clear and a soft repair in the same cycle leave only the new
+entry, in soft entry 0. Hard entries are released only by a new fuse image.
+
+3.2 Refused requests
+--------------------
+
+A soft or hard repair request is refused when, in cycle w+2, any of the
+following holds:
+
+- ``row_init_done`` is low (the fuse load has not ended);
+- ``row_rpr_busy`` is high (a hard repair is in progress);
+- the table that it needs is full.
+
+A refused request changes no entry and sets the sticky ``row_rpr_err`` in
+cycle w+3. A clear pulse (``reg_rpr_err_clr``) from a register write in the
+same cycle as the refused request leaves the error set. A soft and a hard
+request in the same cycle are decided independently against the state before
+either.
+
+3.3 Timing
+----------
+
+A hard repair reads its bank's RAM word through the read port, drives the
+program handshake and, once acknowledged, writes the word back with the new
+entry. ``fuse_prog_req`` stays high with bank, entry and row unchanged until
+``fuse_prog_ack`` pulses in cycle k, and is low from cycle k+1. A reset drops
+the request, and the entry does not become live.
+
+The cycles at which the results of a repair written in cycle w are seen are
+given below.
+
+======================================  ==========================================
+Result                                  Cycle
+======================================  ==========================================
+Soft repair or clear in force           host ACTs that arrive on the row lane in
+                                        cycle w+1 or later, ECS lookups granted
+                                        in cycle w+3 or later
+``row_soft_used`` shows the change      w+4
+``row_rpr_err`` set by a refusal        w+3
+``row_rpr_err`` cleared                 w+3, unless set in the same cycle
+``row_rpr_busy`` rises (hard repair)    w+3
+``fuse_prog_req`` rises                 w+5 at the earliest, later while host
+                                        ACTs or ECS lookups hold the read port
+Hard entry in force                     host ACTs that arrive on the row lane in
+                                        cycle k or later, ECS lookups granted in
+                                        cycle k+2 or later
+``row_rpr_busy`` falls                  k+2
+``row_hard_used`` shows the entry       k+3
+======================================  ==========================================
+
+An ACT that arrives on the row lane in cycle w or earlier uses the old
+mapping of a soft repair, and one that arrives in cycle k-1 or earlier uses
+the old mapping of a hard repair. ``row_soft_used`` and ``row_hard_used`` show
+the entries of the bank that ``reg_rpr_bank`` selected one cycle earlier.
+
+4 Neighbours
+============
+
+``row_nbr_prow_m2``, ``_m1``, ``_p1`` and ``_p2`` are combinational functions
+of ``mit_nbr_prow``. A normal row r has neighbours r-2 to r+2 within rows 0 to
+131,071. A spare row s (bits 3:0) has neighbours s-2 to s+2 within spare rows
+0 to 11, with bit 17 set and bits 16:4 clear. A neighbour outside its region
+has its bit of ``row_nbr_valid`` low, and its row field is then undefined.
+Neither region wraps, and no neighbour crosses from one region to the other.
+
+5 Activation Counting
+=====================
+
+5.1 Timing
+----------
+
+``uod_act`` counts every ACT on lane A and lane B. Other lane operations are
+ignored. For an ACT in cycle a, the array returns the counter field in cycle
+a+1, together with ``mit_*_track_hit`` and ``mit_*_track_cnt`` from the
+aggressor table. In cycle a+2 the block drives ``arr_*_cnt_wvalid`` with the
+bank and the new field, and ``act_*_upd_*`` with bank, physical row and new
+count, all from flops. The threshold T is ``reg_mit_thr`` as it is in cycle
+a+1.
+
+5.2 New count
+-------------
+
+The new count is chosen by the first rule that applies, and is written with
+bit 11 set so that the parity of all 12 bits is even.
+
+======================================================  ==============================
+Condition                                               New count
+======================================================  ==============================
+Lane B ACT with ``ref_lb_reset`` (counter reset)        1
+Field with odd parity, tracked with a count above T     tracked count + 1, at most 2,047
+Field with odd parity, otherwise                        T + 1, at most 2,047
+Field with even parity                                  count + 1, at most 2,047
+======================================================  ==============================
+
+The field of a counter-reset ACT is discarded, so its parity is not checked
+and not counted.
+
+5.3 Parity error counter
+------------------------
+
+``act_perr_cnt`` counts the fields with odd parity on both lanes (so it can
+advance by 2 in one cycle) and saturates at 65,535. A ``reg_mit_cnt_clr``
+pulse in cycle c clears it, and the errors of fields arriving in cycle c are
+counted after the clear, so none is lost.
+
+6 Verification
+==============
+
+The unit testbench ``uod_row_tb`` drives the dispatch bus, a fuse model with
+random pauses and a random program delay, an ECS requester and both lanes'
+counter fields. Its expected values come from a model of the rules above.
+It checks the mapping of every hard and soft entry of every bank, the lane A
+order, the fuse load timing, ECS answers under bursts of host ACTs, the
+neighbours at both ends of both regions, every refused-request case, the
+repair timing boundaries of section 3.3, the count rules of section 5.2 on
+both lanes at once, and resets in mid-load, in mid-traffic and during a
+program. The bound checkers ``uod_row_sva`` and ``uod_act_sva`` check the
+lane A order, the fuse and ECS handshakes, the packing of the soft entries and
+the counter write-back.
