@@ -130,8 +130,9 @@ new value applies from the next hour step, and if the steps since the last
 credit already reach it, that step earns a credit, so a change never stalls
 the credit.
 
-The fraction runs only in automatic mode with test mode clear. Manual mode,
-off and test mode hold it with its remainder.
+The fraction runs only in automatic mode with test mode clear, from the
+cycle after the mode register says so. Manual mode, off and test mode hold it
+with its remainder.
 
 The credit counter is 10 bits wide and saturates at 1,023 codewords, which is
 16 rows. A credit is consumed by each accepted codeword of a paced automatic
@@ -232,11 +233,11 @@ listed below, from the simulator on seed 1, as make test runs it.
 ====================================================  =========================
 Check                                                 Result
 ====================================================  =========================
-Codewords checked against the model                   33,052
+Codewords checked against the model                   33,060
 Passes, of which whole passes checked for exactly     16, 12
 once per codeword
 Results dropped under bypass                          32
-Pacing credits, full-size rate, checked every cycle   7 in 451,347 cycles
+Pacing credits, full-size rate, checked every cycle   15 in 966,537 cycles
 Pacing credits, scaled copy (step 64, modulus         165
 5,625), checked every cycle
 ====================================================  =========================

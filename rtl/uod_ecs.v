@@ -138,12 +138,19 @@ module uod_ecs (
   // Pacing
   // ==========================================================================
 
-  wire                ecs_pace_run;
+  reg                 ecs_pace_run;
   wire                ecs_consume;
   wire [CREDIT_W-1:0] ecs_credit;
   wire                ecs_earn;
 
-  assign ecs_pace_run = (reg_ecs_mode == UOD_ECS_AUTO) & ~reg_ecs_tmode_en;
+  // Registered so that the mode register does not reach the fraction adder
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecs_pace_run <= 1'b0;
+    end else begin
+      ecs_pace_run <= (reg_ecs_mode == UOD_ECS_AUTO) & ~reg_ecs_tmode_en;
+    end
+  end
 
   uod_ecs_pace #(
       .CREDIT_W(CREDIT_W)

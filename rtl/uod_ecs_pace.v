@@ -62,15 +62,20 @@ module uod_ecs_pace #(
   reg  [HOURS_W-1:0] pace_ticks;
   wire               pace_tick;
 
-  assign pace_tick = pace_run & (pace_frac >= FRAC_WRAP);
+  wire               pace_wrap;
+  wire [ FRAC_W-1:0] pace_frac_step;
+  wire [ FRAC_W-1:0] pace_frac_wrap;
+
+  assign pace_wrap = (pace_frac >= FRAC_WRAP);
+  assign pace_frac_step = pace_frac + FRAC_STEP;
+  assign pace_frac_wrap = pace_frac - FRAC_WRAP;
+  assign pace_tick = pace_run & pace_wrap;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pace_frac <= {FRAC_W{1'b0}};
-    end else if (pace_tick) begin
-      pace_frac <= pace_frac - FRAC_WRAP;
     end else if (pace_run) begin
-      pace_frac <= pace_frac + FRAC_STEP;
+      pace_frac <= pace_wrap ? pace_frac_wrap : pace_frac_step;
     end
   end
 

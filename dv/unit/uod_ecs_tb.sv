@@ -16,7 +16,7 @@ module uod_ecs_tb;
   localparam longint CW_PER_PASS = 64'd1 << 28;
   localparam longint HOUR_CYCLES = 64'd1_440_000_000_000;
   localparam int PACE_HOURS = 12;
-  localparam int PACE_CREDITS = 4;
+  localparam int PACE_CREDITS = 12;
 
   // Scaled pacing copy: one hour step every 5625 / 64 cycles
   localparam int SCALE_STEP = 64;
@@ -360,6 +360,7 @@ module uod_ecs_tb;
   bit                      m_prev_lb_req;
 
   // Pacing
+  bit                      m_pace_run;
   longint                  m_run_cycles;
   longint                  m_earned;
   int                      m_credit;
@@ -445,6 +446,7 @@ module uod_ecs_tb;
     m_preset_pend = 0;
     m_preset_val = '0;
     m_job = 0;
+    m_pace_run = 0;
     m_run_cycles = 0;
     m_earned = 0;
     m_credit = 0;
@@ -555,8 +557,9 @@ module uod_ecs_tb;
              s_pass
              ));
 
-      // Pacing at the exact rational rate
-      pace_run = (reg_ecs_mode == UOD_ECS_AUTO) && !reg_ecs_tmode_en;
+      // Pacing at the exact rational rate, one cycle behind the mode
+      pace_run = m_pace_run;
+      m_pace_run = (reg_ecs_mode == UOD_ECS_AUTO) && !reg_ecs_tmode_en;
       earn = 0;
       if (pace_run) begin
         m_run_cycles++;
