@@ -48,10 +48,10 @@ automatic                 mode is automatic, and credit   up to the end of the r
                                                           (no limit in test mode)
 ========================  ==============================  ============================
 
-``ecs_want`` is high when bypass is clear and either the mode is manual or the
-mode is automatic with credit or test mode. The manual case follows the
-meaning of ``ecs_want`` in the microarchitecture, under which ECS has work in
-manual mode. A go that does not match the mode is refused as above.
+``ecs_want`` is high when bypass is clear and the mode is automatic with
+credit or test mode. It stays low in manual mode, because the slot scheduler
+offers a manual go in every ECSM slot whether or not ECS asks, and a request
+in manual mode would only take REFab and REFsb slots for refused jobs.
 
 2.2 Row cycle
 -------------

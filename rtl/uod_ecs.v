@@ -221,8 +221,9 @@ module uod_ecs (
                        : ({{(CREDIT_W - LEN_W) {1'b0}}, ecs_row_rest} <= ecs_credit) ? ecs_row_rest
                        : ecs_credit[LEN_W-1:0];
 
-  assign ecs_want = ~reg_ecc_bypass &
-      (ecs_manual | (ecs_auto & (reg_ecs_tmode_en | (ecs_credit != {CREDIT_W{1'b0}}))));
+  // Manual work needs no request, because every ECSM slot offers a go.
+  assign ecs_want = ~reg_ecc_bypass & ecs_auto &
+      (reg_ecs_tmode_en | (ecs_credit != {CREDIT_W{1'b0}}));
   assign ecs_active = (reg_ecs_mode != UOD_ECS_OFF);
   assign ecs_busy = ~ecs_idle | ecs_done;
 

@@ -501,8 +501,7 @@ module uod_ecs_tb;
       if (ecs_pos !== m_pos) fail($sformatf("ecs_pos %h, model %h", ecs_pos, m_pos));
       if (ecs_bank !== UOD_BANK_W'(pos_bank(m_pos))) fail("ecs_bank is not the position's bank");
       if (ecs_active !== (reg_ecs_mode != UOD_ECS_OFF)) fail("ecs_active wrong");
-      want = !reg_ecc_bypass && (reg_ecs_mode == UOD_ECS_MANUAL ||
-          (reg_ecs_mode == UOD_ECS_AUTO && (reg_ecs_tmode_en || m_credit > 0)));
+      want = !reg_ecc_bypass && reg_ecs_mode == UOD_ECS_AUTO && (reg_ecs_tmode_en || m_credit > 0);
       if (ecs_want !== want) fail($sformatf("ecs_want %b, model %b", ecs_want, want));
       if (ecs_busy !== m_job) fail($sformatf("ecs_busy %b, model %b", ecs_busy, m_job));
       if (u_ecs.ecs_credit !== 10'(m_credit))
