@@ -105,7 +105,6 @@ def bench_sources(bench):
 # Processes
 # ----------------------------------------------------------------------------
 def run_logged(command, log, timeout):
-    """Runs a command in its own process group; returns (status, output)."""
     start = time.monotonic()
     with open(log, "w") as handle:
         handle.write("$ " + shlex.join(command) + "\n")
@@ -144,7 +143,8 @@ def build_verilator(bench, args):
 def judge(code, log):
     if code is None:
         return "TIMEOUT", []
-    text = Path(log).read_text(errors="replace")
+    # The first line of the log is the command itself.
+    text = Path(log).read_text(errors="replace").partition("\n")[2]
     metrics = METRIC_LINE.findall(text)
     if code == 0 and PASS_LINE.search(text) and not FAIL_LINE.search(text):
         return "PASS", metrics
