@@ -11,7 +11,7 @@ module uod_row_tb;
   `include "uod_pipe.vh"
   `include "uod_timing.vh"
 
-  localparam int WATCHDOG_CYCLES = 120000;
+  localparam int WATCHDOG_CYCLES = 200000;
   localparam int LANE_DELAY = UOD_ROWA_OFS - 2;
   localparam int NEVER = 32'h7fff_ffff;
   localparam int SPARE_LAST = UOD_NUM_SPARES - 1;
@@ -430,6 +430,7 @@ module uod_row_tb;
   logic [UOD_CNTF_W-1:0] field_mem[int];
   int perr_rate = 0;
   logic lane_b_on = 1'b0;
+  logic lane_b_dense = 1'b0;
   int lane_b_first = UOD_NUM_BANKS / 2;
 
   typedef struct {
@@ -765,7 +766,7 @@ module uod_row_tb;
       ref_lb_reset = 1'b0;
       if (lane_b_on || now == act_b_first_cycle) begin
         choice = $urandom_range(3);
-        if (choice < 2 || now == act_b_first_cycle) begin
+        if (choice < 2 || lane_b_dense || now == act_b_first_cycle) begin
           arr_b_valid = 1'b1;
           arr_b_op = UOD_AOP_ACT;
           arr_b_bank = UOD_BANK_W'($urandom_range(UOD_NUM_BANKS - 1, lane_b_first));
@@ -1117,8 +1118,10 @@ module uod_row_tb;
     $display("phase at cycle %0d: Hard repair of an empty bank, with ACTs around the acknowledge",
              cycle);
     hard_repair(0, 17'd42);
+    // Two ACTs hold the RAM read port when the repair first asks for it.
     while (!fuse_prog_req) begin
       act(0, 17'd42);
+      act(1, 17'd42);
       tick();
     end
     while (!fuse_prog_ack) act(0, 17'd42);
@@ -1235,6 +1238,21 @@ module uod_row_tb;
       end
       if (step == 1500) soft_repair(2, 17'd5);
     end
+
+    // Parity error counter up to saturation, then a clear
+    $display("phase at cycle %0d: Parity error counter up to saturation, then a clear", cycle);
+    perr_rate = 100;
+    lane_b_dense = 1'b1;
+    while (act_perr_cnt != 16'hffff && cycle < WATCHDOG_CYCLES - 20000) begin
+      act($urandom_range(lane_b_first - 1), pick_act_row());
+    end
+    repeat (200) act($urandom_range(lane_b_first - 1), pick_act_row());
+    if (act_perr_cnt != 16'hffff) fail("parity error counter did not hold at its maximum");
+    tick();
+    reg_mit_cnt_clr = 1'b1;
+    idle(3);
+    lane_b_dense = 1'b0;
+    perr_rate = 15;
 
     // Reset in mid-traffic, then a lane B ACT in the first cycle after it
     $display(
