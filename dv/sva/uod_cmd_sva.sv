@@ -45,7 +45,7 @@ module uod_cmd_sva (
   logic [UOD_NUM_BANKS-1:0] open_prev;
   logic [UOD_NUM_BANKS-1:0] open_shadow;
   logic [UOD_NUM_BANKS-1:0] open_shadow_next;
-  logic [UOD_ROW_W-1:0]     row_shadow      [UOD_NUM_BANKS];
+  logic [    UOD_ROW_W-1:0] row_shadow       [UOD_NUM_BANKS];
   logic                     lane_prev;
   logic                     lane_prev2;
 
@@ -148,8 +148,11 @@ module uod_cmd_sva (
 
   for (genvar index = 0; index < UOD_NUM_VIOL; index++) begin : g_flag
     a_sticky :
-    assert property ($past(cmd_viol_flags[index]) && !$past(reg_viol_clr[index]) |->
-        cmd_viol_flags[index])
+    assert property ($past(
+        cmd_viol_flags[index]
+    ) && !$past(
+        reg_viol_clr[index]
+    ) |-> cmd_viol_flags[index])
     else $error("violation flag %0d fell without a clear", index);
   end
 

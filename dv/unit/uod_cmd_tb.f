@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/uod_cmd_spacing.v
+rtl/uod_cmd.v
+rtl/uod_reg.v
+dv/sva/uod_cmd_sva.sv
+dv/sva/uod_reg_sva.sv
+dv/unit/uod_cmd_tb.sv

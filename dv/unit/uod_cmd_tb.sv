@@ -1,0 +1,1850 @@
+// ============================================================================
+// uod_cmd_tb.sv : command front end and register file unit testbench
+// ============================================================================
+
+module uod_cmd_tb;
+
+  `include "uod_geom.vh"
+  `include "uod_ops.vh"
+  `include "uod_regmap.vh"
+
+  localparam longint WATCHDOG_CYCLES = 400000;
+  localparam longint NEVER = -1000000;
+  localparam int RANDOM_CYCLES = 40000;
+  localparam int QUIET_CYCLES = 40;
+  localparam int INIT_DELAY = 6;
+
+  // Register kinds of the bench model
+  localparam int KIND_NONE = 0;
+  localparam int KIND_RO = 1;
+  localparam int KIND_RW = 2;
+  localparam int KIND_W1C = 3;
+  localparam int KIND_WO = 4;
+  localparam int KIND_RPR_STAT = 5;
+  localparam int KIND_ECS_POS = 6;
+
+  // Minima by register address offset from T_RCD
+  localparam int MIN_RCD = 0;
+  localparam int MIN_RP = 1;
+  localparam int MIN_RAS = 2;
+  localparam int MIN_RC = 3;
+  localparam int MIN_RRD_S = 4;
+  localparam int MIN_RRD_L = 5;
+  localparam int MIN_FAW = 6;
+  localparam int MIN_CCD_S = 7;
+  localparam int MIN_CCD_L = 8;
+  localparam int MIN_CCD_L_WR = 9;
+  localparam int MIN_CCD_M = 10;
+  localparam int MIN_WTR_S = 11;
+  localparam int MIN_WTR_L = 12;
+  localparam int MIN_RTW = 13;
+  localparam int MIN_WR = 14;
+  localparam int MIN_RTP = 15;
+
+  // Reset values and floors of the minima, from the register map table
+  localparam int MIN_RESET[16] = '{7, 7, 13, 20, 1, 2, 4, 1, 2, 4, 4, 4, 9, 4, 14, 3};
+  localparam int MIN_FLOOR[16] = '{3, 7, 13, 20, 1, 1, 1, 1, 1, 1, 1, 1, 5, 1, 3, 1};
+
+  // ==========================================================================
+  // Clock, reset and nets
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+  int checks = 0;
+
+  always #5 clk = ~clk;
+
+  logic        host_row_valid = 1'b0;
+  logic [ 2:0] host_row_op = '0;
+  logic [ 2:0] host_row_bg = '0;
+  logic [ 1:0] host_row_ba = '0;
+  logic [16:0] host_row_row = '0;
+  logic        host_col_valid = 1'b0;
+  logic [ 1:0] host_col_op = '0;
+  logic [ 2:0] host_col_bg = '0;
+  logic [ 1:0] host_col_ba = '0;
+  logic [ 5:0] host_col_col = '0;
+
+  logic        reg_req = 1'b0;
+  logic        reg_wr = 1'b0;
+  logic [ 7:0] reg_addr = '0;
+  logic [ 7:0] reg_wdata = '0;
+  logic        reg_rvalid;
+  logic [ 7:0] reg_rdata;
+
+  // Stand-ins for the other units
+  logic [31:0] ref_busy;
+  logic [31:0] extra_busy = '0;
+  logic        ref_init_done = 1'b0;
+  logic        row_init_done = 1'b0;
+  logic        mit_bo_viol_valid = 1'b0;
+  logic [ 4:0] mit_bo_viol_bank = '0;
+  logic        ref_ref_viol_valid = 1'b0;
+  logic [ 4:0] ref_ref_viol_bank = '0;
+  logic        enc_inj_done = 1'b0;
+  logic [ 7:0] dec_last_syn = '0;
+  logic [ 7:0] dec_last_chk = '0;
+  logic        dec_last_corr = 1'b0;
+  logic        dec_last_ue = 1'b0;
+  logic        alert = 1'b0;
+  logic [31:0] mit_pending = '0;
+  logic        mit_ovf_flag = 1'b0;
+  logic [15:0] mit_ovf_cnt = '0;
+  logic [15:0] act_perr_cnt = '0;
+  logic [27:0] ecs_pos = '0;
+  logic        ecs_behind = 1'b0;
+  logic        ecs_active = 1'b0;
+  logic [23:0] trn_ec = '0;
+  logic [23:0] trn_ue = '0;
+  logic [ 4:0] trn_row_bank = '0;
+  logic [16:0] trn_row_row = '0;
+  logic [ 6:0] trn_rowcnt = '0;
+  logic [15:0] trn_passcnt = '0;
+  logic        row_rpr_busy = 1'b0;
+  logic        row_rpr_err = 1'b0;
+  logic [ 3:0] row_soft_used = '0;
+  logic [ 7:0] row_hard_used = '0;
+  logic [ 3:0] ref_sel_credit = '0;
+  logic [13:0] ref_sel_ptr = '0;
+
+  // Register outputs
+  logic [ 7:0] reg_t_min                 [16];
+  logic [11:0] reg_t_rfcab;
+  logic [11:0] reg_t_rfcsb;
+  logic [11:0] reg_t_rfm;
+  logic [11:0] reg_t_ecsm;
+  logic [15:0] reg_t_refi;
+  logic [ 4:0] reg_ref_sel;
+  logic        reg_ref_init_short;
+  logic [ 3:0] reg_ref_init_k;
+  logic [ 5:0] reg_viol_clr;
+  logic        reg_ecc_bypass;
+  logic        reg_chk_ovr_en;
+  logic [ 7:0] reg_chk_ovr_val;
+  logic        reg_inj_arm;
+  logic        reg_inj_two;
+  logic [ 7:0] reg_inj_pos0;
+  logic [ 7:0] reg_inj_pos1;
+  logic [10:0] reg_mit_thr;
+  logic [10:0] reg_mit_pthr;
+  logic        reg_mit_radius2;
+  logic [ 7:0] reg_mit_bolim;
+  logic [15:0] reg_mit_hold;
+  logic        reg_mit_ovf_clr;
+  logic        reg_mit_cnt_clr;
+  logic [ 1:0] reg_ecs_mode;
+  logic [ 5:0] reg_ecs_hours;
+  logic [ 6:0] reg_ecs_rthr;
+  logic        reg_ecs_tmode_en;
+  logic [ 4:0] reg_ecs_tmode_k;
+  logic        reg_ecs_preset;
+  logic [27:0] reg_ecs_preset_pos;
+  logic        reg_trn_clear;
+  logic [ 4:0] reg_rpr_bank;
+  logic        reg_sppr_req;
+  logic [16:0] reg_sppr_row;
+  logic        reg_hppr_req;
+  logic [16:0] reg_hppr_row;
+  logic        reg_sppr_clr;
+  logic        reg_rpr_err_clr;
+
+  // Command outputs
+  logic        cmd_row_valid_p2;
+  logic [ 2:0] cmd_row_op_p2;
+  logic [ 4:0] cmd_row_bank_p2;
+  logic [16:0] cmd_row_row_p2;
+  logic        cmd_slot_valid_p2;
+  logic [ 1:0] cmd_slot_op_p2;
+  logic [ 4:0] cmd_slot_bank_p2;
+  logic        cmd_col_valid_p2;
+  logic [ 1:0] cmd_col_op_p2;
+  logic [ 4:0] cmd_col_bank_p2;
+  logic [16:0] cmd_col_row_p2;
+  logic [ 5:0] cmd_col_col_p2;
+  logic [ 5:0] cmd_viol_flags;
+  logic        cmd_viol_first_valid;
+  logic [ 2:0] cmd_viol_first_class;
+  logic [ 4:0] cmd_viol_first_bank;
+  logic [31:0] cmd_open_banks;
+
+  // ==========================================================================
+  // Units under test
+  // ==========================================================================
+
+  uod_cmd u_cmd (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .host_row_valid      (host_row_valid),
+      .host_row_op         (host_row_op),
+      .host_row_bg         (host_row_bg),
+      .host_row_ba         (host_row_ba),
+      .host_row_row        (host_row_row),
+      .host_col_valid      (host_col_valid),
+      .host_col_op         (host_col_op),
+      .host_col_bg         (host_col_bg),
+      .host_col_ba         (host_col_ba),
+      .host_col_col        (host_col_col),
+      .reg_t_rcd           (reg_t_min[MIN_RCD]),
+      .reg_t_rp            (reg_t_min[MIN_RP]),
+      .reg_t_ras           (reg_t_min[MIN_RAS]),
+      .reg_t_rc            (reg_t_min[MIN_RC]),
+      .reg_t_rrd_s         (reg_t_min[MIN_RRD_S]),
+      .reg_t_rrd_l         (reg_t_min[MIN_RRD_L]),
+      .reg_t_faw           (reg_t_min[MIN_FAW]),
+      .reg_t_ccd_s         (reg_t_min[MIN_CCD_S]),
+      .reg_t_ccd_l         (reg_t_min[MIN_CCD_L]),
+      .reg_t_ccd_l_wr      (reg_t_min[MIN_CCD_L_WR]),
+      .reg_t_ccd_m         (reg_t_min[MIN_CCD_M]),
+      .reg_t_wtr_s         (reg_t_min[MIN_WTR_S]),
+      .reg_t_wtr_l         (reg_t_min[MIN_WTR_L]),
+      .reg_t_rtw           (reg_t_min[MIN_RTW]),
+      .reg_t_wr            (reg_t_min[MIN_WR]),
+      .reg_t_rtp           (reg_t_min[MIN_RTP]),
+      .reg_viol_clr        (reg_viol_clr),
+      .ref_busy            (ref_busy),
+      .ref_init_done       (ref_init_done),
+      .row_init_done       (row_init_done),
+      .mit_bo_viol_valid   (mit_bo_viol_valid),
+      .mit_bo_viol_bank    (mit_bo_viol_bank),
+      .ref_ref_viol_valid  (ref_ref_viol_valid),
+      .ref_ref_viol_bank   (ref_ref_viol_bank),
+      .cmd_row_valid_p2    (cmd_row_valid_p2),
+      .cmd_row_op_p2       (cmd_row_op_p2),
+      .cmd_row_bank_p2     (cmd_row_bank_p2),
+      .cmd_row_row_p2      (cmd_row_row_p2),
+      .cmd_slot_valid_p2   (cmd_slot_valid_p2),
+      .cmd_slot_op_p2      (cmd_slot_op_p2),
+      .cmd_slot_bank_p2    (cmd_slot_bank_p2),
+      .cmd_col_valid_p2    (cmd_col_valid_p2),
+      .cmd_col_op_p2       (cmd_col_op_p2),
+      .cmd_col_bank_p2     (cmd_col_bank_p2),
+      .cmd_col_row_p2      (cmd_col_row_p2),
+      .cmd_col_col_p2      (cmd_col_col_p2),
+      .cmd_viol_flags      (cmd_viol_flags),
+      .cmd_viol_first_valid(cmd_viol_first_valid),
+      .cmd_viol_first_class(cmd_viol_first_class),
+      .cmd_viol_first_bank (cmd_viol_first_bank),
+      .cmd_open_banks      (cmd_open_banks)
+  );
+
+  uod_reg u_reg (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .reg_req             (reg_req),
+      .reg_wr              (reg_wr),
+      .reg_addr            (reg_addr),
+      .reg_wdata           (reg_wdata),
+      .reg_rvalid          (reg_rvalid),
+      .reg_rdata           (reg_rdata),
+      .reg_t_rcd           (reg_t_min[MIN_RCD]),
+      .reg_t_rp            (reg_t_min[MIN_RP]),
+      .reg_t_ras           (reg_t_min[MIN_RAS]),
+      .reg_t_rc            (reg_t_min[MIN_RC]),
+      .reg_t_rrd_s         (reg_t_min[MIN_RRD_S]),
+      .reg_t_rrd_l         (reg_t_min[MIN_RRD_L]),
+      .reg_t_faw           (reg_t_min[MIN_FAW]),
+      .reg_t_ccd_s         (reg_t_min[MIN_CCD_S]),
+      .reg_t_ccd_l         (reg_t_min[MIN_CCD_L]),
+      .reg_t_ccd_l_wr      (reg_t_min[MIN_CCD_L_WR]),
+      .reg_t_ccd_m         (reg_t_min[MIN_CCD_M]),
+      .reg_t_wtr_s         (reg_t_min[MIN_WTR_S]),
+      .reg_t_wtr_l         (reg_t_min[MIN_WTR_L]),
+      .reg_t_rtw           (reg_t_min[MIN_RTW]),
+      .reg_t_wr            (reg_t_min[MIN_WR]),
+      .reg_t_rtp           (reg_t_min[MIN_RTP]),
+      .reg_t_rfcab         (reg_t_rfcab),
+      .reg_t_rfcsb         (reg_t_rfcsb),
+      .reg_t_rfm           (reg_t_rfm),
+      .reg_t_ecsm          (reg_t_ecsm),
+      .reg_t_refi          (reg_t_refi),
+      .reg_ref_sel         (reg_ref_sel),
+      .reg_ref_init_short  (reg_ref_init_short),
+      .reg_ref_init_k      (reg_ref_init_k),
+      .reg_viol_clr        (reg_viol_clr),
+      .reg_ecc_bypass      (reg_ecc_bypass),
+      .reg_chk_ovr_en      (reg_chk_ovr_en),
+      .reg_chk_ovr_val     (reg_chk_ovr_val),
+      .reg_inj_arm         (reg_inj_arm),
+      .reg_inj_two         (reg_inj_two),
+      .reg_inj_pos0        (reg_inj_pos0),
+      .reg_inj_pos1        (reg_inj_pos1),
+      .reg_mit_thr         (reg_mit_thr),
+      .reg_mit_pthr        (reg_mit_pthr),
+      .reg_mit_radius2     (reg_mit_radius2),
+      .reg_mit_bolim       (reg_mit_bolim),
+      .reg_mit_hold        (reg_mit_hold),
+      .reg_mit_ovf_clr     (reg_mit_ovf_clr),
+      .reg_mit_cnt_clr     (reg_mit_cnt_clr),
+      .reg_ecs_mode        (reg_ecs_mode),
+      .reg_ecs_hours       (reg_ecs_hours),
+      .reg_ecs_rthr        (reg_ecs_rthr),
+      .reg_ecs_tmode_en    (reg_ecs_tmode_en),
+      .reg_ecs_tmode_k     (reg_ecs_tmode_k),
+      .reg_ecs_preset      (reg_ecs_preset),
+      .reg_ecs_preset_pos  (reg_ecs_preset_pos),
+      .reg_trn_clear       (reg_trn_clear),
+      .reg_rpr_bank        (reg_rpr_bank),
+      .reg_sppr_req        (reg_sppr_req),
+      .reg_sppr_row        (reg_sppr_row),
+      .reg_hppr_req        (reg_hppr_req),
+      .reg_hppr_row        (reg_hppr_row),
+      .reg_sppr_clr        (reg_sppr_clr),
+      .reg_rpr_err_clr     (reg_rpr_err_clr),
+      .cmd_viol_flags      (cmd_viol_flags),
+      .cmd_viol_first_valid(cmd_viol_first_valid),
+      .cmd_viol_first_class(cmd_viol_first_class),
+      .cmd_viol_first_bank (cmd_viol_first_bank),
+      .cmd_open_banks      (cmd_open_banks),
+      .enc_inj_done        (enc_inj_done),
+      .dec_last_syn        (dec_last_syn),
+      .dec_last_chk        (dec_last_chk),
+      .dec_last_corr       (dec_last_corr),
+      .dec_last_ue         (dec_last_ue),
+      .alert               (alert),
+      .mit_pending         (mit_pending),
+      .mit_ovf_flag        (mit_ovf_flag),
+      .mit_ovf_cnt         (mit_ovf_cnt),
+      .act_perr_cnt        (act_perr_cnt),
+      .ecs_pos             (ecs_pos),
+      .ecs_behind          (ecs_behind),
+      .ecs_active          (ecs_active),
+      .trn_ec              (trn_ec),
+      .trn_ue              (trn_ue),
+      .trn_row_bank        (trn_row_bank),
+      .trn_row_row         (trn_row_row),
+      .trn_rowcnt          (trn_rowcnt),
+      .trn_passcnt         (trn_passcnt),
+      .row_init_done       (row_init_done),
+      .row_rpr_busy        (row_rpr_busy),
+      .row_rpr_err         (row_rpr_err),
+      .row_soft_used       (row_soft_used),
+      .row_hard_used       (row_hard_used),
+      .ref_init_done       (ref_init_done),
+      .ref_sel_credit      (ref_sel_credit),
+      .ref_sel_ptr         (ref_sel_ptr)
+  );
+
+  // ==========================================================================
+  // Slot stand-in: busy from cycle s+3 to s+L, as the slot scheduler drives it
+  // ==========================================================================
+
+  int slot_left[32];
+
+  function automatic logic [31:0] slot_cover(input logic [1:0] op, input logic [4:0] bank);
+    logic [31:0] covered = '0;
+    case (op)
+      UOD_SLOT_RFM: covered[bank] = 1'b1;
+      UOD_SLOT_REFSB: for (int group = 0; group < 8; group++) covered[group*4+bank[1:0]] = 1'b1;
+      default: covered = '1;
+    endcase
+    return covered;
+  endfunction
+
+  function automatic int slot_length(input logic [1:0] op);
+    case (op)
+      UOD_SLOT_REFAB: return int'(reg_t_rfcab);
+      UOD_SLOT_REFSB: return int'(reg_t_rfcsb);
+      UOD_SLOT_RFM:   return int'(reg_t_rfm);
+      default:        return int'(reg_t_ecsm);
+    endcase
+  endfunction
+
+  always_comb begin
+    for (int bank = 0; bank < 32; bank++) ref_busy[bank] = (slot_left[bank] > 0) | extra_busy[bank];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < 32; bank++) slot_left[bank] <= 0;
+    end else begin
+      logic [31:0] covered;
+      covered = cmd_slot_valid_p2 ? slot_cover(cmd_slot_op_p2, cmd_slot_bank_p2) : '0;
+      for (int bank = 0; bank < 32; bank++) begin
+        if (covered[bank]) slot_left[bank] <= slot_length(cmd_slot_op_p2) - 2;
+        else if (slot_left[bank] > 0) slot_left[bank] <= slot_left[bank] - 1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Register model
+  // ==========================================================================
+
+  int          m_kind        [256];
+  int          m_base        [256];
+  int          m_bytes       [256];
+  logic [ 7:0] m_mask        [256];
+  logic [ 7:0] m_reset       [256];
+  logic [ 7:0] m_val         [256];
+  logic [ 7:0] m_stage       [256];
+  logic [31:0] m_latch       [256];
+  logic [27:0] m_preset_pos;
+
+  // Pulses expected in the current cycle
+  logic [ 5:0] m_viol_clr;
+  logic        m_mit_ovf_clr;
+  logic        m_mit_cnt_clr;
+  logic        m_trn_clear;
+  logic        m_ecs_preset;
+  logic        m_sppr_req;
+  logic        m_hppr_req;
+  logic        m_sppr_clr;
+  logic        m_rpr_err_clr;
+
+  bit          m_read_due;
+  logic [ 7:0] m_read_data;
+  logic [ 7:0] m_read_addr;
+
+  task automatic define_reg(input int base, input int bytes, input int kind,
+                            input logic [31:0] reset, input logic [31:0] mask);
+    for (int index = 0; index < bytes; index++) begin
+      m_kind[base+index]  = kind;
+      m_base[base+index]  = base;
+      m_bytes[base+index] = bytes;
+      m_mask[base+index]  = mask[8*index+:8];
+      m_reset[base+index] = reset[8*index+:8];
+    end
+  endtask
+
+  // Register map as the specification's table gives it
+  initial begin
+    for (int addr = 0; addr < 256; addr++) begin
+      m_kind[addr]  = KIND_NONE;
+      m_base[addr]  = addr;
+      m_bytes[addr] = 1;
+      m_mask[addr]  = '0;
+      m_reset[addr] = '0;
+    end
+    define_reg('h00, 1, KIND_RO, 'hEC, 'hFF);
+    define_reg('h01, 1, KIND_RO, 'h01, 'hFF);
+    define_reg('h02, 1, KIND_RO, 0, 'h0F);
+    define_reg('h03, 4, KIND_RO, 0, 'hFFFF_FFFF);
+    define_reg('h08, 1, KIND_W1C, 0, 'h3F);
+    define_reg('h09, 1, KIND_RO, 0, 'h87);
+    define_reg('h0A, 1, KIND_RO, 0, 'h1F);
+    for (int index = 0; index < 16; index++)
+    define_reg('h10 + index, 1, KIND_RW, MIN_RESET[index], 'hFF);
+    define_reg('h20, 2, KIND_RW, 164, 'h0FFF);
+    define_reg('h22, 2, KIND_RW, 136, 'h0FFF);
+    define_reg('h24, 2, KIND_RW, 120, 'h0FFF);
+    define_reg('h26, 2, KIND_RW, 120, 'h0FFF);
+    define_reg('h28, 2, KIND_RW, 1560, 'hFFFF);
+    define_reg('h2B, 1, KIND_RW, 0, 'h8F);
+    define_reg('h2C, 1, KIND_RW, 0, 'h1F);
+    define_reg('h2D, 1, KIND_RO, 0, 'hFF);
+    define_reg('h2E, 2, KIND_RO, 0, 'h3FFF);
+    define_reg('h30, 1, KIND_RW, 0, 'h0F);
+    define_reg('h31, 1, KIND_RW, 0, 'hFF);
+    define_reg('h32, 1, KIND_RW, 0, 'hFF);
+    define_reg('h33, 1, KIND_RW, 0, 'hFF);
+    define_reg('h34, 1, KIND_RO, 0, 'hFF);
+    define_reg('h35, 1, KIND_RO, 0, 'hFF);
+    define_reg('h36, 1, KIND_RO, 0, 'h03);
+    define_reg('h40, 1, KIND_RW, 1, 'h01);
+    define_reg('h41, 2, KIND_RW, 1024, 'h07FF);
+    define_reg('h43, 2, KIND_RW, 768, 'h07FF);
+    define_reg('h45, 1, KIND_RW, 8, 'hFF);
+    define_reg('h46, 2, KIND_RW, 64, 'hFFFF);
+    define_reg('h48, 4, KIND_RO, 0, 'hFFFF_FFFF);
+    define_reg('h4C, 1, KIND_W1C, 0, 'h01);
+    define_reg('h4D, 2, KIND_RO, 0, 'hFFFF);
+    define_reg('h4F, 2, KIND_RO, 0, 'hFFFF);
+    define_reg('h51, 1, KIND_WO, 0, 'h01);
+    define_reg('h60, 1, KIND_RW, 0, 'h03);
+    define_reg('h61, 1, KIND_WO, 0, 'h01);
+    define_reg('h62, 1, KIND_RW, 24, 'h3F);
+    define_reg('h63, 1, KIND_RW, 1, 'h7F);
+    define_reg('h64, 1, KIND_RW, 0, 'h9F);
+    define_reg('h65, 1, KIND_RO, 0, 'h03);
+    define_reg('h68, 4, KIND_ECS_POS, 0, 'h0FFF_FFFF);
+    define_reg('h70, 3, KIND_RO, 0, 'hFF_FFFF);
+    define_reg('h73, 3, KIND_RO, 0, 'hFF_FFFF);
+    define_reg('h76, 3, KIND_RO, 0, 'h3F_FFFF);
+    define_reg('h79, 1, KIND_RO, 0, 'h7F);
+    define_reg('h7A, 2, KIND_RO, 0, 'hFFFF);
+    define_reg('h80, 1, KIND_RW, 0, 'h1F);
+    define_reg('h81, 3, KIND_RW, 0, 'h1_FFFF);
+    define_reg('h84, 3, KIND_RW, 0, 'h1_FFFF);
+    define_reg('h87, 1, KIND_WO, 0, 'h01);
+    define_reg('h88, 1, KIND_RPR_STAT, 0, 'h07);
+    define_reg('h89, 1, KIND_RO, 0, 'h0F);
+    define_reg('h8A, 1, KIND_RO, 0, 'hFF);
+  end
+
+  // ==========================================================================
+  // Command model
+  // ==========================================================================
+
+  bit            m_open          [32];
+  logic   [16:0] m_row           [32];
+  longint        m_act_t         [32];
+  longint        m_pre_t         [32];
+  longint        m_rd_t          [32];
+  longint        m_wr_t          [32];
+  longint        m_slot_to       [32];
+  longint        m_faw           [ $];
+  logic   [ 5:0] m_flags;
+  bit            m_first_valid;
+  logic   [ 2:0] m_first_class;
+  logic   [ 4:0] m_first_bank;
+
+  // Arrivals waiting for their check cycle
+  bit            p_row_valid;
+  logic   [ 2:0] p_row_op;
+  logic   [ 4:0] p_row_bank;
+  logic   [16:0] p_row_row;
+  bit            p_col_valid;
+  logic   [ 1:0] p_col_op;
+  logic   [ 4:0] p_col_bank;
+  logic   [ 5:0] p_col_col;
+  longint        p_arrival;
+
+  // Expected dispatch in the current cycle
+  bit            e_row_valid;
+  logic   [ 2:0] e_row_op;
+  logic   [ 4:0] e_row_bank;
+  logic   [16:0] e_row_row;
+  bit            e_slot_valid;
+  logic   [ 1:0] e_slot_op;
+  logic   [ 4:0] e_slot_bank;
+  bit            e_col_valid;
+  logic   [ 1:0] e_col_op;
+  logic   [ 4:0] e_col_bank;
+  logic   [16:0] e_col_row;
+  logic   [ 5:0] e_col_col;
+
+  // Event counts for the directed checks
+  int            n_row_dispatch;
+  int            n_slot_dispatch;
+  int            n_col_dispatch;
+
+  function automatic int effective_min(input int index);
+    int programmed = int'(m_val['h10+index]);
+    return (programmed < MIN_FLOOR[index]) ? MIN_FLOOR[index] : programmed;
+  endfunction
+
+  function automatic int value_of(input int base);
+    int value = 0;
+    for (int index = 0; index < m_bytes[base]; index++)
+    value |= int'(m_val[base+index]) << (8 * index);
+    return value;
+  endfunction
+
+  function automatic int floored(input int value, input int floor);
+    return (value < floor) ? floor : value;
+  endfunction
+
+  function automatic int lowest(input logic [31:0] mask, input int fallback);
+    for (int bank = 0; bank < 32; bank++) if (mask[bank]) return bank;
+    return fallback;
+  endfunction
+
+  task automatic model_reset();
+    for (int bank = 0; bank < 32; bank++) begin
+      m_open[bank] = 0;
+      m_row[bank] = '0;
+      m_act_t[bank] = NEVER;
+      m_pre_t[bank] = NEVER;
+      m_rd_t[bank] = NEVER;
+      m_wr_t[bank] = NEVER;
+      m_slot_to[bank] = NEVER;
+    end
+    m_faw.delete();
+    m_flags = '0;
+    m_first_valid = 0;
+    m_first_class = '0;
+    m_first_bank = '0;
+    p_row_valid = 0;
+    p_col_valid = 0;
+    {e_row_valid, e_slot_valid, e_col_valid} = '0;
+    for (int addr = 0; addr < 256; addr++) begin
+      m_val[addr]   = m_reset[addr];
+      m_stage[addr] = m_reset[addr];
+      m_latch[addr] = '0;
+    end
+    m_preset_pos = '0;
+    {m_viol_clr, m_mit_ovf_clr, m_mit_cnt_clr, m_trn_clear, m_ecs_preset} = '0;
+    {m_sppr_req, m_hppr_req, m_sppr_clr, m_rpr_err_clr} = '0;
+    m_read_due = 0;
+  endtask
+
+  // Check of the commands that arrived in the previous cycle
+  task automatic model_check();
+    longint a = p_arrival;
+    bit row_viol = 0, col_viol = 0;
+    int row_class = 0, col_class = 0, row_bank = 0;
+    logic [31:0] covered = '0, busy = '0, open = '0, space = '0;
+    logic [5:0] set = '0, kept;
+    bit col_take = 0, row_take = 0, row_space = 0, col_space = 0;
+    int group;
+    bit init_done = row_init_done && ref_init_done;
+
+    for (int bank = 0; bank < 32; bank++) begin
+      busy[bank] = extra_busy[bank] || (a <= m_slot_to[bank]);
+      open[bank] = m_open[bank];
+    end
+    {e_row_valid, e_slot_valid, e_col_valid} = '0;
+
+    // Column lane, against the state before the row command
+    if (p_col_valid && p_col_op != 2'd3) begin
+      int bank = p_col_bank;
+      group = bank / 4;
+      if (busy[bank]) begin
+        col_viol  = 1;
+        col_class = UOD_VIOL_SLOT;
+      end else if (!open[bank]) begin
+        col_viol  = 1;
+        col_class = UOD_VIOL_STATE;
+      end else begin
+        col_take = 1;
+        if (a - m_act_t[bank] < effective_min(MIN_RCD)) col_space = 1;
+        for (int other = 0; other < 32; other++) begin
+          bit same = (other / 4) == group;
+          int rd_min, wr_min;
+          if (p_col_op == UOD_COP_RD) begin
+            rd_min = same ? effective_min(MIN_CCD_L) : effective_min(MIN_CCD_S);
+            wr_min = same ? effective_min(MIN_WTR_L) : effective_min(MIN_WTR_S);
+          end else begin
+            rd_min = effective_min(MIN_RTW);
+            wr_min = !same ? effective_min(MIN_CCD_S) : (p_col_op == UOD_COP_WRM) ?
+                effective_min(MIN_CCD_M) : effective_min(MIN_CCD_L_WR);
+          end
+          if (a - m_rd_t[other] < rd_min || a - m_wr_t[other] < wr_min) col_space = 1;
+        end
+        if (col_space) begin
+          col_viol  = 1;
+          col_class = UOD_VIOL_SPACING;
+        end
+        e_col_valid = 1;
+        e_col_op = p_col_op;
+        e_col_bank = p_col_bank;
+        e_col_row = m_row[bank];
+        e_col_col = p_col_col;
+        if (p_col_op == UOD_COP_RD) m_rd_t[bank] = a;
+        else m_wr_t[bank] = a;
+      end
+    end
+
+    // Row lane
+    if (p_row_valid && p_row_op != 3'd7) begin
+      int bank = p_row_bank;
+      group = bank / 4;
+      case (p_row_op)
+        UOD_ROP_PREA, UOD_ROP_REFAB, UOD_ROP_ECSM: covered = '1;
+        UOD_ROP_REFSB: for (int g = 0; g < 8; g++) covered[g*4+bank%4] = 1'b1;
+        default: covered[bank] = 1'b1;
+      endcase
+      if (!init_done) begin
+        row_viol  = 1;
+        row_class = UOD_VIOL_INIT;
+        row_bank  = lowest(covered, 0);
+      end else if ((covered & busy) != 0) begin
+        row_viol  = 1;
+        row_class = UOD_VIOL_SLOT;
+        row_bank  = lowest(covered & busy, 0);
+      end else if (p_row_op != UOD_ROP_PRE && p_row_op != UOD_ROP_PREA && (covered & open) != 0) begin
+        row_viol  = 1;
+        row_class = UOD_VIOL_STATE;
+        row_bank  = lowest(covered & open, 0);
+      end else if (p_row_op == UOD_ROP_PRE && !open[bank]) begin
+        row_take = 0;
+      end else begin
+        row_take = 1;
+        for (int other = 0; other < 32; other++) begin
+          if (!covered[other]) continue;
+          if (p_row_op == UOD_ROP_PRE || p_row_op == UOD_ROP_PREA) begin
+            if (open[other] && (a - m_act_t[other] < effective_min(
+                    MIN_RAS
+                ) || a - m_wr_t[other] < effective_min(
+                    MIN_WR
+                ) || a - m_rd_t[other] < effective_min(
+                    MIN_RTP
+                )))
+              space[other] = 1'b1;
+          end else begin
+            if (a - m_pre_t[other] < effective_min(MIN_RP)) space[other] = 1'b1;
+            if (p_row_op == UOD_ROP_ACT && a - m_act_t[other] < effective_min(MIN_RC))
+              space[other] = 1'b1;
+          end
+        end
+        row_space = (space != 0);
+        if (p_row_op == UOD_ROP_ACT) begin
+          for (int other = 0; other < 32; other++) begin
+            if (other / 4 != group && a - m_act_t[other] < effective_min(MIN_RRD_S)) row_space = 1;
+            if (other / 4 == group && other != bank && a - m_act_t[other] < effective_min(
+                    MIN_RRD_L
+                ))
+              row_space = 1;
+          end
+          if (m_faw.size() >= 4 && a - m_faw[m_faw.size()-4] < effective_min(MIN_FAW))
+            row_space = 1;
+        end
+        if (row_space) begin
+          row_viol  = 1;
+          row_class = UOD_VIOL_SPACING;
+          row_bank  = lowest(space, bank);
+        end
+
+        // Execute
+        case (p_row_op)
+          UOD_ROP_ACT: begin
+            m_open[bank]  = 1;
+            m_row[bank]   = p_row_row;
+            m_act_t[bank] = a;
+            m_faw.push_back(a);
+            if (m_faw.size() > 4) void'(m_faw.pop_front());
+          end
+          UOD_ROP_PRE: begin
+            m_open[bank]  = 0;
+            m_pre_t[bank] = a;
+          end
+          UOD_ROP_PREA: begin
+            for (int other = 0; other < 32; other++) begin
+              m_open[other]  = 0;
+              m_pre_t[other] = a;
+            end
+          end
+          default: begin
+            int length;
+            case (p_row_op)
+              UOD_ROP_REFAB: length = floored(value_of('h20), 136);
+              UOD_ROP_REFSB: length = floored(value_of('h22), 136);
+              UOD_ROP_RFM:   length = floored(value_of('h24), 120);
+              default:       length = floored(value_of('h26), 120);
+            endcase
+            for (int other = 0; other < 32; other++)
+            if (covered[other]) m_slot_to[other] = a + length - 1;
+          end
+        endcase
+        if (p_row_op <= UOD_ROP_PREA) begin
+          e_row_valid = 1;
+          e_row_op = (p_row_op == UOD_ROP_ACT) ? UOD_AOP_ACT :
+                     (p_row_op == UOD_ROP_PRE) ? UOD_AOP_PRE : UOD_AOP_PREA;
+          e_row_bank = p_row_bank;
+          e_row_row = p_row_row;
+        end else begin
+          e_slot_valid = 1;
+          e_slot_op = (p_row_op == UOD_ROP_REFAB) ? UOD_SLOT_REFAB :
+                      (p_row_op == UOD_ROP_REFSB) ? UOD_SLOT_REFSB :
+                      (p_row_op == UOD_ROP_RFM) ? UOD_SLOT_RFM : UOD_SLOT_ECSM;
+          e_slot_bank = (p_row_op == UOD_ROP_RFM) ? p_row_bank :
+                        (p_row_op == UOD_ROP_REFSB) ? {3'b000, p_row_bank[1:0]} : 5'd0;
+        end
+      end
+    end
+
+    // Flags and the first-violation latch
+    if (row_viol) set[row_class] = 1'b1;
+    if (col_viol) set[col_class] = 1'b1;
+    if (mit_bo_viol_valid) set[UOD_VIOL_BACKOFF] = 1'b1;
+    if (ref_ref_viol_valid) set[UOD_VIOL_REFRESH] = 1'b1;
+    kept = m_flags & ~m_viol_clr;
+    if ((kept | set) == 0) begin
+      m_first_valid = 0;
+      m_first_class = '0;
+      m_first_bank  = '0;
+    end else begin
+      m_first_valid = 1;
+      if (kept == 0) begin
+        if (row_viol && (!col_viol || row_class <= col_class)) begin
+          m_first_class = row_class;
+          m_first_bank  = row_bank;
+        end else if (col_viol) begin
+          m_first_class = col_class;
+          m_first_bank  = p_col_bank;
+        end else if (mit_bo_viol_valid) begin
+          m_first_class = UOD_VIOL_BACKOFF;
+          m_first_bank  = mit_bo_viol_bank;
+        end else begin
+          m_first_class = UOD_VIOL_REFRESH;
+          m_first_bank  = ref_ref_viol_bank;
+        end
+      end
+    end
+    m_flags = kept | set;
+  endtask
+
+  // Live value of a read-only register, from the stand-ins and the model
+  function automatic logic [31:0] live_value(input int base);
+    logic [31:0] open = '0;
+    for (int bank = 0; bank < 32; bank++) open[bank] = m_open[bank];
+    case (base)
+      'h00: return 32'hEC;
+      'h01: return 32'h01;
+      'h02: return {row_rpr_busy, ecs_behind, alert, row_init_done & ref_init_done};
+      'h03: return open;
+      'h08: return m_flags;
+      'h09: return {m_first_valid, 4'b0000, m_first_class};
+      'h0A: return m_first_bank;
+      'h2D: return {{4{ref_sel_credit[3]}}, ref_sel_credit};
+      'h2E: return ref_sel_ptr;
+      'h34: return dec_last_syn;
+      'h35: return dec_last_chk;
+      'h36: return {dec_last_ue, dec_last_corr};
+      'h48: return mit_pending;
+      'h4C: return mit_ovf_flag;
+      'h4D: return mit_ovf_cnt;
+      'h4F: return act_perr_cnt;
+      'h65: return {ecs_active, ecs_behind};
+      'h68: return ecs_pos;
+      'h70: return trn_ec;
+      'h73: return trn_ue;
+      'h76: return {trn_row_bank, trn_row_row};
+      'h79: return trn_rowcnt;
+      'h7A: return trn_passcnt;
+      'h88: return {row_init_done, row_rpr_err, row_rpr_busy};
+      'h89: return row_soft_used;
+      'h8A: return row_hard_used;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [7:0] expected_read(input int addr);
+    int base = m_base[addr];
+    int index = addr - base;
+    case (m_kind[addr])
+      KIND_RW: return m_val[addr];
+      KIND_RO, KIND_W1C, KIND_RPR_STAT, KIND_ECS_POS: begin
+        if (index == 0) return live_value(base) & m_mask[addr];
+        return m_latch[base][8*index+:8] & m_mask[addr];
+      end
+      default: return '0;
+    endcase
+  endfunction
+
+  // Register access of the current cycle, in its read and write halves
+  task automatic model_read();
+    m_read_due = reg_req && !reg_wr;
+    if (m_read_due) begin
+      int base = m_base[reg_addr];
+      m_read_addr = reg_addr;
+      m_read_data = expected_read(reg_addr);
+      if (reg_addr == base && m_bytes[base] > 1 && m_kind[base] != KIND_RW)
+        m_latch[base] = live_value(base);
+    end
+  endtask
+
+  task automatic model_write();
+    bit write = reg_req && reg_wr;
+    int addr = reg_addr;
+    int base = m_base[addr];
+    int top = base + m_bytes[base] - 1;
+    logic [7:0] data = reg_wdata & m_mask[addr];
+
+    m_viol_clr = (write && addr == 'h08) ? reg_wdata[5:0] : '0;
+    m_mit_ovf_clr = write && addr == 'h4C && reg_wdata[0];
+    m_mit_cnt_clr = write && addr == 'h51 && reg_wdata[0];
+    m_trn_clear = write && addr == 'h61 && reg_wdata[0];
+    m_ecs_preset = write && addr == 'h6B;
+    m_sppr_req = write && addr == 'h83;
+    m_hppr_req = write && addr == 'h86;
+    m_sppr_clr = write && addr == 'h87 && reg_wdata[0];
+    m_rpr_err_clr = write && addr == 'h88 && reg_wdata[1];
+
+    if (!(write && addr == 'h30) && enc_inj_done) m_val['h30][2] = 1'b0;
+    if (!write) return;
+    if (m_kind[addr] == KIND_RW) begin
+      if (addr == top) begin
+        for (int index = base; index < top; index++) m_val[index] = m_stage[index];
+        m_val[addr] = data;
+      end else begin
+        m_stage[addr] = data;
+      end
+    end else if (m_kind[addr] == KIND_ECS_POS) begin
+      if (addr == top) m_preset_pos = {data[3:0], m_stage[base+2], m_stage[base+1], m_stage[base]};
+      else m_stage[addr] = data;
+    end
+  endtask
+
+  // ==========================================================================
+  // Comparison of every output against the model
+  // ==========================================================================
+
+  task automatic expect_equal(input string what, input logic [31:0] actual,
+                              input logic [31:0] expected);
+    checks++;
+    if (actual !== expected) begin
+      errors++;
+      if (errors <= 30)
+        $error("cycle %0d: %s is 0x%0h, model expects 0x%0h", cycle, what, actual, expected);
+    end
+  endtask
+
+  task automatic compare_outputs();
+    logic [31:0] open = '0;
+    int hours = value_of('h62);
+    for (int bank = 0; bank < 32; bank++) open[bank] = m_open[bank];
+
+    // Command front end
+    expect_equal("cmd_row_valid_p2", cmd_row_valid_p2, e_row_valid);
+    if (e_row_valid) begin
+      expect_equal("cmd_row_op_p2", cmd_row_op_p2, e_row_op);
+      if (e_row_op != UOD_AOP_PREA) expect_equal("cmd_row_bank_p2", cmd_row_bank_p2, e_row_bank);
+      if (e_row_op == UOD_AOP_ACT) expect_equal("cmd_row_row_p2", cmd_row_row_p2, e_row_row);
+      n_row_dispatch++;
+    end
+    expect_equal("cmd_slot_valid_p2", cmd_slot_valid_p2, e_slot_valid);
+    if (e_slot_valid) begin
+      expect_equal("cmd_slot_op_p2", cmd_slot_op_p2, e_slot_op);
+      expect_equal("cmd_slot_bank_p2", cmd_slot_bank_p2, e_slot_bank);
+      n_slot_dispatch++;
+    end
+    expect_equal("cmd_col_valid_p2", cmd_col_valid_p2, e_col_valid);
+    if (e_col_valid) begin
+      expect_equal("cmd_col_op_p2", cmd_col_op_p2, e_col_op);
+      expect_equal("cmd_col_bank_p2", cmd_col_bank_p2, e_col_bank);
+      expect_equal("cmd_col_row_p2", cmd_col_row_p2, e_col_row);
+      expect_equal("cmd_col_col_p2", cmd_col_col_p2, e_col_col);
+      n_col_dispatch++;
+    end
+    expect_equal("cmd_open_banks", cmd_open_banks, open);
+    expect_equal("cmd_viol_flags", cmd_viol_flags, m_flags);
+    expect_equal("cmd_viol_first_valid", cmd_viol_first_valid, m_first_valid);
+    expect_equal("cmd_viol_first_class", cmd_viol_first_class, m_first_class);
+    expect_equal("cmd_viol_first_bank", cmd_viol_first_bank, m_first_bank);
+
+    // Register read port
+    expect_equal("reg_rvalid", reg_rvalid, m_read_due);
+    if (m_read_due) expect_equal($sformatf("read of 0x%02h", m_read_addr), reg_rdata, m_read_data);
+
+    // Configuration outputs
+    for (int index = 0; index < 16; index++)
+      expect_equal($sformatf("minimum %0d", index), reg_t_min[index], effective_min(index));
+    expect_equal("reg_t_rfcab", reg_t_rfcab, floored(value_of('h20), 136));
+    expect_equal("reg_t_rfcsb", reg_t_rfcsb, floored(value_of('h22), 136));
+    expect_equal("reg_t_rfm", reg_t_rfm, floored(value_of('h24), 120));
+    expect_equal("reg_t_ecsm", reg_t_ecsm, floored(value_of('h26), 120));
+    expect_equal("reg_t_refi", reg_t_refi, floored(value_of('h28), 200));
+    expect_equal("reg_ref_init_short", reg_ref_init_short, m_val['h2B][7]);
+    expect_equal("reg_ref_init_k", reg_ref_init_k, m_val['h2B][3:0]);
+    expect_equal("reg_ref_sel", reg_ref_sel, m_val['h2C]);
+    expect_equal("reg_ecc_bypass", reg_ecc_bypass, m_val['h30][0]);
+    expect_equal("reg_chk_ovr_en", reg_chk_ovr_en, m_val['h30][1]);
+    expect_equal("reg_inj_arm", reg_inj_arm, m_val['h30][2]);
+    expect_equal("reg_inj_two", reg_inj_two, m_val['h30][3]);
+    expect_equal("reg_chk_ovr_val", reg_chk_ovr_val, m_val['h31]);
+    expect_equal("reg_inj_pos0", reg_inj_pos0, m_val['h32]);
+    expect_equal("reg_inj_pos1", reg_inj_pos1, m_val['h33]);
+    expect_equal("reg_mit_radius2", reg_mit_radius2, m_val['h40][0]);
+    expect_equal("reg_mit_thr", reg_mit_thr, value_of('h41));
+    expect_equal("reg_mit_pthr", reg_mit_pthr, value_of('h43));
+    expect_equal("reg_mit_bolim", reg_mit_bolim, m_val['h45]);
+    expect_equal("reg_mit_hold", reg_mit_hold, value_of('h46));
+    expect_equal("reg_ecs_mode", reg_ecs_mode, m_val['h60][1:0]);
+    expect_equal("reg_ecs_hours", reg_ecs_hours, hours < 12 ? 12 : hours > 48 ? 48 : hours);
+    expect_equal("reg_ecs_rthr", reg_ecs_rthr, m_val['h63]);
+    expect_equal("reg_ecs_tmode_en", reg_ecs_tmode_en, m_val['h64][7]);
+    expect_equal("reg_ecs_tmode_k", reg_ecs_tmode_k, m_val['h64][4:0]);
+    expect_equal("reg_ecs_preset_pos", reg_ecs_preset_pos, m_preset_pos);
+    expect_equal("reg_rpr_bank", reg_rpr_bank, m_val['h80]);
+    expect_equal("reg_sppr_row", reg_sppr_row, value_of('h81));
+    expect_equal("reg_hppr_row", reg_hppr_row, value_of('h84));
+
+    // Command pulses
+    expect_equal("reg_viol_clr", reg_viol_clr, m_viol_clr);
+    expect_equal("reg_mit_ovf_clr", reg_mit_ovf_clr, m_mit_ovf_clr);
+    expect_equal("reg_mit_cnt_clr", reg_mit_cnt_clr, m_mit_cnt_clr);
+    expect_equal("reg_trn_clear", reg_trn_clear, m_trn_clear);
+    expect_equal("reg_ecs_preset", reg_ecs_preset, m_ecs_preset);
+    expect_equal("reg_sppr_req", reg_sppr_req, m_sppr_req);
+    expect_equal("reg_hppr_req", reg_hppr_req, m_hppr_req);
+    expect_equal("reg_sppr_clr", reg_sppr_clr, m_sppr_clr);
+    expect_equal("reg_rpr_err_clr", reg_rpr_err_clr, m_rpr_err_clr);
+  endtask
+
+  // One model step per clock edge, on the values of the cycle that ends
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      compare_outputs();
+      model_read();
+      model_check();
+      model_write();
+      p_row_valid = host_row_valid;
+      p_row_op = host_row_op;
+      p_row_bank = {host_row_bg, host_row_ba};
+      p_row_row = host_row_row;
+      p_col_valid = host_col_valid;
+      p_col_op = host_col_op;
+      p_col_bank = {host_col_bg, host_col_ba};
+      p_col_col = host_col_col;
+      p_arrival = cycle;
+    end
+  end
+
+  // ==========================================================================
+  // Drivers, one cycle per call of tick
+  // ==========================================================================
+
+  task automatic tick(input int count = 1);
+    repeat (count) begin
+      @(negedge clk);
+      host_row_valid = 1'b0;
+      host_col_valid = 1'b0;
+      reg_req = 1'b0;
+      reg_wr = 1'b0;
+      mit_bo_viol_valid = 1'b0;
+      ref_ref_viol_valid = 1'b0;
+      enc_inj_done = 1'b0;
+    end
+  endtask
+
+  task automatic set_row(input logic [2:0] op, input int bank, input logic [16:0] row = '0);
+    host_row_valid = 1'b1;
+    host_row_op = op;
+    host_row_bg = bank[4:2];
+    host_row_ba = bank[1:0];
+    host_row_row = row;
+  endtask
+
+  task automatic set_col(input logic [1:0] op, input int bank, input logic [5:0] col = '0);
+    host_col_valid = 1'b1;
+    host_col_op = op;
+    host_col_bg = bank[4:2];
+    host_col_ba = bank[1:0];
+    host_col_col = col;
+  endtask
+
+  task automatic row_cmd(input logic [2:0] op, input int bank, input logic [16:0] row = '0);
+    set_row(op, bank, row);
+    tick();
+  endtask
+
+  task automatic col_cmd(input logic [1:0] op, input int bank, input logic [5:0] col = '0);
+    set_col(op, bank, col);
+    tick();
+  endtask
+
+  task automatic regw(input logic [7:0] addr, input logic [7:0] data);
+    reg_req = 1'b1;
+    reg_wr = 1'b1;
+    reg_addr = addr;
+    reg_wdata = data;
+    tick();
+  endtask
+
+  // The read data is compared against the model at its rvalid cycle.
+  task automatic regr(input logic [7:0] addr, output logic [7:0] data);
+    reg_req  = 1'b1;
+    reg_wr   = 1'b0;
+    reg_addr = addr;
+    tick();
+    data = reg_rdata;
+  endtask
+
+  task automatic reset_dut(input int cycles = 3);
+    rst_n = 1'b0;
+    row_init_done = 1'b0;
+    ref_init_done = 1'b0;
+    extra_busy = '0;
+    tick(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic init_done_now();
+    row_init_done = 1'b1;
+    ref_init_done = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Directed checks against expectations written into the test
+  // ==========================================================================
+
+  task automatic expect_flag(input string what, input int class_index, input bit expected);
+    logic [7:0] data;
+    tick(3);
+    regr(UOD_REG_VIOL, data);
+    checks++;
+    if (m_flags[class_index] !== expected || data[class_index] !== expected) begin
+      errors++;
+      $error("%s: flag %0d model %0b read %0b, test expects %0b", what, class_index,
+             m_flags[class_index], data[class_index], expected);
+    end
+  endtask
+
+  task automatic expect_count(input string what, input int actual, input int expected);
+    checks++;
+    if (actual != expected) begin
+      errors++;
+      $error("%s: %0d dispatches, test expects %0d", what, actual, expected);
+    end
+  endtask
+
+  task automatic clear_flags();
+    regw(UOD_REG_VIOL, 8'h3F);
+    tick(2);
+  endtask
+
+  // Close every bank, wait out every minimum and clear the flags
+  task automatic quiet();
+    tick(QUIET_CYCLES);
+    row_cmd(UOD_ROP_PREA, 0);
+    tick(QUIET_CYCLES);
+    clear_flags();
+  endtask
+
+  task automatic set_min(input int index, input int value);
+    regw(UOD_REG_T_RCD + index, value[7:0]);
+  endtask
+
+  task automatic restore_minima();
+    for (int index = 0; index < 16; index++) set_min(index, MIN_RESET[index]);
+  endtask
+
+  // ==========================================================================
+  // Spacing rules, each at its minimum and one cycle early
+  // ==========================================================================
+
+  task automatic spacing_case(input string name, input int rule, input int gap);
+    int count_before;
+    bit early;
+    quiet();
+    early = gap < effective_min(rule);
+    case (rule)
+      MIN_RCD: begin
+        row_cmd(UOD_ROP_ACT, 5, 17'd100);
+        tick(gap - 1);
+        count_before = n_col_dispatch;
+        col_cmd(UOD_COP_RD, 5, 6'd3);
+        tick(4);
+        expect_count({name, " executed"}, n_col_dispatch - count_before, 1);
+      end
+      MIN_RP: begin
+        row_cmd(UOD_ROP_ACT, 6, 17'd7);
+        tick(40);
+        row_cmd(UOD_ROP_PRE, 6);
+        tick(gap - 1);
+        row_cmd(UOD_ROP_ACT, 6, 17'd8);
+      end
+      MIN_RAS: begin
+        row_cmd(UOD_ROP_ACT, 9, 17'd1);
+        tick(gap - 1);
+        row_cmd(UOD_ROP_PRE, 9);
+      end
+      MIN_RC: begin
+        row_cmd(UOD_ROP_ACT, 10, 17'd1);
+        tick(effective_min(MIN_RAS) - 1);
+        row_cmd(UOD_ROP_PRE, 10);
+        tick(gap - effective_min(MIN_RAS) - 1);
+        row_cmd(UOD_ROP_ACT, 10, 17'd2);
+      end
+      MIN_RRD_S: begin
+        row_cmd(UOD_ROP_ACT, 0, 17'd1);
+        tick(gap - 1);
+        row_cmd(UOD_ROP_ACT, 4, 17'd1);
+      end
+      MIN_RRD_L: begin
+        row_cmd(UOD_ROP_ACT, 8, 17'd1);
+        tick(gap - 1);
+        row_cmd(UOD_ROP_ACT, 9, 17'd1);
+      end
+      MIN_FAW: begin
+        for (int index = 0; index < 4; index++) begin
+          row_cmd(UOD_ROP_ACT, index * 4, 17'd1);
+          tick(effective_min(MIN_RRD_S) - 1);
+        end
+        tick(gap - 4 * effective_min(MIN_RRD_S));
+        row_cmd(UOD_ROP_ACT, 16, 17'd1);
+      end
+      MIN_CCD_S, MIN_CCD_L, MIN_CCD_L_WR, MIN_CCD_M, MIN_WTR_S, MIN_WTR_L, MIN_RTW: begin
+        logic [1:0] first_op, second_op;
+        int second_bank;
+        first_op = (rule == MIN_CCD_S || rule == MIN_CCD_L || rule == MIN_RTW) ? UOD_COP_RD : UOD_COP_WR;
+        second_op = (rule == MIN_CCD_S || rule == MIN_CCD_L || rule == MIN_WTR_S || rule == MIN_WTR_L) ?
+                    UOD_COP_RD : (rule == MIN_CCD_M) ? UOD_COP_WRM : UOD_COP_WR;
+        if (rule == MIN_CCD_M) first_op = UOD_COP_WRM;
+        second_bank = (rule == MIN_CCD_S || rule == MIN_WTR_S) ? 12 : 2;
+        row_cmd(UOD_ROP_ACT, 1, 17'd11);
+        tick(8);
+        row_cmd(UOD_ROP_ACT, second_bank, 17'd12);
+        tick(20);
+        count_before = n_col_dispatch;
+        col_cmd(first_op, 1, 6'd0);
+        tick(gap - 1);
+        col_cmd(second_op, second_bank, 6'd1);
+        tick(4);
+        expect_count({name, " executed"}, n_col_dispatch - count_before, 2);
+      end
+      MIN_WR, MIN_RTP: begin
+        row_cmd(UOD_ROP_ACT, 3, 17'd5);
+        tick(30);
+        col_cmd(rule == MIN_WR ? UOD_COP_WRM : UOD_COP_RD, 3, 6'd9);
+        tick(gap - 1);
+        count_before = n_row_dispatch;
+        row_cmd(UOD_ROP_PRE, 3);
+        tick(4);
+        expect_count({name, " executed"}, n_row_dispatch - count_before, 1);
+      end
+      default: ;
+    endcase
+    expect_flag($sformatf("%s gap %0d", name, gap), UOD_VIOL_SPACING, early);
+  endtask
+
+  task automatic test_spacing();
+    string names[16] = '{
+        "tRCD",
+        "tRP",
+        "tRAS",
+        "tRC",
+        "tRRD_S",
+        "tRRD_L",
+        "tFAW",
+        "tCCD_S",
+        "tCCD_L",
+        "tCCD_L_WR",
+        "tCCD_M",
+        "tWTR_S",
+        "tWTR_L",
+        "tRTW",
+        "tWR",
+        "tRTP"
+    };
+    // Programmed so that each rule is the only one that binds in its case
+    int programmed[16] = '{6, 10, 16, 40, 3, 4, 16, 3, 5, 6, 7, 5, 9, 6, 14, 5};
+    logic [7:0] data;
+    $display("test: spacing");
+    for (int index = 0; index < 16; index++) set_min(index, programmed[index]);
+    for (int rule = 0; rule < 16; rule++) begin
+      int minimum = effective_min(rule);
+      spacing_case(names[rule], rule, minimum);
+      spacing_case(names[rule], rule, minimum - 1);
+    end
+
+    // tRRD_L counts only the other banks of the group, so a re-ACT meets tRC alone
+    quiet();
+    set_min(MIN_RRD_L, 60);
+    row_cmd(UOD_ROP_ACT, 11, 17'd1);
+    tick(effective_min(MIN_RAS) - 1);
+    row_cmd(UOD_ROP_PRE, 11);
+    tick(effective_min(MIN_RC) - effective_min(MIN_RAS) - 1);
+    row_cmd(UOD_ROP_ACT, 11, 17'd2);
+    expect_flag("re-ACT of one bank inside tRRD_L", UOD_VIOL_SPACING, 0);
+    row_cmd(UOD_ROP_ACT, 10, 17'd2);
+    expect_flag("ACT to another bank of the group inside tRRD_L", UOD_VIOL_SPACING, 1);
+    set_min(MIN_RRD_L, programmed[MIN_RRD_L]);
+
+    // PREA checks tRAS, tWR and tRTP for each open bank and tRP for the next ACT
+    quiet();
+    row_cmd(UOD_ROP_ACT, 20, 17'd3);
+    tick(effective_min(MIN_RAS) - 2);
+    row_cmd(UOD_ROP_PREA, 0);
+    expect_flag("PREA tRAS early", UOD_VIOL_SPACING, 1);
+    quiet();
+    row_cmd(UOD_ROP_ACT, 21, 17'd3);
+    tick(30);
+    col_cmd(UOD_COP_WR, 21, 6'd1);
+    tick(effective_min(MIN_WR) - 1);
+    row_cmd(UOD_ROP_PREA, 0);
+    expect_flag("PREA tWR at minimum", UOD_VIOL_SPACING, 0);
+    row_cmd(UOD_ROP_ACT, 22, 17'd3);
+    expect_flag("ACT after PREA inside tRP", UOD_VIOL_SPACING, 1);
+
+    // A slot command inside tRP of a PRE to a covered bank
+    quiet();
+    row_cmd(UOD_ROP_ACT, 7, 17'd3);
+    tick(30);
+    row_cmd(UOD_ROP_PRE, 7);
+    tick(effective_min(MIN_RP) - 2);
+    row_cmd(UOD_ROP_RFM, 7);
+    expect_flag("RFM inside tRP", UOD_VIOL_SPACING, 1);
+    tick(200);
+    quiet();
+    row_cmd(UOD_ROP_ACT, 7, 17'd3);
+    tick(30);
+    row_cmd(UOD_ROP_PRE, 7);
+    tick(effective_min(MIN_RP) - 1);
+    row_cmd(UOD_ROP_REFSB, 3);
+    expect_flag("REFSB at tRP", UOD_VIOL_SPACING, 0);
+    tick(200);
+
+    // Same cycle: PRE and RD to one open bank both execute, RD counts at gap 0
+    quiet();
+    row_cmd(UOD_ROP_ACT, 13, 17'd44);
+    tick(40);
+    set_row(UOD_ROP_PRE, 13);
+    set_col(UOD_COP_RD, 13, 6'd2);
+    tick();
+    expect_flag("PRE with RD in one cycle", UOD_VIOL_SPACING, 1);
+    regr(UOD_REG_VIOL_FBANK, data);
+    restore_minima();
+  endtask
+
+  // ==========================================================================
+  // Drop rules
+  // ==========================================================================
+
+  task automatic expect_dropped(input string what, input int class_index, input int row_before,
+                                input int slot_before, input int col_before);
+    tick(4);
+    expect_count({what, " row"}, n_row_dispatch - row_before, 0);
+    expect_count({what, " slot"}, n_slot_dispatch - slot_before, 0);
+    expect_count({what, " column"}, n_col_dispatch - col_before, 0);
+    if (class_index >= 0) expect_flag(what, class_index, 1);
+  endtask
+
+  task automatic test_drops();
+    int row_before, slot_before, col_before;
+    logic [7:0] data;
+    $display("test: drops");
+    quiet();
+
+    // Column commands to a closed bank, a dropped RD gives no dispatch
+    for (int op = 0; op < 3; op++) begin
+      quiet();
+      row_before  = n_row_dispatch;
+      slot_before = n_slot_dispatch;
+      col_before  = n_col_dispatch;
+      col_cmd(op[1:0], 14, 6'd5);
+      expect_dropped($sformatf("column op %0d to a closed bank", op), UOD_VIOL_STATE, row_before,
+                     slot_before, col_before);
+    end
+
+    // ACT to an open bank
+    quiet();
+    row_cmd(UOD_ROP_ACT, 15, 17'd1);
+    tick(40);
+    {row_before, slot_before, col_before} = {n_row_dispatch, n_slot_dispatch, n_col_dispatch};
+    row_cmd(UOD_ROP_ACT, 15, 17'd2);
+    expect_dropped("ACT to an open bank", UOD_VIOL_STATE, row_before, slot_before, col_before);
+
+    // PRE to a closed bank is a silent no-op
+    quiet();
+    {row_before, slot_before, col_before} = {n_row_dispatch, n_slot_dispatch, n_col_dispatch};
+    row_cmd(UOD_ROP_PRE, 16);
+    tick(4);
+    expect_dropped("PRE to a closed bank", -1, row_before, slot_before, col_before);
+    expect_flag("PRE to a closed bank", UOD_VIOL_STATE, 0);
+    expect_flag("PRE to a closed bank", UOD_VIOL_SPACING, 0);
+
+    // Slot commands over open banks
+    for (int op = UOD_ROP_REFAB; op <= UOD_ROP_ECSM; op++) begin
+      quiet();
+      row_cmd(UOD_ROP_ACT, 17, 17'd1);
+      tick(40);
+      {row_before, slot_before, col_before} = {n_row_dispatch, n_slot_dispatch, n_col_dispatch};
+      row_cmd(op[2:0], 17);
+      expect_dropped($sformatf("slot op %0d over an open bank", op), UOD_VIOL_STATE, row_before,
+                     slot_before, col_before);
+    end
+
+    // REFSB that covers no open bank runs
+    quiet();
+    row_cmd(UOD_ROP_ACT, 17, 17'd1);
+    tick(40);
+    slot_before = n_slot_dispatch;
+    row_cmd(UOD_ROP_REFSB, 2);
+    tick(4);
+    expect_count("REFSB beside an open bank", n_slot_dispatch - slot_before, 1);
+    expect_flag("REFSB beside an open bank", UOD_VIOL_STATE, 0);
+    row_cmd(UOD_ROP_RFM, 17);
+    expect_flag("RFM to an open bank", UOD_VIOL_STATE, 1);
+    tick(200);
+
+    // Commands inside a slot: s+1 and s+L-1 dropped, s+L accepted
+    quiet();
+    row_cmd(UOD_ROP_RFM, 18);
+    row_cmd(UOD_ROP_ACT, 18, 17'd1);
+    expect_flag("ACT at s+1", UOD_VIOL_SLOT, 1);
+    clear_flags();
+    col_cmd(UOD_COP_RD, 18);
+    row_cmd(UOD_ROP_PRE, 18);
+    row_cmd(UOD_ROP_PREA, 0);
+    row_cmd(UOD_ROP_REFAB, 0);
+    row_cmd(UOD_ROP_ECSM, 0);
+    row_cmd(UOD_ROP_REFSB, 2);
+    row_cmd(UOD_ROP_ACT, 19, 17'd3);
+    expect_flag("commands inside an RFM slot", UOD_VIOL_SLOT, 1);
+    expect_flag("RD inside an RFM slot", UOD_VIOL_STATE, 0);
+    wait_until_arrival(m_slot_to[18]);
+    regw_now(UOD_REG_VIOL, 8'h3F);
+    row_cmd(UOD_ROP_ACT, 18, 17'd1);
+    expect_flag("ACT at s+L-1 with a clear", UOD_VIOL_SLOT, 1);
+    tick(200);
+
+    quiet();
+    row_cmd(UOD_ROP_REFAB, 0);
+    tick();
+    wait_until_arrival(m_slot_to[0] + 1);
+    row_before = n_row_dispatch;
+    row_cmd(UOD_ROP_ACT, 30, 17'd9);
+    tick(4);
+    expect_count("ACT at s+L", n_row_dispatch - row_before, 1);
+    expect_flag("ACT at s+L", UOD_VIOL_SLOT, 0);
+
+    // Busy from the slot scheduler alone
+    quiet();
+    extra_busy[25] = 1'b1;
+    row_cmd(UOD_ROP_ACT, 25, 17'd9);
+    row_cmd(UOD_ROP_ACT, 24, 17'd9);
+    extra_busy[25] = 1'b0;
+    expect_flag("ACT to a busy bank", UOD_VIOL_SLOT, 1);
+    tick(30);
+    extra_busy[24] = 1'b1;
+    col_cmd(UOD_COP_WR, 24);
+    tick();
+    extra_busy[24] = 1'b0;
+    regr(UOD_REG_VIOL_FBANK, data);
+
+    // Initialization: row commands refused, column commands meet closed banks
+    quiet();
+    row_init_done = 1'b0;
+    {row_before, slot_before, col_before} = {n_row_dispatch, n_slot_dispatch, n_col_dispatch};
+    row_cmd(UOD_ROP_ACT, 1, 17'd1);
+    row_cmd(UOD_ROP_PREA, 0);
+    row_cmd(UOD_ROP_REFAB, 0);
+    col_cmd(UOD_COP_RD, 1);
+    expect_dropped("commands count_before init done", UOD_VIOL_INIT, row_before, slot_before,
+                   col_before);
+    expect_flag("RD count_before init done", UOD_VIOL_STATE, 1);
+    row_init_done = 1'b1;
+    ref_init_done = 1'b0;
+    row_cmd(UOD_ROP_PRE, 1);
+    tick();
+    ref_init_done = 1'b1;
+    tick(4);
+
+    // Row and column to one closed bank in one cycle: the RD is dropped
+    quiet();
+    {row_before, col_before} = {n_row_dispatch, n_col_dispatch};
+    set_row(UOD_ROP_ACT, 26, 17'd77);
+    set_col(UOD_COP_RD, 26);
+    tick(4);
+    expect_count("ACT with RD, row", n_row_dispatch - row_before, 1);
+    expect_count("ACT with RD, column", n_col_dispatch - col_before, 0);
+    expect_flag("ACT with RD in one cycle", UOD_VIOL_STATE, 1);
+
+    // Reserved opcodes are ignored
+    quiet();
+    {row_before, slot_before, col_before} = {n_row_dispatch, n_slot_dispatch, n_col_dispatch};
+    set_row(3'd7, 3);
+    set_col(2'd3, 3);
+    tick();
+    expect_dropped("reserved opcodes", -1, row_before, slot_before, col_before);
+    expect_flag("reserved opcodes", UOD_VIOL_STATE, 0);
+  endtask
+
+  // Wait so that the next command set arrives in the given cycle
+  task automatic wait_until_arrival(input longint arrival);
+    while (cycle < arrival) tick();
+  endtask
+
+  // ==========================================================================
+  // Flags, clear and the first-violation latch
+  // ==========================================================================
+
+  task automatic test_flags();
+    logic [7:0] data;
+    $display("test: flags");
+    quiet();
+
+    // Lowest class wins, row lane count_before column lane
+    set_row(UOD_ROP_ACT, 2, 17'd1);
+    tick();
+    tick(30);
+    set_row(UOD_ROP_ACT, 2, 17'd2);
+    set_col(UOD_COP_WR, 9, 6'd0);
+    tick();
+    tick(3);
+    regr(UOD_REG_VIOL_FCLASS, data);
+    checks++;
+    if (m_first_class != UOD_VIOL_STATE || m_first_bank != 2) begin
+      errors++;
+      $error("first latch: class %0d bank %0d, test expects state on bank 2", m_first_class,
+             m_first_bank);
+    end
+
+    // A later violation does not replace the latch
+    mit_bo_viol_valid = 1'b1;
+    mit_bo_viol_bank  = 5'd30;
+    tick();
+    regr(UOD_REG_VIOL_FBANK, data);
+    checks++;
+    if (m_first_bank != 2) begin
+      errors++;
+      $error("first latch replaced by a later violation");
+    end
+
+    // Clearing some flags keeps the latch, clearing all re-arms it
+    regw(UOD_REG_VIOL, 8'h02);
+    tick(2);
+    regr(UOD_REG_VIOL_FCLASS, data);
+    clear_flags();
+    checks++;
+    if (m_first_valid || m_flags != 0) begin
+      errors++;
+      $error("latch not re-armed after every flag was cleared");
+    end
+
+    // Back-off and refresh events in one cycle: back-off is latched
+    mit_bo_viol_valid  = 1'b1;
+    mit_bo_viol_bank   = 5'd12;
+    ref_ref_viol_valid = 1'b1;
+    ref_ref_viol_bank  = 5'd13;
+    tick(2);
+    checks++;
+    if (m_first_class != UOD_VIOL_BACKOFF || m_first_bank != 12 || m_flags != 6'h30) begin
+      errors++;
+      $error("event latch: class %0d bank %0d flags %0h", m_first_class, m_first_bank, m_flags);
+    end
+    regr(UOD_REG_VIOL_FBANK, data);
+
+    // A flag set in the cycle of its clear stays set
+    clear_flags();
+    regw(UOD_REG_VIOL, 8'h10);
+    mit_bo_viol_valid = 1'b1;
+    mit_bo_viol_bank  = 5'd4;
+    tick();
+    expect_flag("back-off set with its clear", UOD_VIOL_BACKOFF, 1);
+    clear_flags();
+    ref_ref_viol_valid = 1'b1;
+    ref_ref_viol_bank  = 5'd6;
+    tick();
+    mit_bo_viol_valid  = 1'b1;
+    ref_ref_viol_valid = 1'b1;
+    tick(3);
+    expect_flag("refresh event", UOD_VIOL_REFRESH, 1);
+
+    // Column spacing beats a row state violation in the same cycle
+    quiet();
+    row_cmd(UOD_ROP_ACT, 5, 17'd1);
+    row_cmd(UOD_ROP_ACT, 27, 17'd1);
+    tick(effective_min(MIN_RCD) - 3);
+    set_row(UOD_ROP_ACT, 5, 17'd2);
+    set_col(UOD_COP_RD, 27, 6'd1);
+    tick();
+    tick(3);
+    checks++;
+    if (m_first_class != UOD_VIOL_SPACING || m_first_bank != 27) begin
+      errors++;
+      $error("column spacing not latched ahead of row state: class %0d bank %0d", m_first_class,
+             m_first_bank);
+    end
+    regr(UOD_REG_VIOL_FCLASS, data);
+    regr(UOD_REG_VIOL_FBANK, data);
+
+    // Clear of one flag in the cycle another violation arrives
+    quiet();
+    mit_bo_viol_valid = 1'b1;
+    tick();
+    regw(UOD_REG_VIOL, 8'h10);
+    ref_ref_viol_valid = 1'b1;
+    ref_ref_viol_bank  = 5'd21;
+    tick();
+    tick(2);
+    checks++;
+    if (!(m_first_class == UOD_VIOL_REFRESH && m_first_bank == 21)) begin
+      errors++;
+      $error("latch did not take the violation that met the last clear");
+    end
+    regr(UOD_REG_VIOL_FCLASS, data);
+  endtask
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  task automatic randomize_standins();
+    dec_last_syn = $urandom;
+    dec_last_chk = $urandom;
+    {dec_last_ue, dec_last_corr} = $urandom;
+    alert = $urandom;
+    mit_pending = $urandom;
+    mit_ovf_flag = $urandom;
+    mit_ovf_cnt = $urandom;
+    act_perr_cnt = $urandom;
+    ecs_pos = $urandom;
+    {ecs_behind, ecs_active} = $urandom;
+    trn_ec = $urandom;
+    trn_ue = $urandom;
+    trn_row_bank = $urandom;
+    trn_row_row = $urandom;
+    trn_rowcnt = $urandom;
+    trn_passcnt = $urandom;
+    row_rpr_busy = $urandom;
+    row_rpr_err = $urandom;
+    row_soft_used = $urandom;
+    row_hard_used = $urandom;
+    ref_sel_credit = $urandom_range(0, 10) - 5;
+    ref_sel_ptr = $urandom;
+  endtask
+
+  task automatic test_registers();
+    logic [7:0] data;
+    logic [7:0] patterns[3] = '{8'hFF, 8'h00, 8'hA5};
+    $display("test: registers");
+
+    // Reset values, including undefined addresses
+    for (int addr = 0; addr < 256; addr++) regr(addr[7:0], data);
+    regr(UOD_REG_ID, data);
+    tick();
+    checks++;
+    if (reg_rdata !== 8'h00 || data !== 8'hEC) begin
+      errors++;
+      $error("ID read 0x%02h", data);
+    end
+
+    // Access types: write patterns everywhere, in ascending order, and read back
+    foreach (patterns[index]) begin
+      randomize_standins();
+      for (int addr = 0; addr < 256; addr++) regw(addr[7:0], patterns[index]);
+      for (int addr = 0; addr < 256; addr++) regr(addr[7:0], data);
+      reset_dut();
+      init_done_now();
+    end
+
+    // Staged bytes commit only with the top byte
+    regw(UOD_REG_MIT_THR, 8'h34);
+    regr(UOD_REG_MIT_THR, data);
+    regr(UOD_REG_MIT_THR + 1, data);
+    regw(UOD_REG_MIT_THR + 1, 8'h02);
+    regr(UOD_REG_MIT_THR, data);
+    regw(UOD_REG_MIT_THR + 1, 8'h05);
+    regw(UOD_REG_T_REFI, 8'h10);
+    regw(UOD_REG_T_REFI + 1, 8'h00);
+    regw(UOD_REG_T_RFCAB, 8'h00);
+    regw(UOD_REG_T_RFCAB + 1, 8'h0F);
+    regw(UOD_REG_ECS_HOURS, 8'd5);
+    regw(UOD_REG_ECS_HOURS, 8'd60);
+    regw(UOD_REG_ECS_HOURS, 8'd30);
+    for (int index = 0; index < 16; index++) set_min(index, 0);
+    restore_minima();
+    regw(UOD_REG_SPPR_ROW, 8'h11);
+    regw(UOD_REG_SPPR_ROW + 1, 8'h22);
+    regw(UOD_REG_SPPR_ROW + 2, 8'h33);
+    regw(UOD_REG_HPPR_ROW + 2, 8'h01);
+    regw(UOD_REG_ECS_POS, 8'h01);
+    regw(UOD_REG_ECS_POS + 1, 8'h02);
+    regw(UOD_REG_ECS_POS + 2, 8'h03);
+    regw(UOD_REG_ECS_POS + 3, 8'hF4);
+    regw(UOD_REG_RPR_CMD, 8'h01);
+    regw(UOD_REG_RPR_STAT, 8'h02);
+    regw(UOD_REG_MIT_STAT, 8'h01);
+    regw(UOD_REG_MIT_CMD, 8'h01);
+    regw(UOD_REG_ECS_CMD, 8'h01);
+    for (int addr = 'h10; addr < 'h90; addr++) regr(addr[7:0], data);
+    reset_dut();
+    init_done_now();
+
+    // Latches: the low byte takes the whole value, updates meet the read
+    for (int round = 0; round < 8; round++) begin
+      int bases[10] = '{'h03, 'h2E, 'h48, 'h4D, 'h4F, 'h68, 'h70, 'h73, 'h76, 'h7A};
+      foreach (bases[index]) begin
+        int base = bases[index];
+        regr(base[7:0], data);
+        if (round[0]) randomize_standins();
+        for (int offset = 1; offset < m_bytes[base]; offset++) begin
+          regr(base[7:0] + offset[7:0], data);
+          if (round[1]) randomize_standins();
+        end
+      end
+    end
+
+    // Update in the cycle of the low-byte read: the read and latch see the old value
+    trn_ec   = 24'h123456;
+    reg_req  = 1'b1;
+    reg_wr   = 1'b0;
+    reg_addr = UOD_REG_ECS_EC;
+    @(negedge clk);
+    reg_req = 1'b0;
+    trn_ec = 24'hABCDEF;
+    data = reg_rdata;
+    regr(UOD_REG_ECS_EC + 1, data);
+    checks++;
+    if (data !== 8'h34) begin
+      errors++;
+      $error("ECS_EC byte 1 read 0x%02h after an update met the latch, expects 0x34", data);
+    end
+    tick();
+
+    // Hardware clear of the arm bit against a write in the same cycle
+    regw(UOD_REG_ECC_CTL, 8'h0F);
+    enc_inj_done = 1'b1;
+    regw(UOD_REG_ECC_CTL, 8'h04);
+    regr(UOD_REG_ECC_CTL, data);
+    checks++;
+    if (data !== 8'h04) begin
+      errors++;
+      $error("ECC_CTL read 0x%02h, the write should win over the clear", data);
+    end
+    enc_inj_done = 1'b1;
+    tick();
+    regr(UOD_REG_ECC_CTL, data);
+    checks++;
+    if (data !== 8'h00) begin
+      errors++;
+      $error("ECC_CTL read 0x%02h, the arm bit should have cleared", data);
+    end
+
+    // Back-to-back reads and writes, one per cycle
+    for (int index = 0; index < 200; index++) begin
+      reg_req = 1'b1;
+      reg_wr = $urandom_range(0, 1);
+      reg_addr = $urandom_range(0, 'h8F);
+      reg_wdata = $urandom;
+      if (reg_addr == UOD_REG_T_RFCAB + 1 || reg_addr == UOD_REG_T_RFCSB + 1 ||
+          reg_addr == UOD_REG_T_RFM + 1 || reg_addr == UOD_REG_T_ECSM + 1)
+        reg_wr = 1'b0;
+      if ($urandom_range(0, 7) == 0) randomize_standins();
+      @(negedge clk);
+    end
+    tick();
+  endtask
+
+  // ==========================================================================
+  // Reset in mid-traffic, then an access in the first cycle after reset
+  // ==========================================================================
+
+  task automatic test_reset();
+    logic [7:0] data;
+    int row_before, col_before;
+    $display("test: reset");
+    for (int round = 0; round < 4; round++) begin
+      random_traffic(300 + round * 97);
+      rst_n = 1'b0;
+      row_init_done = 1'b0;
+      ref_init_done = 1'b0;
+      extra_busy = '0;
+      @(negedge clk);
+      @(negedge clk);
+
+      // First cycle after reset: a register access and a command on each lane
+      rst_n = 1'b1;
+      reg_req = 1'b1;
+      reg_wr = round[0];
+      reg_addr = round[0] ? UOD_REG_T_RCD : UOD_REG_T_RAS;
+      reg_wdata = 8'd9;
+      set_row(UOD_ROP_ACT, 4, 17'd1);
+      set_col(UOD_COP_RD, 4);
+      tick();
+      expect_flag("ACT in the first cycle after reset", UOD_VIOL_INIT, 1);
+      expect_flag("RD in the first cycle after reset", UOD_VIOL_STATE, 1);
+      regr(UOD_REG_T_RCD, data);
+      regr(UOD_REG_STATUS, data);
+      tick(INIT_DELAY);
+      init_done_now();
+      clear_flags();
+      row_before = n_row_dispatch;
+      row_cmd(UOD_ROP_ACT, 4, 17'd1);
+      tick(10);
+      col_before = n_col_dispatch;
+      col_cmd(UOD_COP_RD, 4);
+      tick(4);
+      expect_count("ACT after init done", n_row_dispatch - row_before, 1);
+      expect_count("RD after init done", n_col_dispatch - col_before, 1);
+    end
+  endtask
+
+  // ==========================================================================
+  // Random traffic
+  // ==========================================================================
+
+  task automatic random_traffic(input int cycles);
+    int banks[6] = '{0, 1, 4, 5, 9, 31};
+    for (int index = 0; index < cycles; index++) begin
+      int pick = $urandom_range(0, 99);
+      int bank = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 31) : banks[$urandom_range(0, 5)];
+      if (pick < 45) begin
+        int op_pick = $urandom_range(0, 99);
+        logic [2:0] op = op_pick < 50 ? UOD_ROP_ACT : op_pick < 80 ? UOD_ROP_PRE :
+                         op_pick < 88 ? UOD_ROP_PREA : op_pick < 90 ? UOD_ROP_REFAB :
+                         op_pick < 93 ? UOD_ROP_REFSB : op_pick < 96 ? UOD_ROP_RFM :
+                         op_pick < 98 ? UOD_ROP_ECSM : 3'd7;
+        set_row(op, bank, 17'($urandom));
+      end
+      if ($urandom_range(0, 99) < 45) begin
+        int col_bank = ($urandom_range(
+            0, 3
+        ) == 0) ? $urandom_range(
+            0, 31
+        ) : banks[$urandom_range(
+            0, 5
+        )];
+        set_col($urandom_range(0, 19) == 0 ? 2'd3 : 2'($urandom_range(0, 2)), col_bank,
+                6'($urandom));
+      end
+      pick = $urandom_range(0, 99);
+      if (pick < 10) begin
+        reg_req  = 1'b1;
+        reg_wr   = 1'b0;
+        reg_addr = $urandom_range(0, 'h8F);
+      end else if (pick < 13) begin
+        regw_now(UOD_REG_VIOL, 8'($urandom));
+      end else if (pick < 15) begin
+        regw_now(UOD_REG_T_RCD + $urandom_range(0, 15), 8'($urandom_range(0, 24)));
+      end else if (pick < 16) begin
+        regw_now(UOD_REG_T_RRD_L + $urandom_range(0, 1), 8'($urandom_range(20, 60)));
+      end
+      if ($urandom_range(0, 99) < 2) extra_busy[$urandom_range(0, 31)] = 1'b1;
+      if ($urandom_range(0, 99) < 4) extra_busy = '0;
+      if ($urandom_range(0, 199) == 0) begin
+        mit_bo_viol_valid = 1'b1;
+        mit_bo_viol_bank  = $urandom;
+      end
+      if ($urandom_range(0, 199) == 0) begin
+        ref_ref_viol_valid = 1'b1;
+        ref_ref_viol_bank  = $urandom;
+      end
+      if ($urandom_range(0, 99) == 0) enc_inj_done = 1'b1;
+      if ($urandom_range(0, 999) == 0) row_init_done = ~row_init_done;
+      if (!row_init_done && $urandom_range(0, 19) == 0) row_init_done = 1'b1;
+      if ($urandom_range(0, 63) == 0) randomize_standins();
+      tick();
+    end
+    extra_busy = '0;
+    row_init_done = 1'b1;
+  endtask
+
+  task automatic regw_now(input logic [7:0] addr, input logic [7:0] data);
+    reg_req = 1'b1;
+    reg_wr = 1'b1;
+    reg_addr = addr;
+    reg_wdata = data;
+  endtask
+
+  task automatic test_random();
+    $display("test: random");
+    for (int index = 0; index < 16; index++) set_min(index, $urandom_range(0, 12));
+    random_traffic(RANDOM_CYCLES);
+    tick(20);
+  endtask
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+
+  initial begin
+    automatic string test = "all";
+    automatic int seed = 1;
+    void'($value$plusargs("UOD_TEST=%s", test));
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("uod_cmd_tb: test %s, seed %0d", test, seed);
+
+    reset_dut(4);
+    tick(INIT_DELAY);
+    init_done_now();
+    tick(4);
+
+    if (test == "all" || test == "registers") test_registers();
+    if (test == "all" || test == "spacing") test_spacing();
+    if (test == "all" || test == "drops") test_drops();
+    if (test == "all" || test == "flags") test_flags();
+    if (test == "all" || test == "reset") test_reset();
+    if (test == "all" || test == "random") test_random();
+    tick(10);
+
+    $display("uod_cmd_tb: %0d checks, %0d errors, %0d row, %0d slot and %0d column dispatches",
+             checks, errors, n_row_dispatch, n_slot_dispatch, n_col_dispatch);
+    if (checks < 1000) $fatal(1, "too few checks ran: %0d", checks);
+    if (errors != 0) $fatal(1, "TEST FAILED");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
