@@ -237,6 +237,7 @@ Codewords checked against the model                   33,060
 Passes, of which whole passes checked for exactly     16, 12
 once per codeword
 Results dropped under bypass                          32
+Jobs mapped to a spare row after a repair             125
 Pacing credits, full-size rate, checked every cycle   15 in 966,537 cycles
 Pacing credits, scaled copy (step 64, modulus         165
 5,625), checked every cycle

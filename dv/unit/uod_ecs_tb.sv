@@ -398,6 +398,7 @@ module uod_ecs_tb;
   int                      m_jobs;
   int                      m_dropped;
   int                      m_withheld;
+  int                      m_spare_jobs;
 
   function automatic int last_row();
     if (reg_ecs_tmode_en && reg_ecs_tmode_k < UOD_ROW_W) return (1 << reg_ecs_tmode_k) - 1;
@@ -700,6 +701,7 @@ module uod_ecs_tb;
           m_act_req = cycle;
           if (!m_act_expected || cycle != m_map_answer + 1) fail("ACT request not due");
           if (ecs_lb_prow !== m_prow) fail("ACT is not to the mapped row");
+          if (m_prow[UOD_PROW_SPARE]) m_spare_jobs++;
         end
         if (ref_lb_ecs_gnt && ecs_lb_op == UOD_AOP_ACT) begin
           m_act_gnt   = cycle;
@@ -952,6 +954,7 @@ module uod_ecs_tb;
     set_environment(0, 0, 2);
     for (int bank = 0; bank < UOD_NUM_BANKS; bank++) repair_valid[bank] = '{1'b0, 1'b0};
     if (m_dropped == 0) fail("random test dropped no result under bypass");
+    if (m_spare_jobs == 0) fail("random test opened no spare row");
   endtask
 
   task automatic test_worst_row();
@@ -1353,8 +1356,8 @@ module uod_ecs_tb;
     wait (scale_done && small_done);
     tick(5);
     $display(
-        "checked %0d codewords in %0d jobs, %0d passes (%0d whole), %0d results dropped, %0d chunks cut short",
-        m_checked, m_jobs, m_passes, m_clean_passes, m_dropped, m_withheld);
+        "checked %0d codewords in %0d jobs, %0d passes (%0d whole), %0d results dropped, %0d chunks cut short, %0d jobs on spare rows",
+        m_checked, m_jobs, m_passes, m_clean_passes, m_dropped, m_withheld, m_spare_jobs);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
