@@ -165,7 +165,7 @@ module uod_ecs (
       .pace_earn    (ecs_earn)
   );
 
-  // Credit pulses are observed by the bound checker only.
+  // Credit pulses are read only by the unit testbench.
   wire                    unused_earn = ecs_earn;
 
   // ==========================================================================
