@@ -5,3 +5,7 @@
 `verilator_config
 
 // Each waiver names its file and lines and is preceded by its reason.
+
+// The reset synchronizer's last stage is by design both a flop and the
+// asynchronous reset of every other flop, which is what this rule reports.
+lint_off -rule SYNCASYNCNET -file "*rtl/lib/uod_rst_sync.v" -lines 11

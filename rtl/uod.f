@@ -1,15 +1,23 @@
 +incdir+rtl/include
 rtl/lib/uod_rst_sync.v
 rtl/lib/uod_ram_1r1w.v
+rtl/uod_cmd_spacing.v
 rtl/uod_cmd.v
 rtl/uod_reg.v
 rtl/uod_row.v
 rtl/uod_enc.v
 rtl/uod_dec.v
 rtl/uod_rmw.v
+rtl/uod_ecs_pace.v
 rtl/uod_ecs.v
 rtl/uod_trn.v
+rtl/uod_ref_credit.v
+rtl/uod_ref_slot.v
+rtl/uod_ref_laneb.v
 rtl/uod_ref.v
 rtl/uod_act.v
+rtl/uod_mit_bank.v
+rtl/uod_mit_pick.v
+rtl/uod_mit_alert.v
 rtl/uod_mit.v
 rtl/uod_top.v
