@@ -56,6 +56,8 @@ module uod_rmw (
   `include "uod_pipe.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  reg rmw_bypass_p5;
+
   // Slot kinds, equal to the host opcodes plus one for ECS
   localparam [1:0] KIND_RD = UOD_COP_RD;
   localparam [1:0] KIND_WR = UOD_COP_WR;
@@ -183,9 +185,11 @@ module uod_rmw (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hist_valid <= {HIST_W{1'b0}};
+      hist_valid    <= {HIST_W{1'b0}};
+      rmw_bypass_p5 <= 1'b0;
     end else begin
-      hist_valid <= {hist_valid[HIST_W-2:0], rmw_wr_valid};
+      hist_valid    <= {hist_valid[HIST_W-2:0], rmw_wr_valid};
+      rmw_bypass_p5 <= reg_ecc_bypass;
     end
   end
 
@@ -247,8 +251,11 @@ module uod_rmw (
   endgenerate
 
   // An ECS write-back is dropped when a host write to the codeword was issued
-  // after the ECS read, because that write holds newer data.
-  assign rmw_ecs_wb_p5 = rmw_is_ecs_p5 & dec_res_corr & ~dec_res_ue & ~reg_ecc_bypass & ~rmw_fwd_p5;
+  // after the ECS read, because that write holds newer data. Bypass is taken
+  // from the decoder's correction cycle as well as this one, so a bypass that
+  // ends between the two never writes uncorrected data with fresh check bits.
+  assign rmw_ecs_wb_p5 = rmw_is_ecs_p5 & dec_res_corr & ~dec_res_ue & ~reg_ecc_bypass
+      & ~rmw_bypass_p5 & ~rmw_fwd_p5;
 
   assign rmw_wr_valid = rmw_host_wr_p5 | rmw_ecs_wb_p5;
   assign rmw_wr_bank = rmw_bank_p5;

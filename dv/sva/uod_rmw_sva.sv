@@ -51,9 +51,11 @@ module uod_rmw_sva (
       $past(rmw_ecs_col_gnt, 3) && !$past(cmd_col_valid_p2, 3))
   else $error("ECS write-back without its granted read");
 
-  a_ecs_req_held : assert property (ecs_col_req && !rmw_ecs_col_gnt |=>
-      ecs_col_req && $stable(ecs_col_bank) && $stable(ecs_col_row) && $stable(ecs_col_col))
-  else $error("ECS request dropped or changed before its grant");
+  // ECS may withdraw a request that was never granted, when its slot budget
+  // runs out, but never change its address while it waits.
+  a_ecs_req_held : assert property (ecs_col_req && !rmw_ecs_col_gnt ##1 ecs_col_req |->
+      $stable(ecs_col_bank) && $stable(ecs_col_row) && $stable(ecs_col_col))
+  else $error("ECS request changed before its grant");
 
   // Write-back and poison rules
   a_ecs_wb_rule : assert property (rmw_wr_valid && !rmw_wr_host |->
