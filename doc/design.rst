@@ -144,7 +144,9 @@ a cycle with ``cmd_col_valid_p2`` low, because every accepted host column
 command uses the read lane in its cycle 2 or the write lane in its cycle 6.
 ``uod_rmw`` writes a corrected ECS codeword back itself in the write slot four
 cycles after the read. The row must stay open for at least five cycles after
-the last granted read.
+the last granted read. ECS may withdraw a read request that has not been
+granted when its budget runs out, but never changes the address of a waiting
+request.
 
 3.4 Slots, jobs and lane B (uod_ref)
 ------------------------------------
@@ -177,8 +179,10 @@ chunk (``ref_ecs_go_manual`` high: exactly one codeword) within
 ``ref_ecs_go_budget`` cycles, counted from the pulse to the grant of its
 final PRE plus ``UOD_ARR_TRP``. ``ecs_busy`` is high from the cycle after the
 pulse until ``ecs_done`` pulses, by which time its row is closed. ``ecs_bank``
-is the bank of the current ECS position and ``ecs_want`` says that ECS has
-work (manual mode, or automatic mode with credit). ``uod_ref`` never gives
+is the bank of the current ECS position and ``ecs_want`` says that automatic
+ECS has credit. ECSM slots offer a manual go whatever the mode, and
+``uod_ecs`` answers it at once with ``ecs_done`` when it is not in manual
+mode. ``uod_ref`` never gives
 ECS a bank with pending mitigation work.
 
 =====================  ======  ===============================================
