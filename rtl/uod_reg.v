@@ -163,6 +163,14 @@ module uod_reg (
     end
   endfunction
 
+  function [REFI_W-1:0] floor16;
+    input [REFI_W-1:0] value;
+    input [REFI_W-1:0] floor;
+    begin
+      floor16 = (value < floor) ? floor : value;
+    end
+  endfunction
+
   // ==========================================================================
   // Access decode
   // ==========================================================================
@@ -358,7 +366,7 @@ module uod_reg (
       reg_t_rfcsb        <= floor12(UOD_TRFCSB_RST, UOD_TRFCSB_MIN);
       reg_t_rfm          <= floor12(UOD_TRFM_RST, UOD_TRFM_MIN);
       reg_t_ecsm         <= floor12(UOD_TECSM_RST, UOD_TECSM_MIN);
-      reg_t_refi         <= (UOD_TREFI_RST < UOD_TREFI_MIN) ? UOD_TREFI_MIN : UOD_TREFI_RST;
+      reg_t_refi         <= floor16(UOD_TREFI_RST, UOD_TREFI_MIN);
       reg_ref_init_short <= 1'b0;
       reg_ref_init_k     <= {REF_K_W{1'b0}};
       reg_ref_sel        <= {UOD_BANK_W{1'b0}};
@@ -388,7 +396,7 @@ module uod_reg (
       end
       if (write_at(UOD_REG_T_REFI + BYTE1)) begin
         reg_t_refi_q <= reg_t_refi_new;
-        reg_t_refi   <= (reg_t_refi_new < UOD_TREFI_MIN) ? UOD_TREFI_MIN : reg_t_refi_new;
+        reg_t_refi   <= floor16(reg_t_refi_new, UOD_TREFI_MIN);
       end
 
       if (write_at(UOD_REG_REF_INIT)) begin

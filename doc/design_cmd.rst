@@ -1,0 +1,249 @@
+===============================================
+Ulysses-ODECC Command Front End and Registers
+===============================================
+
+1 Command Front End
+===================
+
+``uod_cmd`` registers both host lanes in cycle 0, checks them in cycle 1 and
+drives the accepted commands on the dispatch buses in cycle 2. Each lane can
+carry one command per cycle, so the block takes one row command and one
+column command in the same cycle. The bank index is bg*4+ba.
+
+1.1 Dispatch
+------------
+
+The dispatch buses below are registered. A dropped command never appears on
+any of them, and the row lane drives at most one of the row and slot buses in
+a cycle.
+
+==================  =============================  ===================================
+Bus                 Commands                       Fields
+==================  =============================  ===================================
+``cmd_row_*_p2``    ACT, PRE, PREA                 ``UOD_AOP_*`` opcode, bank, row
+``cmd_slot_*_p2``   REFAB, REFSB, RFM, ECSM        ``UOD_SLOT_*`` opcode, bank
+``cmd_col_*_p2``    RD, WR, WRM                    opcode, bank, open row, column
+==================  =============================  ===================================
+
+The slot bank is the command's bank for RFM, ba for REFSB and 0 for REFAB and
+ECSM. The bank of a PREA and the row of a PRE or PREA carry the host's fields
+and have no meaning. The row on the column bus is the logical row that the
+bank had open when the column command was checked. The reserved opcodes (row
+lane 7, column lane 3) are ignored and set no flag.
+
+1.2 Bank state
+--------------
+
+Each of the 32 banks has an open flag and the logical row of its last ACT.
+An accepted ACT opens its bank, an accepted PRE closes it and an accepted
+PREA closes every bank, all at the end of the check cycle. ``cmd_open_banks``
+is the open-flag vector and therefore shows a command from its cycle 2 on.
+
+When both lanes carry a command in one cycle, the column command is ordered
+first. It is checked against the bank state from before the row command,
+and the row command sees the column command as an earlier command with a gap
+of 0 in its spacing checks.
+
+1.3 Spacing
+-----------
+
+The gap between two commands is the difference of their arrival cycles. Only
+executed commands are earlier commands of a rule, because a dropped command
+has no effect. A command is checked for spacing only if it is executed, and a
+gap smaller than the effective minimum sets the spacing flag. The effective
+minimum is the larger of the programmed value and its floor (section 2.3).
+The rules below are checked.
+
+===========  ======================================  ======================================
+Minimum      Earlier executed command                Later command
+===========  ======================================  ======================================
+tRCD         ACT to bank b                           RD, WR or WRM to b
+tRP          PRE to b, or any PREA                   ACT to b, slot command covering b
+tRAS         ACT to b                                PRE to b, PREA while b is open
+tRC          ACT to b                                ACT to b
+tRRD_S       ACT in another bank group               ACT
+tRRD_L       ACT to another bank of the same group   ACT
+tFAW         fourth previous ACT                     ACT
+tCCD_S       RD (write) in another bank group        RD (write)
+tCCD_L       RD in the same bank group               RD
+tCCD_L_WR    WR or WRM in the same bank group        WR
+tCCD_M       WR or WRM in the same bank group        WRM
+tWTR_S       WR or WRM in another bank group         RD
+tWTR_L       WR or WRM in the same bank group        RD
+tRTW         RD in any bank group                    WR or WRM
+tWR          WR or WRM to b                          PRE to b, PREA while b is open
+tRTP         RD to b                                 PRE to b, PREA while b is open
+===========  ======================================  ======================================
+
+A PREA counts for tRP in every bank, including banks that were already
+closed. A REFSB is checked for tRP on each of its 8 banks, and REFAB and ECSM
+on all 32. Slot commands take part in no other rule. The elapsed-cycle
+counters saturate at 255, so a gap of 255 or more meets every minimum. The
+commands of lane B are not host commands and take part in no rule.
+
+1.4 Dropped commands
+--------------------
+
+A command is dropped for the first condition in the table that it meets, and
+sets the flag of that condition only. A row command that meets none of them
+is executed, and so is a column command.
+
+=====  ====================================================  ========  ==============
+Order  Condition                                             Flag      Lane
+=====  ====================================================  ========  ==============
+1      ``row_init_done`` or ``ref_init_done`` low            init      row
+2      a covered bank busy (section 1.5)                     slot      row, column
+3      ACT or RFM to an open bank, REFAB or ECSM with any    state     row
+       bank open, REFSB with a covered bank open
+4      PRE to a closed bank                                  none      row
+5      RD, WR or WRM to a closed bank                        state     column
+=====  ====================================================  ========  ==============
+
+The covered banks are the command's own bank for ACT, PRE, RFM and the column
+commands, bank ba of every bank group for REFSB, and all 32 banks for PREA,
+REFAB and ECSM. A column command to a bank that is busy is therefore flagged
+as slot even though the bank is also closed. Column commands are not refused
+for initialization, but every bank is closed until the first ACT is accepted,
+so they are dropped with the state flag.
+
+1.5 Slot busy
+-------------
+
+A slot command that arrives in cycle s with effective length L is dispatched
+in cycle s+2. ``ref_busy`` is high for its banks from cycle s+3 to cycle s+L.
+``uod_cmd`` covers the check cycle s+2 itself from its own slot dispatch, so
+a host command to a covered bank is dropped when it arrives in cycles s+1 to
+s+L-1 and accepted from cycle s+L. A bank that ``ref_busy`` shows busy for
+any other reason is treated the same way.
+
+1.6 Violation flags
+-------------------
+
+There is one sticky flag per class, with the class numbers of the register
+map. The lane classes (spacing, state, slot, init) are set by the check of
+cycle 1 and show in cycle 2. The back-off and refresh classes are set by the
+event pulses ``mit_bo_viol_valid`` and ``ref_ref_viol_valid`` and show one
+cycle after the pulse.
+
+A write of VIOL produces the clear pulse ``reg_viol_clr`` in the next cycle,
+and the flags clear at the end of that cycle, so a read two cycles after the
+write sees the result. A flag that is set in the cycle of its clear pulse
+stays set.
+
+The first-violation latch holds a class and a bank. It takes a new value in
+a cycle with a violation in which every flag is clear or being cleared. Of
+several violations in that cycle it takes the lowest class, and the row lane
+before the column lane on equal classes. The latch is valid exactly while any
+flag is set, and it reads 0 once every flag is clear. The reported bank is
+given below.
+
+==========================  ====================================================
+Violation                   Bank
+==========================  ====================================================
+column command              its bank
+ACT, PRE, RFM               its bank
+PREA, REFAB, REFSB, ECSM    lowest busy bank (slot), lowest open covered bank
+                            (state), lowest covered bank with a spacing fault,
+                            or lowest covered bank (init)
+back-off, refresh event     bank of the event
+==========================  ====================================================
+
+2 Register File
+===============
+
+``uod_reg`` holds every configuration register and serves the register port.
+
+2.1 Access
+----------
+
+An access takes one cycle with ``reg_req`` high, and one access can be made
+in every cycle from the first cycle after reset. A read returns the state at
+the start of its cycle on ``reg_rdata`` in the next cycle, with
+``reg_rvalid`` high in that cycle only. ``reg_rdata`` is 0 in every cycle
+without ``reg_rvalid``. A write takes effect at the end of its cycle, and a
+command pulse that it causes is high in the next cycle only. An undefined
+address reads 0 and ignores writes, and unused bits read 0.
+
+2.2 Multi-byte registers
+------------------------
+
+A writable multi-byte register has its own staging bytes. A write to a byte
+below the top byte stores it in the staging byte, and a write to the top byte
+commits the staging bytes and the top byte together. The staging bytes keep
+their value after a commit and are reset to the low bytes of the register's
+reset value, so a write of the top byte alone changes only the top byte of an
+otherwise unwritten register. A read returns the committed value, never a
+staged byte.
+
+A read-only multi-byte register has its own latch, reset to 0. A read of its
+low byte returns the live low byte and loads the latch with the whole live
+value, and a read of any other byte returns the latch. A hardware update in
+the cycle of the low-byte read reaches neither the read nor the latch. ECS_POS
+reads in the same way, and a write to it is staged and committed as above, the
+commit giving the ``reg_ecs_preset`` pulse with the committed value on
+``reg_ecs_preset_pos``.
+
+2.3 Effective values
+--------------------
+
+The timing minima and slot lengths are clamped to their floors, and ECS_HOURS
+to the range 12 to 48, when they are written. The clamped value goes to the
+units from the cycle after the write, and a read returns the programmed value.
+
+2.4 Hardware updates and writes
+-------------------------------
+
+ECC_CTL bit 2 is cleared by hardware at the end of a cycle with
+``enc_inj_done`` high, unless ECC_CTL is written in that cycle, in which case
+the written value is kept. The write-1-to-clear bits of VIOL, MIT_STAT and
+RPR_STAT are held in their units, which apply the clear pulse at the end of
+the cycle after the write. A bit that is set in the cycle of its clear pulse
+must stay set.
+
+2.5 Command pulses
+------------------
+
+The writes below produce a one-cycle pulse in the cycle after the write.
+
+===================================  ========================  ==================
+Write                                Pulse                     Unit
+===================================  ========================  ==================
+VIOL, bits 5:0                       ``reg_viol_clr``          ``uod_cmd``
+MIT_STAT bit 0                       ``reg_mit_ovf_clr``       ``uod_mit``
+MIT_CMD bit 0                        ``reg_mit_cnt_clr``       ``uod_mit``,
+                                                               ``uod_act``
+ECS_CMD bit 0                        ``reg_trn_clear``         ``uod_trn``
+ECS_POS top byte                     ``reg_ecs_preset``        ``uod_ecs``
+SPPR_ROW top byte                    ``reg_sppr_req``          ``uod_row``
+HPPR_ROW top byte                    ``reg_hppr_req``          ``uod_row``
+RPR_CMD bit 0                        ``reg_sppr_clr``          ``uod_row``
+RPR_STAT bit 1                       ``reg_rpr_err_clr``       ``uod_row``
+===================================  ========================  ==================
+
+3 Verification
+==============
+
+The unit testbench ``uod_cmd_tb`` (file list ``dv/unit/uod_cmd_tb.f``) drives
+both lanes and the register port of ``uod_cmd`` and ``uod_reg`` together, with
+stand-ins for the slot busy vector, the initialization levels, the violation
+events and every status input. A bench model written from this document
+predicts every dispatch, flag, latch, configuration output, pulse and read
+value, and the bench compares them in every cycle. The test names below can
+be passed with ``+UOD_TEST``, and the default runs all of them. The bound
+checkers ``uod_cmd_sva`` and ``uod_reg_sva`` run in the same simulation.
+
+=============  ==============================================================
+Test           Content
+=============  ==============================================================
+registers      reset value and access type of every address, staging,
+               latches with updates in the read cycle, the ECC_CTL arm bit
+               against a write, back-to-back accesses
+spacing        every rule at its minimum and one cycle early, PREA, slot
+               commands after PRE, a PRE with a RD in one cycle
+drops          every drop rule, slot cover at s+1, s+L-1 and s+L, busy
+               banks, initialization, reserved opcodes
+flags          first-violation order, clear against set, re-arming
+reset          reset in mid-traffic, then a register access and a command on
+               each lane in the first cycle after reset
+random         40,000 cycles of random traffic on both lanes and the port
+=============  ==============================================================
