@@ -1831,6 +1831,7 @@ module uod_cmd_tb;
     init_done_now();
     tick(4);
 
+    if (!(test inside {"registers", "spacing", "drops", "flags", "reset", "random"})) test = "all";
     if (test == "all" || test == "registers") test_registers();
     if (test == "all" || test == "spacing") test_spacing();
     if (test == "all" || test == "drops") test_drops();
