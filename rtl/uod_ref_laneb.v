@@ -45,9 +45,12 @@ module uod_ref_laneb (
   /* verilator lint_off UNUSEDPARAM */
   `include "uod_geom.vh"
   `include "uod_ops.vh"
+  `include "uod_timing.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer OP_W = 3;
+  localparam integer DRAIN_W = 5;
+  localparam [DRAIN_W-1:0] DRAIN_LEN = UOD_ARR_TREF[DRAIN_W-1:0];
   localparam [UOD_GROUP_W-1:0] SPARE_GROUP = UOD_SPARE_GROUP[UOD_GROUP_W-1:0];
   localparam [UOD_GROUP_W-1:0] LAST_NORMAL = SPARE_GROUP - 14'd1;
   localparam integer LAST_BANK_INDEX = UOD_NUM_BANKS - 1;
@@ -56,7 +59,8 @@ module uod_ref_laneb (
   // Sweep states
   localparam [1:0] INIT_WAIT = 2'd0;
   localparam [1:0] INIT_SWEEP = 2'd1;
-  localparam [1:0] INIT_DONE = 2'd2;
+  localparam [1:0] INIT_DRAIN = 2'd2;
+  localparam [1:0] INIT_DONE = 2'd3;
 
   // Requesters, also the round-robin pointer values
   localparam [1:0] RQ_ENGINE = 2'd0;
@@ -82,6 +86,7 @@ module uod_ref_laneb (
   reg  [ UOD_BANK_W-1:0] sweep_bank;
   reg  [UOD_GROUP_W-1:0] sweep_group;
   reg  [UOD_GROUP_W-1:0] sweep_last;
+  reg  [    DRAIN_W-1:0] drain_count;
   wire                   sweeping;
   wire                   engine_gnt;
   wire [UOD_GROUP_W-1:0] short_last;
@@ -91,13 +96,15 @@ module uod_ref_laneb (
       : ({{(UOD_GROUP_W - 1) {1'b0}}, 1'b1} << reg_ref_init_k) - 14'd1;
 
   // Groups run in the outer loop and banks in the inner one, so a bank sees
-  // one REFCLR every 32 lane B cycles, above UOD_ARR_TREF.
+  // one REFCLR every 32 lane B cycles, above UOD_ARR_TREF. The done flag waits
+  // out the last REFCLR so that the first host ACT finds its bank ready.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_state    <= INIT_WAIT;
       sweep_bank    <= {UOD_BANK_W{1'b0}};
       sweep_group   <= {UOD_GROUP_W{1'b0}};
       sweep_last    <= LAST_NORMAL;
+      drain_count   <= DRAIN_LEN;
       ref_init_done <= 1'b0;
     end else begin
       case (init_state)
@@ -114,14 +121,22 @@ module uod_ref_laneb (
             sweep_bank <= sweep_bank + 5'd1;
             if (sweep_bank == LAST_BANK) begin
               if (sweep_group == SPARE_GROUP) begin
-                init_state    <= INIT_DONE;
-                ref_init_done <= 1'b1;
+                init_state  <= INIT_DRAIN;
+                drain_count <= DRAIN_LEN;
               end else if (sweep_group == sweep_last) begin
                 sweep_group <= SPARE_GROUP;
               end else begin
                 sweep_group <= sweep_group + 14'd1;
               end
             end
+          end
+        end
+        INIT_DRAIN: begin
+          if (drain_count == {DRAIN_W{1'b0}}) begin
+            init_state    <= INIT_DONE;
+            ref_init_done <= 1'b1;
+          end else begin
+            drain_count <= drain_count - 5'd1;
           end
         end
         default: init_state <= INIT_DONE;

@@ -1,0 +1,336 @@
+// ============================================================================
+// uod_ref_sva.sv : slot window and lane B checker, bound into uod_ref
+// ============================================================================
+
+module uod_ref_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cmd_slot_valid_p2,
+    input logic [ 1:0] cmd_slot_op_p2,
+    input logic [ 4:0] cmd_slot_bank_p2,
+    input logic [11:0] reg_t_rfcab,
+    input logic [11:0] reg_t_rfcsb,
+    input logic [11:0] reg_t_rfm,
+    input logic [11:0] reg_t_ecsm,
+    input logic [31:0] mit_pending,
+    input logic [31:0] mit_step_busy,
+    input logic        ref_mit_go,
+    input logic [ 4:0] ref_mit_go_bank,
+    input logic        mit_lb_req,
+    input logic [ 2:0] mit_lb_op,
+    input logic [ 4:0] mit_lb_bank,
+    input logic [17:0] mit_lb_prow,
+    input logic        mit_lb_reset,
+    input logic        ref_lb_mit_gnt,
+    input logic [ 4:0] ecs_bank,
+    input logic        ecs_busy,
+    input logic        ecs_done,
+    input logic        ref_ecs_go,
+    input logic        ecs_lb_req,
+    input logic [ 2:0] ecs_lb_op,
+    input logic [ 4:0] ecs_lb_bank,
+    input logic [17:0] ecs_lb_prow,
+    input logic        ref_lb_ecs_gnt,
+    input logic        arr_b_valid,
+    input logic [ 2:0] arr_b_op,
+    input logic [ 4:0] arr_b_bank,
+    input logic [17:0] arr_b_prow,
+    input logic        ref_lb_reset,
+    input logic [31:0] ref_busy,
+    input logic        ref_init_done
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "uod_geom.vh"
+  `include "uod_ops.vh"
+  `include "uod_timing.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam longint NEVER = -1000;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Shadow windows and lane B row state
+  // ==========================================================================
+
+  // For a slot on the dispatch bus in cycle t (host cycle s = t - 2) of
+  // length L, busy covers t+1 .. t+L-2 and lane B may touch the bank in
+  // t+2 .. t+L+1. Row timing must be over by t+L+2.
+  longint                     now;
+  longint                     busy_lo            [UOD_NUM_BANKS];
+  longint                     busy_hi            [UOD_NUM_BANKS];
+  longint                     win_lo             [UOD_NUM_BANKS];
+  longint                     win_hi             [UOD_NUM_BANKS];
+  longint                     last_act           [UOD_NUM_BANKS];
+  longint                     last_pre           [UOD_NUM_BANKS];
+  longint                     last_ref           [UOD_NUM_BANKS];
+  logic   [UOD_NUM_BANKS-1:0] row_open;
+  logic   [UOD_NUM_BANKS-1:0] slot_cover;
+  logic   [UOD_NUM_BANKS-1:0] busy_model;
+  logic   [UOD_NUM_BANKS-1:0] end_bad;
+  logic   [UOD_NUM_BANKS-1:0] end_cycle;
+  logic   [             11:0] slot_len;
+  logic                       in_window;
+  logic                       go_in_window;
+  logic                       timing_ok;
+  logic                       ecs_job;
+  logic   [   UOD_BANK_W-1:0] ecs_job_bank;
+  logic                       ecs_bank_pending_q;
+  logic   [   UOD_BANK_W-1:0] ecs_bank_q;
+
+  always_comb begin
+    slot_cover = '0;
+    if (cmd_slot_valid_p2) begin
+      case (cmd_slot_op_p2)
+        UOD_SLOT_RFM: slot_cover[cmd_slot_bank_p2] = 1'b1;
+        UOD_SLOT_REFSB: begin
+          for (int group = 0; group < UOD_NUM_BG; group++) begin
+            slot_cover[group*UOD_NUM_BA+int'(cmd_slot_bank_p2[UOD_BA_W-1:0])] = 1'b1;
+          end
+        end
+        default: slot_cover = '1;
+      endcase
+    end
+
+    case (cmd_slot_op_p2)
+      UOD_SLOT_REFAB: slot_len = reg_t_rfcab;
+      UOD_SLOT_REFSB: slot_len = reg_t_rfcsb;
+      UOD_SLOT_RFM:   slot_len = reg_t_rfm;
+      default:        slot_len = reg_t_ecsm;
+    endcase
+
+    for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+      busy_model[bank] = (now >= busy_lo[bank]) && (now <= busy_hi[bank]);
+      end_cycle[bank] = (now == win_hi[bank] + 1);
+      end_bad[bank]    = row_open[bank] || (now - last_pre[bank] < UOD_ARR_TRP)
+          || (now - last_ref[bank] < UOD_ARR_TREF);
+    end
+
+    in_window = (now >= win_lo[arr_b_bank]) && (now <= win_hi[arr_b_bank]);
+    go_in_window = (now + 2 >= win_lo[ref_mit_go_bank]) && (now <= win_hi[ref_mit_go_bank]);
+
+    case (arr_b_op)
+      UOD_AOP_ACT:
+      timing_ok = !row_open[arr_b_bank] && (now - last_pre[arr_b_bank] >= UOD_ARR_TRP)
+          && (now - last_ref[arr_b_bank] >= UOD_ARR_TREF);
+      UOD_AOP_PRE: timing_ok = row_open[arr_b_bank] && (now - last_act[arr_b_bank] >= UOD_ARR_TRAS);
+      UOD_AOP_REF, UOD_AOP_REFCLR:
+      timing_ok = !row_open[arr_b_bank] && (now - last_pre[arr_b_bank] >= UOD_ARR_TRP)
+          && (now - last_ref[arr_b_bank] >= UOD_ARR_TREF);
+      default: timing_ok = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now                <= 0;
+      row_open           <= '0;
+      ecs_job            <= 1'b0;
+      ecs_job_bank       <= '0;
+      ecs_bank_pending_q <= 1'b0;
+      ecs_bank_q         <= '0;
+      for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+        busy_lo[bank]  <= NEVER;
+        busy_hi[bank]  <= NEVER - 1;
+        win_lo[bank]   <= NEVER;
+        win_hi[bank]   <= NEVER - 1;
+        last_act[bank] <= NEVER;
+        last_pre[bank] <= NEVER;
+        last_ref[bank] <= NEVER;
+      end
+    end else begin
+      now <= now + 1;
+      for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+        if (slot_cover[bank]) begin
+          busy_lo[bank] <= now + 1;
+          busy_hi[bank] <= now + longint'(slot_len) - 2;
+          win_lo[bank]  <= now + 2;
+          win_hi[bank]  <= now + longint'(slot_len) + 1;
+        end
+      end
+      if (arr_b_valid) begin
+        case (arr_b_op)
+          UOD_AOP_ACT: begin
+            row_open[arr_b_bank] <= 1'b1;
+            last_act[arr_b_bank] <= now;
+          end
+          UOD_AOP_PRE: begin
+            row_open[arr_b_bank] <= 1'b0;
+            last_pre[arr_b_bank] <= now;
+          end
+          default: last_ref[arr_b_bank] <= now;
+        endcase
+      end
+      if (ref_ecs_go) begin
+        ecs_job      <= 1'b1;
+        ecs_job_bank <= ecs_bank_q;
+      end else if (ecs_done) begin
+        ecs_job <= 1'b0;
+      end
+      ecs_bank_pending_q <= mit_pending[ecs_bank];
+      ecs_bank_q         <= ecs_bank;
+    end
+  end
+
+  // ==========================================================================
+  // Slot windows
+  // ==========================================================================
+
+  a_busy_window :
+  assert property (ref_busy == busy_model)
+  else $error("busy vector differs from the slot windows");
+
+  a_op_in_window :
+  assert property (arr_b_valid && arr_b_op != UOD_AOP_REFCLR |-> in_window)
+  else $error("lane B op to bank %0d outside its slot window", arr_b_bank);
+
+  a_slot_end_closed :
+  assert property ((end_cycle & end_bad) == '0)
+  else $error("slot ended with a bank open or inside its row timing");
+
+  a_row_timing :
+  assert property (arr_b_valid |-> timing_ok)
+  else $error("lane B op to bank %0d breaks the array row timing", arr_b_bank);
+
+  a_ref_group :
+  assert property (arr_b_valid && (arr_b_op == UOD_AOP_REF || arr_b_op == UOD_AOP_REFCLR) |->
+      arr_b_prow[UOD_PROW_W-1:UOD_GROUP_W] == '0 && arr_b_prow[UOD_GROUP_W-1:0] <= UOD_SPARE_GROUP)
+  else $error("refresh op with a group outside the bank");
+
+  // ==========================================================================
+  // Jobs
+  // ==========================================================================
+
+  a_mit_go_window :
+  assert property (ref_mit_go |-> go_in_window)
+  else $error("mitigation go for bank %0d outside its slot", ref_mit_go_bank);
+
+  a_mit_go_idle :
+  assert property (ref_mit_go |-> !mit_step_busy[ref_mit_go_bank])
+  else $error("mitigation go for a bank with a running step");
+
+  a_mit_go_not_ecs :
+  assert property (ref_mit_go && ecs_job |-> ref_mit_go_bank != ecs_job_bank)
+  else $error("mitigation go for the bank of the running ECS job");
+
+  a_ecs_go_idle :
+  assert property (ref_ecs_go |-> !ecs_busy && !ecs_job)
+  else $error("ECS go while a chunk runs");
+
+  a_ecs_go_no_pending :
+  assert property (ref_ecs_go |-> !ecs_bank_pending_q)
+  else $error("ECS go for a bank with pending mitigation work");
+
+  a_ecs_go_no_step :
+  assert property (ref_ecs_go |-> !mit_step_busy[ecs_bank_q])
+  else $error("ECS go for a bank with a running step");
+
+  a_mit_req_in_step :
+  assert property (mit_lb_req |-> mit_step_busy[mit_lb_bank])
+  else $error("mitigation request outside a step");
+
+  a_ecs_req_in_job :
+  assert property (ecs_lb_req |-> ecs_busy)
+  else $error("ECS request outside a chunk");
+
+  // ==========================================================================
+  // Arbiter and requesters
+  // ==========================================================================
+
+  a_one_gnt :
+  assert property (!(ref_lb_mit_gnt && ref_lb_ecs_gnt))
+  else $error("two lane B grants in one cycle");
+
+  a_mit_gnt_req :
+  assert property (ref_lb_mit_gnt |-> mit_lb_req)
+  else $error("mitigation grant without a request");
+
+  a_ecs_gnt_req :
+  assert property (ref_lb_ecs_gnt |-> ecs_lb_req)
+  else $error("ECS grant without a request");
+
+  a_mit_hold :
+  assert property (mit_lb_req && !ref_lb_mit_gnt |=> mit_lb_req && $stable(
+      mit_lb_op
+  ) && $stable(
+      mit_lb_bank
+  ) && $stable(
+      mit_lb_prow
+  ) && $stable(
+      mit_lb_reset
+  ))
+  else $error("mitigation request changed before its grant");
+
+  a_ecs_hold :
+  assert property (ecs_lb_req && !ref_lb_ecs_gnt |=> ecs_lb_req && $stable(
+      ecs_lb_op
+  ) && $stable(
+      ecs_lb_bank
+  ) && $stable(
+      ecs_lb_prow
+  ))
+  else $error("ECS request changed before its grant");
+
+  // Three requesters under round robin: a held request waits at most two
+  a_mit_served :
+  assert property (mit_lb_req |-> ##[0:2] ref_lb_mit_gnt)
+  else $error("mitigation request not served within three cycles");
+
+  a_ecs_served :
+  assert property (ecs_lb_req |-> ##[0:2] ref_lb_ecs_gnt)
+  else $error("ECS request not served within three cycles");
+
+  a_mit_drive :
+  assert property (ref_lb_mit_gnt |=> arr_b_valid && arr_b_op == $past(
+      mit_lb_op
+  ) && arr_b_bank == $past(
+      mit_lb_bank
+  ) && arr_b_prow == $past(
+      mit_lb_prow
+  ) && ref_lb_reset == ($past(
+      mit_lb_reset
+  ) && $past(
+      mit_lb_op
+  ) == UOD_AOP_ACT))
+  else $error("granted mitigation op not on lane B in the next cycle");
+
+  a_ecs_drive :
+  assert property (ref_lb_ecs_gnt |=> arr_b_valid && arr_b_op == $past(
+      ecs_lb_op
+  ) && arr_b_bank == $past(
+      ecs_lb_bank
+  ) && arr_b_prow == $past(
+      ecs_lb_prow
+  ) && !ref_lb_reset)
+  else $error("granted ECS op not on lane B in the next cycle");
+
+  // ==========================================================================
+  // Initialization and reset
+  // ==========================================================================
+
+  a_init_level :
+  assert property ($past(ref_init_done) |-> ref_init_done)
+  else $error("counter initialization done fell");
+
+  a_refclr_before_done :
+  assert property (arr_b_valid && arr_b_op == UOD_AOP_REFCLR |-> !ref_init_done)
+  else $error("REFCLR after the initialization sweep");
+
+  a_slot_after_init :
+  assert property (cmd_slot_valid_p2 |-> ref_init_done)
+  else $error("slot command before the initialization sweep ended");
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_reset_quiet :
+      assert (!arr_b_valid && !ref_mit_go && !ref_ecs_go && ref_busy == '0 && !ref_init_done)
+      else $error("lane B, go or busy active during reset");
+    end
+  end
+
+endmodule
+
+bind uod_ref uod_ref_sva u_ref_sva (.*);

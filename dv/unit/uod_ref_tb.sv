@@ -1,0 +1,1184 @@
+// ============================================================================
+// uod_ref_tb.sv : refresh scheduler and lane B unit testbench
+// ============================================================================
+
+module uod_ref_tb;
+
+  `include "uod_geom.vh"
+  `include "uod_ops.vh"
+  `include "uod_pipe.vh"
+  `include "uod_timing.vh"
+
+  localparam int NB = UOD_NUM_BANKS;
+  localparam longint WATCHDOG_CYCLES = 5_000_000;
+  localparam longint NEVER = -100000;
+
+  // Step and ECS stand-ins take the longest setup the scheduler allows
+  localparam int STEP_SETUP = 2;
+  localparam int STEP_OPS = 10;
+  localparam int ECS_SETUP = 2;
+
+  // Admission rule of the specification, used by the expectation model
+  localparam int STEP_LEN = STEP_SETUP + 5 * (UOD_ARR_TRAS + UOD_ARR_TRP);
+  localparam int STEP_BASE = 1 + STEP_LEN + STEP_OPS;
+  localparam int STEP_DELAY = 2 * STEP_OPS;
+
+  // Sweep length: every group of every bank, then the drain
+  localparam int SWEEP_DRAIN = UOD_ARR_TREF + 2;
+
+  // ==========================================================================
+  // Clock, reset and DUT nets
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = ~clk;
+
+  // Reset is asserted before the first edge so that it acts asynchronously
+  initial #1 rst_n = 1'b0;
+
+  logic                   cmd_slot_valid_p2 = 1'b0;
+  logic [            1:0] cmd_slot_op_p2 = '0;
+  logic [ UOD_BANK_W-1:0] cmd_slot_bank_p2 = '0;
+  logic [           11:0] reg_t_rfcab = UOD_TRFCAB_MIN;
+  logic [           11:0] reg_t_rfcsb = UOD_TRFCSB_MIN;
+  logic [           11:0] reg_t_rfm = UOD_TRFM_MIN;
+  logic [           11:0] reg_t_ecsm = UOD_TECSM_MIN;
+  logic [           15:0] reg_t_refi = UOD_TREFI_RST;
+  logic [ UOD_BANK_W-1:0] reg_ref_sel = '0;
+  logic                   reg_ref_init_short = 1'b0;
+  logic [            3:0] reg_ref_init_k = '0;
+  logic                   row_init_done = 1'b0;
+
+  logic [         NB-1:0] mit_pending;
+  logic [         NB-1:0] mit_proact;
+  logic [         NB-1:0] mit_any;
+  logic [         NB-1:0] mit_step_busy;
+  logic                   ref_mit_go;
+  logic [ UOD_BANK_W-1:0] ref_mit_go_bank;
+  logic [            1:0] ref_mit_go_kind;
+  logic                   mit_lb_req;
+  logic [            2:0] mit_lb_op;
+  logic [ UOD_BANK_W-1:0] mit_lb_bank;
+  logic [ UOD_PROW_W-1:0] mit_lb_prow;
+  logic                   mit_lb_reset;
+  logic                   ref_lb_mit_gnt;
+
+  logic                   ecs_want;
+  logic [ UOD_BANK_W-1:0] ecs_bank;
+  logic                   ecs_busy;
+  logic                   ecs_done;
+  logic                   ref_ecs_go;
+  logic                   ref_ecs_go_manual;
+  logic [           11:0] ref_ecs_go_budget;
+  logic                   ecs_lb_req;
+  logic [            2:0] ecs_lb_op;
+  logic [ UOD_BANK_W-1:0] ecs_lb_bank;
+  logic [ UOD_PROW_W-1:0] ecs_lb_prow;
+  logic                   ref_lb_ecs_gnt;
+
+  logic                   arr_b_valid;
+  logic [            2:0] arr_b_op;
+  logic [ UOD_BANK_W-1:0] arr_b_bank;
+  logic [ UOD_PROW_W-1:0] arr_b_prow;
+  logic                   ref_lb_reset;
+  logic [         NB-1:0] ref_busy;
+  logic                   ref_init_done;
+  logic                   ref_ref_viol_valid;
+  logic [ UOD_BANK_W-1:0] ref_ref_viol_bank;
+  logic [            3:0] ref_sel_credit;
+  logic [UOD_GROUP_W-1:0] ref_sel_ptr;
+
+  uod_ref dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cmd_slot_valid_p2 (cmd_slot_valid_p2),
+      .cmd_slot_op_p2    (cmd_slot_op_p2),
+      .cmd_slot_bank_p2  (cmd_slot_bank_p2),
+      .reg_t_rfcab       (reg_t_rfcab),
+      .reg_t_rfcsb       (reg_t_rfcsb),
+      .reg_t_rfm         (reg_t_rfm),
+      .reg_t_ecsm        (reg_t_ecsm),
+      .reg_t_refi        (reg_t_refi),
+      .reg_ref_sel       (reg_ref_sel),
+      .reg_ref_init_short(reg_ref_init_short),
+      .reg_ref_init_k    (reg_ref_init_k),
+      .row_init_done     (row_init_done),
+      .mit_pending       (mit_pending),
+      .mit_proact        (mit_proact),
+      .mit_any           (mit_any),
+      .mit_step_busy     (mit_step_busy),
+      .ref_mit_go        (ref_mit_go),
+      .ref_mit_go_bank   (ref_mit_go_bank),
+      .ref_mit_go_kind   (ref_mit_go_kind),
+      .mit_lb_req        (mit_lb_req),
+      .mit_lb_op         (mit_lb_op),
+      .mit_lb_bank       (mit_lb_bank),
+      .mit_lb_prow       (mit_lb_prow),
+      .mit_lb_reset      (mit_lb_reset),
+      .ref_lb_mit_gnt    (ref_lb_mit_gnt),
+      .ecs_want          (ecs_want),
+      .ecs_bank          (ecs_bank),
+      .ecs_busy          (ecs_busy),
+      .ecs_done          (ecs_done),
+      .ref_ecs_go        (ref_ecs_go),
+      .ref_ecs_go_manual (ref_ecs_go_manual),
+      .ref_ecs_go_budget (ref_ecs_go_budget),
+      .ecs_lb_req        (ecs_lb_req),
+      .ecs_lb_op         (ecs_lb_op),
+      .ecs_lb_bank       (ecs_lb_bank),
+      .ecs_lb_prow       (ecs_lb_prow),
+      .ref_lb_ecs_gnt    (ref_lb_ecs_gnt),
+      .arr_b_valid       (arr_b_valid),
+      .arr_b_op          (arr_b_op),
+      .arr_b_bank        (arr_b_bank),
+      .arr_b_prow        (arr_b_prow),
+      .ref_lb_reset      (ref_lb_reset),
+      .ref_busy          (ref_busy),
+      .ref_init_done     (ref_init_done),
+      .ref_ref_viol_valid(ref_ref_viol_valid),
+      .ref_ref_viol_bank (ref_ref_viol_bank),
+      .ref_sel_credit    (ref_sel_credit),
+      .ref_sel_ptr       (ref_sel_ptr)
+  );
+
+  // ==========================================================================
+  // Bench state
+  // ==========================================================================
+
+  longint cycle = 0;
+  int     errors = 0;
+  bit     trace = 0;
+
+  function automatic void fail(input string text);
+    errors++;
+    $error("[%0d] %s", cycle, text);
+  endfunction
+
+  // Slot windows in host cycles: busy s+3..s+L, lane B s+4..s+L+3
+  longint slot_s             [NB];
+  longint slot_len_m         [NB];
+  int     slot_kind          [NB];
+  longint prev_win_hi        [NB];
+  bit     ref_expect         [NB];
+  bit     host_after         [NB];
+
+  // Array row state seen on lane B and the host's lane A
+  bit     row_open           [NB];
+  longint last_act           [NB];
+  longint last_pre           [NB];
+  longint last_ref           [NB];
+
+  // Refresh model
+  int     credit_m           [NB];
+  int     ptr_m              [NB];
+  longint init_rise;
+  int     refi_count_m;
+  bit     tick_prev;
+  int     viol_expect        [ $];
+  int     refs_done;
+  int     refs_skipped;
+  int     viols_seen;
+
+  // Mitigation stand-in
+  int     pend_steps         [NB];
+  bit     proact_m           [NB];
+  bit     any_m              [NB];
+  bit     step_on            [NB];
+  int     step_idx           [NB];
+  longint step_ready         [NB];
+  longint step_end           [NB];
+  longint step_go            [NB];
+  int     step_kind          [NB];
+  bit     mit_hold;
+  int     mit_cur;
+  int     mit_rr;
+  int     steps_started;
+  int     steps_done;
+  int     kind_count         [ 4];
+
+  // ECS stand-in
+  bit     ecs_on;
+  int     ecs_state;
+  bit     ecs_manual_m;
+  longint ecs_go_at;
+  longint ecs_waits;
+  longint ecs_ready;
+  longint ecs_end;
+  int     ecs_job_bank;
+  int     ecs_budget_m;
+  int     ecs_started;
+  int     ecs_manual_started;
+
+  // Sweep monitor
+  int     sweep_ops;
+  int     sweep_seen         [NB] [int];
+  bit     sweep_order_ok;
+  int     sweep_expect_group;
+  int     sweep_expect_bank;
+  int     sweep_last;
+
+  // Job log for the share rule
+  int     job_log            [ $];
+
+  // Admission check: slack of every running job under the specification's
+  // bound, with the exact job count (the design may count more)
+  int     job_slack          [NB];
+  int     ecs_slack;
+  int     admit_checks;
+
+  function automatic longint deadline(input int bank);
+    return slot_s[bank] + slot_len_m[bank] + 3;
+  endfunction
+
+  // ==========================================================================
+  // Model reset
+  // ==========================================================================
+
+  task automatic model_reset();
+    for (int b = 0; b < NB; b++) begin
+      slot_s[b]      = NEVER;
+      slot_len_m[b]  = 0;
+      slot_kind[b]   = 0;
+      prev_win_hi[b] = NEVER;
+      ref_expect[b]  = 0;
+      host_after[b]  = 0;
+      row_open[b]    = 0;
+      last_act[b]    = NEVER;
+      last_pre[b]    = NEVER;
+      last_ref[b]    = NEVER;
+      credit_m[b]    = 0;
+      ptr_m[b]       = 0;
+      pend_steps[b]  = 0;
+      proact_m[b]    = 0;
+      any_m[b]       = 0;
+      step_on[b]     = 0;
+      step_idx[b]    = 0;
+      step_ready[b]  = 0;
+      step_end[b]    = 0;
+      step_go[b]     = 0;
+      sweep_seen[b].delete();
+    end
+    viol_expect.delete();
+    init_rise          = -1;
+    refi_count_m       = 0;
+    tick_prev          = 0;
+    mit_hold           = 0;
+    mit_cur            = 0;
+    mit_rr             = 0;
+    ecs_on             = 0;
+    ecs_state          = 0;
+    sweep_ops          = 0;
+    sweep_order_ok     = 1;
+    sweep_expect_group = 0;
+    sweep_expect_bank  = 0;
+  endtask
+
+  // ==========================================================================
+  // Per-cycle models and checks
+  // ==========================================================================
+
+  logic [NB-1:0] step_busy_q = '0;
+  logic          ecs_busy_q = 1'b0;
+  logic          ecs_done_q = 1'b0;
+
+  assign mit_step_busy = step_busy_q;
+  assign ecs_busy      = ecs_busy_q;
+  assign ecs_done      = ecs_done_q;
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      mit_pending[b] = pend_steps[b] > 0;
+      mit_proact[b]  = proact_m[b];
+      mit_any[b]     = any_m[b] || pend_steps[b] > 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    longint t;
+    t = cycle;
+    if (!rst_n) begin
+      step_busy_q <= '0;
+      ecs_busy_q  <= 1'b0;
+      ecs_done_q  <= 1'b0;
+      mit_lb_req  <= 1'b0;
+      ecs_lb_req  <= 1'b0;
+      if (arr_b_valid || ref_mit_go || ref_ecs_go || ref_busy != '0) fail("activity during reset");
+    end else begin
+      check_busy(t);
+      check_lane_b(t);
+      refresh_model(t);
+      slot_ends(t);
+      mit_model(t);
+      ecs_model(t);
+    end
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  function automatic void check_busy(input longint t);
+    for (int b = 0; b < NB; b++) begin
+      bit expect_busy;
+      expect_busy = (t >= slot_s[b] + 3) && (t <= slot_s[b] + slot_len_m[b]);
+      if (ref_busy[b] !== expect_busy) begin
+        fail($sformatf(
+             "busy of bank %0d is %b, slot at %0d length %0d",
+             b,
+             ref_busy[b],
+             slot_s[b],
+             slot_len_m[b]
+             ));
+      end
+    end
+  endfunction
+
+  // Lane B against the windows and the array's row timing
+  function automatic void check_lane_b(input longint t);
+    int b;
+    if (!arr_b_valid) return;
+    b = arr_b_bank;
+    if (arr_b_op != UOD_AOP_REFCLR) begin
+      bit in_win;
+      in_win = (t >= slot_s[b] + 4 && t <= deadline(b)) || (t <= prev_win_hi[b]);
+      if (!in_win) fail($sformatf("lane B op %0d to bank %0d outside its window", arr_b_op, b));
+    end
+    case (arr_b_op)
+      UOD_AOP_ACT: begin
+        if (row_open[b] || t - last_pre[b] < UOD_ARR_TRP || t - last_ref[b] < UOD_ARR_TREF)
+          fail($sformatf("lane B ACT to bank %0d too early", b));
+        row_open[b] = 1;
+        last_act[b] = t;
+      end
+      UOD_AOP_PRE: begin
+        if (!row_open[b] || t - last_act[b] < UOD_ARR_TRAS)
+          fail($sformatf("lane B PRE to bank %0d too early", b));
+        row_open[b] = 0;
+        last_pre[b] = t;
+      end
+      UOD_AOP_REF, UOD_AOP_REFCLR: begin
+        if (row_open[b] || t - last_pre[b] < UOD_ARR_TRP || t - last_ref[b] < UOD_ARR_TREF)
+          fail($sformatf("lane B refresh to bank %0d too early", b));
+        last_ref[b] = t;
+      end
+      default: fail("unknown lane B op");
+    endcase
+    if (ref_lb_reset && arr_b_op != UOD_AOP_ACT) fail("counter reset flag on a non-ACT");
+    if (arr_b_op == UOD_AOP_REFCLR) sweep_op(t);
+  endfunction
+
+  function automatic void sweep_op(input longint t);
+    int g;
+    g = int'(arr_b_prow[UOD_GROUP_W-1:0]);
+    sweep_ops++;
+    if (sweep_seen[arr_b_bank].exists(g)) fail("group swept twice");
+    sweep_seen[arr_b_bank][g] = 1;
+    if (arr_b_bank != sweep_expect_bank || g != sweep_expect_group) sweep_order_ok = 0;
+    if (sweep_expect_bank == NB - 1) begin
+      sweep_expect_bank = 0;
+      sweep_expect_group = (sweep_expect_group == sweep_last) ? UOD_SPARE_GROUP
+          : sweep_expect_group + 1;
+    end else begin
+      sweep_expect_bank++;
+    end
+  endfunction
+
+  // Credit and pointer model: ticks every tREFI cycles from init done, one
+  // credit per REF, lowest overflowing bank reported first
+  function automatic void refresh_model(input longint t);
+    bit exec [NB];
+    bit tick;
+    for (int b = 0; b < NB; b++) exec[b] = 0;
+    if (init_rise < 0 && ref_init_done) init_rise = t;
+    if (arr_b_valid && arr_b_op == UOD_AOP_REF) begin
+      int b;
+      b = arr_b_bank;
+      exec[b] = 1;
+      if (!ref_expect[b]) fail($sformatf("unexpected REF to bank %0d", b));
+      ref_expect[b] = 0;
+      if (int'(arr_b_prow) != ptr_m[b])
+        fail($sformatf("REF to bank %0d group %0d, model %0d", b, arr_b_prow, ptr_m[b]));
+      ptr_m[b] = (ptr_m[b] == UOD_SPARE_GROUP) ? 0 : ptr_m[b] + 1;
+      refs_done++;
+    end
+    // Timer: counts from init done, ticks when the count reaches tREFI - 1
+    tick = tick_prev;
+    tick_prev = ref_init_done && (refi_count_m >= int'(reg_t_refi) - 1);
+    refi_count_m = (!ref_init_done || tick_prev) ? 0 : refi_count_m + 1;
+    for (int b = 0; b < NB; b++) begin
+      if (tick && !exec[b]) begin
+        if (credit_m[b] == UOD_CREDIT_MAX) viol_expect.push_back(b);
+        else credit_m[b]++;
+      end else if (exec[b] && !tick) begin
+        credit_m[b]--;
+      end
+    end
+    if (ref_ref_viol_valid) begin
+      viols_seen++;
+      if (viol_expect.size() == 0) fail("refresh violation not expected");
+      else if (viol_expect.pop_front() != ref_ref_viol_bank) fail("refresh violation bank");
+    end
+  endfunction
+
+  // Window end: the bank is closed and out of its row timing, the refresh ran
+  // and a host ACT on lane A in the same cycle would find the bank ready
+  function automatic void slot_ends(input longint t);
+    for (int b = 0; b < NB; b++) begin
+      if (t == deadline(b) + 1) begin
+        if (row_open[b] || t - last_pre[b] < UOD_ARR_TRP || t - last_ref[b] < UOD_ARR_TREF)
+          fail($sformatf("bank %0d not ready at the end of its slot", b));
+        if (ref_expect[b]) fail($sformatf("refresh of bank %0d not executed", b));
+        if (step_on[b]) fail($sformatf("step of bank %0d still running at slot end", b));
+        if (ecs_on && ecs_job_bank == b) fail("ECS chunk still running at slot end");
+        if (host_after[b]) begin
+          if (arr_b_valid && arr_b_bank == b) fail("lane A and lane B meet on one bank");
+          row_open[b]   = 1;
+          last_act[b]   = t;
+          host_after[b] = 0;
+        end
+      end
+      if (t == deadline(
+              b
+          ) + 1 + UOD_ARR_TRAS && row_open[b] && last_act[b] == deadline(
+              b
+          ) + 1) begin
+        row_open[b] = 0;
+        last_pre[b] = t;
+      end
+    end
+  endfunction
+
+  function automatic int running_steps(input int except_bank);
+    int n;
+    n = 0;
+    for (int b = 0; b < NB; b++) if (b != except_bank && step_on[b]) n++;
+    return n;
+  endfunction
+
+  // Every admitted job must meet the bound: its own length plus two cycles
+  // for each lane B op of every other job, plus one per own op
+  function automatic void check_step_admission(input int bank, input longint t);
+    int left, need;
+    left = int'(deadline(bank) - (t - 1));
+    need = STEP_BASE + STEP_DELAY * running_steps(bank) + (ecs_on ? 4 : 0);
+    admit_checks++;
+    if (left < need)
+      fail($sformatf("step in bank %0d admitted with %0d cycles left, bound %0d", bank, left, need
+           ));
+    for (int b = 0; b < NB; b++) begin
+      if (b != bank && step_on[b]) begin
+        if (job_slack[b] < STEP_DELAY)
+          fail($sformatf("step admitted over the slack of bank %0d", b));
+        job_slack[b] -= STEP_DELAY;
+      end
+    end
+    if (ecs_on) begin
+      if (ecs_slack < STEP_DELAY) fail("step admitted over the slack of the ECS chunk");
+      ecs_slack -= STEP_DELAY;
+    end
+    job_slack[bank] = left - need;
+  endfunction
+
+  function automatic void check_ecs_admission(input int bank, input longint t);
+    int left, limit;
+    left  = int'(deadline(bank) - (t - 1));
+    limit = left - 3 - STEP_DELAY * running_steps(-1);
+    admit_checks++;
+    if (int'(ref_ecs_go_budget) > limit)
+      fail($sformatf("ECS budget %0d above the bound %0d", ref_ecs_go_budget, limit));
+    for (int b = 0; b < NB; b++) begin
+      if (step_on[b]) begin
+        if (job_slack[b] < 4) fail($sformatf("ECS admitted over the slack of bank %0d", b));
+        job_slack[b] -= 4;
+      end
+    end
+    ecs_slack = limit - int'(ref_ecs_go_budget);
+  endfunction
+
+  // Radius-2 step: five ACT and PRE pairs, the last ACT resets the counter
+  function automatic void mit_model(input longint t);
+    if (ref_lb_mit_gnt) begin
+      int b;
+      b = mit_cur;
+      if (!mit_hold || !mit_lb_req) fail("mitigation grant without a request");
+      mit_hold = 0;
+      if (step_idx[b] % 2 == 0) step_ready[b] = t + UOD_ARR_TRAS;
+      else step_ready[b] = t + UOD_ARR_TRP;
+      step_idx[b]++;
+      if (step_idx[b] == STEP_OPS) step_end[b] = t + UOD_ARR_TRP;
+    end
+    if (ref_mit_go) begin
+      int b;
+      b = ref_mit_go_bank;
+      if (step_on[b]) fail("go for a bank with a running step");
+      if (t > slot_s[b] + slot_len_m[b] + 3 || t < slot_s[b] + 2) fail("go outside the slot");
+      step_on[b]    = 1;
+      step_idx[b]   = 0;
+      step_go[b]    = t;
+      step_ready[b] = t + STEP_SETUP;
+      step_kind[b]  = ref_mit_go_kind;
+      kind_count[ref_mit_go_kind]++;
+      steps_started++;
+      job_log.push_back(ref_mit_go_kind);
+      if (trace)
+        $display("  [%0d] go bank %0d kind %0d slot %0d", t, b, ref_mit_go_kind, slot_s[b]);
+      step_busy_q[b] <= 1'b1;
+      check_step_admission(b, t);
+    end
+    for (int b = 0; b < NB; b++) begin
+      if (step_on[b] && step_idx[b] == STEP_OPS && t + 1 == step_end[b]) begin
+        step_on[b] = 0;
+        step_busy_q[b] <= 1'b0;
+        steps_done++;
+        if (step_end[b] > deadline(b)) fail($sformatf("step of bank %0d overran its slot", b));
+        if (step_kind[b] == UOD_MJOB_RFM) any_m[b] = 0;
+        if (pend_steps[b] > 0) pend_steps[b]--;
+      end
+    end
+    if (!mit_hold) begin
+      for (int k = 1; k <= NB; k++) begin
+        int b;
+        b = (mit_rr + k) % NB;
+        if (!mit_hold && step_on[b] && step_idx[b] < STEP_OPS && step_ready[b] <= t + 1) begin
+          mit_hold = 1;
+          mit_cur  = b;
+          mit_rr   = b;
+        end
+      end
+    end
+    mit_lb_req   <= mit_hold;
+    mit_lb_bank  <= mit_cur[UOD_BANK_W-1:0];
+    mit_lb_op    <= (step_idx[mit_cur] % 2 == 0) ? UOD_AOP_ACT : UOD_AOP_PRE;
+    mit_lb_prow  <= 18'(1000 + step_idx[mit_cur] / 2);
+    mit_lb_reset <= (step_idx[mit_cur] == STEP_OPS - 2);
+  endfunction
+
+  // ECS chunk: ACT, reads, PRE. A manual chunk closes as soon as it can, an
+  // automatic one spends its whole budget, which excludes its lane B waits.
+  function automatic void ecs_model(input longint t);
+    ecs_done_q <= 1'b0;
+    if (ecs_lb_req && !ref_lb_ecs_gnt) ecs_waits++;
+    if (ref_lb_ecs_gnt) begin
+      if (ecs_state == 1) begin
+        ecs_state = 2;
+        ecs_ready = ecs_manual_m ? t + UOD_ARR_TRAS
+            : ecs_go_at + ecs_budget_m - UOD_ARR_TRP + ecs_waits;
+        if (ecs_ready < t + UOD_ARR_TRAS) ecs_ready = t + UOD_ARR_TRAS;
+      end else if (ecs_state == 3) begin
+        ecs_state = 4;
+        ecs_end   = t + UOD_ARR_TRP;
+        if (ecs_end > ecs_go_at + ecs_budget_m + ecs_waits) fail("ECS model overran its budget");
+      end
+    end
+    if (ref_ecs_go) begin
+      if (ecs_on) fail("ECS go while a chunk runs");
+      ecs_on       = 1;
+      ecs_state    = 0;
+      ecs_go_at    = t;
+      ecs_waits    = 0;
+      ecs_ready    = t + ECS_SETUP;
+      ecs_manual_m = ref_ecs_go_manual;
+      ecs_budget_m = ref_ecs_go_budget;
+      ecs_job_bank = ecs_bank;
+      ecs_started++;
+      if (ref_ecs_go_manual) ecs_manual_started++;
+      job_log.push_back(-1);
+      if (trace) $display("  [%0d] ECS go bank %0d budget %0d", t, ecs_bank, ref_ecs_go_budget);
+      if (pend_steps[ecs_bank] > 0) fail("ECS go for a bank with pending work");
+      if (ecs_budget_m < 24) fail("ECS budget below its minimum");
+      ecs_busy_q <= 1'b1;
+      check_ecs_admission(ecs_job_bank, t);
+    end
+    if (ecs_on && ecs_state == 0 && t + 1 >= ecs_ready) ecs_state = 1;
+    if (ecs_on && ecs_state == 2 && t + 1 >= ecs_ready) ecs_state = 3;
+    if (ecs_on && ecs_state == 4 && t + 1 == ecs_end) begin
+      ecs_on = 0;
+      ecs_busy_q <= 1'b0;
+      ecs_done_q <= 1'b1;
+      if (ecs_end > deadline(ecs_job_bank)) fail("ECS chunk overran its slot");
+    end
+    ecs_lb_req  <= ecs_on && (ecs_state == 1 || ecs_state == 3);
+    ecs_lb_op   <= (ecs_state == 1) ? UOD_AOP_ACT : UOD_AOP_PRE;
+    ecs_lb_bank <= ecs_job_bank[UOD_BANK_W-1:0];
+    ecs_lb_prow <= 18'd77;
+  endfunction
+
+  // ==========================================================================
+  // Stimulus tasks
+  // ==========================================================================
+
+  function automatic int slot_length(input int op);
+    case (op)
+      UOD_SLOT_REFAB: return reg_t_rfcab;
+      UOD_SLOT_REFSB: return reg_t_rfcsb;
+      UOD_SLOT_RFM:   return reg_t_rfm;
+      default:        return reg_t_ecsm;
+    endcase
+  endfunction
+
+  // Records the windows of a slot on the dispatch bus in the current cycle
+  function automatic void record_slot(input int op, input int bank, input bit host);
+    if (trace)
+      $display("  [%0d] slot op %0d bank %0d length %0d", cycle, op, bank, slot_length(op));
+    for (int b = 0; b < NB; b++) begin
+      bit covered;
+      case (op)
+        UOD_SLOT_RFM:   covered = (b == bank);
+        UOD_SLOT_REFSB: covered = (b % UOD_NUM_BA) == (bank % UOD_NUM_BA);
+        default:        covered = 1;
+      endcase
+      if (covered) begin
+        if (slot_s[b] + slot_len_m[b] + 3 >= cycle) prev_win_hi[b] = deadline(b);
+        slot_s[b]     = cycle - 2;
+        slot_len_m[b] = slot_length(op);
+        slot_kind[b]  = op;
+        host_after[b] = host;
+        if (op == UOD_SLOT_REFAB || op == UOD_SLOT_REFSB) begin
+          if (credit_m[b] > UOD_CREDIT_MIN) ref_expect[b] = 1;
+          else refs_skipped++;
+        end
+      end
+    end
+  endfunction
+
+  // Drives the dispatch bus in host cycle s + 2
+  task automatic slot(input int op, input int bank, input bit host = 0);
+    @(posedge clk);
+    cmd_slot_valid_p2 <= 1'b1;
+    cmd_slot_op_p2    <= 2'(op);
+    cmd_slot_bank_p2  <= 5'(bank);
+    #1;
+    record_slot(op, bank, host);
+    @(posedge clk);
+    cmd_slot_valid_p2 <= 1'b0;
+  endtask
+
+  // RFM to every bank in consecutive cycles
+  task automatic rfm_all_banks();
+    for (int b = 0; b < NB; b++) begin
+      @(posedge clk);
+      cmd_slot_valid_p2 <= 1'b1;
+      cmd_slot_op_p2    <= UOD_SLOT_RFM;
+      cmd_slot_bank_p2  <= 5'(b);
+      #1;
+      record_slot(UOD_SLOT_RFM, b, 1);
+    end
+    @(posedge clk);
+    cmd_slot_valid_p2 <= 1'b0;
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    int guard;
+    guard = 0;
+    while ((ref_busy != '0 || step_on.or() || ecs_on || mit_lb_req || ecs_lb_req) && guard < 5000) begin
+      @(posedge clk);
+      guard++;
+    end
+    idle(UOD_ARR_TREF + 4);
+  endtask
+
+  task automatic do_reset(input bit short_mode, input int k);
+    @(negedge clk);
+    rst_n = 1'b0;
+    row_init_done = 1'b0;
+    reg_ref_init_short = short_mode;
+    reg_ref_init_k = 4'(k);
+    repeat (3) @(negedge clk);
+    model_reset();
+    sweep_last = short_mode ? ((k >= 13) ? UOD_SPARE_GROUP - 1 : (1 << k) - 1) : UOD_SPARE_GROUP - 1;
+    rst_n = 1'b1;
+  endtask
+
+  // Sweep after reset: REFCLR count and order, and the done flag timing
+  task automatic run_sweep(input int groups, input string label);
+    longint start;
+    idle(5);
+    @(negedge clk);
+    row_init_done = 1'b1;
+    start = cycle;
+    while (!ref_init_done && cycle < start + 400000) @(posedge clk);
+    #1;
+    if (!ref_init_done) fail({label, ": initialization never finished"});
+    if (sweep_ops != groups * NB)
+      fail($sformatf("%s: %0d REFCLR ops, expected %0d", label, sweep_ops, groups * NB));
+    if (!sweep_order_ok) fail({label, ": REFCLR order differs from groups outer, banks inner"});
+    if (init_rise - start != longint'(groups * NB + SWEEP_DRAIN))
+      fail($sformatf(
+           "%s: done after %0d cycles, expected %0d",
+           label,
+           init_rise - start,
+           groups * NB + SWEEP_DRAIN
+           ));
+    for (int b = 0; b < NB; b++) begin
+      if (sweep_seen[b].num() != groups) fail($sformatf("%s: bank %0d group count", label, b));
+      if (!sweep_seen[b].exists(UOD_SPARE_GROUP)) fail($sformatf("%s: spare group missed", label));
+    end
+    $display("%s: %0d REFCLR ops, ref_init_done %0d cycles after row_init_done", label, sweep_ops,
+             init_rise - start);
+  endtask
+
+  // Readback of every bank's credit and pointer against the model
+  task automatic check_readback(input string label);
+    for (int b = 0; b < NB; b++) begin
+      @(posedge clk);
+      reg_ref_sel <= 5'(b);
+      idle(2);
+      #1;
+      if ($signed(ref_sel_credit) != credit_m[b] || int'(ref_sel_ptr) != ptr_m[b])
+        fail($sformatf(
+             "%s: bank %0d credit %0d ptr %0d, model %0d %0d",
+             label,
+             b,
+             $signed(
+                 ref_sel_credit
+             ),
+             ref_sel_ptr,
+             credit_m[b],
+             ptr_m[b]
+             ));
+    end
+  endtask
+
+  // Next cycle at which the tREFI timer ticks
+  function automatic longint next_tick_after(input longint t);
+    longint k;
+    k = (t - init_rise) / longint'(reg_t_refi) + 1;
+    return init_rise + k * longint'(reg_t_refi) - 1;
+  endfunction
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  task automatic test_busy_windows();
+    $display("busy windows and lane B windows for every slot kind");
+    reg_t_rfcab = 12'd150;
+    reg_t_rfcsb = 12'd140;
+    reg_t_rfm   = 12'd125;
+    reg_t_ecsm  = 12'd130;
+    slot(UOD_SLOT_RFM, 7, 1);
+    idle(140);
+    slot(UOD_SLOT_REFSB, 2, 1);
+    idle(160);
+    slot(UOD_SLOT_ECSM, 0, 1);
+    idle(150);
+    slot(UOD_SLOT_REFAB, 0, 1);
+    idle(170);
+    reg_t_rfcab = UOD_TRFCAB_MIN;
+    reg_t_rfcsb = UOD_TRFCSB_MIN;
+    reg_t_rfm   = UOD_TRFM_MIN;
+    reg_t_ecsm  = UOD_TECSM_MIN;
+    // Back-to-back slots on one bank, the second at s + L
+    slot(UOD_SLOT_RFM, 9);
+    idle(UOD_TRFM_MIN - 2);
+    slot(UOD_SLOT_RFM, 9);
+    idle(UOD_TRFM_MIN + 10);
+    wait_quiet();
+  endtask
+
+  task automatic test_pointer_advance();
+    int refs_before, skips_before;
+    $display("refresh pointer advance in all-bank and same-bank modes");
+    refs_before  = refs_done;
+    skips_before = refs_skipped;
+    for (int i = 0; i < 3; i++) begin
+      slot(UOD_SLOT_REFAB, 0);
+      idle(UOD_TRFCAB_MIN);
+    end
+    for (int ba = 0; ba < UOD_NUM_BA; ba++) begin
+      slot(UOD_SLOT_REFSB, ba);
+      idle(2);
+    end
+    idle(UOD_TRFCSB_MIN + 10);
+    wait_quiet();
+    if (refs_done - refs_before + refs_skipped - skips_before != 3 * NB + NB)
+      fail("refresh count in the pointer test");
+    $display("  %0d refreshes executed, %0d skipped at credit -5", refs_done - refs_before,
+             refs_skipped - skips_before);
+    check_readback("pointer advance");
+  endtask
+
+  // Waits for the chosen phase of a tick, leaving the previous slot time to end
+  task automatic wait_phase(input bit late_phase);
+    longint tick, offset;
+    offset = late_phase ? -900 : 40;
+    tick   = next_tick_after(cycle + UOD_TRFCAB_MIN + 4 - offset);
+    while (cycle < tick + offset) @(posedge clk);
+  endtask
+
+  // Postpone or pull in n REFs at a phase close after or close before a tick
+  task automatic credit_case(input bit pull_in, input int n, input bit late_phase, output int viols,
+                             output int skips);
+    int v0, s0;
+    do_reset(1, 0);
+    run_sweep(2, "sweep before a credit case");
+    v0 = viols_seen;
+    s0 = refs_skipped;
+    // Steady state: one REFab per interval at the chosen phase
+    for (int i = 0; i < 3; i++) begin
+      wait_phase(late_phase);
+      slot(UOD_SLOT_REFAB, 0);
+    end
+    if (!pull_in) begin
+      // n intervals without a REF, then n + 1 REFs in a burst
+      for (int i = 0; i < n; i++) idle(int'(reg_t_refi));
+      wait_phase(late_phase);
+      for (int i = 0; i <= n; i++) begin
+        slot(UOD_SLOT_REFAB, 0);
+        idle(UOD_TRFCAB_MIN - 2);
+      end
+    end else begin
+      // n + 1 REFs in a burst, then n intervals without a REF
+      wait_phase(late_phase);
+      for (int i = 0; i <= n; i++) begin
+        slot(UOD_SLOT_REFAB, 0);
+        idle(UOD_TRFCAB_MIN - 2);
+      end
+      for (int i = 0; i < n; i++) idle(int'(reg_t_refi));
+    end
+    for (int i = 0; i < 2; i++) begin
+      wait_phase(late_phase);
+      slot(UOD_SLOT_REFAB, 0);
+    end
+    wait_quiet();
+    idle(NB + 4);
+    if (viol_expect.size() != 0) fail("refresh violations missing");
+    viols = viols_seen - v0;
+    skips = refs_skipped - s0;
+    $display("  %s %0d at the %s phase: %0d violation events, %0d skipped refreshes",
+             pull_in ? "pull-in" : "postpone", n, late_phase ? "late" : "early", viols, skips);
+  endtask
+
+  task automatic test_credit();
+    int viols, skips;
+    $display("refresh credit at both phases (DR-6)");
+    reg_t_refi = 16'd2000;
+    for (int phase = 0; phase < 2; phase++) begin
+      credit_case(0, 4, phase[0], viols, skips);
+      if (viols != 0 || skips != 0) fail("four postponed REFs raised a flag or skipped");
+      credit_case(1, 4, phase[0], viols, skips);
+      if (viols != 0 || skips != 0) fail("four pulled-in REFs raised a flag or skipped");
+    end
+    credit_case(0, 5, 0, viols, skips);
+    if (viols == 0) fail("five postponed REFs at the early phase raised no flag");
+    credit_case(1, 5, 1, viols, skips);
+    if (skips == 0) fail("five pulled-in REFs at the late phase skipped nothing");
+    check_readback("credit");
+    reg_t_refi = UOD_TREFI_RST;
+  endtask
+
+  // RFM and ECSM at their floors, each followed at once by a host ACT
+  task automatic test_floor_slots();
+    int started, done, ecs0, manual0;
+    $display("RFM and ECSM at floor spacing with radius-2 steps (DR-8)");
+    started = steps_started;
+    done = steps_done;
+    pend_steps[5] = 8;
+    slot(UOD_SLOT_RFM, 5, 1);
+    for (int i = 0; i < 3; i++) begin
+      idle(UOD_TRFM_MIN - 2);
+      slot(UOD_SLOT_RFM, 5, 1);
+    end
+    idle(UOD_TRFM_MIN + 30);
+    if (steps_started - started != 4)
+      fail($sformatf("%0d RFM steps, expected 4", steps_started - started));
+    if (steps_done - done != 4) fail("RFM steps not all completed");
+    pend_steps[5] = 0;
+    wait_quiet();
+
+    ecs0 = ecs_started;
+    manual0 = ecs_manual_started;
+    started = steps_started;
+    ecs_bank = 5'd12;
+    ecs_want = 1'b0;
+    pend_steps[12] = 1;
+    slot(UOD_SLOT_ECSM, 0, 1);
+    idle(UOD_TECSM_MIN - 2);
+    slot(UOD_SLOT_ECSM, 0, 1);
+    idle(UOD_TECSM_MIN - 2);
+    slot(UOD_SLOT_ECSM, 0, 1);
+    idle(UOD_TECSM_MIN + 30);
+    if (steps_started - started != 1) fail("ECSM with pending work ran no step");
+    if (ecs_started - ecs0 != 2 || ecs_manual_started - manual0 != 2) fail("ECSM manual chunks");
+    if (kind_count[UOD_MJOB_PENDING] == 0) fail("ECSM step kind");
+    wait_quiet();
+  endtask
+
+  // Admission model: consecutive single-bank slots of length L, a step each
+  function automatic int expected_admits(input int len, input int banks);
+    int slack[$];
+    int admitted;
+    admitted = 0;
+    for (int i = 0; i < banks; i++) begin
+      bit ok;
+      int thr;
+      thr = STEP_BASE + STEP_DELAY * slack.size();
+      ok  = len >= thr;
+      foreach (slack[j]) if (slack[j] < STEP_DELAY) ok = 0;
+      if (ok) begin
+        foreach (slack[j]) slack[j] -= STEP_DELAY;
+        slack.push_back(len - thr);
+        admitted++;
+      end
+    end
+    return admitted;
+  endfunction
+
+  // Beyond about 220 cycles a bank can still be admitted after the first
+  // steps end, which the static model does not cover, so long slots are
+  // checked for safety only.
+  task automatic rfm_burst(input int len, input bit use_model);
+    int started, completed, expected, left_pending;
+    reg_t_rfm = 12'(len);
+    started   = steps_started;
+    completed = steps_done;
+    for (int b = 0; b < NB; b++) pend_steps[b] = 2;
+    rfm_all_banks();
+    idle(len + 20);
+    wait_quiet();
+    expected = expected_admits(len, NB);
+    left_pending = 0;
+    for (int b = 0; b < NB; b++) if (pend_steps[b] == 2) left_pending++;
+    $display("  tRFM %0d: %0d of 32 steps admitted (model %0d), %0d banks left pending", len,
+             steps_started - started, expected, left_pending);
+    if (use_model && steps_started - started != expected)
+      fail("RFM burst admissions differ from the model");
+    if (steps_done - completed != steps_started - started) fail("RFM burst steps not completed");
+    for (int b = 0; b < NB; b++) if (pend_steps[b] < 0) fail("RFM burst pending work");
+    if (steps_started == started) fail("RFM burst admitted no step");
+    for (int b = 0; b < NB; b++) pend_steps[b] = 0;
+    reg_t_rfm = UOD_TRFM_MIN;
+  endtask
+
+  task automatic test_rfm_burst();
+    $display("32 RFMs in consecutive cycles");
+    rfm_burst(UOD_TRFM_MIN, 1);
+    rfm_burst(160, 1);
+    rfm_burst(400, 0);
+  endtask
+
+  task automatic test_refab_pending();
+    int started;
+    $display("REFab with all 32 banks pending");
+    started = steps_started;
+    for (int b = 0; b < NB; b++) pend_steps[b] = 1;
+    slot(UOD_SLOT_REFAB, 0, 1);
+    idle(UOD_TRFCAB_MIN + 10);
+    wait_quiet();
+    $display("  tRFCab %0d: %0d steps admitted", UOD_TRFCAB_MIN, steps_started - started);
+    if (steps_started - started < 1) fail("REFab admitted no step");
+    reg_t_rfcab = 12'd400;
+    started = steps_started;
+    slot(UOD_SLOT_REFAB, 0, 1);
+    idle(410);
+    wait_quiet();
+    $display("  tRFCab 400: %0d steps admitted", steps_started - started);
+    for (int b = 0; b < NB; b++) pend_steps[b] = 0;
+    reg_t_rfcab = UOD_TRFCAB_MIN;
+  endtask
+
+  // REFsb slots while RFM steps run in banks of another ba
+  task automatic test_refsb_overlap();
+    int started;
+    $display("REFsb overlapping RFM steps");
+    reg_t_rfm = 12'd160;
+    started = steps_started;
+    pend_steps[1] = 1;
+    pend_steps[6] = 1;
+    pend_steps[8] = 1;
+    slot(UOD_SLOT_RFM, 1, 1);
+    slot(UOD_SLOT_RFM, 6, 1);
+    idle(10);
+    slot(UOD_SLOT_REFSB, 0, 1);
+    slot(UOD_SLOT_REFSB, 3, 1);
+    idle(200);
+    wait_quiet();
+    if (steps_started - started < 2) fail("RFM steps beside REFsb");
+    reg_t_rfm = UOD_TRFM_MIN;
+    for (int b = 0; b < NB; b++) pend_steps[b] = 0;
+    check_readback("REFsb overlap");
+  endtask
+
+  // ECS against proactive steps in the ECS bank: ECS wins one of four
+  task automatic test_share();
+    int ecs_runs, pro_runs, streak, max_streak;
+    $display("ECS and proactive share");
+    reg_t_refi = 16'd200;
+    do_reset(1, 0);
+    run_sweep(2, "sweep before the share test");
+    reg_t_rfcab = UOD_TRFCAB_RST;
+    ecs_bank = 5'd3;
+    ecs_want = 1'b1;
+    proact_m[3] = 1;
+    job_log.delete();
+    for (int i = 0; i < 12; i++) begin
+      slot(UOD_SLOT_REFAB, 0);
+      idle(198);
+    end
+    wait_quiet();
+    ecs_runs = 0;
+    pro_runs = 0;
+    streak = 0;
+    max_streak = 0;
+    foreach (job_log[i]) begin
+      if (job_log[i] < 0) begin
+        ecs_runs++;
+        streak = 0;
+      end else begin
+        pro_runs++;
+        streak++;
+        if (streak > max_streak) max_streak = streak;
+      end
+    end
+    $display("  12 REFab slots: %0d ECS chunks, %0d proactive steps", ecs_runs, pro_runs);
+    if (ecs_runs != 3 || pro_runs != 9 || max_streak > 3) fail("share rule");
+
+    // Pending work in the ECS bank keeps ECS out
+    proact_m[3]   = 0;
+    pend_steps[3] = 1;
+    job_log.delete();
+    slot(UOD_SLOT_REFAB, 0);
+    idle(198);
+    wait_quiet();
+    if (job_log.size() == 0 || job_log[0] != UOD_MJOB_PENDING) fail("pending bank not mitigated");
+    pend_steps[3] = 0;
+    ecs_want = 1'b0;
+    reg_t_rfcab = UOD_TRFCAB_MIN;
+    reg_t_refi = UOD_TREFI_RST;
+  endtask
+
+  // Every group of every bank, through the spare group and back to zero
+  task automatic test_pointer_wrap();
+    $display("refresh pointer wrap after the spare group");
+    reg_t_refi = 16'd200;
+    do_reset(1, 0);
+    run_sweep(2, "sweep before the wrap test");
+    for (int i = 0; i <= UOD_NUM_GROUPS; i++) begin
+      slot(UOD_SLOT_REFAB, 0);
+      idle(198);
+    end
+    wait_quiet();
+    for (int b = 0; b < NB; b++) if (ptr_m[b] != 1) fail("model pointer after the wrap");
+    check_readback("pointer wrap");
+    reg_t_refi = UOD_TREFI_RST;
+  endtask
+
+  // Random slots, lengths and pending work, checked every cycle. A bank gets a
+  // new slot only after the host's ACT and PRE that follow the last one.
+  task automatic test_random(input int slots);
+    int op, bank, gap;
+    $display("random slots: %0d", slots);
+    for (int i = 0; i < slots; i++) begin
+      // Inputs change away from the clock edge to avoid racing the design
+      @(negedge clk);
+      for (int b = 0; b < NB; b++) begin
+        if ($urandom_range(0, 3) == 0) pend_steps[b] = $urandom_range(0, 3);
+        proact_m[b] = ($urandom_range(0, 7) == 0);
+        any_m[b] = ($urandom_range(0, 1) == 0);
+      end
+      ecs_want = $urandom_range(0, 1);
+      ecs_bank = 5'($urandom_range(0, NB - 1));
+      reg_t_rfm = 12'($urandom_range(UOD_TRFM_MIN, 400));
+      reg_t_rfcsb = 12'($urandom_range(UOD_TRFCSB_MIN, 400));
+      op = $urandom_range(0, 9);
+      if (op < 6) begin
+        // Burst of RFMs to free banks, in consecutive cycles
+        int count;
+        count = $urandom_range(1, 12);
+        for (int k = 0; k < count; k++) begin
+          bank = $urandom_range(0, NB - 1);
+          if (ref_busy[bank] || slot_s[bank] + slot_len_m[bank] + 30 >= cycle) continue;
+          slot(UOD_SLOT_RFM, bank, $urandom_range(0, 1));
+        end
+      end else begin
+        bank = $urandom_range(0, UOD_NUM_BA - 1);
+        for (int k = 0; k < 40 && !free_ba(bank); k++) @(posedge clk);
+        if (free_ba(bank)) slot(UOD_SLOT_REFSB, bank, $urandom_range(0, 1));
+      end
+      gap = $urandom_range(0, 60);
+      idle(gap);
+    end
+    wait_quiet();
+    for (int b = 0; b < NB; b++) begin
+      pend_steps[b] = 0;
+      proact_m[b] = 0;
+      any_m[b] = 0;
+    end
+    ecs_want = 1'b0;
+    reg_t_rfm = UOD_TRFM_MIN;
+    reg_t_rfcsb = UOD_TRFCSB_MIN;
+  endtask
+
+  function automatic bit free_ba(input int ba);
+    for (int b = ba; b < NB; b += UOD_NUM_BA)
+    if (ref_busy[b] || slot_s[b] + slot_len_m[b] + 30 >= cycle) return 0;
+    return 1;
+  endfunction
+
+  // Reset in the middle of a step, then a readback in the first cycle
+  task automatic test_reset_mid_traffic();
+    $display("reset during a running step");
+    pend_steps[4] = 1;
+    slot(UOD_SLOT_RFM, 4);
+    idle(40);
+    if (!step_on[4]) fail("step not running before the reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle(3);
+    @(negedge clk);
+    model_reset();
+    reg_ref_sel = 5'd4;
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    if (ref_busy != '0 || arr_b_valid || ref_init_done) fail("state left over after reset");
+    @(posedge clk);
+    #1;
+    if (ref_sel_credit != 4'd0 || ref_sel_ptr != '0) fail("readback after reset");
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    trace = $test$plusargs("trace");
+    ecs_bank = '0;
+    ecs_want = 1'b0;
+    model_reset();
+    for (int k = 0; k < 4; k++) kind_count[k] = 0;
+
+    do_reset(0, 0);
+    run_sweep(UOD_NUM_GROUPS, "full sweep");
+    do_reset(1, 3);
+    run_sweep(9, "short sweep k=3");
+    do_reset(1, 0);
+    run_sweep(2, "short sweep k=0");
+
+    test_busy_windows();
+    test_pointer_advance();
+    test_floor_slots();
+    test_rfm_burst();
+    test_refab_pending();
+    test_refsb_overlap();
+    test_share();
+    test_credit();
+    test_random(400);
+    test_pointer_wrap();
+    test_reset_mid_traffic();
+    do_reset(1, 1);
+    run_sweep(3, "short sweep after a mid-traffic reset");
+
+    $display("refreshes %0d, skipped %0d, steps %0d, ECS chunks %0d, violations %0d", refs_done,
+             refs_skipped, steps_done, ecs_started, viols_seen);
+    $display("admission checks %0d", admit_checks);
+    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
