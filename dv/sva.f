@@ -1,0 +1,10 @@
+dv/sva/uod_cmd_sva.sv
+dv/sva/uod_reg_sva.sv
+dv/sva/uod_row_sva.sv
+dv/sva/uod_act_sva.sv
+dv/sva/uod_enc_sva.sv
+dv/sva/uod_dec_sva.sv
+dv/sva/uod_rmw_sva.sv
+dv/sva/uod_ecs_sva.sv
+dv/sva/uod_trn_sva.sv
+dv/sva/uod_ref_sva.sv
