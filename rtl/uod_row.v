@@ -56,8 +56,8 @@ module uod_row (
     input  wire        reg_rpr_err_clr,
     output wire        row_rpr_busy,
     output reg         row_rpr_err,
-    output reg  [ 3:0] row_soft_used,
-    output reg  [ 7:0] row_hard_used,
+    output wire [ 3:0] row_soft_used,
+    output wire [ 7:0] row_hard_used,
 
     // Hard table RAM
     output wire         row_ram_rd_en,
@@ -329,15 +329,10 @@ module uod_row (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_soft_used <= {UOD_NUM_SOFT{1'b0}};
-      row_hard_used <= {UOD_NUM_HARD{1'b0}};
-    end else begin
-      row_soft_used <= row_soft_valid_q[reg_rpr_bank];
-      row_hard_used <= row_hard_valid_q[reg_rpr_bank];
-    end
-  end
+  // Entry valid bits of the selected bank, read straight from the flops so a
+  // read of RPR_SOFT or RPR_HARD sees an RPR_BANK written one cycle earlier
+  assign row_soft_used = row_soft_valid_q[reg_rpr_bank];
+  assign row_hard_used = row_hard_valid_q[reg_rpr_bank];
 
   // ==========================================================================
   // Hard repair and fuse program

@@ -585,27 +585,6 @@ module uod_row_tb;
     end else begin
       if (!prev_sync_n) release_cycle = now;
 
-      // Registered outputs of this cycle
-      if (model_init(now - 1) && row_hard_used !== hard_bits(int'(reg_rpr_bank))) begin
-        fail($sformatf(
-             "hard entries of bank %0d read %b, expected %b",
-             reg_rpr_bank,
-             row_hard_used,
-             hard_bits(
-                 int'(reg_rpr_bank)
-             )
-             ));
-      end
-      if (now > release_cycle && row_soft_used !== soft_bits(int'(reg_rpr_bank))) begin
-        fail($sformatf(
-             "soft entries of bank %0d read %b, expected %b",
-             reg_rpr_bank,
-             row_soft_used,
-             soft_bits(
-                 int'(reg_rpr_bank)
-             )
-             ));
-      end
       if (row_rpr_err !== model_err)
         fail($sformatf("repair error %b, expected %b", row_rpr_err, model_err));
       if (row_rpr_busy !== model_busy(now)) begin
@@ -688,6 +667,27 @@ module uod_row_tb;
 
       // Model state for this cycle, then the requests registered last cycle
       apply_events(now);
+      // Entry valid bits of the selected bank, read straight from the tables
+      if (model_init(now - 1) && row_hard_used !== hard_bits(int'(reg_rpr_bank))) begin
+        fail($sformatf(
+             "hard entries of bank %0d read %b, expected %b",
+             reg_rpr_bank,
+             row_hard_used,
+             hard_bits(
+                 int'(reg_rpr_bank)
+             )
+             ));
+      end
+      if (now > release_cycle && row_soft_used !== soft_bits(int'(reg_rpr_bank))) begin
+        fail($sformatf(
+             "soft entries of bank %0d read %b, expected %b",
+             reg_rpr_bank,
+             row_soft_used,
+             soft_bits(
+                 int'(reg_rpr_bank)
+             )
+             ));
+      end
       if (prev_sync_n) begin
         model_requests(now, reg_sppr_req, reg_hppr_req, reg_sppr_clr, reg_rpr_err_clr,
                        int'(reg_rpr_bank), reg_sppr_row, reg_hppr_row);
