@@ -186,6 +186,38 @@ module uod_ref_slot (
   end
 
   // ==========================================================================
+  // Registered job inputs
+  // ==========================================================================
+
+  // The job choice works from registered copies to keep the unit's inputs off
+  // the admission path. The ECS job stays marked one cycle past ecs_done so
+  // that a new chunk is never chosen from the bank of the last one.
+  reg [UOD_NUM_BANKS-1:0] pending_q;
+  reg [UOD_NUM_BANKS-1:0] proact_q;
+  reg [UOD_NUM_BANKS-1:0] any_q;
+  reg                     ecs_want_q;
+  reg [   UOD_BANK_W-1:0] ecs_bank_q;
+  reg                     ecs_done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q  <= {UOD_NUM_BANKS{1'b0}};
+      proact_q   <= {UOD_NUM_BANKS{1'b0}};
+      any_q      <= {UOD_NUM_BANKS{1'b0}};
+      ecs_want_q <= 1'b0;
+      ecs_bank_q <= {UOD_BANK_W{1'b0}};
+      ecs_done_q <= 1'b0;
+    end else begin
+      pending_q  <= mit_pending;
+      proact_q   <= mit_proact;
+      any_q      <= mit_any;
+      ecs_want_q <= ecs_want;
+      ecs_bank_q <= ecs_bank;
+      ecs_done_q <= ecs_done;
+    end
+  end
+
+  // ==========================================================================
   // Per-bank slot state
   // ==========================================================================
 
@@ -202,8 +234,6 @@ module uod_ref_slot (
   wire [UOD_NUM_BANKS*LEFT_W-1:0] left_flat;
   wire [     UOD_NUM_BANKS*2-1:0] kind_flat;
   wire [          UOD_BANK_W-1:0] admit_bank;
-  wire [              LEFT_W-1:0] admit_slack;
-  wire [              LEFT_W-1:0] slack_cut;
   wire [       UOD_NUM_BANKS-1:0] busy_next;
 
   assign share_ecs_turn = (share_count == 2'd3);
@@ -227,23 +257,23 @@ module uod_ref_slot (
 
       assign start = slot_cover[b];
       assign here = (admit_step | admit_ecs) & (admit_bank == b);
-      assign is_ecs_bank = (ecs_bank == b);
+      assign is_ecs_bank = (ecs_bank_q == b);
       assign refresh_kind = (kind == UOD_SLOT_REFAB) | (kind == UOD_SLOT_REFSB);
-      assign ecs_free = is_ecs_bank & ~ecs_used & ~mit_pending[b];
+      assign ecs_free = is_ecs_bank & ~ecs_used & ~pending_q[b];
       assign job_end = job_ecs ? ecs_done : ~mit_step_busy[b];
 
       // Job choice
-      assign ecs_contend[b] = refresh_kind & ecs_free & ecs_want & mit_proact[b];
-      assign ecs_pick[b] = (refresh_kind & ecs_free & ecs_want & (~mit_proact[b] | share_ecs_turn))
+      assign ecs_contend[b] = refresh_kind & ecs_free & ecs_want_q & proact_q[b];
+      assign ecs_pick[b] = (refresh_kind & ecs_free & ecs_want_q & (~proact_q[b] | share_ecs_turn))
           | ((kind == UOD_SLOT_ECSM) & ecs_free);
-      assign step_want[b] = (kind == UOD_SLOT_RFM) ? mit_any[b]
-          : (kind == UOD_SLOT_ECSM) ? (is_ecs_bank & mit_pending[b])
-          : (mit_pending[b] | (mit_proact[b] & ~ecs_pick[b]));
+      assign step_want[b] = (kind == UOD_SLOT_RFM) ? any_q[b]
+          : (kind == UOD_SLOT_ECSM) ? (is_ecs_bank & pending_q[b])
+          : (pending_q[b] | (proact_q[b] & ~ecs_pick[b]));
       assign step_kind_flat[b*2+:2] = (kind == UOD_SLOT_RFM) ? UOD_MJOB_RFM
-          : mit_pending[b] ? UOD_MJOB_PENDING : UOD_MJOB_PROACT;
+          : pending_q[b] ? UOD_MJOB_PENDING : UOD_MJOB_PROACT;
 
       assign bank_maint[b] = (phase == PH_MAINT);
-      assign step_fits[b] = (left >= step_threshold) & ~mit_step_busy[b];
+      assign step_fits[b] = (left >= step_threshold);
       assign slot_ref_need[b] = (phase == PH_REF);
       assign job_active[b] = (phase == PH_GO) | (phase == PH_RUN);
       assign step_active[b] = job_active[b] & ~job_ecs;
@@ -297,14 +327,21 @@ module uod_ref_slot (
         end
       end
 
-      // Each admission elsewhere spends part of this job's slack
+      // Each admission elsewhere spends part of this job's slack. Both results
+      // are formed ahead of the admission to keep the adders off its path.
+      wire [LEFT_W-1:0] slack_after_step;
+      wire [LEFT_W-1:0] slack_after_ecs;
+
+      assign slack_after_step = slack_ok_step[b] ? slack - STEP_DELAY[LEFT_W-1:0] : {LEFT_W{1'b0}};
+      assign slack_after_ecs  = slack_ok_ecs[b] ? slack - ECS_DELAY[LEFT_W-1:0] : {LEFT_W{1'b0}};
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           slack <= {LEFT_W{1'b0}};
         end else if (here) begin
-          slack <= admit_slack;
+          slack <= admit_ecs ? ECS_RESERVE[LEFT_W-1:0] : left - step_threshold;
         end else if ((admit_step || admit_ecs) && job_active[b]) begin
-          slack <= (slack > slack_cut) ? slack - slack_cut : {LEFT_W{1'b0}};
+          slack <= admit_ecs ? slack_after_ecs : slack_after_step;
         end
       end
     end
@@ -322,17 +359,14 @@ module uod_ref_slot (
 
   assign step_ready = bank_maint & step_want & step_fits & {UOD_NUM_BANKS{&slack_ok_step}};
   assign step_bank = lowest_bank(step_ready);
-  assign ecs_left = left_flat[ecs_bank*LEFT_W+:LEFT_W];
+  assign ecs_left = left_flat[ecs_bank_q*LEFT_W+:LEFT_W];
   assign ecs_budget = ecs_left - ecs_offset;
   assign ecs_ready = |(bank_maint & ecs_pick) & (ecs_left >= ecs_threshold) & (&slack_ok_ecs)
       & ~ecs_job & ~ecs_busy;
 
   assign admit_ecs = ecs_ready;
   assign admit_step = ~ecs_ready & (|step_ready);
-  assign admit_bank = ecs_ready ? ecs_bank : step_bank;
-  assign admit_slack = ecs_ready ? ECS_RESERVE[LEFT_W-1:0]
-      : left_flat[step_bank*LEFT_W+:LEFT_W] - step_threshold;
-  assign slack_cut = ecs_ready ? ECS_DELAY[LEFT_W-1:0] : STEP_DELAY[LEFT_W-1:0];
+  assign admit_bank = ecs_ready ? ecs_bank_q : step_bank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,7 +381,7 @@ module uod_ref_slot (
       ref_mit_go_bank   <= step_bank;
       ref_mit_go_kind   <= step_kind_flat[step_bank*2+:2];
       ref_ecs_go        <= admit_ecs;
-      ref_ecs_go_manual <= (kind_flat[ecs_bank*2+:2] == UOD_SLOT_ECSM);
+      ref_ecs_go_manual <= (kind_flat[ecs_bank_q*2+:2] == UOD_SLOT_ECSM);
       ref_ecs_go_budget <= ecs_budget;
     end
   end
@@ -368,11 +402,11 @@ module uod_ref_slot (
       share_count <= 2'd0;
     end else begin
       if (admit_ecs) ecs_job <= 1'b1;
-      else if (ecs_done) ecs_job <= 1'b0;
+      else if (ecs_done_q) ecs_job <= 1'b0;
 
       if (contend_here && admit_ecs) begin
         share_count <= 2'd0;
-      end else if (contend_here && admit_step && (step_bank == ecs_bank) && !share_ecs_turn) begin
+      end else if (contend_here && admit_step && (step_bank == ecs_bank_q) && !share_ecs_turn) begin
         share_count <= share_count + 2'd1;
       end
     end
