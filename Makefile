@@ -55,7 +55,7 @@ ECC_TABLES    := +ecc_double_table=$(BUILD)/ecc_double_table.hex \
 VERILATOR_SIM := verilator --binary --timing --assert \
                  --coverage-line --coverage-user \
                  --x-assign unique --x-initial unique \
-                 -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) dv/coverage.vlt
+                 -Wno-fatal -Wno-lint -Wno-style dv/coverage.vlt
 RUN_TESTS      = python3 scripts/run_tests.py \
                  --tests $(TESTS_LIST) --known $(KNOWN_LIST) \
                  --build $(BUILD) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
@@ -85,20 +85,31 @@ coverage:
 	@$(call need_command,verilator_coverage)
 	$(ecc_tables)
 	rm -rf $(COVERAGE_DIR)
-	$(RUN_TESTS) --simulators verilator
+	$(RUN_TESTS) --simulators verilator || touch $(COVERAGE_DIR)/tests_failed
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat
 	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat
 	verilator_coverage --report summary $(COVERAGE_DIR)/merged.dat | tee $(COVERAGE_DIR)/summary.txt
-	@for kind in line branch; do \
+	@status=0; \
+	for kind in line branch; do \
 	  value=$$(awk -v kind=$$kind '$$1 == kind && $$2 == ":" { sub("%", "", $$3); print $$3 }' \
 	    $(COVERAGE_DIR)/summary.txt); \
 	  if [ -z "$$value" ]; then echo "error: no $$kind coverage in the summary" >&2; exit 1; fi; \
-	  if awk -v v=$$value -v m=$(COVERAGE_MIN) 'BEGIN { exit !(v < m) }'; then \
-	    echo "error: $$kind coverage $$value% is below $(COVERAGE_MIN)%" >&2; exit 1; \
-	  fi; \
 	  echo "$$kind coverage $$value% (minimum $(COVERAGE_MIN)%)"; \
-	done
+	  if awk -v v=$$value -v m=$(COVERAGE_MIN) 'BEGIN { exit !(v < m) }'; then \
+	    echo "error: $$kind coverage is below $(COVERAGE_MIN)%" >&2; status=1; \
+	  fi; \
+	done; \
+	for file in $$(grep -E '^rtl/.*\.v$$' $(RTL_LIST)); do \
+	  if ! grep -qx "SF:$$file" $(COVERAGE_DIR)/merged.info && \
+	     ! grep -q "coverage_off -file \"$$file\"" dv/coverage.vlt; then \
+	    echo "error: $$file has no coverage data" >&2; status=1; \
+	  fi; \
+	done; \
+	if [ -e $(COVERAGE_DIR)/tests_failed ]; then \
+	  echo "error: tests failed, so the coverage above is not a result" >&2; status=1; \
+	fi; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Elaboration check

@@ -9,4 +9,5 @@
 coverage_off -file "dv/*"
 
 // Exclusions
-// Each line below names its file and lines and gives its reason first.
+// Each line below names its file and lines and gives its reason first. An RTL
+// file without coverage points must be named here too, or make coverage fails.

@@ -121,7 +121,7 @@ def run_logged(command, log, timeout):
     return code, seconds
 
 
-def build_verilator(bench, args):
+def build_verilator(bench, build_jobs, args):
     file_list, top = bench_sources(bench)
     object_dir = Path(args.build) / "verilator" / bench
     object_dir.mkdir(parents=True, exist_ok=True)
@@ -130,7 +130,7 @@ def build_verilator(bench, args):
         log.write_text(f"error: file list {file_list} is missing\n")
         return None, log
     command = shlex.split(args.verilator) + [
-        "-f", file_list, "--top-module", top,
+        "-j", str(build_jobs), "-f", file_list, "--top-module", top,
         "-Mdir", str(object_dir), "-o", f"{bench}_sim",
     ]
     code, _ = run_logged(command, log, args.timeout)
@@ -260,7 +260,10 @@ def main():
 
     benches = sorted({test.bench for test in tests})
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        builds = {pool.submit(build_verilator, bench, args): bench for bench in benches}
+        # Builds share the cores, and runs take the cores that they free.
+        build_jobs = max(1, args.jobs // len(benches))
+        builds = {pool.submit(build_verilator, bench, build_jobs, args): bench
+                  for bench in benches}
         runs = []
         if args.simulators == "all":
             runs += [pool.submit(run_simulator, test, args) for test in tests]
