@@ -550,7 +550,8 @@ module uod_ref_tb;
     mit_lb_bank  <= mit_cur[UOD_BANK_W-1:0];
     mit_lb_op    <= (step_idx[mit_cur] % 2 == 0) ? UOD_AOP_ACT : UOD_AOP_PRE;
     mit_lb_prow  <= 18'(1000 + step_idx[mit_cur] / 2);
-    mit_lb_reset <= (step_idx[mit_cur] == STEP_OPS - 2);
+    // The reset mark stays up on the final PRE, where it has no meaning
+    mit_lb_reset <= (step_idx[mit_cur] >= STEP_OPS - 2);
   endfunction
 
   // ECS chunk: ACT, reads, PRE. A manual chunk closes as soon as it can, an

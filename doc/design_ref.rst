@@ -1,0 +1,346 @@
+==================================================
+Ulysses-ODECC Refresh Scheduler, Slots and Lane B
+==================================================
+
+1 Structure
+===========
+
+``uod_ref`` owns the maintenance slots, the refresh credit and group pointer
+of every bank, the busy vector, the counter initialization sweep and array
+lane B. It is split into three units, each in its own file.
+
+===================  ==========================================================
+Unit                 Contents
+===================  ==========================================================
+``uod_ref_slot``     per-bank slot window, phase and job slack, job choice,
+                     admission, go pulses, busy vector
+``uod_ref_credit``   tREFI timer, per-bank credit and group pointer, overflow
+                     events, readback
+``uod_ref_laneb``    refresh engine, counter initialization sweep, lane B
+                     round-robin arbiter and output register
+===================  ==========================================================
+
+All cycle numbers below count from the cycle s in which the slot command is
+on the host's row lane, so ``cmd_slot_*_p2`` is seen in cycle s+2.
+
+2 Slots
+=======
+
+2.1 Windows
+-----------
+
+A slot of length L is loaded into every covered bank at the end of cycle s+2.
+The bank's busy bit is high from s+3 to s+L, and lane B may address the bank
+from s+4 to s+L+3. A host ACT accepted in cycle s+L reaches lane A in s+L+4,
+so every job of the slot must end with its last PRE granted no later than
+s+L+3-UOD_ARR_TRP and its REF granted no later than s+L+3-UOD_ARR_TREF. Cycle
+s+L+3 is called the slot's deadline, and a job is said to end at the grant of
+its last PRE plus UOD_ARR_TRP.
+
+The table below gives the banks and the work of each slot kind. The lengths
+are the effective register values, which are never below the floors of the
+timing include file.
+
+======  ==================  ===========  ========================================
+Slot    Banks               Length       Jobs in each covered bank
+======  ==================  ===========  ========================================
+REFAB   all 32              T_RFCAB      REF, then mitigation steps and the ECS
+                                         chunk
+REFSB   ba in every group   T_RFCSB      as REFAB
+RFM     one                 T_RFM        mitigation steps of kind RFM
+ECSM    all 32              T_ECSM       in the ECS bank only: a pending step,
+                                         or one manual ECS codeword
+======  ==================  ===========  ========================================
+
+The host must close the covered banks at least tRP before the slot command,
+as the command front end checks, because the first lane B operation can
+follow in cycle s+5. Slots on the same bank never overlap, and a new slot on
+a bank may start in cycle s+L of the previous one.
+
+2.2 Bank phases
+---------------
+
+Each bank steps through the phases below while its slot is open. A bank that
+skips its refresh, and every bank of an RFM or ECSM slot, starts in MAINT.
+
+=======  ===================================================================
+Phase    Meaning
+=======  ===================================================================
+IDLE     no slot
+REF      waiting for the refresh engine to issue the bank's REF
+HOLD     REF issued, waiting until a maintenance ACT would reach the array
+         UOD_ARR_TREF cycles after it
+MAINT    a job may be admitted
+GO       go pulse issued
+RUN      job running, until ``mit_step_busy`` of the bank falls or
+         ``ecs_done`` pulses, then back to MAINT
+=======  ===================================================================
+
+The first admission after a REF grant in cycle g is decided in g+18, so its
+go is in g+19 and its first lane B operation can reach the array in g+21.
+More steps may follow in MAINT while the slot has time, and the ECS chunk
+runs at most once per bank and slot. A bank never runs two jobs at once.
+
+3 Refresh Credit and Pointers
+=============================
+
+The tREFI timer starts in the first cycle e with ``ref_init_done`` high and
+ticks in cycles e+k*T_REFI-1, so every bank's credit holds its k-th increment
+from cycle e+k*T_REFI. A REF lowers the credit of its bank at the end of its
+grant cycle. When a tick and a REF of the same bank meet in one cycle the
+credit does not change, and no overflow is reported.
+
+Whether a bank refreshes in a REFAB or REFSB slot is decided from its credit
+in cycle s+2. A bank at -5 skips the refresh job and goes straight to
+maintenance. A tick that would take a credit above +5 leaves it at +5 and
+queues an overflow event for that bank. The queued events leave on
+``ref_ref_viol_valid`` and ``ref_ref_viol_bank`` one per cycle, lowest bank
+first, so a tick that overflows all 32 banks gives 32 events in 32 cycles.
+
+The group pointer runs 0 to 8,191 over the normal groups of 16 rows, then
+8,192 for the spare group, then back to 0. A REF carries the pointer in
+``arr_b_prow[13:0]`` with bits 17:14 zero, and the pointer advances at the
+end of the grant cycle. ``ref_sel_credit`` (two's complement) and
+``ref_sel_ptr`` are registered, so they show bank ``reg_ref_sel`` one cycle
+late.
+
+4 Maintenance Jobs
+==================
+
+4.1 Choice
+----------
+
+A bank in MAINT chooses its job from registered copies of ``mit_pending``,
+``mit_proact``, ``mit_any``, ``ecs_want`` and ``ecs_bank``, which are one
+cycle old. The table below gives the choice.
+
+===========  ===============================================================
+Slot         Job of bank b
+===========  ===============================================================
+REFAB,       step of kind PENDING if b has pending work. Otherwise, in the
+REFSB        ECS bank, the ECS chunk (manual 0) if ECS wants work, has not run
+             in this slot and wins the share. Otherwise a step of kind PROACT
+             if ``mit_proact[b]``
+RFM          step of kind RFM if ``mit_any[b]``
+ECSM         in the ECS bank only: step of kind PENDING if it has pending
+             work, else one ECS codeword (manual 1), once per slot
+===========  ===============================================================
+
+ECS is never started in a bank with pending work. Where a proactive step and
+ECS contend for the ECS bank, a two-bit count of proactive admissions decides.
+The step is chosen while the count is below 3, and the count then rises by
+one. ECS is chosen at 3, and the count then returns to 0. So ECS takes one of
+every four contended admissions, which the unit testbench measures as 3 ECS
+chunks and 9 proactive steps in 12 REFAB slots. An ECS chunk ends a bank's
+claim on the ECS share for the slot, and the chunk is not repeated.
+
+4.2 Refresh order
+-----------------
+
+The refresh engine holds one registered REF request. It picks the next bank
+in REF phase, taking banks with pending mitigation work first and then the
+lowest index, so that a pending bank reaches maintenance early in the slot.
+
+5 Admission
+===========
+
+5.1 Requester contract
+----------------------
+
+The admission rule relies on the following behaviour of the two job
+requesters, which the bound checker asserts where it can see it.
+
+* A mitigation step raises its first lane B request no later than two cycles
+  after ``ref_mit_go``, raises every later request in the first cycle that
+  its row timing allows (counted from grants), and issues at most 5 ACT and
+  5 PRE. A radius of 2 is assumed for every step.
+* ``uod_mit`` presents a request whenever one of its steps has one ready.
+* An ECS chunk issues one ACT and one PRE. It ends within
+  ``ref_ecs_go_budget`` cycles of its go, not counting the cycles in which it
+  holds a lane B request that has not been granted. ``ecs_bank`` must not
+  change from ``ecs_done`` until the next go, because the chunk runs in the
+  bank chosen one cycle before the go.
+* Both hold a request until its grant, and request only while their step or
+  chunk is busy.
+
+5.2 Wait bound
+--------------
+
+Lane B grants one operation per cycle whenever any requester has one, so
+every cycle in which a job waits is a grant to another requester. The
+requesters are served round robin, so between two grants to the refresh
+engine a waiting job's requester is served once. A job X with K own
+operations therefore waits at most 2*N + K cycles in all, where N is the
+number of lane B operations of the other jobs that run during X. Each other
+operation can take one cycle from X and let one REF pass it. The bound holds
+whatever order ``uod_mit`` gives its own steps.
+
+5.3 Rule
+--------
+
+With the requester contract a radius-2 step ends at most 2 + 5*(UOD_ARR_TRAS
++ UOD_ARR_TRP) = 102 cycles after its go, plus its waits. Let n be the number
+of running steps and e be 1 while an ECS chunk runs. A job decided in cycle
+d, with its go in d+1, sees ``left`` = deadline - d. The table below gives
+the admission rule, in which every count is from the registered job state
+and may count a job that ended in the previous cycle.
+
+===========  =================================  ==============================
+Job          Admitted when                      Slack kept for the job
+===========  =================================  ==============================
+step         left >= 113 + 20*n + 4*e, and      left - (113 + 20*n + 4*e)
+             every running job has slack >= 20
+ECS chunk    left >= 47 + 20*n, and every       20
+             running job has slack >= 4
+===========  =================================  ==============================
+
+The step's 113 cycles are the decision cycle, its 102 cycles and its own 10
+operations. An ECS chunk gets the budget left - 23 - 20*n, which is its
+decision cycle, 2 cycles for its own operations, the 20 cycles of slack and
+the waits that running steps can cause, and the budget is never below 24.
+Each admission takes 20 cycles (a step) or 4 cycles (a chunk) from the slack
+of every running job. One job is admitted per cycle, the ECS chunk first and
+otherwise the lowest bank.
+
+5.4 Capacity
+------------
+
+A job that cannot be admitted is not started, and its bank keeps its pending
+work for a later slot. The unit testbench ``uod_ref_tb`` measured the
+admissions below against its own model of section 5.3.
+
+====================================================  ===============  =========
+Case                                                  Steps admitted   Model
+====================================================  ===============  =========
+RFM to 32 pending banks in consecutive cycles, 120    1                1
+same, T_RFM 160                                       3                3
+same, T_RFM 400                                       22               15 at once
+REFAB with 32 pending banks, T_RFCAB 136              1
+REFAB with 32 pending banks, T_RFCAB 400              19
+====================================================  ===============  =========
+
+At T_RFM 400 the model counts the first wave only, and banks whose steps
+start after the first steps end are admitted as well.
+
+6 Floors
+========
+
+The floors of the timing include file were checked against the rule of
+section 5.3.
+
+* RFM and ECSM, 120. The bank is in MAINT in s+3 with left = L, and a lone
+  step needs 113. The floor leaves 7 cycles of slack, so consecutive RFMs
+  run one step at a time. Two steps in RFMs one cycle apart need L >= 133,
+  because the first step must keep 20 cycles of slack. A manual ECS
+  codeword needs 47.
+* REFAB, 136. The first REF is granted in s+4 and that bank is in MAINT in
+  s+22 with left = L - 19, so one step fits from L = 132, and at 136 it keeps
+  4 cycles of slack, just enough for the ECS chunk beside it. The last of 32
+  REFs is granted by s+4+3*31 = s+97 even when a step and a chunk contend for
+  lane B, and ends by s+117, inside the deadline from L = 114.
+* REFSB, 136. The same as REFAB. When REFSBs on all four ba values overlap,
+  the engine holds at most 32 REFs, so the bound above still applies.
+
+No floor needs to change for the work that the scheduler admits. A floor of
+136 for T_RFM would let two consecutive RFMs both run a step.
+
+7 Lane B
+========
+
+Three requesters share lane B: the refresh engine (REF, and REFCLR during the
+sweep), ``mit_lb_*`` and ``ecs_lb_*``. The arbiter serves them round robin in
+the order engine, mitigation, ECS, starting after the last one served, so a
+held request is granted within three cycles. The grant is combinational, and
+the granted operation is registered onto ``arr_b_valid``, ``arr_b_op``,
+``arr_b_bank`` and ``arr_b_prow`` in the next cycle. ``ref_lb_reset`` is high
+with a granted mitigation ACT whose ``mit_lb_reset`` is set.
+
+Lane A and lane B never address the same bank in one cycle. A host command to
+a covered bank reaches lane A by s+3 or from s+L+4, and lane B addresses the
+bank only from s+4 to s+L+3.
+
+8 Counter Initialization Sweep
+==============================
+
+After reset the sweep waits for ``row_init_done``. In the next cycle it
+latches the test mode (``reg_ref_init_short`` and ``reg_ref_init_k``) and
+starts issuing REFCLR, groups in the outer loop and banks 0 to 31 in the
+inner loop, so each bank sees one REFCLR every 32 cycles, above
+UOD_ARR_TREF. After the spare group of bank 31 the sweep waits UOD_ARR_TREF
+cycles and then raises ``ref_init_done``, which holds until the next reset.
+No slot is served and the tREFI timer stands still until then.
+
+The table below gives the sweep lengths, counted from the first cycle with
+``row_init_done`` high to the first cycle with ``ref_init_done`` high, with
+lane B to itself.
+
+=============================  =====================  ====================
+Mode                           REFCLR operations      Cycles
+=============================  =====================  ====================
+full                           8,193 x 32 = 262,176   262,198 (655.5 us)
+short, k from 0 to 12          (2^k + 1) x 32         (2^k + 1) x 32 + 22
+short, k of 13 or more         as full                as full
+=============================  =====================  ====================
+
+9 Reset
+=======
+
+Every register of the unit is cleared by the active-low reset. During reset
+lane B, the go pulses, the busy vector and ``ref_init_done`` are low. After
+reset every credit and pointer is 0, every bank is idle and the sweep starts
+again once ``row_init_done`` is high.
+
+10 Verification
+===============
+
+The bound checker ``uod_ref_sva`` keeps its own slot windows and lane B row
+state and asserts the busy vector, that no lane B operation leaves its slot
+window, that every slot ends with its banks closed and out of row timing, the
+array row timing on lane B, the go conditions, the requester contract, the
+arbiter's three-cycle service and the sweep rules. The unit testbench
+``uod_ref_tb`` drives the slot bus and stands in for ``uod_mit`` (radius-2
+steps with the latest setup the contract allows) and ``uod_ecs`` (manual
+codewords, and automatic chunks that spend their whole budget). Its model
+predicts busy windows, refresh execution and groups, credits, overflow events
+and the sweep, and it checks every admission against section 5.3.
+
+The table below lists the directed cases. Each ran and passed in the
+simulator with seeds 1, 2, 3 and 7, and in Verilator with seed 1.
+
+===========================================  ====================================
+Case                                         Checked
+===========================================  ====================================
+full sweep, short sweeps k = 0, 1, 3         REFCLR count, order, spacing, done
+                                             cycle
+busy windows of every slot kind              busy s+3 to s+L, lane B window,
+                                             host ACT at s+L on lane A
+pointer advance in REFAB and REFSB           group of every REF, readback
+pointer wrap (8,194 REFAB slots)             spare group, then 0
+credit with 4 and 5 postponed and pulled-in  no flag and no skip for 4 at both
+REFs at both phases                          phases, flag for 5 postponed, skip
+                                             for 5 pulled in
+RFM and ECSM at their floor spacing          every step ends inside its slot,
+                                             host ACT at once after the last
+32 RFMs in consecutive cycles                admissions against the model, no
+                                             overrun
+REFAB with 32 pending banks                  no overrun
+REFSB beside running RFM steps               no overrun
+ECS and proactive share                      3 of 12, no run of 4 proactive
+400 random slot bursts                       all of the above checks
+reset during a running step                  quiet lane B, cleared state
+===========================================  ====================================
+
+Sixteen single-line faults, each planted in a copy of the unit and never in
+the product, were all caught by the testbench or the checker.
+
+11 Limits
+=========
+
+* The admission bound is conservative. The testbench's stand-ins never came
+  close to it, so a fault that only loosens the bound is caught by the
+  admission model of the testbench and not by an overrun.
+* Admission assumes radius 2 for every step, so a radius-1 step reserves
+  more lane B time than it uses.
+* The job choice reads inputs that are one cycle old. ``mit_pending`` cannot
+  rise in a bank inside a slot except through that bank's own job, which has
+  ended by then, so the delay never lets ECS into a pending bank.
