@@ -1,0 +1,457 @@
+// ============================================================================
+// tb_top.sv : top-level testbench of the block
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_top;
+
+`include "uod_geom.vh"
+`include "uod_ops.vh"
+`include "uod_pipe.vh"
+`include "uod_timing.vh"
+`include "uod_regmap.vh"
+`include "uod_hmatrix.vh"
+
+  localparam realtime CLK_PERIOD = 2.5ns;
+
+  // ==========================================================================
+  // Clock, reset and cycle count
+  // ==========================================================================
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+    cycle = 0;
+  end
+
+  always #(CLK_PERIOD / 2) clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // Block and models
+  // ==========================================================================
+  logic         host_row_valid;
+  logic [  2:0] host_row_op;
+  logic [  2:0] host_row_bg;
+  logic [  1:0] host_row_ba;
+  logic [ 16:0] host_row_row;
+  logic         host_col_valid;
+  logic [  1:0] host_col_op;
+  logic [  2:0] host_col_bg;
+  logic [  1:0] host_col_ba;
+  logic [  5:0] host_col_col;
+  logic [127:0] host_wdata;
+  logic [ 15:0] host_wmask;
+  logic         host_rvalid;
+  logic [127:0] host_rdata;
+  logic         host_rcorr;
+  logic         host_rue;
+  logic         arr_a_valid;
+  logic [  2:0] arr_a_op;
+  logic [  4:0] arr_a_bank;
+  logic [ 17:0] arr_a_prow;
+  logic [ 11:0] arr_a_cnt_rdata;
+  logic         arr_a_cnt_wvalid;
+  logic [  4:0] arr_a_cnt_wbank;
+  logic [ 11:0] arr_a_cnt_wdata;
+  logic         arr_b_valid;
+  logic [  2:0] arr_b_op;
+  logic [  4:0] arr_b_bank;
+  logic [ 17:0] arr_b_prow;
+  logic [ 11:0] arr_b_cnt_rdata;
+  logic         arr_b_cnt_wvalid;
+  logic [  4:0] arr_b_cnt_wbank;
+  logic [ 11:0] arr_b_cnt_wdata;
+  logic         arr_rd_en;
+  logic [  4:0] arr_rd_bank;
+  logic [  5:0] arr_rd_col;
+  logic [135:0] arr_rd_data;
+  logic         arr_wr_en;
+  logic [  4:0] arr_wr_bank;
+  logic [  5:0] arr_wr_col;
+  logic [135:0] arr_wr_data;
+  logic         alert;
+  logic         fuse_load_req;
+  logic         fuse_load_valid;
+  logic         fuse_load_bit;
+  logic         fuse_prog_req;
+  logic [  4:0] fuse_prog_bank;
+  logic [  2:0] fuse_prog_entry;
+  logic [ 16:0] fuse_prog_row;
+  logic         fuse_prog_ack;
+  logic         reg_req;
+  logic         reg_wr;
+  logic [  7:0] reg_addr;
+  logic [  7:0] reg_wdata;
+  logic         reg_rvalid;
+  logic [  7:0] reg_rdata;
+
+  uod_top u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .host_row_valid   (host_row_valid),
+      .host_row_op      (host_row_op),
+      .host_row_bg      (host_row_bg),
+      .host_row_ba      (host_row_ba),
+      .host_row_row     (host_row_row),
+      .host_col_valid   (host_col_valid),
+      .host_col_op      (host_col_op),
+      .host_col_bg      (host_col_bg),
+      .host_col_ba      (host_col_ba),
+      .host_col_col     (host_col_col),
+      .host_wdata       (host_wdata),
+      .host_wmask       (host_wmask),
+      .host_rvalid      (host_rvalid),
+      .host_rdata       (host_rdata),
+      .host_rcorr       (host_rcorr),
+      .host_rue         (host_rue),
+      .arr_a_valid      (arr_a_valid),
+      .arr_a_op         (arr_a_op),
+      .arr_a_bank       (arr_a_bank),
+      .arr_a_prow       (arr_a_prow),
+      .arr_a_cnt_rdata  (arr_a_cnt_rdata),
+      .arr_a_cnt_wvalid (arr_a_cnt_wvalid),
+      .arr_a_cnt_wbank  (arr_a_cnt_wbank),
+      .arr_a_cnt_wdata  (arr_a_cnt_wdata),
+      .arr_b_valid      (arr_b_valid),
+      .arr_b_op         (arr_b_op),
+      .arr_b_bank       (arr_b_bank),
+      .arr_b_prow       (arr_b_prow),
+      .arr_b_cnt_rdata  (arr_b_cnt_rdata),
+      .arr_b_cnt_wvalid (arr_b_cnt_wvalid),
+      .arr_b_cnt_wbank  (arr_b_cnt_wbank),
+      .arr_b_cnt_wdata  (arr_b_cnt_wdata),
+      .arr_rd_en        (arr_rd_en),
+      .arr_rd_bank      (arr_rd_bank),
+      .arr_rd_col       (arr_rd_col),
+      .arr_rd_data      (arr_rd_data),
+      .arr_wr_en        (arr_wr_en),
+      .arr_wr_bank      (arr_wr_bank),
+      .arr_wr_col       (arr_wr_col),
+      .arr_wr_data      (arr_wr_data),
+      .alert            (alert),
+      .fuse_load_req    (fuse_load_req),
+      .fuse_load_valid  (fuse_load_valid),
+      .fuse_load_bit    (fuse_load_bit),
+      .fuse_prog_req    (fuse_prog_req),
+      .fuse_prog_bank   (fuse_prog_bank),
+      .fuse_prog_entry  (fuse_prog_entry),
+      .fuse_prog_row    (fuse_prog_row),
+      .fuse_prog_ack    (fuse_prog_ack),
+      .reg_req          (reg_req),
+      .reg_wr           (reg_wr),
+      .reg_addr         (reg_addr),
+      .reg_wdata        (reg_wdata),
+      .reg_rvalid       (reg_rvalid),
+      .reg_rdata        (reg_rdata)
+  );
+
+  uod_host_bfm u_host (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cycle          (cycle),
+      .alert          (alert),
+      .host_row_valid (host_row_valid),
+      .host_row_op    (host_row_op),
+      .host_row_bg    (host_row_bg),
+      .host_row_ba    (host_row_ba),
+      .host_row_row   (host_row_row),
+      .host_col_valid (host_col_valid),
+      .host_col_op    (host_col_op),
+      .host_col_bg    (host_col_bg),
+      .host_col_ba    (host_col_ba),
+      .host_col_col   (host_col_col),
+      .host_wdata     (host_wdata),
+      .host_wmask     (host_wmask),
+      .reg_req        (reg_req),
+      .reg_wr         (reg_wr),
+      .reg_addr       (reg_addr),
+      .reg_wdata      (reg_wdata),
+      .reg_rvalid     (reg_rvalid),
+      .reg_rdata      (reg_rdata)
+  );
+
+  uod_array_model u_array (
+      .clk              (clk),
+      .arr_a_valid      (arr_a_valid),
+      .arr_a_op         (arr_a_op),
+      .arr_a_bank       (arr_a_bank),
+      .arr_a_prow       (arr_a_prow),
+      .arr_a_cnt_rdata  (arr_a_cnt_rdata),
+      .arr_a_cnt_wvalid (arr_a_cnt_wvalid),
+      .arr_a_cnt_wbank  (arr_a_cnt_wbank),
+      .arr_a_cnt_wdata  (arr_a_cnt_wdata),
+      .arr_b_valid      (arr_b_valid),
+      .arr_b_op         (arr_b_op),
+      .arr_b_bank       (arr_b_bank),
+      .arr_b_prow       (arr_b_prow),
+      .arr_b_cnt_rdata  (arr_b_cnt_rdata),
+      .arr_b_cnt_wvalid (arr_b_cnt_wvalid),
+      .arr_b_cnt_wbank  (arr_b_cnt_wbank),
+      .arr_b_cnt_wdata  (arr_b_cnt_wdata),
+      .arr_rd_en        (arr_rd_en),
+      .arr_rd_bank      (arr_rd_bank),
+      .arr_rd_col       (arr_rd_col),
+      .arr_rd_data      (arr_rd_data),
+      .arr_wr_en        (arr_wr_en),
+      .arr_wr_bank      (arr_wr_bank),
+      .arr_wr_col       (arr_wr_col),
+      .arr_wr_data      (arr_wr_data)
+  );
+
+  uod_fuse_model u_fuse (
+      .clk             (clk),
+      .fuse_load_req   (fuse_load_req),
+      .fuse_load_valid (fuse_load_valid),
+      .fuse_load_bit   (fuse_load_bit),
+      .fuse_prog_req   (fuse_prog_req),
+      .fuse_prog_bank  (fuse_prog_bank),
+      .fuse_prog_entry (fuse_prog_entry),
+      .fuse_prog_row   (fuse_prog_row),
+      .fuse_prog_ack   (fuse_prog_ack)
+  );
+
+  uod_alert_monitor u_alert (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cycle           (cycle),
+      .alert           (alert),
+      .arr_a_valid     (arr_a_valid),
+      .arr_a_op        (arr_a_op),
+      .arr_a_bank      (arr_a_bank),
+      .arr_a_prow      (arr_a_prow),
+      .arr_a_cnt_rdata (arr_a_cnt_rdata)
+  );
+
+  uod_ref_model u_ref ();
+
+  uod_scoreboard u_sb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cycle       (cycle),
+      .host_rvalid (host_rvalid),
+      .host_rdata  (host_rdata),
+      .host_rcorr  (host_rcorr),
+      .host_rue    (host_rue),
+      .reg_rvalid  (reg_rvalid),
+      .reg_rdata   (reg_rdata),
+      .arr_a_valid (arr_a_valid),
+      .arr_a_op    (arr_a_op),
+      .arr_a_bank  (arr_a_bank),
+      .arr_a_prow  (arr_a_prow)
+  );
+
+  // ==========================================================================
+  // Quiet outputs in reset and fuse program bookkeeping
+  // ==========================================================================
+  int reset_errors;
+  initial reset_errors = 0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0 && cycle > 2) begin
+      if (arr_a_valid !== 1'b0 || arr_b_valid !== 1'b0 || arr_rd_en !== 1'b0 || arr_wr_en !== 1'b0 ||
+          arr_a_cnt_wvalid !== 1'b0 || arr_b_cnt_wvalid !== 1'b0 || fuse_load_req !== 1'b0 ||
+          fuse_prog_req !== 1'b0 || host_rvalid !== 1'b0 || reg_rvalid !== 1'b0 || alert !== 1'b0) begin
+        reset_errors++;
+        check_fail($sformatf("cycle %0d: an output is active or unknown in reset", cycle));
+      end
+    end
+  end
+
+  always @(posedge clk)
+    if (rst_n === 1'b1 && fuse_prog_ack === 1'b1)
+      u_ref.hard_acknowledged(fuse_prog_bank, fuse_prog_entry, fuse_prog_row);
+
+  // ==========================================================================
+  // Watchdog
+  // ==========================================================================
+  longint watchdog_limit;
+  string  test_name;
+
+  initial begin
+    if (!$value$plusargs("UOD_MAX_CYCLES=%d", watchdog_limit)) watchdog_limit = 400000;
+  end
+
+  always @(posedge clk)
+    if (cycle > watchdog_limit) $fatal(1, "tb: watchdog, test %s passed %0d cycles", test_name, watchdog_limit);
+
+  // ==========================================================================
+  // Common steps of the tests
+  // ==========================================================================
+  // Reset for the given cycles. rst_n rises in the middle of cycle R, and the
+  // block accepts accesses from cycle R+2 (two-stage synchronizer).
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    rst_n          = 1'b0;
+    u_ref.in_reset = 1;
+    u_ref.reset_writes(cycle);
+    u_array.block_reset();
+    u_sb.flush();
+    u_host.write_data.delete();
+    repeat (cycles) @(negedge clk);
+    rst_n             = 1'b1;
+    u_ref.reset_state();
+    u_ref.accept_from = cycle + 2;
+    u_ref.in_reset    = 0;
+    u_ref.init_unknown = 1;
+  endtask
+
+  // Wait for init done, polling STATUS
+  task automatic wait_init();
+    bit [7:0] status;
+    longint   start;
+    start = cycle;
+    u_ref.init_unknown = 1;
+    do begin
+      repeat (16) @(posedge clk);
+      u_host.regr(UOD_REG_STATUS, status);
+      if (cycle - start > 300000) $fatal(1, "tb: init done never reported");
+    end while (!status[UOD_STATUS_INIT_DONE]);
+    u_ref.init_done    = 1;
+    u_ref.init_unknown = 0;
+    u_ref.load_fuses();
+    $display("tb: init done at cycle %0d", cycle);
+  endtask
+
+  // Reset, short counter sweep over groups 0 to 2^k-1, wait for init done
+  task automatic start_block(int k);
+    apply_reset(8);
+    @(negedge clk);
+    u_host.regw(UOD_REG_REF_INIT, 8'h80 | 8'(k));
+    // The longest refresh interval keeps the refresh flag clear in tests
+    // that issue no REF
+    u_host.regw(UOD_REG_T_REFI, 8'hFF);
+    u_host.regw(UOD_REG_T_REFI + 1, 8'hFF);
+    wait_init();
+  endtask
+
+  // A failed check of a test, counted like the checkers' errors
+  int check_errors;
+  initial check_errors = 0;
+
+  function automatic void check_fail(string text);
+    check_errors++;
+    $error("tb: cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic int total_errors();
+    return u_ref.errors + u_sb.errors + u_array.errors + u_fuse.errors + u_alert.errors + reset_errors +
+           check_errors;
+  endfunction
+
+  // Every codeword the model knows must be in the array as the model says
+  bit array_compare;
+  initial array_compare = 1;
+
+  function automatic int compare_array();
+    int mismatches;
+    mismatches = 0;
+    foreach (u_ref.mem[key]) begin
+      if (u_array.peek(key[28:24], key[23:6], key[5:0]) !== u_ref.mem[key]) begin
+        mismatches++;
+        if (mismatches <= 10)
+          check_fail($sformatf("array bank %0d row %h col %0d holds %h, expected %h", key[28:24], key[23:6], key[5:0],
+                 u_array.peek(key[28:24], key[23:6], key[5:0]), u_ref.mem[key]));
+      end
+    end
+    return mismatches;
+  endfunction
+
+  // Final checks common to every test
+  task automatic finish_test();
+    u_host.drain();
+    if (array_compare && compare_array() != 0) check_fail("the array differs from the model");
+    if (u_sb.pending_reads() != 0) check_fail($sformatf("%0d expected reads never returned", u_sb.pending_reads()));
+    $display("tb: %0d cycles, %0d reads checked, %0d register reads checked, %0d lane A operations checked",
+             cycle, u_sb.reads_checked, u_sb.regs_checked, u_sb.lane_checked);
+    $display("tb: array %0d reads %0d writes %0d lane A ACTs %0d lane B ACTs %0d refreshes", u_array.reads,
+             u_array.writes, u_array.acts_a, u_array.acts_b, u_array.refs);
+    if (total_errors() == 0) $display("TEST PASSED");
+    else check_fail($sformatf("test %s failed with %0d errors", test_name, total_errors()));
+    $finish;
+  endtask
+
+  function automatic bit [127:0] random_data();
+    return {$urandom, $urandom, $urandom, $urandom};
+  endfunction
+
+  // A flip planted in the array and in the model together
+  function automatic void plant_flip(bit [4:0] bank, bit [17:0] prow, bit [5:0] col, int position);
+    u_array.flip(bank, prow, col, position);
+    u_ref.flip(bank, prow, col, position);
+  endfunction
+
+  function automatic void plant_word(bit [4:0] bank, bit [17:0] prow, bit [5:0] col, bit [135:0] word);
+    u_array.poke(bank, prow, col, word);
+    u_ref.poke(bank, prow, col, word);
+  endfunction
+
+  // Expected and seen VIOL, then clear it
+  task automatic check_viol(bit [5:0] expected, string where);
+    bit [7:0] seen;
+    repeat (8) @(posedge clk);
+    #0.2ns;
+    u_host.regr(UOD_REG_VIOL, seen);
+    if (seen[4:0] != expected[4:0]) check_fail($sformatf("%s: VIOL %h, expected %h", where, seen[5:0], expected));
+  endtask
+
+  task automatic clear_viol();
+    u_host.regw(UOD_REG_VIOL, 8'h3F);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+`include "uod_tests_basic.sv"
+`include "uod_tests_ecc.sv"
+`include "uod_tests_traffic.sv"
+`include "uod_tests_mit.sv"
+`include "uod_tests_ecs.sv"
+`include "uod_tests_repair.sv"
+
+  initial begin
+    // Let every model's own initial block run first
+    #1ns;
+    if (!$value$plusargs("UOD_TEST=%s", test_name)) test_name = "reset_init";
+    $display("tb: test %s", test_name);
+    case (test_name)
+      "reset_init":         test_reset_init();
+      "reg_access":         test_reg_access();
+      "rw_single":          test_rw_single();
+      "rw_stream":          test_rw_stream();
+      "rl_fixed":           test_rl_fixed();
+      "reset_traffic":      test_reset_traffic();
+      "wrm_flip_example":   test_wrm_flip_example();
+      "wrm_double_poison":  test_wrm_double_poison();
+      "wrm_gap_sweep":      test_wrm_gap_sweep();
+      "ecc_single_all":     test_ecc_single_all();
+      "ecc_double_all":     test_ecc_double_all();
+      "ecc_test_modes":     test_ecc_test_modes();
+      "random_traffic":     test_random_traffic();
+      "violations":         test_violations();
+      "alert_rfm_bank5":    test_alert_rfm_bank5();
+      "hammer_t8":          test_hammer_t8();
+      "ecs_auto_example":   test_ecs_auto_example();
+      "ecs_wrm_example":    test_ecs_wrm_example();
+      "ecs_manual":         test_ecs_manual();
+      "ecs_visit_once":     test_ecs_visit_once();
+      "ecs_refsb_only":     test_ecs_refsb_only();
+      "ecs_pullin_burst":   test_ecs_pullin_burst();
+      "repair_soft_example":    test_repair_soft_example();
+      "repair_spare_aggressor": test_repair_spare_aggressor();
+      "repair_hard":            test_repair_hard();
+      "repair_full_tables":     test_repair_full_tables();
+      "repair_refused":         test_repair_refused();
+      "repair_open_row":        test_repair_open_row();
+      "repair_during_ecs":      test_repair_during_ecs();
+      default:              $fatal(1, "tb: unknown test %s", test_name);
+    endcase
+    finish_test();
+  end
+
+endmodule

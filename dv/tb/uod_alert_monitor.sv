@@ -1,0 +1,129 @@
+// ============================================================================
+// uod_alert_monitor.sv : alert timing, hold and back-off counts
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module uod_alert_monitor (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  longint      cycle,
+    input  logic        alert,
+    input  logic        arr_a_valid,
+    input  logic [ 2:0] arr_a_op,
+    input  logic [ 4:0] arr_a_bank,
+    input  logic [17:0] arr_a_prow,
+    input  logic [11:0] arr_a_cnt_rdata
+);
+
+`include "uod_ops.vh"
+`include "uod_pipe.vh"
+
+  // Settings mirrored by the tests
+  int     threshold;
+  int     hold;
+  int     backoff_limit;
+  bit     enabled;
+
+  // State
+  longint rise_cycle;
+  longint due_cycle;
+  bit     act_seen;
+  longint act_cycle;
+  bit [4:0] act_bank;
+  int     backoff_acts [32];
+  int     rises;
+  int     max_latency;
+  int     max_backoff;
+  int     errors;
+  bit     alert_q;
+
+  initial begin
+    threshold     = 1024;
+    hold          = 64;
+    backoff_limit = 8;
+    enabled       = 1;
+    rise_cycle    = -1;
+    due_cycle     = -1;
+    act_seen      = 0;
+    act_cycle     = 0;
+    act_bank      = '0;
+    rises         = 0;
+    max_latency   = 0;
+    max_backoff   = 0;
+    errors        = 0;
+    alert_q       = 0;
+    for (int b = 0; b < 32; b++) backoff_acts[b] = 0;
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    $error("alert: cycle %0d: %s", cycle, text);
+  endfunction
+
+  // A host ACT in cycle t, called at issue. Returns 1 when the ACT is beyond
+  // the back-off limit of its bank.
+  function automatic bit host_act(longint t, bit [4:0] bank, bit [17:0] prow);
+    if (alert !== 1'b1) return 0;
+    backoff_acts[bank]++;
+    if (backoff_acts[bank] > max_backoff) max_backoff = backoff_acts[bank];
+    return backoff_acts[bank] > backoff_limit;
+  endfunction
+
+  // A MIT_PEND read returned nonzero, so the alert must be high
+  function automatic void pending_seen(bit [31:0] banks);
+    if (banks != 0 && alert !== 1'b1) fail($sformatf("MIT_PEND reads %h while alert is low", banks));
+  endfunction
+
+  function automatic void reset_state();
+    rise_cycle = -1;
+    due_cycle  = -1;
+    act_seen   = 0;
+    alert_q    = 0;
+    for (int b = 0; b < 32; b++) backoff_acts[b] = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    bit [10:0] count;
+    int        next_count;
+
+    if (rst_n !== 1'b1) begin
+      if (alert !== 1'b0 && cycle > 2) fail("alert high in reset");
+      reset_state();
+    end else begin
+      // Alert due after a host ACT that takes its row to T
+      if (act_seen) begin
+        count = arr_a_cnt_rdata[10:0];
+        if (^arr_a_cnt_rdata == 1'b0) next_count = (count == 11'h7FF) ? 2047 : count + 1;
+        else next_count = threshold;
+        if (enabled && next_count >= threshold && due_cycle < 0)
+          due_cycle = act_cycle - UOD_ROWA_OFS + UOD_ALERT_LAT;
+      end
+      act_seen = 0;
+      if (arr_a_valid === 1'b1 && arr_a_op == UOD_AOP_ACT) begin
+        act_seen  = 1;
+        act_cycle = cycle;
+        act_bank  = arr_a_bank;
+      end
+
+      if (alert === 1'b1) begin
+        if (!alert_q) begin
+          rise_cycle = cycle;
+          rises++;
+          for (int b = 0; b < 32; b++) backoff_acts[b] = 0;
+          if (due_cycle >= 0 && cycle - (due_cycle - UOD_ALERT_LAT) > max_latency)
+            max_latency = cycle - (due_cycle - UOD_ALERT_LAT);
+        end
+        due_cycle = -1;
+      end else begin
+        if (alert !== 1'b0) fail("alert unknown");
+        if (alert_q && cycle - rise_cycle < hold)
+          fail($sformatf("alert held %0d cycles, MIT_HOLD is %0d", cycle - rise_cycle, hold));
+        if (due_cycle >= 0 && cycle >= due_cycle)
+          fail($sformatf("alert not high %0d cycles after the host ACT that reached T", UOD_ALERT_LAT));
+      end
+      alert_q = (alert === 1'b1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,406 @@
+// ============================================================================
+// uod_host_bfm.sv : host command, data and register driver
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module uod_host_bfm (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  longint       cycle,
+    input  logic         alert,
+
+    output logic         host_row_valid,
+    output logic [  2:0] host_row_op,
+    output logic [  2:0] host_row_bg,
+    output logic [  1:0] host_row_ba,
+    output logic [ 16:0] host_row_row,
+
+    output logic         host_col_valid,
+    output logic [  1:0] host_col_op,
+    output logic [  2:0] host_col_bg,
+    output logic [  1:0] host_col_ba,
+    output logic [  5:0] host_col_col,
+
+    output logic [127:0] host_wdata,
+    output logic [ 15:0] host_wmask,
+
+    output logic         reg_req,
+    output logic         reg_wr,
+    output logic [  7:0] reg_addr,
+    output logic [  7:0] reg_wdata,
+    input  logic         reg_rvalid,
+    input  logic [  7:0] reg_rdata
+);
+
+`include "uod_ops.vh"
+`include "uod_pipe.vh"
+`include "uod_regmap.vh"
+
+  localparam realtime RELEASE_DELAY = 0.2ns;
+
+  // Settings
+  bit         inject;
+  bit         drive_in_reset;
+  bit         skip_closed;
+  bit         backoff_enable;
+  bit         quiet;
+  int         poll_gap;
+
+  // Lane bookkeeping
+  longint     row_cycle;
+  longint     col_cycle;
+  longint     reg_cycle;
+  bit [143:0] write_data [longint];
+
+  // Outcome of the last command
+  bit         last_executed;
+  string      last_note;
+  longint     last_cycle;
+
+  // Back-off state
+  int         backoff_acts [32];
+  bit         alert_seen;
+  bit         servicing;
+  int         rfm_sent;
+
+  // Statistics
+  longint     row_cmds;
+  longint     col_cmds;
+  longint     col_busy_cycles;
+
+  initial begin
+    inject          = 0;
+    drive_in_reset  = 0;
+    skip_closed     = 0;
+    backoff_enable  = 1;
+    quiet           = 1;
+    poll_gap        = 8;
+    row_cycle       = -1;
+    col_cycle       = -1;
+    reg_cycle       = -1;
+    last_executed   = 0;
+    last_note       = "";
+    last_cycle      = 0;
+    alert_seen      = 0;
+    servicing       = 0;
+    rfm_sent        = 0;
+    row_cmds        = 0;
+    col_cmds        = 0;
+    col_busy_cycles = 0;
+    for (int b = 0; b < 32; b++) backoff_acts[b] = 0;
+    host_row_valid  = 0;
+    host_row_op     = '0;
+    host_row_bg     = '0;
+    host_row_ba     = '0;
+    host_row_row    = '0;
+    host_col_valid  = 0;
+    host_col_op     = '0;
+    host_col_bg     = '0;
+    host_col_ba     = '0;
+    host_col_col    = '0;
+    host_wdata      = '0;
+    host_wmask      = '0;
+    reg_req         = 0;
+    reg_wr          = 0;
+    reg_addr        = '0;
+    reg_wdata       = '0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Write data, WL cycles after the command, noise otherwise
+  // --------------------------------------------------------------------------
+  always @(negedge clk) begin
+    if (write_data.exists(cycle)) begin
+      {host_wmask, host_wdata} = write_data[cycle];
+      write_data.delete(cycle);
+    end else begin
+      host_wdata = {$urandom, $urandom, $urandom, $urandom};
+      host_wmask = 16'($urandom);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Legality, from the reference model's rules
+  // --------------------------------------------------------------------------
+  function automatic bit row_legal(bit [2:0] op, bit [2:0] bg, bit [1:0] ba);
+    int        bank;
+    bit [31:0] covered;
+    bank = {bg, ba};
+    case (op)
+      UOD_ROP_ACT, UOD_ROP_PRE:
+        return !tb_top.u_ref.in_slot(bank, cycle) && tb_top.u_ref.row_spacing(cycle, op, bank) == "";
+      UOD_ROP_PREA: begin
+        for (int b = 0; b < 32; b++) begin
+          if (tb_top.u_ref.in_slot(b, cycle)) return 0;
+          if (tb_top.u_ref.bank_open[b] && tb_top.u_ref.row_spacing(cycle, UOD_ROP_PRE, b) != "") return 0;
+        end
+        return 1;
+      end
+      default: begin
+        covered = tb_top.u_ref.slot_banks(op, bg, ba);
+        for (int b = 0; b < 32; b++) begin
+          if ((covered[b] || op == UOD_ROP_REFAB || op == UOD_ROP_ECSM) && tb_top.u_ref.in_slot(b, cycle)) return 0;
+          if (covered[b] && tb_top.u_ref.check_gap(cycle, tb_top.u_ref.last_pre[b], UOD_REG_T_RP, 7, "tRP") != "")
+            return 0;
+        end
+        return 1;
+      end
+    endcase
+  endfunction
+
+  function automatic bit col_legal(bit [1:0] op, bit [2:0] bg, bit [1:0] ba);
+    int bank;
+    bank = {bg, ba};
+    // A bank that a PRE closes in this same cycle is left alone, because the
+    // write would land after the PRE
+    return !tb_top.u_ref.in_slot(bank, cycle) && tb_top.u_ref.open_before(bank, cycle) && tb_top.u_ref.bank_open[bank] &&
+           tb_top.u_ref.col_spacing(cycle, op, bank) == "";
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Row lane
+  // --------------------------------------------------------------------------
+  task automatic row_issue(bit [2:0] op, bit [2:0] bg, bit [1:0] ba, bit [16:0] row);
+    bit [2:0]  lane_op;
+    bit [4:0]  lane_bank;
+    bit [17:0] lane_prow;
+    string     note;
+    bit        executed;
+
+    @(negedge clk);
+    while (row_cycle == cycle || (rst_n !== 1'b1 && !drive_in_reset) || (!inject && !row_legal(op, bg, ba))) @(negedge clk);
+    row_cycle      = cycle;
+    host_row_valid = 1'b1;
+    host_row_op    = op;
+    host_row_bg    = bg;
+    host_row_ba    = ba;
+    host_row_row   = row;
+    row_cmds++;
+
+    executed = tb_top.u_ref.row_cmd(cycle, op, bg, ba, row, lane_op, lane_bank, lane_prow, note);
+    if (lane_op <= 3'd2) tb_top.u_sb.expect_lane_a(cycle, lane_op, lane_bank, lane_prow, 0);
+    if (lane_op == 3'd6) tb_top.u_sb.expect_lane_a(cycle, UOD_AOP_PREA, lane_bank, lane_prow, 1);
+    last_executed = executed;
+    last_note     = note;
+    last_cycle    = cycle;
+    if (!quiet || note != "")
+      $display("host: cycle %0d row op %0d bank %0d row %h%s %s", cycle, op, {bg, ba}, row,
+               executed ? "" : " dropped", note);
+    if (executed && op == UOD_ROP_ACT && alert === 1'b1) backoff_acts[{bg, ba}]++;
+
+    @(posedge clk);
+    #RELEASE_DELAY;
+    host_row_valid = 1'b0;
+    host_row_op    = 3'($urandom);
+    host_row_row   = 17'($urandom);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Column lane
+  // --------------------------------------------------------------------------
+  task automatic col_issue(bit [1:0] op, bit [2:0] bg, bit [1:0] ba, bit [5:0] col, bit [127:0] data,
+                           bit [15:0] mask, bit check);
+    string note;
+    bit    executed;
+
+    @(negedge clk);
+    while (col_cycle == cycle || (rst_n !== 1'b1 && !drive_in_reset) || (!inject && !col_legal(op, bg, ba))) begin
+      if (!quiet && !inject)
+        $display("host: cycle %0d col op %0d bank %0d waits: %s", cycle, op, {bg, ba},
+                 tb_top.u_ref.col_spacing(cycle, op, {bg, ba}));
+      if (skip_closed && !inject && !tb_top.u_ref.bank_open[{bg, ba}]) begin
+        last_executed = 0;
+        return;
+      end
+      @(negedge clk);
+    end
+    col_cycle      = cycle;
+    host_col_valid = 1'b1;
+    host_col_op    = op;
+    host_col_bg    = bg;
+    host_col_ba    = ba;
+    host_col_col   = col;
+    col_cmds++;
+    if (op != UOD_COP_RD) write_data[cycle + UOD_WL] = {mask, data};
+
+    executed = tb_top.u_ref.col_cmd(cycle, op, bg, ba, col, data, mask, note);
+    if (executed && op == UOD_COP_RD)
+      tb_top.u_sb.expect_read(cycle, tb_top.u_ref.exp_data, tb_top.u_ref.exp_corr, tb_top.u_ref.exp_ue, check,
+                              $sformatf("cycle %0d bank %0d col %0d", cycle, {bg, ba}, col));
+    last_executed = executed;
+    last_note     = note;
+    last_cycle    = cycle;
+    if (!quiet || note != "")
+      $display("host: cycle %0d col op %0d bank %0d col %0d%s %s", cycle, op, {bg, ba}, col,
+               executed ? "" : " dropped", note);
+
+    @(posedge clk);
+    #RELEASE_DELAY;
+    host_col_valid = 1'b0;
+    host_col_op    = 2'($urandom);
+    host_col_col   = 6'($urandom);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Register port
+  // --------------------------------------------------------------------------
+  task automatic reg_issue(bit write, bit [7:0] addr, bit [7:0] data, output bit [7:0] rdata);
+    bit [7:0] expected;
+    bit [7:0] care;
+    longint   issued;
+
+    @(negedge clk);
+    while (reg_cycle == cycle || (rst_n !== 1'b1 && !drive_in_reset)) @(negedge clk);
+    reg_cycle = cycle;
+    issued    = cycle;
+    reg_req   = 1'b1;
+    reg_wr    = write;
+    reg_addr  = addr;
+    reg_wdata = data;
+    if (write) tb_top.u_ref.reg_write(addr, data, cycle);
+    else if (!tb_top.u_ref.in_reset && cycle >= tb_top.u_ref.accept_from) begin
+      tb_top.u_ref.reg_read(addr, cycle, expected, care);
+      tb_top.u_sb.expect_reg(cycle, addr, expected, care);
+    end
+
+    @(posedge clk);
+    #RELEASE_DELAY;
+    reg_req   = 1'b0;
+    reg_wr    = 1'($urandom);
+    reg_addr  = 8'($urandom);
+    reg_wdata = 8'($urandom);
+    rdata     = '0;
+    if (!write) begin
+      @(posedge clk);
+      rdata = reg_rdata;
+      #RELEASE_DELAY;
+    end
+  endtask
+
+  task automatic regw(bit [7:0] addr, bit [7:0] data);
+    bit [7:0] unused;
+    reg_issue(1'b1, addr, data, unused);
+  endtask
+
+  task automatic regr(bit [7:0] addr, output bit [7:0] data);
+    reg_issue(1'b0, addr, 8'd0, data);
+  endtask
+
+  // Multi-byte helpers, low byte first
+  task automatic regw_n(bit [7:0] addr, int bytes, bit [31:0] data);
+    for (int i = 0; i < bytes; i++) regw(addr + 8'(i), data[8*i +: 8]);
+  endtask
+
+  task automatic regr_n(bit [7:0] addr, int bytes, output bit [31:0] data);
+    bit [7:0] b;
+    data = '0;
+    for (int i = 0; i < bytes; i++) begin
+      regr(addr + 8'(i), b);
+      data[8*i +: 8] = b;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Host tasks of the requirements
+  // --------------------------------------------------------------------------
+  task automatic act(bit [2:0] bg, bit [1:0] ba, bit [16:0] row);
+    if (backoff_enable && !inject) obey_backoff({bg, ba});
+    row_issue(UOD_ROP_ACT, bg, ba, row);
+  endtask
+
+  task automatic pre(bit [2:0] bg, bit [1:0] ba);
+    row_issue(UOD_ROP_PRE, bg, ba, 17'd0);
+  endtask
+
+  task automatic prea();
+    row_issue(UOD_ROP_PREA, 3'd0, 2'd0, 17'd0);
+  endtask
+
+  task automatic ref_ab();
+    row_issue(UOD_ROP_REFAB, 3'd0, 2'd0, 17'd0);
+  endtask
+
+  task automatic ref_sb(bit [1:0] ba);
+    row_issue(UOD_ROP_REFSB, 3'd0, ba, 17'd0);
+  endtask
+
+  task automatic rfm(bit [2:0] bg, bit [1:0] ba);
+    row_issue(UOD_ROP_RFM, bg, ba, 17'd0);
+  endtask
+
+  task automatic ecs_manual();
+    row_issue(UOD_ROP_ECSM, 3'd0, 2'd0, 17'd0);
+  endtask
+
+  task automatic rd(bit [2:0] bg, bit [1:0] ba, bit [5:0] col);
+    col_issue(UOD_COP_RD, bg, ba, col, '0, '0, 1'b1);
+  endtask
+
+  task automatic wr(bit [2:0] bg, bit [1:0] ba, bit [5:0] col, bit [127:0] data);
+    col_issue(UOD_COP_WR, bg, ba, col, data, 16'($urandom), 1'b1);
+  endtask
+
+  task automatic wrm(bit [2:0] bg, bit [1:0] ba, bit [5:0] col, bit [127:0] data, bit [15:0] mask);
+    col_issue(UOD_COP_WRM, bg, ba, col, data, mask, 1'b1);
+  endtask
+
+  // Read and wait for its data
+  task automatic rd_wait(bit [2:0] bg, bit [1:0] ba, bit [5:0] col, output bit [127:0] data, output bit corr,
+                         output bit ue);
+    longint issued;
+    rd(bg, ba, col);
+    issued = last_cycle;
+    while (cycle < issued + UOD_RL + 1) @(posedge clk);
+    #RELEASE_DELAY;
+    data = tb_top.u_sb.last_rdata;
+    corr = tb_top.u_sb.last_rcorr;
+    ue   = tb_top.u_sb.last_rue;
+  endtask
+
+  // Wait until every row and column command so far has completed
+  task automatic drain();
+    repeat (12) @(posedge clk);
+    #RELEASE_DELAY;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Back-off: at most MIT_BOLIM ACTs per bank after the alert rises, then RFM
+  // to the banks in MIT_PEND until the alert falls
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (alert === 1'b1 && !alert_seen)
+      for (int b = 0; b < 32; b++) backoff_acts[b] = 0;
+    alert_seen = (alert === 1'b1);
+  end
+
+  task automatic obey_backoff(int bank);
+    if (alert === 1'b1 && backoff_acts[bank] >= tb_top.u_ref.reg_value(UOD_REG_MIT_BOLIM)) service_alert();
+  endtask
+
+  task automatic service_alert();
+    bit [31:0] pending;
+    int        rounds;
+    if (servicing) begin
+      wait (alert !== 1'b1);
+      return;
+    end
+    servicing = 1;
+    rounds    = 0;
+    while (alert === 1'b1) begin
+      regr_n(UOD_REG_MIT_PEND, 4, pending);
+      tb_top.u_alert.pending_seen(pending);
+      for (int b = 0; b < 32; b++) begin
+        if (!pending[b]) continue;
+        if (tb_top.u_ref.bank_open[b]) pre(3'(b / 4), 2'(b % 4));
+        rfm(3'(b / 4), 2'(b % 4));
+        rfm_sent++;
+      end
+      if (pending == 0) repeat (poll_gap) @(posedge clk);
+      rounds++;
+      if (rounds > 100000) $fatal(1, "host: alert never fell");
+    end
+    servicing = 0;
+  endtask
+
+endmodule

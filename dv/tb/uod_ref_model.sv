@@ -1,0 +1,939 @@
+// ============================================================================
+// uod_ref_model.sv : transaction-level reference model of the block
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module uod_ref_model;
+
+`include "uod_geom.vh"
+`include "uod_ops.vh"
+`include "uod_pipe.vh"
+`include "uod_timing.vh"
+`include "uod_regmap.vh"
+`include "uod_hmatrix.vh"
+
+  typedef enum int {
+    KIND_NONE,
+    KIND_RO,
+    KIND_RW,
+    KIND_W1C,
+    KIND_WO,
+    KIND_MIXED
+  } reg_kind_e;
+
+  localparam int VIOL_SETTLE = 6;
+
+  typedef struct {
+    longint     cycle;
+    bit [28:0]  key;
+    bit [135:0] previous;
+  } write_t;
+
+  // ==========================================================================
+  // Code
+  // ==========================================================================
+  bit [  7:0] h_col  [136];
+  bit [127:0] h_row  [8];
+  int         syn_to_pos [256];
+
+  function automatic bit [7:0] check_bits(bit [127:0] data);
+    bit [7:0] check;
+    for (int i = 0; i < 8; i++) check[i] = ^(data & h_row[i]);
+    return check;
+  endfunction
+
+  function automatic bit [135:0] encode(bit [127:0] data);
+    return {check_bits(data), data};
+  endfunction
+
+  function automatic bit [7:0] syndrome(bit [135:0] word);
+    return check_bits(word[127:0]) ^ word[135:128];
+  endfunction
+
+  // Decoder outcome of the specification's table, with bypass
+  function automatic void decode(input bit [135:0] word, input bit bypass, output bit [127:0] data,
+                                 output bit corrected, output bit uncorrectable);
+    bit [7:0] s;
+    int       pos;
+    s             = syndrome(word);
+    data          = word[127:0];
+    corrected     = 0;
+    uncorrectable = 0;
+    if (s != 0) begin
+      pos = syn_to_pos[s];
+      if (pos < 0) uncorrectable = 1;
+      else begin
+        corrected = 1;
+        if (pos < UOD_DATA_W && !bypass) data[pos] = ~data[pos];
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Expected array contents, by physical address
+  // ==========================================================================
+  bit [135:0] mem [bit [28:0]];
+  write_t     recent [$];
+
+  function automatic bit [28:0] cell_key(bit [4:0] bank, bit [17:0] prow, bit [5:0] col);
+    return {bank, prow, col};
+  endfunction
+
+  function automatic bit [135:0] mem_get(bit [28:0] key);
+    return mem.exists(key) ? mem[key] : '0;
+  endfunction
+
+  // Array value seen by a read issued in cycle t + UOD_COL_RD_OFS
+  function automatic bit [135:0] mem_seen_by_read(bit [28:0] key, longint t);
+    bit [135:0] value;
+    value = mem_get(key);
+    for (int i = recent.size() - 1; i >= 0; i--)
+      if (recent[i].key == key && recent[i].cycle + UOD_COL_WR_OFS >= t + UOD_COL_RD_OFS)
+        value = recent[i].previous;
+    return value;
+  endfunction
+
+  function automatic void mem_write(bit [28:0] key, bit [135:0] value, longint t);
+    write_t entry;
+    entry.cycle  = t;
+    entry.key    = key;
+    entry.previous = mem_get(key);
+    recent.push_back(entry);
+    while (recent.size() > 16) void'(recent.pop_front());
+    mem[key] = value;
+  endfunction
+
+  // Writes whose array write falls at or after a reset in cycle x are lost
+  function automatic void reset_writes(longint x);
+    for (int i = recent.size() - 1; i >= 0; i--)
+      if (recent[i].cycle + UOD_COL_WR_OFS >= x) mem[recent[i].key] = recent[i].previous;
+  endfunction
+
+  // Backdoor changes made by the tests together with the array model
+  function automatic void flip(bit [4:0] bank, bit [17:0] prow, bit [5:0] col, int position);
+    bit [28:0] key;
+    key = cell_key(bank, prow, col);
+    mem[key] = mem_get(key) ^ (136'(1) << position);
+  endfunction
+
+  function automatic void poke(bit [4:0] bank, bit [17:0] prow, bit [5:0] col, bit [135:0] value);
+    mem[cell_key(bank, prow, col)] = value;
+  endfunction
+
+  function automatic bit [135:0] peek(bit [4:0] bank, bit [17:0] prow, bit [5:0] col);
+    return mem_get(cell_key(bank, prow, col));
+  endfunction
+
+  // ==========================================================================
+  // Bank, slot and spacing state (host view)
+  // ==========================================================================
+  bit         bank_open      [32];
+  bit         bank_open_prev [32];
+  longint     bank_change    [32];
+  bit [16:0]  bank_lrow      [32];
+  bit [17:0]  bank_prow      [32];
+  longint     slot_start     [32];
+  longint     slot_end       [32];
+  longint     last_act       [32];
+  longint     last_pre       [32];
+  longint     last_rd        [32];
+  longint     last_wr        [32];
+  longint     act_history    [$];
+  bit         init_done;
+  bit         init_unknown;
+  bit         in_reset;
+  longint     accept_from;
+
+  // Repair mirror
+  bit         hard_valid [32][8];
+  bit [16:0]  hard_row   [32][8];
+  bit         soft_valid [32][4];
+  bit [16:0]  soft_row   [32][4];
+  bit         hard_busy;
+  bit [ 4:0]  hard_bank;
+  bit [ 2:0]  hard_entry;
+  bit [16:0]  hard_rrow;
+  bit         ecs_pos_known;
+
+  // Violations
+  bit [ 5:0]  viol;
+  bit [ 5:0]  viol_care;
+  bit [ 7:0]  viol_fclass;
+  bit [ 4:0]  viol_fbank;
+  longint     viol_cycle;
+  longint     last_violation;
+  bit [ 5:0]  viol_at_cycle_start;
+  bit         viol_cand_valid;
+  int         viol_cand_class;
+  bit         viol_cand_row;
+  int         viol_counts [6];
+
+  // Statistics
+  int         errors;
+  longint     reads_predicted;
+  longint     writes_predicted;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  reg_kind_e  kind_of   [256];
+  int         base_of   [256];
+  int         bytes_of  [256];
+  bit [31:0]  mask_of   [256];
+  bit [31:0]  reset_of  [256];
+  bit [31:0]  value     [256];
+  bit [31:0]  staged    [256];
+  bit [31:0]  latch     [256];
+  bit [31:0]  latch_care [256];
+  bit         dynamic   [256];
+  longint     capture_cycle;
+
+  function automatic void define_reg(bit [7:0] base, int bytes, reg_kind_e kind, bit [31:0] reset,
+                                     bit [31:0] mask, bit is_dynamic);
+    for (int i = 0; i < bytes; i++) begin
+      kind_of[base + i]  = kind;
+      base_of[base + i]  = base;
+      bytes_of[base + i] = bytes;
+    end
+    mask_of[base]  = mask;
+    reset_of[base] = reset;
+    dynamic[base]  = is_dynamic;
+  endfunction
+
+  function automatic void define_map();
+    for (int a = 0; a < 256; a++) begin
+      kind_of[a]  = KIND_NONE;
+      base_of[a]  = a;
+      bytes_of[a] = 1;
+      mask_of[a]  = 0;
+      reset_of[a] = 0;
+      dynamic[a]  = 0;
+    end
+    define_reg(UOD_REG_ID,          1, KIND_RO,    UOD_ID_VALUE,     32'hFF,       0);
+    define_reg(UOD_REG_REV,         1, KIND_RO,    UOD_REV_VALUE,    32'hFF,       0);
+    define_reg(UOD_REG_STATUS,      1, KIND_RO,    0,                32'h0F,       1);
+    define_reg(UOD_REG_OPEN0,       4, KIND_RO,    0,                32'hFFFFFFFF, 1);
+    define_reg(UOD_REG_VIOL,        1, KIND_W1C,   0,                32'h3F,       1);
+    define_reg(UOD_REG_VIOL_FCLASS, 1, KIND_RO,    0,                32'h87,       1);
+    define_reg(UOD_REG_VIOL_FBANK,  1, KIND_RO,    0,                32'h1F,       1);
+    define_reg(UOD_REG_T_RCD,       1, KIND_RW,    UOD_TRCD_RST,     32'hFF,       0);
+    define_reg(UOD_REG_T_RP,        1, KIND_RW,    UOD_TRP_RST,      32'hFF,       0);
+    define_reg(UOD_REG_T_RAS,       1, KIND_RW,    UOD_TRAS_RST,     32'hFF,       0);
+    define_reg(UOD_REG_T_RC,        1, KIND_RW,    UOD_TRC_RST,      32'hFF,       0);
+    define_reg(UOD_REG_T_RRD_S,     1, KIND_RW,    UOD_TRRDS_RST,    32'hFF,       0);
+    define_reg(UOD_REG_T_RRD_L,     1, KIND_RW,    UOD_TRRDL_RST,    32'hFF,       0);
+    define_reg(UOD_REG_T_FAW,       1, KIND_RW,    UOD_TFAW_RST,     32'hFF,       0);
+    define_reg(UOD_REG_T_CCD_S,     1, KIND_RW,    UOD_TCCDS_RST,    32'hFF,       0);
+    define_reg(UOD_REG_T_CCD_L,     1, KIND_RW,    UOD_TCCDL_RST,    32'hFF,       0);
+    define_reg(UOD_REG_T_CCD_L_WR,  1, KIND_RW,    UOD_TCCDLWR_RST,  32'hFF,       0);
+    define_reg(UOD_REG_T_CCD_M,     1, KIND_RW,    UOD_TCCDM_RST,    32'hFF,       0);
+    define_reg(UOD_REG_T_WTR_S,     1, KIND_RW,    UOD_TWTRS_RST,    32'hFF,       0);
+    define_reg(UOD_REG_T_WTR_L,     1, KIND_RW,    UOD_TWTRL_RST,    32'hFF,       0);
+    define_reg(UOD_REG_T_RTW,       1, KIND_RW,    UOD_TRTW_RST,     32'hFF,       0);
+    define_reg(UOD_REG_T_WR,        1, KIND_RW,    UOD_TWR_RST,      32'hFF,       0);
+    define_reg(UOD_REG_T_RTP,       1, KIND_RW,    UOD_TRTP_RST,     32'hFF,       0);
+    define_reg(UOD_REG_T_RFCAB,     2, KIND_RW,    UOD_TRFCAB_RST,   32'hFFFF,     0);
+    define_reg(UOD_REG_T_RFCSB,     2, KIND_RW,    UOD_TRFCSB_RST,   32'hFFFF,     0);
+    define_reg(UOD_REG_T_RFM,       2, KIND_RW,    UOD_TRFM_RST,     32'hFFFF,     0);
+    define_reg(UOD_REG_T_ECSM,      2, KIND_RW,    UOD_TECSM_RST,    32'hFFFF,     0);
+    define_reg(UOD_REG_T_REFI,      2, KIND_RW,    UOD_TREFI_RST,    32'hFFFF,     0);
+    define_reg(UOD_REG_REF_INIT,    1, KIND_RW,    0,                32'h8F,       0);
+    define_reg(UOD_REG_REF_SEL,     1, KIND_RW,    0,                32'h1F,       0);
+    define_reg(UOD_REG_REF_CREDIT,  1, KIND_RO,    0,                32'hFF,       1);
+    define_reg(UOD_REG_REF_PTR,     2, KIND_RO,    0,                32'h3FFF,     1);
+    define_reg(UOD_REG_ECC_CTL,     1, KIND_RW,    0,                32'h0F,       0);
+    define_reg(UOD_REG_ECC_CHK,     1, KIND_RW,    0,                32'hFF,       0);
+    define_reg(UOD_REG_ECC_POS0,    1, KIND_RW,    0,                32'hFF,       0);
+    define_reg(UOD_REG_ECC_POS1,    1, KIND_RW,    0,                32'hFF,       0);
+    define_reg(UOD_REG_ECC_SYN,     1, KIND_RO,    0,                32'hFF,       0);
+    define_reg(UOD_REG_ECC_LCHK,    1, KIND_RO,    0,                32'hFF,       0);
+    define_reg(UOD_REG_ECC_LFLAGS,  1, KIND_RO,    0,                32'h03,       0);
+    define_reg(UOD_REG_MIT_CTL,     1, KIND_RW,    1,                32'h01,       0);
+    define_reg(UOD_REG_MIT_THR,     2, KIND_RW,    UOD_MIT_THR_RST,  32'h7FF,      0);
+    define_reg(UOD_REG_MIT_PTHR,    2, KIND_RW,    UOD_MIT_PTHR_RST, 32'h7FF,      0);
+    define_reg(UOD_REG_MIT_BOLIM,   1, KIND_RW,    UOD_MIT_BOLIM_RST, 32'hFF,      0);
+    define_reg(UOD_REG_MIT_HOLD,    2, KIND_RW,    UOD_MIT_HOLD_RST, 32'hFFFF,     0);
+    define_reg(UOD_REG_MIT_PEND,    4, KIND_RO,    0,                32'hFFFFFFFF, 1);
+    define_reg(UOD_REG_MIT_STAT,    1, KIND_W1C,   0,                32'h01,       1);
+    define_reg(UOD_REG_MIT_OVFCNT,  2, KIND_RO,    0,                32'hFFFF,     1);
+    define_reg(UOD_REG_ACT_PERRCNT, 2, KIND_RO,    0,                32'hFFFF,     1);
+    define_reg(UOD_REG_MIT_CMD,     1, KIND_WO,    0,                32'h01,       0);
+    define_reg(UOD_REG_ECS_CTL,     1, KIND_RW,    0,                32'h03,       0);
+    define_reg(UOD_REG_ECS_CMD,     1, KIND_WO,    0,                32'h01,       0);
+    define_reg(UOD_REG_ECS_HOURS,   1, KIND_RW,    UOD_ECS_HOURS_RST, 32'h3F,      0);
+    define_reg(UOD_REG_ECS_RTHR,    1, KIND_RW,    UOD_ECS_RTHR_RST, 32'h7F,       0);
+    define_reg(UOD_REG_ECS_TMODE,   1, KIND_RW,    0,                32'h9F,       0);
+    define_reg(UOD_REG_ECS_STAT,    1, KIND_RO,    0,                32'h03,       1);
+    define_reg(UOD_REG_ECS_POS,     4, KIND_RW,    0,                32'h0FFFFFFF, 1);
+    define_reg(UOD_REG_ECS_EC,      3, KIND_RO,    0,                32'hFFFFFF,   1);
+    define_reg(UOD_REG_ECS_UE,      3, KIND_RO,    0,                32'hFFFFFF,   1);
+    define_reg(UOD_REG_ECS_ROW,     3, KIND_RO,    0,                32'h3FFFFF,   1);
+    define_reg(UOD_REG_ECS_ROWCNT,  1, KIND_RO,    0,                32'h7F,       1);
+    define_reg(UOD_REG_ECS_PASSCNT, 2, KIND_RO,    0,                32'hFFFF,     1);
+    define_reg(UOD_REG_RPR_BANK,    1, KIND_RW,    0,                32'h1F,       0);
+    define_reg(UOD_REG_SPPR_ROW,    3, KIND_RW,    0,                32'h1FFFF,    0);
+    define_reg(UOD_REG_HPPR_ROW,    3, KIND_RW,    0,                32'h1FFFF,    0);
+    define_reg(UOD_REG_RPR_CMD,     1, KIND_WO,    0,                32'h01,       0);
+    define_reg(UOD_REG_RPR_STAT,    1, KIND_MIXED, 0,                32'h07,       1);
+    define_reg(UOD_REG_RPR_SOFT,    1, KIND_RO,    0,                32'h0F,       1);
+    define_reg(UOD_REG_RPR_HARD,    1, KIND_RO,    0,                32'hFF,       1);
+  endfunction
+
+  function automatic bit [31:0] reg_value(int base);
+    return value[base] & mask_of[base];
+  endfunction
+
+  function automatic int reg_min(bit [7:0] base, int floor_value);
+    int v;
+    v = reg_value(base);
+    return (v > floor_value) ? v : floor_value;
+  endfunction
+
+  // ==========================================================================
+  // Reset and initialization
+  // ==========================================================================
+  function automatic void reset_state();
+    for (int a = 0; a < 256; a++) begin
+      value[a]  = reset_of[a];
+      staged[a] = reset_of[a];
+      latch[a]  = 0;
+      latch_care[a] = '1;
+    end
+    for (int b = 0; b < 32; b++) begin
+      bank_open[b]      = 0;
+      bank_open_prev[b] = 0;
+      bank_change[b]    = -1;
+      bank_lrow[b]      = '0;
+      bank_prow[b]      = '0;
+      slot_start[b]     = -100000;
+      slot_end[b]       = -100000;
+      last_act[b]       = -100000;
+      last_pre[b]       = -100000;
+      last_rd[b]        = -100000;
+      last_wr[b]        = -100000;
+      for (int j = 0; j < 4; j++) soft_valid[b][j] = 0;
+      for (int e = 0; e < 8; e++) hard_valid[b][e] = 0;
+    end
+    act_history.delete();
+    recent.delete();
+    init_done           = 0;
+    hard_busy           = 0;
+    ecs_pos_known       = 1;
+    viol                = '0;
+    viol_fclass         = '0;
+    viol_fbank          = '0;
+    viol_cycle          = -1;
+    last_violation      = -1000;
+    viol_at_cycle_start = '0;
+    viol_cand_valid     = 0;
+    capture_cycle       = -1000;
+  endfunction
+
+  // The fuse image becomes the hard table when the load ends
+  function automatic void load_fuses();
+    for (int b = 0; b < 32; b++)
+      for (int e = 0; e < 8; e++) begin
+        hard_valid[b][e] = tb_top.u_fuse.entry_valid[b][e];
+        hard_row[b][e]   = tb_top.u_fuse.entry_row[b][e];
+      end
+  endfunction
+
+  initial begin
+    bit [1023:0] rows_given;
+    errors           = 0;
+    reads_predicted  = 0;
+    writes_predicted = 0;
+    in_reset         = 1;
+    accept_from      = 0;
+    init_unknown     = 1;
+    viol_care        = 6'b11_1111;
+    for (int i = 0; i < 6; i++) viol_counts[i] = 0;
+    for (int s = 0; s < 256; s++) syn_to_pos[s] = -1;
+    for (int p = 0; p < UOD_CW_W; p++) begin
+      h_col[p] = UOD_H_COLS[8*p +: 8];
+      if (syn_to_pos[h_col[p]] >= 0) fail($sformatf("H columns %0d and %0d are equal", syn_to_pos[h_col[p]], p));
+      syn_to_pos[h_col[p]] = p;
+    end
+    for (int i = 0; i < 8; i++)
+      for (int p = 0; p < UOD_DATA_W; p++) h_row[i][p] = h_col[p][i];
+    for (int i = 0; i < 8; i++) rows_given[128*i +: 128] = UOD_H_ROWS[128*i +: 128];
+    for (int i = 0; i < 8; i++)
+      if (rows_given[128*i +: 128] != h_row[i]) fail($sformatf("H row %0d disagrees with the columns", i));
+    if (syn_to_pos[UOD_POISON_SYN] >= 0) fail("poison syndrome is a column");
+    define_map();
+    reset_state();
+  end
+
+  // ==========================================================================
+  // Violations
+  // ==========================================================================
+  function automatic void fail(string text);
+    errors++;
+    $error("ref: %s", text);
+  endfunction
+
+  function automatic void violation(longint t, int cls, bit [4:0] bank, bit row_lane);
+    last_violation = t;
+    if (viol_cycle != t) begin
+      viol_cycle          = t;
+      viol_at_cycle_start = viol;
+      viol_cand_valid     = 0;
+    end
+    viol[cls] = 1'b1;
+    viol_counts[cls]++;
+    if (viol_at_cycle_start == 0) begin
+      if (!viol_cand_valid || cls < viol_cand_class || (cls == viol_cand_class && row_lane && !viol_cand_row)) begin
+        viol_cand_valid = 1;
+        viol_cand_class = cls;
+        viol_cand_row   = row_lane;
+        viol_fclass     = {1'b1, 4'b0, 3'(cls)};
+        viol_fbank      = bank;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Row mapping
+  // ==========================================================================
+  function automatic bit [17:0] map_row(bit [4:0] bank, bit [16:0] row);
+    for (int j = 0; j < UOD_NUM_SOFT; j++)
+      if (soft_valid[bank][j] && soft_row[bank][j] == row) return {1'b1, 13'd0, 4'(8 + j)};
+    for (int e = UOD_NUM_HARD - 1; e >= 0; e--)
+      if (hard_valid[bank][e] && hard_row[bank][e] == row) return {1'b1, 13'd0, 4'(e)};
+    return {1'b0, row};
+  endfunction
+
+  // ==========================================================================
+  // Spacing
+  // ==========================================================================
+  function automatic int group_of(int bank);
+    return bank / UOD_NUM_BA;
+  endfunction
+
+  function automatic longint latest(longint stamps[32], int bank, int same_group, int exclude_bank);
+    longint t;
+    t = -100000;
+    for (int b = 0; b < 32; b++) begin
+      if (b == exclude_bank) continue;
+      if (same_group == 1 && group_of(b) != group_of(bank)) continue;
+      if (same_group == 0 && group_of(b) == group_of(bank)) continue;
+      if (stamps[b] > t) t = stamps[b];
+    end
+    return t;
+  endfunction
+
+  function automatic string check_gap(longint t, longint earlier, bit [7:0] reg_addr, int floor_value,
+                                      string name);
+    if (t - earlier < reg_min(reg_addr, floor_value)) return {name, " "};
+    return "";
+  endfunction
+
+  function automatic bit [4:0] bank_of(bit [2:0] bg, bit [1:0] ba);
+    return {bg, ba};
+  endfunction
+
+  // Spacing rules broken by a row command, empty when none
+  function automatic string row_spacing(longint t, bit [2:0] op, int bank);
+    string broken;
+    broken = "";
+    case (op)
+      UOD_ROP_ACT: begin
+        broken = {broken, check_gap(t, last_pre[bank], UOD_REG_T_RP, UOD_TRP_MIN, "tRP")};
+        broken = {broken, check_gap(t, last_act[bank], UOD_REG_T_RC, UOD_TRC_MIN, "tRC")};
+        broken = {broken, check_gap(t, latest(last_act, bank, 0, -1), UOD_REG_T_RRD_S, UOD_TRRDS_MIN, "tRRD_S")};
+        broken = {broken, check_gap(t, latest(last_act, bank, 1, bank), UOD_REG_T_RRD_L, UOD_TRRDL_MIN, "tRRD_L")};
+        if (act_history.size() >= 4)
+          broken = {broken, check_gap(t, act_history[act_history.size() - 4], UOD_REG_T_FAW, UOD_TFAW_MIN, "tFAW")};
+      end
+      UOD_ROP_PRE: begin
+        broken = {broken, check_gap(t, last_act[bank], UOD_REG_T_RAS, UOD_TRAS_MIN, "tRAS")};
+        broken = {broken, check_gap(t, last_wr[bank], UOD_REG_T_WR, UOD_TWR_MIN, "tWR")};
+        broken = {broken, check_gap(t, last_rd[bank], UOD_REG_T_RTP, UOD_TRTP_MIN, "tRTP")};
+      end
+      default: ;
+    endcase
+    return broken;
+  endfunction
+
+  function automatic string col_spacing(longint t, bit [1:0] op, int bank);
+    string broken;
+    broken = check_gap(t, last_act[bank], UOD_REG_T_RCD, UOD_TRCD_MIN, "tRCD");
+    case (op)
+      UOD_COP_RD: begin
+        broken = {broken, check_gap(t, latest(last_rd, bank, 0, -1), UOD_REG_T_CCD_S, UOD_TCCDS_MIN, "tCCD_S")};
+        broken = {broken, check_gap(t, latest(last_rd, bank, 1, -1), UOD_REG_T_CCD_L, UOD_TCCDL_MIN, "tCCD_L")};
+        broken = {broken, check_gap(t, latest(last_wr, bank, 0, -1), UOD_REG_T_WTR_S, UOD_TWTRS_MIN, "tWTR_S")};
+        broken = {broken, check_gap(t, latest(last_wr, bank, 1, -1), UOD_REG_T_WTR_L, UOD_TWTRL_MIN, "tWTR_L")};
+      end
+      UOD_COP_WR, UOD_COP_WRM: begin
+        broken = {broken, check_gap(t, latest(last_wr, bank, 0, -1), UOD_REG_T_CCD_S, UOD_TCCDS_MIN, "tCCD_S")};
+        if (op == UOD_COP_WR)
+          broken = {broken, check_gap(t, latest(last_wr, bank, 1, -1), UOD_REG_T_CCD_L_WR, UOD_TCCDLWR_MIN, "tCCD_L_WR")};
+        else
+          broken = {broken, check_gap(t, latest(last_wr, bank, 1, -1), UOD_REG_T_CCD_M, UOD_TCCDM_MIN, "tCCD_M")};
+        broken = {broken, check_gap(t, latest(last_rd, bank, 0, -1), UOD_REG_T_RTW, UOD_TRTW_MIN, "tRTW")};
+        broken = {broken, check_gap(t, latest(last_rd, bank, 1, -1), UOD_REG_T_RTW, UOD_TRTW_MIN, "tRTW")};
+      end
+      default: ;
+    endcase
+    return broken;
+  endfunction
+
+  // ==========================================================================
+  // Slots
+  // ==========================================================================
+  function automatic bit in_slot(int bank, longint t);
+    return t >= slot_start[bank] && t < slot_end[bank];
+  endfunction
+
+  function automatic int slot_length(bit [2:0] op);
+    case (op)
+      UOD_ROP_REFAB: return reg_min(UOD_REG_T_RFCAB, UOD_TRFCAB_MIN);
+      UOD_ROP_REFSB: return reg_min(UOD_REG_T_RFCSB, UOD_TRFCSB_MIN);
+      UOD_ROP_RFM:   return reg_min(UOD_REG_T_RFM, UOD_TRFM_MIN);
+      default:       return reg_min(UOD_REG_T_ECSM, UOD_TECSM_MIN);
+    endcase
+  endfunction
+
+  // Banks a slot command covers
+  function automatic bit [31:0] slot_banks(bit [2:0] op, bit [2:0] bg, bit [1:0] ba);
+    bit [31:0] banks;
+    banks = '0;
+    case (op)
+      UOD_ROP_REFAB, UOD_ROP_ECSM: banks = '1;
+      UOD_ROP_REFSB: for (int g = 0; g < UOD_NUM_BG; g++) banks[g*4 + ba] = 1'b1;
+      UOD_ROP_RFM:   banks[bank_of(bg, ba)] = 1'b1;
+      default: ;
+    endcase
+    return banks;
+  endfunction
+
+  function automatic bit open_before(int bank, longint t);
+    return (bank_change[bank] == t) ? bank_open_prev[bank] : bank_open[bank];
+  endfunction
+
+  function automatic void set_open(int bank, bit state, longint t);
+    if (bank_change[bank] != t) bank_open_prev[bank] = bank_open[bank];
+    bank_change[bank] = t;
+    bank_open[bank]   = state;
+  endfunction
+
+  function automatic bit [31:0] open_map();
+    bit [31:0] map;
+    for (int b = 0; b < 32; b++) map[b] = bank_open[b];
+    return map;
+  endfunction
+
+  // ==========================================================================
+  // Row commands
+  // ==========================================================================
+  // Returns 1 when executed. The expected lane A operation is returned for
+  // the scoreboard, whose op is 7 when none is expected.
+  function automatic bit row_cmd(input longint t, input bit [2:0] op, input bit [2:0] bg, input bit [1:0] ba,
+                                 input bit [16:0] row, output bit [2:0] lane_op, output bit [4:0] lane_bank,
+                                 output bit [17:0] lane_prow, output string note);
+    int        bank;
+    bit [31:0] covered;
+    bit        busy;
+    bit        any_open;
+    string     broken;
+
+    bank      = bank_of(bg, ba);
+    lane_op   = 3'd7;
+    lane_bank = 5'(bank);
+    lane_prow = '0;
+    note      = "";
+
+    if (op == 3'd7) return 0;
+    if (in_reset || t < accept_from) return 0;
+    if (!init_done) begin
+      violation(t, UOD_VIOL_INIT, 5'(bank), 1);
+      note = "init";
+      return 0;
+    end
+
+    case (op)
+      UOD_ROP_ACT: begin
+        if (in_slot(bank, t)) begin
+          violation(t, UOD_VIOL_SLOT, 5'(bank), 1);
+          note = "slot";
+          return 0;
+        end
+        if (bank_open[bank]) begin
+          violation(t, UOD_VIOL_STATE, 5'(bank), 1);
+          note = "state";
+          return 0;
+        end
+        broken = row_spacing(t, op, bank);
+        if (broken != "") begin
+          violation(t, UOD_VIOL_SPACING, 5'(bank), 1);
+          note = {"spacing ", broken};
+        end
+        set_open(bank, 1, t);
+        bank_lrow[bank] = row;
+        bank_prow[bank] = map_row(5'(bank), row);
+        last_act[bank]  = t;
+        act_history.push_back(t);
+        while (act_history.size() > 8) void'(act_history.pop_front());
+        lane_op   = UOD_AOP_ACT;
+        lane_prow = bank_prow[bank];
+        if (tb_top.u_alert.host_act(t, 5'(bank), bank_prow[bank])) begin
+          violation(t, UOD_VIOL_BACKOFF, 5'(bank), 1);
+          note = {note, " back-off"};
+        end
+        return 1;
+      end
+
+      UOD_ROP_PRE: begin
+        if (in_slot(bank, t)) begin
+          violation(t, UOD_VIOL_SLOT, 5'(bank), 1);
+          note = "slot";
+          return 0;
+        end
+        if (!bank_open[bank]) begin
+          note = "closed";
+          return 0;
+        end
+        broken = row_spacing(t, op, bank);
+        if (broken != "") begin
+          violation(t, UOD_VIOL_SPACING, 5'(bank), 1);
+          note = {"spacing ", broken};
+        end
+        set_open(bank, 0, t);
+        last_pre[bank] = t;
+        lane_op        = UOD_AOP_PRE;
+        return 1;
+      end
+
+      UOD_ROP_PREA: begin
+        busy = 0;
+        for (int b = 0; b < 32; b++) if (in_slot(b, t)) busy = 1;
+        if (busy) begin
+          violation(t, UOD_VIOL_SLOT, 5'(bank), 1);
+          note = "slot";
+          return 0;
+        end
+        broken = "";
+        for (int b = 0; b < 32; b++)
+          if (bank_open[b]) broken = {broken, row_spacing(t, UOD_ROP_PRE, b)};
+        if (broken != "") begin
+          violation(t, UOD_VIOL_SPACING, 5'(bank), 1);
+          note = {"spacing ", broken};
+        end
+        any_open = 0;
+        for (int b = 0; b < 32; b++) begin
+          if (bank_open[b]) any_open = 1;
+          if (bank_open[b]) set_open(b, 0, t);
+          last_pre[b] = t;
+        end
+        lane_op = any_open ? UOD_AOP_PREA : 3'd6;
+        return 1;
+      end
+
+      UOD_ROP_REFAB, UOD_ROP_REFSB, UOD_ROP_RFM, UOD_ROP_ECSM: begin
+        covered  = slot_banks(op, bg, ba);
+        busy     = 0;
+        any_open = 0;
+        for (int b = 0; b < 32; b++) begin
+          if (!covered[b]) continue;
+          if (in_slot(b, t)) busy = 1;
+          if (bank_open[b]) any_open = 1;
+        end
+        if (op == UOD_ROP_REFAB || op == UOD_ROP_ECSM)
+          for (int b = 0; b < 32; b++) if (in_slot(b, t)) busy = 1;
+        if (busy) begin
+          violation(t, UOD_VIOL_SLOT, 5'(bank), 1);
+          note = "slot";
+          return 0;
+        end
+        if (any_open) begin
+          violation(t, UOD_VIOL_STATE, 5'(bank), 1);
+          note = "state";
+          return 0;
+        end
+        broken = "";
+        for (int b = 0; b < 32; b++)
+          if (covered[b]) broken = {broken, check_gap(t, last_pre[b], UOD_REG_T_RP, UOD_TRP_MIN, "tRP")};
+        if (broken != "") begin
+          violation(t, UOD_VIOL_SPACING, 5'(bank), 1);
+          note = {"spacing ", broken};
+        end
+        for (int b = 0; b < 32; b++)
+          if (covered[b]) begin
+            slot_start[b] = t;
+            slot_end[b]   = t + slot_length(op);
+          end
+        return 1;
+      end
+
+      default: return 0;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Column commands
+  // ==========================================================================
+  bit [127:0] exp_data;
+  bit         exp_corr;
+  bit         exp_ue;
+
+  function automatic bit col_cmd(input longint t, input bit [1:0] op, input bit [2:0] bg, input bit [1:0] ba,
+                                 input bit [5:0] col, input bit [127:0] data, input bit [15:0] mask,
+                                 output string note);
+    int         bank;
+    bit [28:0]  key;
+    bit [135:0] old_word;
+    bit [135:0] new_word;
+    bit [127:0] old_data;
+    bit [127:0] merged;
+    bit         corr;
+    bit         ue;
+    bit         bypass;
+    string      broken;
+
+    bank   = bank_of(bg, ba);
+    note   = "";
+    bypass = value[UOD_REG_ECC_CTL][UOD_ECC_CTL_BYPASS];
+    if (op == 2'd3) return 0;
+    if (in_reset || t < accept_from) return 0;
+
+    if (in_slot(bank, t)) begin
+      violation(t, UOD_VIOL_SLOT, 5'(bank), 0);
+      note = "slot";
+      return 0;
+    end
+    if (!open_before(bank, t)) begin
+      violation(t, UOD_VIOL_STATE, 5'(bank), 0);
+      note = "state";
+      return 0;
+    end
+    broken = col_spacing(t, op, bank);
+    if (broken != "") begin
+      violation(t, UOD_VIOL_SPACING, 5'(bank), 0);
+      note = {"spacing ", broken};
+    end
+
+    key = cell_key(5'(bank), bank_prow[bank], col);
+
+    if (op == UOD_COP_RD) begin
+      old_word = mem_seen_by_read(key, t);
+      decode(old_word, bypass, exp_data, exp_corr, exp_ue);
+      last_rd[bank] = t;
+      reads_predicted++;
+      value[UOD_REG_ECC_SYN]    = syndrome(old_word);
+      value[UOD_REG_ECC_LCHK]   = old_word[135:128];
+      value[UOD_REG_ECC_LFLAGS] = {exp_ue, exp_corr};
+      capture_cycle             = t;
+      return 1;
+    end
+
+    if (op == UOD_COP_WR) begin
+      new_word = encode(data);
+    end else begin
+      old_word = mem_get(key);
+      decode(old_word, bypass, old_data, corr, ue);
+      for (int i = 0; i < UOD_MASK_W; i++)
+        merged[8*i +: 8] = mask[i] ? old_data[8*i +: 8] : data[8*i +: 8];
+      new_word = encode(merged);
+      if (ue && mask != 0) new_word[135:128] = new_word[135:128] ^ UOD_POISON_SYN;
+    end
+
+    if (value[UOD_REG_ECC_CTL][UOD_ECC_CTL_CHK_OVR]) new_word[135:128] = value[UOD_REG_ECC_CHK][7:0];
+    if (value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_ARM]) begin
+      if (value[UOD_REG_ECC_POS0][7:0] < UOD_CW_W) new_word[value[UOD_REG_ECC_POS0][7:0]] ^= 1'b1;
+      if (value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_TWO] && value[UOD_REG_ECC_POS1][7:0] < UOD_CW_W)
+        new_word[value[UOD_REG_ECC_POS1][7:0]] ^= 1'b1;
+      value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_ARM] = 1'b0;
+    end
+
+    mem_write(key, new_word, t);
+    last_wr[bank] = t;
+    writes_predicted++;
+    return 1;
+  endfunction
+
+  // ==========================================================================
+  // Register port
+  // ==========================================================================
+  // Dynamic values that only the block knows are left out of the compare by
+  // a zero care mask. Tests that can predict them check them directly.
+  function automatic void dynamic_value(input int base, input longint t, output bit [31:0] v,
+                                        output bit [31:0] care);
+    v    = reg_value(base);
+    care = '1;
+    case (base)
+      UOD_REG_STATUS: begin
+        v    = {30'd0, tb_top.alert, init_done};
+        care = init_unknown ? 32'h2 : 32'h3;
+      end
+      UOD_REG_OPEN0: begin
+        v    = open_map();
+        care = '1;
+        for (int b = 0; b < 32; b++) if (in_slot(b, t)) care[b] = 1'b0;
+      end
+      // The specification gives no latency from a command to its flag, so
+      // the flags are not compared for a few cycles after a violation.
+      UOD_REG_VIOL: begin
+        v    = {26'd0, viol};
+        care = (t - last_violation < VIOL_SETTLE) ? '0 : {26'd0, viol_care};
+      end
+      UOD_REG_VIOL_FCLASS: begin
+        v    = {24'd0, viol_fclass};
+        care = (viol_care == 6'h3F && t - last_violation >= VIOL_SETTLE) ? '1 : '0;
+      end
+      UOD_REG_VIOL_FBANK: begin
+        v    = {27'd0, viol_fbank};
+        care = (viol_care == 6'h3F && t - last_violation >= VIOL_SETTLE) ? '1 : '0;
+      end
+      UOD_REG_RPR_STAT: begin
+        v    = {29'd0, init_done, value[base][UOD_RPR_STAT_ERR], hard_busy};
+        care = init_done ? 32'h7 : 32'h3;
+      end
+      UOD_REG_RPR_SOFT: v = {28'd0, soft_map(5'(value[UOD_REG_RPR_BANK]))};
+      UOD_REG_RPR_HARD: v = {24'd0, hard_map(5'(value[UOD_REG_RPR_BANK]))};
+      UOD_REG_ECS_POS: begin
+        v    = value[base];
+        care = ecs_pos_known ? '1 : '0;
+      end
+      default: care = '0;
+    endcase
+  endfunction
+
+  // Expected read data of one register byte and its care mask
+  function automatic void reg_read(input bit [7:0] addr, input longint t, output bit [7:0] data,
+                                   output bit [7:0] care);
+    int        base;
+    int        index;
+    bit [31:0] v;
+    bit [31:0] c;
+
+    base  = base_of[addr];
+    index = addr - base;
+    data  = '0;
+    care  = '1;
+    case (kind_of[addr])
+      KIND_NONE, KIND_WO: ;
+      KIND_RW: begin
+        if (dynamic[base]) begin
+          dynamic_value(base, t, v, c);
+          data = v[8*index +: 8] & mask_of[base][8*index +: 8];
+          care = c[8*index +: 8];
+        end else begin
+          data = reg_value(base) >> (8 * index);
+        end
+      end
+      KIND_RO, KIND_W1C, KIND_MIXED: begin
+        if (dynamic[base]) dynamic_value(base, t, v, c);
+        else begin
+          v = reg_value(base);
+          c = '1;
+        end
+        if (base == UOD_REG_ECC_SYN || base == UOD_REG_ECC_LCHK || base == UOD_REG_ECC_LFLAGS)
+          if (t - capture_cycle < 8) c = '0;
+        if (bytes_of[addr] > 1 && kind_of[addr] == KIND_RO) begin
+          if (index == 0) begin
+            latch[base]      = v & mask_of[base];
+            latch_care[base] = c;
+          end
+          data = latch[base][8*index +: 8];
+          care = latch_care[base][8*index +: 8];
+        end else begin
+          data = v[8*index +: 8] & mask_of[base][8*index +: 8];
+          care = c[8*index +: 8];
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Returns the base of a multi-byte register whose commit this write made
+  function automatic void reg_write(input bit [7:0] addr, input bit [7:0] data, input longint t);
+    int base;
+    int index;
+    base  = base_of[addr];
+    index = addr - base;
+    if (in_reset || t < accept_from) return;
+    case (kind_of[addr])
+      KIND_RW: begin
+        staged[base][8*index +: 8] = data;
+        if (index == bytes_of[addr] - 1) begin
+          value[base] = staged[base] & mask_of[base];
+          committed(base, t);
+        end
+      end
+      KIND_W1C: begin
+        if (base == UOD_REG_VIOL) viol = viol & ~data[5:0];
+        else value[base] = value[base] & ~32'(data);
+      end
+      KIND_MIXED: begin
+        if (base == UOD_REG_RPR_STAT && data[UOD_RPR_STAT_ERR]) value[base][UOD_RPR_STAT_ERR] = 1'b0;
+      end
+      KIND_WO: command(base, data, t);
+      default: ;
+    endcase
+  endfunction
+
+  // Side effects of a committed register, filled as features are modelled
+  function automatic void committed(int base, longint t);
+    case (base)
+      UOD_REG_SPPR_ROW: soft_repair(5'(value[UOD_REG_RPR_BANK]), 17'(value[base]));
+      UOD_REG_HPPR_ROW: hard_repair(5'(value[UOD_REG_RPR_BANK]), 17'(value[base]));
+      UOD_REG_ECS_POS:  ecs_pos_known = (value[UOD_REG_ECS_CTL][1:0] == UOD_ECS_OFF);
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void command(int base, bit [7:0] data, longint t);
+    case (base)
+      UOD_REG_RPR_CMD:
+        if (data[UOD_RPR_CMD_SOFT_CLR])
+          for (int j = 0; j < UOD_NUM_SOFT; j++) soft_valid[value[UOD_REG_RPR_BANK][4:0]][j] = 0;
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void soft_repair(bit [4:0] bank, bit [16:0] row);
+    for (int j = 0; j < UOD_NUM_SOFT; j++)
+      if (!soft_valid[bank][j]) begin
+        soft_valid[bank][j] = 1;
+        soft_row[bank][j]   = row;
+        return;
+      end
+    value[UOD_REG_RPR_STAT][UOD_RPR_STAT_ERR] = 1'b1;
+  endfunction
+
+  // A hard repair becomes live when the fuse model acknowledges it
+  function automatic void hard_repair(bit [4:0] bank, bit [16:0] row);
+    int entry;
+    entry = -1;
+    for (int e = UOD_NUM_HARD - 1; e >= 0; e--) if (!hard_valid[bank][e]) entry = e;
+    if (entry < 0 || hard_busy || !init_done) begin
+      value[UOD_REG_RPR_STAT][UOD_RPR_STAT_ERR] = 1'b1;
+      return;
+    end
+    hard_busy  = 1;
+    hard_bank  = bank;
+    hard_entry = entry;
+    hard_rrow  = row;
+  endfunction
+
+  function automatic void hard_acknowledged(bit [4:0] bank, bit [2:0] entry, bit [16:0] row);
+    if (!hard_busy) fail("fuse program acknowledged with no hard repair pending");
+    else if (bank != hard_bank || entry != hard_entry || row != hard_rrow)
+      fail($sformatf("fuse program of bank %0d entry %0d row %h, expected bank %0d entry %0d row %h",
+                     bank, entry, row, hard_bank, hard_entry, hard_rrow));
+    hard_valid[bank][entry] = 1;
+    hard_row[bank][entry]   = row;
+    hard_busy               = 0;
+  endfunction
+
+  function automatic bit [3:0] soft_map(bit [4:0] bank);
+    for (int j = 0; j < UOD_NUM_SOFT; j++) soft_map[j] = soft_valid[bank][j];
+  endfunction
+
+  function automatic bit [7:0] hard_map(bit [4:0] bank);
+    for (int e = 0; e < UOD_NUM_HARD; e++) hard_map[e] = hard_valid[bank][e];
+  endfunction
+
+endmodule

@@ -1,0 +1,351 @@
+// ============================================================================
+// uod_tests_traffic.sv : random traffic and violation classes
+// ============================================================================
+
+  // --------------------------------------------------------------------------
+  // Random legal traffic on every bank, checked against the model
+  // --------------------------------------------------------------------------
+  task automatic test_random_traffic();
+    bit        row_done;
+    int        row_ops;
+    bit [31:0] closing;
+    bit [7:0] data;
+
+    start_block(6);
+    u_host.regw(UOD_REG_T_RCD, 8'(3 + $urandom % 6));
+    u_host.regw(UOD_REG_T_CCD_L, 8'(1 + $urandom % 3));
+    u_host.regw(UOD_REG_T_CCD_L_WR, 8'(1 + $urandom % 4));
+    u_host.regw(UOD_REG_T_CCD_M, 8'(1 + $urandom % 4));
+    u_host.regw(UOD_REG_T_WTR_L, 8'(5 + $urandom % 5));
+    u_host.regw(UOD_REG_T_WTR_S, 8'(1 + $urandom % 4));
+    u_host.regw(UOD_REG_T_RTW, 8'(1 + $urandom % 4));
+    u_host.regw(UOD_REG_T_WR, 8'(3 + $urandom % 12));
+    u_host.regw(UOD_REG_T_RTP, 8'(1 + $urandom % 3));
+    u_host.regw(UOD_REG_T_FAW, 8'(1 + $urandom % 6));
+    u_host.skip_closed = 1;
+    if ($test$plusargs("UOD_VERBOSE")) u_host.quiet = 0;
+    row_done = 0;
+    row_ops  = 0;
+    closing  = '0;
+
+    fork
+      begin
+        while (row_ops < 3000) begin
+          int        choice;
+          int        bank;
+          int        open_count;
+          bit [31:0] open_banks;
+          choice     = $urandom % 100;
+          open_banks = u_ref.open_map();
+          open_count = $countones(open_banks);
+          bank       = $urandom % 32;
+          // Banks about to close take no new column command, so that the
+          // column stream cannot hold off a PRE for ever
+          if (choice < 2) begin
+            closing = '1;
+            u_host.prea();
+          end else if (choice < 4) begin
+            closing = '1;
+            if (open_count != 0) u_host.prea();
+            u_host.ref_ab();
+          end else if (choice < 6) begin
+            bit [1:0] ba;
+            ba = 2'($urandom);
+            for (int g = 0; g < 8; g++) closing[g * 4 + ba] = 1'b1;
+            for (int g = 0; g < 8; g++) if (u_ref.bank_open[g * 4 + ba]) u_host.pre(3'(g), ba);
+            u_host.ref_sb(ba);
+          end else if (open_count < 12 || choice < 55) begin
+            if (!u_ref.bank_open[bank]) u_host.act(3'(bank / 4), 2'(bank % 4), 17'($urandom % 1024));
+          end else begin
+            closing[bank] = 1'b1;
+            if (u_ref.bank_open[bank]) u_host.pre(3'(bank / 4), 2'(bank % 4));
+          end
+          closing = '0;
+          row_ops++;
+          if (row_ops % 500 == 0)
+            $display("tb: cycle %0d, %0d row and %0d column commands", cycle, u_host.row_cmds, u_host.col_cmds);
+        end
+        row_done = 1;
+      end
+      begin
+        while (!row_done) begin
+          int        bank;
+          int        choice;
+          bit [31:0] open_banks;
+          open_banks = u_ref.open_map() & ~closing;
+          if (open_banks == 0) begin
+            @(posedge clk);
+            #0.2ns;
+            continue;
+          end
+          do bank = $urandom % 32; while (!open_banks[bank]);
+          choice = $urandom % 10;
+          if (choice < 4) u_host.rd(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8));
+          else if (choice < 7) u_host.wr(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8), random_data());
+          else u_host.wrm(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8), random_data(), 16'($urandom));
+        end
+      end
+    join
+    u_host.skip_closed = 0;
+    u_host.drain();
+    u_host.regr(UOD_REG_VIOL, data);
+    if (u_ref.viol[4:0] != 0) check_fail($sformatf("the model saw violations in legal traffic: %b", u_ref.viol));
+    $display("tb: %0d row commands, %0d column commands", u_host.row_cmds, u_host.col_cmds);
+    u_host.prea();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Violation classes
+  // --------------------------------------------------------------------------
+  // Issue the later command of a spacing rule one cycle early
+  task automatic spacing_case(string name, int rule_reg, int minimum);
+    bit [7:0] data;
+    if (u_ref.viol[UOD_VIOL_SPACING] == 0) check_fail($sformatf("%s one cycle early did not make a spacing violation in the model", name));
+    if (!u_host.last_executed) check_fail($sformatf("%s one cycle early was not executed", name));
+    repeat (8) @(posedge clk);
+    #0.2ns;
+    u_host.regr(UOD_REG_VIOL, data);
+    if (data[4:0] != 5'h01) check_fail($sformatf("%s: VIOL %h, expected 01", name, data));
+    u_host.regr(UOD_REG_VIOL_FCLASS, data);
+    u_host.regr(UOD_REG_VIOL_FBANK, data);
+    u_host.drain();
+    clear_viol();
+    $display("tb: spacing case %s checked", name);
+  endtask
+
+  task automatic early_row(bit [2:0] op, int bank, bit [16:0] row, longint earlier, int gap);
+    goto_cycle(earlier + gap);
+    u_host.inject = 1;
+    u_host.row_issue(op, 3'(bank / 4), 2'(bank % 4), row);
+    u_host.inject = 0;
+  endtask
+
+  task automatic early_col(bit [1:0] op, int bank, bit [5:0] col, longint earlier, int gap);
+    goto_cycle(earlier + gap);
+    u_host.inject = 1;
+    u_host.col_issue(op, 3'(bank / 4), 2'(bank % 4), col, random_data(), 16'($urandom), 1'b1);
+    u_host.inject = 0;
+  endtask
+
+  task automatic settle();
+    repeat (40) @(posedge clk);
+    #0.2ns;
+  endtask
+
+  task automatic test_violations();
+    localparam int X = 0;
+    localparam int Y = 1;
+    localparam int Z = 4;
+    longint   t0;
+    bit [7:0] data;
+
+    start_block(6);
+    u_array.lane_a_timing = 0;
+    u_host.regw(UOD_REG_T_RC, 8'd30);
+    u_host.regw(UOD_REG_T_RRD_S, 8'd3);
+    u_host.regw(UOD_REG_T_CCD_S, 8'd3);
+    u_host.regw(UOD_REG_T_FAW, 8'd10);
+
+    // Row spacing
+    u_host.act(3'd0, 2'd0, 17'd1);
+    early_col(UOD_COP_RD, X, 6'd0, u_host.last_cycle, 6);
+    spacing_case("tRCD", UOD_REG_T_RCD, 7);
+    u_host.prea();
+    settle();
+    u_host.act(3'd0, 2'd0, 17'd1);
+    early_row(UOD_ROP_PRE, X, 17'd0, u_host.last_cycle, 12);
+    spacing_case("tRAS", UOD_REG_T_RAS, 13);
+    settle();
+    u_host.act(3'd0, 2'd0, 17'd2);
+    settle();
+    u_host.pre(3'd0, 2'd0);
+    early_row(UOD_ROP_ACT, X, 17'd3, u_host.last_cycle, 6);
+    spacing_case("tRP", UOD_REG_T_RP, 7);
+    settle();
+    u_host.pre(3'd0, 2'd0);
+    settle();
+    u_host.act(3'd0, 2'd0, 17'd4);
+    t0 = u_host.last_cycle;
+    goto_cycle(t0 + 13);
+    u_host.pre(3'd0, 2'd0);
+    early_row(UOD_ROP_ACT, X, 17'd5, t0, 29);
+    spacing_case("tRC", UOD_REG_T_RC, 30);
+    u_host.prea();
+    settle();
+    u_host.act(3'd0, 2'd0, 17'd6);
+    early_row(UOD_ROP_ACT, Z, 17'd6, u_host.last_cycle, 2);
+    spacing_case("tRRD_S", UOD_REG_T_RRD_S, 3);
+    u_host.prea();
+    settle();
+    u_host.act(3'd0, 2'd0, 17'd6);
+    early_row(UOD_ROP_ACT, Y, 17'd6, u_host.last_cycle, 1);
+    spacing_case("tRRD_L", UOD_REG_T_RRD_L, 2);
+    u_host.prea();
+    settle();
+    u_host.regw(UOD_REG_T_RRD_S, 8'd1);
+    t0 = cycle + 2;
+    for (int g = 0; g < 4; g++) early_row(UOD_ROP_ACT, 4 * g, 17'd7, t0, g);
+    if (u_ref.viol != 0) check_fail("four ACTs one cycle apart broke a minimum in the model");
+    early_row(UOD_ROP_ACT, 16, 17'd7, t0, 9);
+    spacing_case("tFAW", UOD_REG_T_FAW, 10);
+    u_host.prea();
+    settle();
+
+    // Column spacing, banks X, Y and Z open
+    u_host.act(3'd0, 2'd0, 17'd8);
+    u_host.act(3'd0, 2'd1, 17'd8);
+    u_host.act(3'd1, 2'd0, 17'd8);
+    settle();
+    u_host.rd(3'd0, 2'd0, 6'd0);
+    early_col(UOD_COP_RD, Z, 6'd0, u_host.last_cycle, 2);
+    spacing_case("tCCD_S", UOD_REG_T_CCD_S, 3);
+    u_host.rd(3'd0, 2'd0, 6'd0);
+    early_col(UOD_COP_RD, Y, 6'd0, u_host.last_cycle, 1);
+    spacing_case("tCCD_L", UOD_REG_T_CCD_L, 2);
+    u_host.wr(3'd0, 2'd0, 6'd1, random_data());
+    early_col(UOD_COP_WR, Y, 6'd1, u_host.last_cycle, 3);
+    spacing_case("tCCD_L_WR", UOD_REG_T_CCD_L_WR, 4);
+    u_host.wr(3'd0, 2'd0, 6'd2, random_data());
+    early_col(UOD_COP_WRM, Y, 6'd2, u_host.last_cycle, 3);
+    spacing_case("tCCD_M", UOD_REG_T_CCD_M, 4);
+    u_host.wr(3'd0, 2'd0, 6'd3, random_data());
+    early_col(UOD_COP_RD, Z, 6'd3, u_host.last_cycle, 3);
+    spacing_case("tWTR_S", UOD_REG_T_WTR_S, 4);
+    u_host.wr(3'd0, 2'd0, 6'd4, random_data());
+    early_col(UOD_COP_RD, Y, 6'd4, u_host.last_cycle, 8);
+    spacing_case("tWTR_L", UOD_REG_T_WTR_L, 9);
+    u_host.rd(3'd0, 2'd0, 6'd5);
+    early_col(UOD_COP_WR, Y, 6'd5, u_host.last_cycle, 3);
+    spacing_case("tRTW", UOD_REG_T_RTW, 4);
+    u_host.wr(3'd0, 2'd0, 6'd6, random_data());
+    early_row(UOD_ROP_PRE, X, 17'd0, u_host.last_cycle, 13);
+    spacing_case("tWR", UOD_REG_T_WR, 14);
+    settle();
+    u_host.act(3'd0, 2'd0, 17'd9);
+    settle();
+    u_host.rd(3'd0, 2'd0, 6'd7);
+    early_row(UOD_ROP_PRE, X, 17'd0, u_host.last_cycle, 2);
+    spacing_case("tRTP", UOD_REG_T_RTP, 3);
+
+    // A read soon after a write to the same codeword sees the old data
+    u_host.wr(3'd0, 2'd1, 6'd9, random_data());
+    settle();
+    u_host.wr(3'd0, 2'd1, 6'd9, random_data());
+    early_col(UOD_COP_RD, Y, 6'd9, u_host.last_cycle, 4);
+    spacing_case("tWTR_L, read before the write lands", UOD_REG_T_WTR_L, 9);
+    u_host.prea();
+    settle();
+
+    // State: dropped commands
+    u_host.inject = 1;
+    u_host.rd(3'd2, 2'd2, 6'd0);
+    if (u_host.last_executed) check_fail("RD to a closed bank executed in the model");
+    check_viol(6'h02, "RD to a closed bank");
+    u_host.regr(UOD_REG_VIOL_FCLASS, data);
+    if (data != 8'h81) check_fail($sformatf("VIOL_FCLASS %h after a state violation, expected 81", data));
+    u_host.regr(UOD_REG_VIOL_FBANK, data);
+    if (data != 8'd10) check_fail($sformatf("VIOL_FBANK %h, expected 0a", data));
+    clear_viol();
+    u_host.inject = 0;
+    u_host.act(3'd2, 2'd2, 17'd10);
+    settle();
+    u_host.inject = 1;
+    u_host.act(3'd2, 2'd2, 17'd11);
+    check_viol(6'h02, "ACT to an open bank");
+    clear_viol();
+    u_host.ref_ab();
+    check_viol(6'h02, "REFAB with a bank open");
+    clear_viol();
+    u_host.ecs_manual();
+    check_viol(6'h02, "ECSM with a bank open");
+    clear_viol();
+    u_host.ref_sb(2'd2);
+    check_viol(6'h02, "REFSB with a covered bank open");
+    clear_viol();
+    u_host.rfm(3'd2, 2'd2);
+    check_viol(6'h02, "RFM to an open bank");
+    clear_viol();
+    u_host.pre(3'd3, 2'd3);
+    check_viol(6'h00, "PRE to a closed bank");
+    u_host.inject = 0;
+    u_host.prea();
+    settle();
+
+    // Slot: commands inside are dropped, the first cycle after is taken
+    u_host.ref_ab();
+    t0 = u_host.last_cycle;
+    early_row(UOD_ROP_ACT, 3, 17'd12, t0, 50);
+    if (u_host.last_executed) check_fail("ACT inside a REFAB slot executed in the model");
+    check_viol(6'h04, "ACT inside a REFAB slot");
+    clear_viol();
+    early_row(UOD_ROP_PREA, 0, 17'd0, t0, 100);
+    check_viol(6'h04, "PREA inside a REFAB slot");
+    clear_viol();
+    early_row(UOD_ROP_ACT, 3, 17'd12, t0, UOD_TRFCAB_RST);
+    if (!u_host.last_executed) check_fail("ACT in the first cycle after the slot not executed in the model");
+    check_viol(6'h00, "ACT in the first cycle after a REFAB slot");
+    settle();
+    u_host.pre(3'd0, 2'd3);
+    settle();
+    u_host.rfm(3'd4, 2'd1);
+    t0 = u_host.last_cycle;
+    early_row(UOD_ROP_ACT, 17, 17'd13, t0, 30);
+    early_row(UOD_ROP_ACT, 18, 17'd13, t0, 31);
+    if (!u_host.last_executed) check_fail("ACT to another bank during an RFM slot not executed in the model");
+    check_viol(6'h04, "ACT inside an RFM slot");
+    clear_viol();
+    early_row(UOD_ROP_ACT, 17, 17'd13, t0, UOD_TRFM_RST);
+    check_viol(6'h00, "ACT in the first cycle after an RFM slot");
+    settle();
+    u_host.prea();
+    settle();
+
+    // Same cycle: the column command sees the bank before the row command
+    t0 = cycle + 2;
+    fork
+      early_row(UOD_ROP_ACT, 20, 17'd14, t0, 0);
+      early_col(UOD_COP_RD, 20, 6'd0, t0, 0);
+    join
+    check_viol(6'h02, "ACT and RD to a closed bank in one cycle");
+    clear_viol();
+    settle();
+    t0 = cycle + 2;
+    fork
+      early_row(UOD_ROP_PRE, 20, 17'd0, t0, 0);
+      early_col(UOD_COP_RD, 20, 6'd1, t0, 0);
+    join
+    // Whether the RD counts as earlier than the PRE of its own cycle for tRTP
+    // is not specified, so only the execution of both is checked here
+    if (!u_host.last_executed) check_fail("PRE and RD to an open bank in one cycle: RD not executed in the model");
+    settle();
+    clear_viol();
+    settle();
+
+    // First violation: lowest class, row lane before column lane
+    u_host.act(3'd5, 2'd0, 17'd15);
+    t0 = u_host.last_cycle;
+    fork
+      early_row(UOD_ROP_PRE, 20, 17'd0, t0, 3);
+      early_col(UOD_COP_RD, 21, 6'd0, t0, 3);
+    join
+    u_host.regr(UOD_REG_VIOL, data);
+    u_host.regr(UOD_REG_VIOL_FCLASS, data);
+    if (data != 8'h80) check_fail($sformatf("VIOL_FCLASS %h with spacing and state in one cycle, expected 80", data));
+    u_host.regr(UOD_REG_VIOL_FBANK, data);
+    if (data != 8'd20) check_fail($sformatf("VIOL_FBANK %h, expected the row lane's bank 20", data));
+    clear_viol();
+    settle();
+
+    // Refresh: no REF for more than six intervals at the floor. The model
+    // does not know the timer's phase, so VIOL bit 5 is checked here alone.
+    u_ref.viol_care[UOD_VIOL_REFRESH] = 1'b0;
+    u_host.regw(UOD_REG_T_REFI, 8'd200);
+    u_host.regw(UOD_REG_T_REFI + 1, 8'd0);
+    repeat (12 * 200 + 50) @(posedge clk);
+    u_host.regr(UOD_REG_VIOL, data);
+    if (!data[UOD_VIOL_REFRESH]) check_fail("no refresh violation after seven intervals without REF");
+    u_host.regw(UOD_REG_T_REFI, 8'h18);
+    u_host.regw(UOD_REG_T_REFI + 1, 8'h06);
+    clear_viol();
+    u_host.prea();
+  endtask
