@@ -274,6 +274,15 @@
     return bad;
   endfunction
 
+  // Codewords of spare rows that ECS has read, so a repair test can tell that
+  // the pass really moved onto a spare
+  function automatic int ecs_spare_reads();
+    int count;
+    count = 0;
+    foreach (ecs_last[place]) if (place[23]) count++;
+    return count;
+  endfunction
+
   function automatic bit ecs_was_read(bit [27:0] key);
     foreach (ecs_order[i]) if (ecs_order[i] == key) return 1;
     return 0;
@@ -794,6 +803,7 @@
     $display("tb: pass in %0d slots, %0d rows split across slots, %0d mitigations in the ECS bank, %0d repairs",
              slots, split_rows, mitigations, repaired);
     if (split_rows == 0) check_fail("no row was split across slots, the slot-end case was not exercised");
+    if (ecs_spare_reads() == 0) check_fail("ECS read no spare row, the repair case was not exercised");
     void'(ecs_check_visits(ecs_key(0, 0, 0), ecs_key(ROWS - 1, 31, 63), "pass with preemption and repair"));
     expected = ecs_observed(1);
     ecs_check_snapshot(expected, 1, "pass with preemption and repair");

@@ -449,7 +449,8 @@
   endtask
 
   // --------------------------------------------------------------------------
-  // Hard and soft repairs during an automatic ECS pass
+  // Hard and soft repairs during an automatic ECS pass, one hard program
+  // overlapping a slot and one finished between slots
   // --------------------------------------------------------------------------
   task automatic test_repair_during_ecs();
     localparam int K    = 1;
@@ -489,7 +490,12 @@
         $display("tb: hard repair of bank %0d row %0d during the slot, ECS at column %0d", position[10:6],
                  position[27:11], position[5:0]);
         repairs++;
-      end else if (repairs == 1 && slots > 20 && position[5:0] != 0) begin
+      end else if (repairs == 1 && slots > 14 && position[5:0] != 0) begin
+        hard_repair(position[10:6], position[27:11]);
+        $display("tb: hard repair of bank %0d row %0d between slots, ECS at column %0d", position[10:6],
+                 position[27:11], position[5:0]);
+        repairs++;
+      end else if (repairs == 2 && slots > 20 && position[5:0] != 0) begin
         soft_repair(position[10:6], position[27:11]);
         plant_corrected(position[10:6], position[27:11], 63);
         $display("tb: soft repair of bank %0d row %0d, ECS at column %0d", position[10:6], position[27:11],
@@ -507,7 +513,9 @@
       ecs_read_passes(passes);
     end
     if (passes != 1) check_fail($sformatf("no ECS pass end after %0d REFAB slots", slots));
-    if (repairs != 2) check_fail($sformatf("%0d repairs made during the pass, expected 2", repairs));
+    if (repairs != 3) check_fail($sformatf("%0d repairs made during the pass, expected 3", repairs));
+    $display("tb: ECS read %0d codewords of spare rows", ecs_spare_reads());
+    if (ecs_spare_reads() < 2) check_fail("ECS read fewer than two spare codewords, the repair cases were not exercised");
     void'(ecs_check_visits(ecs_key(0, 0, 0), ecs_key(ROWS - 1, 31, 63), "pass with repairs"));
     expected = ecs_observed(1);
     ecs_check_snapshot(expected, 1, "pass with repairs");
