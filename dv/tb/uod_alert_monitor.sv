@@ -32,6 +32,8 @@ module uod_alert_monitor (
   longint act_cycle;
   bit [4:0] act_bank;
   int     backoff_acts [32];
+  longint count_episode [32];
+  longint last_low;
   int     rises;
   int     max_latency;
   int     max_backoff;
@@ -53,7 +55,11 @@ module uod_alert_monitor (
     max_backoff   = 0;
     errors        = 0;
     alert_q       = 0;
-    for (int b = 0; b < 32; b++) backoff_acts[b] = 0;
+    last_low      = 0;
+    for (int b = 0; b < 32; b++) begin
+      backoff_acts[b]  = 0;
+      count_episode[b] = -1;
+    end
   end
 
   function automatic void fail(string text);
@@ -61,11 +67,21 @@ module uod_alert_monitor (
     $error("alert: cycle %0d: %s", cycle, text);
   endfunction
 
+  // Back-off counts belong to the episode that started in the cycle after
+  // the alert was last seen low. The host driver reads the same counts, so
+  // that it and this monitor agree on the window to the cycle.
+  function automatic int backoff_count(bit [4:0] bank);
+    if (alert !== 1'b1) return 0;
+    if (count_episode[bank] != last_low + 1) return 0;
+    return backoff_acts[bank];
+  endfunction
+
   // A host ACT in cycle t, called at issue. Returns 1 when the ACT is beyond
   // the back-off limit of its bank.
   function automatic bit host_act(longint t, bit [4:0] bank, bit [17:0] prow);
     if (alert !== 1'b1) return 0;
-    backoff_acts[bank]++;
+    backoff_acts[bank]  = backoff_count(bank) + 1;
+    count_episode[bank] = last_low + 1;
     if (backoff_acts[bank] > max_backoff) max_backoff = backoff_acts[bank];
     return backoff_acts[bank] > backoff_limit;
   endfunction
@@ -88,6 +104,7 @@ module uod_alert_monitor (
     int        next_count;
 
     if (rst_n !== 1'b1) begin
+      last_low = cycle;
       if (alert !== 1'b0 && cycle > 2) fail("alert high in reset");
       reset_state();
     end else begin
@@ -110,12 +127,12 @@ module uod_alert_monitor (
         if (!alert_q) begin
           rise_cycle = cycle;
           rises++;
-          for (int b = 0; b < 32; b++) backoff_acts[b] = 0;
           if (due_cycle >= 0 && cycle - (due_cycle - UOD_ALERT_LAT) > max_latency)
             max_latency = cycle - (due_cycle - UOD_ALERT_LAT);
         end
         due_cycle = -1;
       end else begin
+        last_low = cycle;
         if (alert !== 1'b0) fail("alert unknown");
         if (alert_q && cycle - rise_cycle < hold)
           fail($sformatf("alert held %0d cycles, MIT_HOLD is %0d", cycle - rise_cycle, hold));

@@ -59,8 +59,6 @@ module uod_host_bfm (
   longint     last_cycle;
 
   // Back-off state
-  int         backoff_acts [32];
-  bit         alert_seen;
   bit         servicing;
   int         rfm_sent;
 
@@ -82,13 +80,11 @@ module uod_host_bfm (
     last_executed   = 0;
     last_note       = "";
     last_cycle      = 0;
-    alert_seen      = 0;
     servicing       = 0;
     rfm_sent        = 0;
     row_cmds        = 0;
     col_cmds        = 0;
     col_busy_cycles = 0;
-    for (int b = 0; b < 32; b++) backoff_acts[b] = 0;
     host_row_valid  = 0;
     host_row_op     = '0;
     host_row_bg     = '0;
@@ -187,7 +183,6 @@ module uod_host_bfm (
     if (!quiet || note != "")
       $display("host: cycle %0d row op %0d bank %0d row %h%s %s", cycle, op, {bg, ba}, row,
                executed ? "" : " dropped", note);
-    if (executed && op == UOD_ROP_ACT && alert === 1'b1) backoff_acts[{bg, ba}]++;
 
     @(posedge clk);
     #RELEASE_DELAY;
@@ -368,14 +363,9 @@ module uod_host_bfm (
   // Back-off: at most MIT_BOLIM ACTs per bank after the alert rises, then RFM
   // to the banks in MIT_PEND until the alert falls
   // --------------------------------------------------------------------------
-  always @(posedge clk) begin
-    if (alert === 1'b1 && !alert_seen)
-      for (int b = 0; b < 32; b++) backoff_acts[b] = 0;
-    alert_seen = (alert === 1'b1);
-  end
-
   task automatic obey_backoff(int bank);
-    if (alert === 1'b1 && backoff_acts[bank] >= tb_top.u_ref.reg_value(UOD_REG_MIT_BOLIM)) service_alert();
+    if (alert === 1'b1 && tb_top.u_alert.backoff_count(5'(bank)) >= tb_top.u_ref.reg_value(UOD_REG_MIT_BOLIM))
+      service_alert();
   endtask
 
   task automatic service_alert();

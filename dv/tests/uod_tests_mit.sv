@@ -40,7 +40,8 @@
       #0.2ns;
       u_host.pre(3'd1, 2'd1);
     end
-    $display("tb: alert after %0d activations of row %0d, T is %0d", acts, ROW, THRESHOLD);
+    $display("tb: alert after %0d activations of row %0d, T is %0d, counter field %h", acts, ROW, THRESHOLD,
+             u_array.field_peek(5'd5, 18'(ROW)));
     if (acts != THRESHOLD) check_fail($sformatf("alert after %0d activations, expected at the %0dth", acts, THRESHOLD));
     u_host.regr_n(UOD_REG_MIT_PEND, 4, pending);
     u_alert.pending_seen(pending);
