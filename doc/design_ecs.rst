@@ -172,8 +172,11 @@ reset                                 position 0, tally, credit and fraction
 ====================================  ==========================================
 
 A preset (``reg_ecs_preset``) that arrives while a job runs is held and
-applied in the cycle of ``ecs_done``. A preset in the cycle of a go is applied
-first, and the job starts from the preset position. After a preset in the
+applied in the cycle of ``ecs_done``. The slot scheduler picks the ECS job
+from a bank it sampled a few cycles earlier, so a go that arrives in the cycle
+in which a preset lands, or in the three cycles after it, is declined with an
+immediate ``ecs_done``, and ``ecs_want`` is low over the same cycles. This
+keeps a chunk out of a bank that its slot does not cover. After a preset in the
 middle of a pass the pass is partial. It ends at the wrap to position 0 and
 is counted like any other.
 

@@ -184,7 +184,12 @@ module uod_ecs (
   reg  [     TIMER_W-1:0] ecs_tail_wait;
   reg  [     TIMER_W-1:0] ecs_trp_wait;
 
+  localparam integer SETTLE_W = 2;
+  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 2'd3;
+
   reg                     ecs_preset_pend;
+  reg  [    SETTLE_W-1:0] ecs_settle;
+  wire                    ecs_settled;
   reg  [UOD_ECSPOS_W-1:0] ecs_preset_val;
   wire                    ecs_preset_now;
   wire [UOD_ECSPOS_W-1:0] ecs_preset_pos;
@@ -211,7 +216,12 @@ module uod_ecs (
   assign ecs_start_col = ecs_start_pos[UOD_COL_W-1:0];
 
   assign ecs_start = ref_ecs_go & ecs_idle;
-  assign ecs_start_ok = ~reg_ecc_bypass &
+
+  // The slot scheduler chose this job from the bank it saw a few cycles ago.
+  // A go that meets a preset which moved the position since then is declined,
+  // so a chunk never runs in a bank that the slot does not cover.
+  assign ecs_settled = ~ecs_preset_now & (ecs_settle == {SETTLE_W{1'b0}});
+  assign ecs_start_ok = ecs_settled & ~reg_ecc_bypass &
       (ref_ecs_go_manual ? ecs_manual
                          : ecs_auto & (reg_ecs_tmode_en | (ecs_credit != {CREDIT_W{1'b0}})));
 
@@ -222,7 +232,7 @@ module uod_ecs (
                        : ecs_credit[LEN_W-1:0];
 
   // Manual work needs no request, because every ECSM slot offers a go.
-  assign ecs_want = ~reg_ecc_bypass & ecs_auto &
+  assign ecs_want = ecs_settled & ~reg_ecc_bypass & ecs_auto &
       (reg_ecs_tmode_en | (ecs_credit != {CREDIT_W{1'b0}}));
   assign ecs_active = (reg_ecs_mode != UOD_ECS_OFF);
   assign ecs_busy = ~ecs_idle | ecs_done;
@@ -440,7 +450,14 @@ module uod_ecs (
       ecs_tally       <= {UOD_TALLY_W{1'b0}};
       ecs_preset_pend <= 1'b0;
       ecs_preset_val  <= {UOD_ECSPOS_W{1'b0}};
+      ecs_settle      <= {SETTLE_W{1'b0}};
     end else begin
+      if (ecs_preset_now) begin
+        ecs_settle <= SETTLE_CYCLES;
+      end else if (ecs_settle != {SETTLE_W{1'b0}}) begin
+        ecs_settle <= ecs_settle - 1'b1;
+      end
+
       if (reg_ecs_preset) begin
         ecs_preset_val <= reg_ecs_preset_pos;
       end

@@ -344,6 +344,7 @@ module uod_ecs_tb;
   bit                      m_exact;
   bit                      m_bypass_seen;
   longint                  m_go;
+  longint                  m_settle_last = -1;
   int                      m_budget;
   int                      m_len;
   int                      m_kept;
@@ -473,6 +474,7 @@ module uod_ecs_tb;
   endtask
 
   task automatic apply_preset(input pos_t pos);
+    m_settle_last = cycle + 3;
     m_pos   = pos;
     m_tally = 0;
     visited.delete();
@@ -502,7 +504,9 @@ module uod_ecs_tb;
       if (ecs_pos !== m_pos) fail($sformatf("ecs_pos %h, model %h", ecs_pos, m_pos));
       if (ecs_bank !== UOD_BANK_W'(pos_bank(m_pos))) fail("ecs_bank is not the position's bank");
       if (ecs_active !== (reg_ecs_mode != UOD_ECS_OFF)) fail("ecs_active wrong");
-      want = !reg_ecc_bypass && reg_ecs_mode == UOD_ECS_AUTO && (reg_ecs_tmode_en || m_credit > 0);
+      want = cycle > m_settle_last && !(reg_ecs_preset && (!m_job || ecs_done)) &&
+          !(m_preset_pend && ecs_done) && !reg_ecc_bypass && reg_ecs_mode == UOD_ECS_AUTO &&
+          (reg_ecs_tmode_en || m_credit > 0);
       if (ecs_want !== want) fail($sformatf("ecs_want %b, model %b", ecs_want, want));
       if (ecs_busy !== m_job) fail($sformatf("ecs_busy %b, model %b", ecs_busy, m_job));
       if (u_ecs.ecs_credit !== 10'(m_credit))
@@ -776,7 +780,7 @@ module uod_ecs_tb;
         m_act_gnt = -1;
         m_act_expected = 0;
         m_pre_gnt = -1;
-        m_job_ok = !reg_ecc_bypass && (m_manual ? reg_ecs_mode == UOD_ECS_MANUAL :
+        m_job_ok = cycle > m_settle_last && !reg_ecc_bypass && (m_manual ? reg_ecs_mode == UOD_ECS_MANUAL :
             reg_ecs_mode == UOD_ECS_AUTO && (reg_ecs_tmode_en || m_credit > 0));
         m_paced = !m_manual && !reg_ecs_tmode_en;
         if (m_manual) m_len = 1;
@@ -823,6 +827,8 @@ module uod_ecs_tb;
     reg_ecs_preset_pos = pos;
     tick();
     reg_ecs_preset = 1'b0;
+    // Let the declined-go window after a preset pass
+    tick(4);
   endtask
 
   task automatic clear_counts();
@@ -1061,7 +1067,10 @@ module uod_ecs_tb;
     ref_ecs_go = 1'b0;
     while (!ecs_done) tick();
     tick();
-    if (ecs_pos != make_pos(0, 5, 0)) fail("go in the preset cycle did not start at the preset");
+    if (ecs_pos != make_pos(0, 4, 60)) fail("go in the preset cycle was not declined");
+    tick(4);
+    run_job(1'b0, 120);
+    if (ecs_pos != make_pos(0, 5, 0)) fail("job after the preset did not start at the preset");
     preset('0);
   endtask
 
