@@ -533,8 +533,10 @@ timer run at an unknown phase. RFM and ECSM slots do not refresh.
 10.3 Maintenance work
 ---------------------
 
-After its refresh each covered bank may run one maintenance job, as below.
-The details of mitigation and ECS are in sections 11 and 12.
+After its refresh each covered bank may run maintenance work, as below: one
+mitigation step after another while the slot has time for a whole step, or
+at most one ECS chunk. The details of mitigation and ECS are in sections 11
+and 12.
 
 ======  ======================================================================
 Slot    Maintenance
