@@ -328,6 +328,7 @@
     longint   start;
 
     apply_reset(8);
+    @(negedge clk);
     u_host.regw(UOD_REG_REF_INIT, 8'h82);
     u_host.regw(UOD_REG_T_REFI, 8'hFF);
     u_host.regw(UOD_REG_T_REFI + 1, 8'hFF);
