@@ -128,3 +128,204 @@
     $display("METRIC max_over_T %0d", u_array.max_true_count - THRESHOLD);
     if (u_alert.rises == 0) check_fail("hammering never raised the alert");
   endtask
+
+  // Activate and precharge one row count times, host spacing kept
+  task automatic hammer_row(int bank, int row, int count);
+    for (int i = 0; i < count; i++) begin
+      u_host.act(3'(bank / 4), 2'(bank % 4), 17'(row));
+      u_host.pre(3'(bank / 4), 2'(bank % 4));
+    end
+  endtask
+
+  // Lane B ACTs of a bank since a cycle, in order
+  task automatic lane_b_acts(int bank, longint first, longint last, output int rows [$]);
+    rows.delete();
+    for (int i = 0; i < u_array.lane_b_cycle.size(); i++)
+      if (u_array.lane_b_cycle[i] >= first && u_array.lane_b_cycle[i] < last && u_array.lane_b_bank[i] == 5'(bank) &&
+          u_array.lane_b_op[i] == UOD_AOP_ACT)
+        rows.push_back(int'(u_array.lane_b_row[i]));
+  endtask
+
+  // Check one mitigation step: victims at distance 1 and 2, then the row
+  task automatic check_step(int bank, int row, longint first, longint last, string where);
+    int rows [$];
+    int victims;
+    lane_b_acts(bank, first, last, rows);
+    victims = 0;
+    foreach (rows[i]) begin
+      if (rows[i] == row) begin
+        if (victims != 4) check_fail($sformatf("%s: row %0d reset after %0d victims", where, row, victims));
+        return;
+      end
+      if (rows[i] - row >= -2 && rows[i] - row <= 2) victims++;
+      else check_fail($sformatf("%s: lane B ACT of row %0d in bank %0d is no victim of row %0d", where, rows[i], bank, row));
+    end
+    check_fail($sformatf("%s: no mitigation of row %0d in bank %0d (%0d lane B ACTs)", where, row, bank, rows.size()));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Counter parity errors on a tracked row above T and on an untracked row
+  // (DR-4)
+  // --------------------------------------------------------------------------
+  task automatic test_mit_parity();
+    localparam int THRESHOLD = 48;
+    localparam int BANK      = 2;
+    localparam int ROW_A     = 400;
+    localparam int ROW_C     = 700;
+    bit [31:0] errors_before;
+    bit [31:0] errors_after;
+    bit [11:0] field;
+    longint    since;
+
+    start_block(6);
+    set_threshold(THRESHOLD, 1'b1);
+    u_host.backoff_enable = 0;
+    u_host.regr_n(UOD_REG_ACT_PERRCNT, 2, errors_before);
+
+    // Row A tracked at T+4, then a field with bad parity
+    u_array.preset_count(5'(BANK), 18'(ROW_A), THRESHOLD - 1);
+    hammer_row(BANK, ROW_A, 5);
+    repeat (8) @(posedge clk);
+    if (alert !== 1'b1) check_fail("no alert with row A over T");
+    field = u_array.field_peek(5'(BANK), 18'(ROW_A));
+    if (field != u_array.make_field(THRESHOLD + 4)) check_fail($sformatf("row A field %h, expected count %0d", field, THRESHOLD + 4));
+    u_array.field_poke(5'(BANK), 18'(ROW_A), field ^ 12'h800);
+    hammer_row(BANK, ROW_A, 1);
+    repeat (8) @(posedge clk);
+    field = u_array.field_peek(5'(BANK), 18'(ROW_A));
+    if (field != u_array.make_field(THRESHOLD + 5))
+      check_fail($sformatf("row A field %h after a parity error, expected the tracked count plus one, %0d", field, THRESHOLD + 5));
+
+    // Row C never activated, field with bad parity
+    u_array.field_poke(5'(BANK), 18'(ROW_C), 12'h800);
+    hammer_row(BANK, ROW_C, 1);
+    repeat (8) @(posedge clk);
+    field = u_array.field_peek(5'(BANK), 18'(ROW_C));
+    if (field != u_array.make_field(THRESHOLD + 1))
+      check_fail($sformatf("row C field %h after a parity error, expected T plus one, %0d", field, THRESHOLD + 1));
+    u_host.regr_n(UOD_REG_ACT_PERRCNT, 2, errors_after);
+    if (errors_after != errors_before + 2)
+      check_fail($sformatf("ACT_PERRCNT went from %0d to %0d, expected two more", errors_before, errors_after));
+
+    // Highest first: A, then C
+    since = cycle;
+    u_host.rfm(3'(BANK / 4), 2'(BANK % 4));
+    repeat (UOD_TRFM_RST + 10) @(posedge clk);
+    check_step(BANK, ROW_A, since, cycle, "first RFM");
+    since = cycle;
+    u_host.rfm(3'(BANK / 4), 2'(BANK % 4));
+    repeat (UOD_TRFM_RST + 10) @(posedge clk);
+    check_step(BANK, ROW_C, since, cycle, "second RFM");
+    $display("METRIC max_over_T %0d", u_array.max_true_count - THRESHOLD);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // RFM and ECSM at their floor length with radius 2, host commands to the
+  // bank in the first cycle after (DR-8)
+  // --------------------------------------------------------------------------
+  task automatic test_rfm_floor();
+    localparam int THRESHOLD = 48;
+    longint start;
+    bit [7:0] data;
+
+    start_block(6);
+    set_threshold(THRESHOLD, 1'b1);
+    u_host.backoff_enable = 0;
+    u_host.regw_n(UOD_REG_T_RFM, 2, 32'(UOD_TRFM_MIN));
+    u_host.regw_n(UOD_REG_T_ECSM, 2, 32'(UOD_TECSM_MIN));
+
+    // RFM
+    u_array.preset_count(5'd9, 18'd500, THRESHOLD - 1);
+    hammer_row(9, 500, 1);
+    u_host.rfm(3'd2, 2'd1);
+    start = u_host.last_cycle;
+    early_row(UOD_ROP_ACT, 9, 17'd501, start, UOD_TRFM_MIN);
+    if (!u_host.last_executed) check_fail("ACT in the first cycle after the RFM slot not executed in the model");
+    check_step(9, 500, start, start + UOD_TRFM_MIN, "RFM at its floor");
+    repeat (20) @(posedge clk);
+    u_host.pre(3'd2, 2'd1);
+
+    // ECSM with the ECS bank pending: a mitigation step instead of a codeword
+    u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_MANUAL});
+    u_host.regw_n(UOD_REG_ECS_POS, 4, {4'd0, 17'd0, 5'd12, 6'd0});
+    u_array.preset_count(5'd12, 18'd800, THRESHOLD - 1);
+    hammer_row(12, 800, 1);
+    u_host.ecs_manual();
+    start = u_host.last_cycle;
+    early_row(UOD_ROP_ACT, 12, 17'd801, start, UOD_TECSM_MIN);
+    check_step(12, 800, start, start + UOD_TECSM_MIN, "ECSM at its floor");
+    repeat (20) @(posedge clk);
+    u_host.pre(3'd3, 2'd0);
+    check_viol(6'h00, "host commands right after floor-length slots");
+    u_host.regw(UOD_REG_ECS_CTL, 8'd0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Alerts on two banks with overlapping back-off
+  // --------------------------------------------------------------------------
+  task automatic test_alert_two_banks();
+    localparam int THRESHOLD = 40;
+    bit [31:0] pending;
+    bit [7:0]  data;
+
+    start_block(6);
+    set_threshold(THRESHOLD, 1'b1);
+    u_host.backoff_enable = 1;
+    u_array.preset_count(5'd3, 18'd200, THRESHOLD - 2);
+    u_array.preset_count(5'd28, 18'd210, THRESHOLD - 2);
+    for (int i = 0; i < 12; i++) begin
+      fork
+        begin
+          u_host.act(3'd0, 2'd3, 17'd200);
+          u_host.act(3'd7, 2'd0, 17'd210);
+        end
+      join
+      u_host.pre(3'd0, 2'd3);
+      u_host.pre(3'd7, 2'd0);
+      if (i == 3) begin
+        u_host.regr_n(UOD_REG_MIT_PEND, 4, pending);
+        u_alert.pending_seen(pending);
+        if (pending != 32'h1000_0008) check_fail($sformatf("MIT_PEND %h, expected banks 3 and 28", pending));
+      end
+    end
+    if (alert === 1'b1) u_host.service_alert();
+    u_host.regr_n(UOD_REG_MIT_PEND, 4, pending);
+    if (pending != 0) check_fail($sformatf("MIT_PEND %h after the alert fell", pending));
+    u_host.regr(UOD_REG_VIOL, data);
+    if (data[UOD_VIOL_BACKOFF]) check_fail("back-off violation by a compliant host");
+    $display("METRIC max_over_T %0d", u_array.max_true_count - THRESHOLD);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A row at T+8 is not opened again by ECS, REFAB or the mitigation itself
+  // before its victims are refreshed (DR-3)
+  // --------------------------------------------------------------------------
+  task automatic test_t8_ecs_cursor();
+    localparam int THRESHOLD = 48;
+    localparam int BANK      = 6;
+    localparam int ROW       = 640;
+    longint since;
+
+    start_block(6);
+    set_threshold(THRESHOLD, 1'b1);
+    u_host.backoff_enable = 0;
+    u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_MANUAL});
+    u_host.regw_n(UOD_REG_ECS_POS, 4, {4'd0, 17'(ROW), 5'(BANK), 6'd0});
+
+    // The ACT that reaches T, then the eight back-off ACTs of a compliant host
+    u_array.preset_count(5'(BANK), 18'(ROW), THRESHOLD - 1);
+    hammer_row(BANK, ROW, 9);
+    if (u_array.true_count(5'(BANK), 18'(ROW), 2) != THRESHOLD + 8)
+      check_fail($sformatf("row at %0d activations, expected T+8", u_array.true_count(5'(BANK), 18'(ROW), 2)));
+
+    since = cycle;
+    u_host.ecs_manual();
+    repeat (UOD_TECSM_RST + 5) @(posedge clk);
+    u_host.ref_ab();
+    repeat (UOD_TRFCAB_RST + 5) @(posedge clk);
+    u_host.rfm(3'(BANK / 4), 2'(BANK % 4));
+    repeat (UOD_TRFM_RST + 5) @(posedge clk);
+    check_step(BANK, ROW, since, cycle, "mitigation of a row at T+8");
+    $display("METRIC max_over_T %0d", u_array.max_true_count - THRESHOLD);
+    u_host.regw(UOD_REG_ECS_CTL, 8'd0);
+  endtask
