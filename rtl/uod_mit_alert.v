@@ -68,17 +68,17 @@ module uod_mit_alert (
   // Back-off counting
   // ==========================================================================
 
-  // Count an ACT on lane A against the alert the host saw when it sent the
-  // command, so that a command already in flight at the rise is not counted.
-  reg [UOD_ROWA_OFS:0] alert_seen;
+  // Count an ACT on lane A against the alert of the cycle before its command
+  // was on the host lane, which is the value the host saw when it sent it.
+  reg [UOD_ROWA_OFS+1:0] alert_seen;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) alert_seen <= {(UOD_ROWA_OFS + 1) {1'b0}};
-    else alert_seen <= {alert_seen[UOD_ROWA_OFS-1:0], alert};
+    if (!rst_n) alert_seen <= {(UOD_ROWA_OFS + 2) {1'b0}};
+    else alert_seen <= {alert_seen[UOD_ROWA_OFS:0], alert};
   end
 
-  wire            host_alert = alert_seen[UOD_ROWA_OFS-1];
-  wire            host_rise = host_alert & ~alert_seen[UOD_ROWA_OFS];
+  wire            host_alert = alert_seen[UOD_ROWA_OFS];
+  wire            host_rise = host_alert & ~alert_seen[UOD_ROWA_OFS+1];
   wire            bo_count = host_act & host_alert;
 
   reg  [BO_W-1:0] bo_cnt                                                    [0:UOD_NUM_BANKS-1];

@@ -1,0 +1,196 @@
+// ============================================================================
+// uod_mit_sva.sv : mitigation checkers, bound into uod_mit and its banks
+// ============================================================================
+
+module uod_mit_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        arr_a_valid,
+    input logic [ 2:0] arr_a_op,
+    input logic [ 4:0] arr_a_bank,
+    input logic [17:0] arr_a_prow,
+    input logic        arr_b_valid,
+    input logic [ 2:0] arr_b_op,
+    input logic [ 4:0] arr_b_bank,
+    input logic [17:0] arr_b_prow,
+    input logic        act_a_upd_valid,
+    input logic [ 4:0] act_a_upd_bank,
+    input logic [17:0] act_a_upd_prow,
+    input logic [10:0] act_a_upd_cnt,
+    input logic        act_b_upd_valid,
+    input logic [ 4:0] act_b_upd_bank,
+    input logic [17:0] act_b_upd_prow,
+    input logic [10:0] act_b_upd_cnt,
+    input logic        act_b_upd_reset,
+    input logic        ref_mit_go,
+    input logic [ 4:0] ref_mit_go_bank,
+    input logic [31:0] mit_step_busy,
+    input logic        mit_lb_req,
+    input logic [ 2:0] mit_lb_op,
+    input logic [ 4:0] mit_lb_bank,
+    input logic [17:0] mit_lb_prow,
+    input logic        mit_lb_reset,
+    input logic        ref_lb_mit_gnt,
+    input logic        reg_mit_ovf_clr,
+    input logic        reg_mit_cnt_clr,
+    input logic [10:0] thr_int,
+    input logic        alert,
+    input logic [31:0] mit_pending,
+    input logic        mit_bo_viol_valid,
+    input logic        mit_ovf_flag,
+    input logic [15:0] mit_ovf_cnt
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "uod_geom.vh"
+  `include "uod_ops.vh"
+  `include "uod_pipe.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire look_a = arr_a_valid && arr_a_op == UOD_AOP_ACT;
+  wire look_b = arr_b_valid && arr_b_op == UOD_AOP_ACT;
+
+  // Lane B request handshake
+  a_lb_hold :
+  assert property (mit_lb_req && !ref_lb_mit_gnt |=> mit_lb_req && $stable(
+      mit_lb_op
+  ) && $stable(
+      mit_lb_bank
+  ) && $stable(
+      mit_lb_prow
+  ) && $stable(
+      mit_lb_reset
+  ))
+  else $error("lane B request changed before its grant");
+
+  a_lb_in_step :
+  assert property (mit_lb_req |-> mit_step_busy[mit_lb_bank])
+  else $error("lane B request from a bank without a step");
+
+  a_lb_reset_is_act :
+  assert property (mit_lb_req && mit_lb_reset |-> mit_lb_op == UOD_AOP_ACT)
+  else $error("counter reset on an operation other than ACT");
+
+  // Step start
+  a_go_idle :
+  assert property (ref_mit_go |-> !mit_step_busy[ref_mit_go_bank])
+  else $error("step started on a busy bank");
+
+  a_busy_after_go :
+  assert property (ref_mit_go |=> mit_step_busy[$past(ref_mit_go_bank)])
+  else $error("step busy not raised after the start");
+
+  // The lookup pipeline takes one ACT a bank in any two cycles
+  a_lanes_other_banks :
+  assert property (look_a && look_b |-> arr_a_bank != arr_b_bank)
+  else $error("both lanes activate one bank in one cycle");
+
+  a_a_spacing :
+  assert property (look_a |=> !(look_a && arr_a_bank == $past(
+      arr_a_bank
+  )) && !(look_b && arr_b_bank == $past(
+      arr_a_bank
+  )))
+  else $error("bank activated again in the next cycle after a lane A ACT");
+
+  a_b_spacing :
+  assert property (look_b |=> !(look_a && arr_a_bank == $past(
+      arr_b_bank
+  )) && !(look_b && arr_b_bank == $past(
+      arr_b_bank
+  )))
+  else $error("bank activated again in the next cycle after a lane B ACT");
+
+  // Updates follow their ACTs
+  a_a_update :
+  assert property (act_a_upd_valid |-> $past(
+      look_a, UOD_CNT_WB_OFS
+  ) && act_a_upd_bank == $past(
+      arr_a_bank, UOD_CNT_WB_OFS
+  ) && act_a_upd_prow == $past(
+      arr_a_prow, UOD_CNT_WB_OFS
+  ))
+  else $error("lane A update without its ACT");
+
+  a_b_update :
+  assert property (act_b_upd_valid |-> $past(
+      look_b, UOD_CNT_WB_OFS
+  ) && act_b_upd_bank == $past(
+      arr_b_bank, UOD_CNT_WB_OFS
+  ) && act_b_upd_prow == $past(
+      arr_b_prow, UOD_CNT_WB_OFS
+  ))
+  else $error("lane B update without its ACT");
+
+  // Alert
+  a_alert_on_hot :
+  assert property ((act_a_upd_valid && act_a_upd_cnt >= thr_int) ||
+                   (act_b_upd_valid && !act_b_upd_reset && act_b_upd_cnt >= thr_int) |=> alert)
+  else $error("alert not raised the cycle after a hot count");
+
+  a_pending_alert :
+  assert property (|mit_pending |-> alert)
+  else $error("pending work with the alert low");
+
+  a_bo_on_act :
+  assert property (mit_bo_viol_valid |-> $past(look_a))
+  else $error("back-off pulse without a host ACT");
+
+  // Overflow status
+  a_ovf_sticky :
+  assert property (mit_ovf_flag && !reg_mit_ovf_clr |=> mit_ovf_flag)
+  else $error("overflow flag dropped without a clear");
+
+  a_ovf_no_wrap :
+  assert property (!reg_mit_cnt_clr |=> mit_ovf_cnt >= $past(mit_ovf_cnt))
+  else $error("overflow counter wrapped");
+
+endmodule
+
+module uod_mit_bank_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [17:0] ent_valid,
+    input logic [17:0] ent_prow [0:17],
+    input logic        go,
+    input logic        step_busy,
+    input logic        up_valid,
+    input logic        up_reset,
+    input logic        up_hit,
+    input logic        up_ovf
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  function automatic logic has_duplicate(logic [17:0] valid, logic [17:0] prow[0:17]);
+    for (int i = 0; i < 18; i++) begin
+      for (int j = i + 1; j < 18; j++) begin
+        if (valid[i] && valid[j] && prow[i] == prow[j]) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Table invariants
+  a_no_duplicate :
+  assert property (!has_duplicate(ent_valid, ent_prow))
+  else $error("a row is held by two entries");
+
+  a_go_when_idle :
+  assert property (go |-> !step_busy)
+  else $error("step start while a step runs");
+
+  a_ovf_only_miss :
+  assert property (up_ovf |-> up_valid && !up_hit && !up_reset)
+  else $error("overflow on a tracked row");
+
+endmodule
+
+bind uod_mit uod_mit_sva u_mit_sva (.*);
+bind uod_mit_bank uod_mit_bank_sva u_bank_sva (.*);

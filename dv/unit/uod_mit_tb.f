@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/uod_mit_pick.v
+rtl/uod_mit_bank.v
+rtl/uod_mit_alert.v
+rtl/uod_mit.v
+dv/sva/uod_mit_sva.sv
+dv/unit/uod_mit_tb.sv

@@ -1,0 +1,1287 @@
+// ============================================================================
+// uod_mit_tb.sv : mitigation unit testbench
+// ============================================================================
+
+module uod_mit_tb;
+
+  `include "uod_geom.vh"
+  `include "uod_ops.vh"
+  `include "uod_pipe.vh"
+  `include "uod_timing.vh"
+
+  localparam int NB = UOD_NUM_BANKS;
+  localparam int TAB_N = 12;
+  localparam int ENT_N = 18;
+  localparam int HOST_TRC = 20;
+  localparam int SLOT_GAP = 20;
+  localparam int BOUND_EXTRA = 8;
+  localparam int LAST_NORMAL = UOD_NUM_ROWS - 1;
+  localparam longint WATCHDOG_CYCLES = 3000000;
+
+  // ==========================================================================
+  // Clock, reset and DUT nets
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic        arr_a_valid = 1'b0;
+  logic [ 2:0] arr_a_op = UOD_AOP_ACT;
+  logic [ 4:0] arr_a_bank = '0;
+  logic [17:0] arr_a_prow = '0;
+  logic        arr_b_valid = 1'b0;
+  logic [ 2:0] arr_b_op = UOD_AOP_ACT;
+  logic [ 4:0] arr_b_bank = '0;
+  logic [17:0] arr_b_prow = '0;
+  logic        mit_a_track_hit;
+  logic [10:0] mit_a_track_cnt;
+  logic        mit_b_track_hit;
+  logic [10:0] mit_b_track_cnt;
+  logic        act_a_upd_valid = 1'b0;
+  logic [ 4:0] act_a_upd_bank = '0;
+  logic [17:0] act_a_upd_prow = '0;
+  logic [10:0] act_a_upd_cnt = '0;
+  logic        act_b_upd_valid = 1'b0;
+  logic [ 4:0] act_b_upd_bank = '0;
+  logic [17:0] act_b_upd_prow = '0;
+  logic [10:0] act_b_upd_cnt = '0;
+  logic        act_b_upd_reset = 1'b0;
+  logic        ref_mit_go = 1'b0;
+  logic [ 4:0] ref_mit_go_bank = '0;
+  logic [ 1:0] ref_mit_go_kind = UOD_MJOB_RFM;
+  logic [31:0] mit_step_busy;
+  logic        mit_lb_req;
+  logic [ 2:0] mit_lb_op;
+  logic [ 4:0] mit_lb_bank;
+  logic [17:0] mit_lb_prow;
+  logic        mit_lb_reset;
+  logic        ref_lb_mit_gnt;
+  logic [17:0] mit_nbr_prow;
+  logic [17:0] row_nbr_prow_m2;
+  logic [17:0] row_nbr_prow_m1;
+  logic [17:0] row_nbr_prow_p1;
+  logic [17:0] row_nbr_prow_p2;
+  logic [ 3:0] row_nbr_valid;
+  logic [10:0] reg_mit_thr = 11'd200;
+  logic [10:0] reg_mit_pthr = 11'd150;
+  logic        reg_mit_radius2 = 1'b1;
+  logic [ 7:0] reg_mit_bolim = 8'd8;
+  logic [15:0] reg_mit_hold = 16'd64;
+  logic        reg_mit_ovf_clr = 1'b0;
+  logic        reg_mit_cnt_clr = 1'b0;
+  logic        alert;
+  logic [31:0] mit_pending;
+  logic [31:0] mit_proact;
+  logic [31:0] mit_any;
+  logic        mit_bo_viol_valid;
+  logic [ 4:0] mit_bo_viol_bank;
+  logic        mit_ovf_flag;
+  logic [15:0] mit_ovf_cnt;
+
+  logic        gnt_en = 1'b1;
+
+  assign ref_lb_mit_gnt = mit_lb_req & gnt_en;
+
+  uod_mit u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .arr_a_valid      (arr_a_valid),
+      .arr_a_op         (arr_a_op),
+      .arr_a_bank       (arr_a_bank),
+      .arr_a_prow       (arr_a_prow),
+      .arr_b_valid      (arr_b_valid),
+      .arr_b_op         (arr_b_op),
+      .arr_b_bank       (arr_b_bank),
+      .arr_b_prow       (arr_b_prow),
+      .mit_a_track_hit  (mit_a_track_hit),
+      .mit_a_track_cnt  (mit_a_track_cnt),
+      .mit_b_track_hit  (mit_b_track_hit),
+      .mit_b_track_cnt  (mit_b_track_cnt),
+      .act_a_upd_valid  (act_a_upd_valid),
+      .act_a_upd_bank   (act_a_upd_bank),
+      .act_a_upd_prow   (act_a_upd_prow),
+      .act_a_upd_cnt    (act_a_upd_cnt),
+      .act_b_upd_valid  (act_b_upd_valid),
+      .act_b_upd_bank   (act_b_upd_bank),
+      .act_b_upd_prow   (act_b_upd_prow),
+      .act_b_upd_cnt    (act_b_upd_cnt),
+      .act_b_upd_reset  (act_b_upd_reset),
+      .ref_mit_go       (ref_mit_go),
+      .ref_mit_go_bank  (ref_mit_go_bank),
+      .ref_mit_go_kind  (ref_mit_go_kind),
+      .mit_step_busy    (mit_step_busy),
+      .mit_lb_req       (mit_lb_req),
+      .mit_lb_op        (mit_lb_op),
+      .mit_lb_bank      (mit_lb_bank),
+      .mit_lb_prow      (mit_lb_prow),
+      .mit_lb_reset     (mit_lb_reset),
+      .ref_lb_mit_gnt   (ref_lb_mit_gnt),
+      .mit_nbr_prow     (mit_nbr_prow),
+      .row_nbr_prow_m2  (row_nbr_prow_m2),
+      .row_nbr_prow_m1  (row_nbr_prow_m1),
+      .row_nbr_prow_p1  (row_nbr_prow_p1),
+      .row_nbr_prow_p2  (row_nbr_prow_p2),
+      .row_nbr_valid    (row_nbr_valid),
+      .reg_mit_thr      (reg_mit_thr),
+      .reg_mit_pthr     (reg_mit_pthr),
+      .reg_mit_radius2  (reg_mit_radius2),
+      .reg_mit_bolim    (reg_mit_bolim),
+      .reg_mit_hold     (reg_mit_hold),
+      .reg_mit_ovf_clr  (reg_mit_ovf_clr),
+      .reg_mit_cnt_clr  (reg_mit_cnt_clr),
+      .alert            (alert),
+      .mit_pending      (mit_pending),
+      .mit_proact       (mit_proact),
+      .mit_any          (mit_any),
+      .mit_bo_viol_valid(mit_bo_viol_valid),
+      .mit_bo_viol_bank (mit_bo_viol_bank),
+      .mit_ovf_flag     (mit_ovf_flag),
+      .mit_ovf_cnt      (mit_ovf_cnt)
+  );
+
+  // ==========================================================================
+  // Physical neighbours, as row mapping computes them
+  // ==========================================================================
+
+  function automatic logic nbr_ok(logic [17:0] prow, int delta);
+    int idx;
+    if (prow[UOD_PROW_SPARE]) begin
+      idx = int'(prow[3:0]) + delta;
+      return idx >= 0 && idx < UOD_NUM_SPARES;
+    end
+    idx = int'(prow[16:0]) + delta;
+    return idx >= 0 && idx <= LAST_NORMAL;
+  endfunction
+
+  function automatic logic [17:0] nbr_row(logic [17:0] prow, int delta);
+    logic [17:0] row;
+    row = prow;
+    if (prow[UOD_PROW_SPARE]) row[3:0] = 4'(int'(prow[3:0]) + delta);
+    else row[16:0] = 17'(int'(prow[16:0]) + delta);
+    return row;
+  endfunction
+
+  always_comb begin
+    row_nbr_prow_m2 = nbr_row(mit_nbr_prow, -2);
+    row_nbr_prow_m1 = nbr_row(mit_nbr_prow, -1);
+    row_nbr_prow_p1 = nbr_row(mit_nbr_prow, 1);
+    row_nbr_prow_p2 = nbr_row(mit_nbr_prow, 2);
+    row_nbr_valid = {
+      nbr_ok(mit_nbr_prow, 2),
+      nbr_ok(mit_nbr_prow, 1),
+      nbr_ok(mit_nbr_prow, -1),
+      nbr_ok(mit_nbr_prow, -2)
+    };
+  end
+
+  // ==========================================================================
+  // Array model: counter fields and true activation counts
+  // ==========================================================================
+
+  typedef longint unsigned key_t;
+
+  longint cyc;
+
+  int field[key_t];
+  int true_cnt[key_t];
+
+  function automatic key_t row_key(int bank, logic [17:0] prow);
+    return (key_t'(bank) << UOD_PROW_W) | key_t'(prow);
+  endfunction
+
+  function automatic int get_field(int bank, logic [17:0] prow);
+    key_t key = row_key(bank, prow);
+    return field.exists(key) ? field[key] : 0;
+  endfunction
+
+  function automatic int get_true(int bank, logic [17:0] prow);
+    key_t key = row_key(bank, prow);
+    return true_cnt.exists(key) ? true_cnt[key] : 0;
+  endfunction
+
+  function automatic logic [17:0] spare(int idx);
+    return {1'b1, 13'd0, 4'(idx)};
+  endfunction
+
+  // ==========================================================================
+  // Reference model of the table, pending list and step choice
+  // ==========================================================================
+
+  logic          m_valid   [NB] [ENT_N];
+  logic   [17:0] m_row     [NB] [ENT_N];
+  int            m_cnt     [NB] [ENT_N];
+  logic          m_wave    [NB] [ENT_N];
+  logic          m_gen     [NB] [ENT_N];
+  logic          m_serve   [NB];
+  logic          m_stepgen [NB];
+  int            m_ovf;
+  longint        m_changed [NB];
+  logic          m_hot_bank[NB];
+
+  function automatic int thr_int();
+    int margin = reg_mit_radius2 ? 4 : 2;
+    return int'(reg_mit_thr) > margin ? int'(reg_mit_thr) - margin : 1;
+  endfunction
+
+  function automatic int m_find(int bank, logic [17:0] prow);
+    for (int i = 0; i < ENT_N; i++) if (m_valid[bank][i] && m_row[bank][i] == prow) return i;
+    return -1;
+  endfunction
+
+  function automatic logic m_hot(int bank, int i);
+    return m_valid[bank][i] && m_cnt[bank][i] >= thr_int();
+  endfunction
+
+  function automatic int m_key(int bank, int i);
+    logic wave_hot = m_hot(bank, i) && m_wave[bank][i];
+    logic layer = wave_hot && (m_gen[bank][i] == m_serve[bank]);
+    return (int'(wave_hot) << 12) | (int'(layer) << 11) | m_cnt[bank][i];
+  endfunction
+
+  function automatic int m_best(int bank);
+    int best = -1;
+    for (int i = 0; i < ENT_N; i++) begin
+      if (m_valid[bank][i] && (best < 0 || m_key(bank, i) > m_key(bank, best))) best = i;
+    end
+    return best;
+  endfunction
+
+  function automatic logic m_any_hot(int bank);
+    for (int i = 0; i < ENT_N; i++) if (m_hot(bank, i)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void m_apply(int bank, logic lane_b, logic [17:0] prow, int cnt, logic reset,
+                                  logic mine);
+    m_changed[bank] = cyc;
+    m_apply_entry(bank, lane_b, prow, cnt, reset, mine);
+    m_hot_bank[bank] = m_any_hot(bank);
+  endfunction
+
+  function automatic void m_apply_entry(int bank, logic lane_b, logic [17:0] prow, int cnt,
+                                        logic reset, logic mine);
+    int   hit = m_find(bank, prow);
+    logic hot = cnt >= thr_int();
+    int   list_free = -1;
+    int   low = -1;
+    int   low_key = 0;
+    logic tab_ok;
+    logic put_list;
+    int   slot;
+    if (reset) begin
+      if (hit >= 0) m_valid[bank][hit] = 1'b0;
+      return;
+    end
+    if (hit >= 0) begin
+      if (cnt > m_cnt[bank][hit]) m_cnt[bank][hit] = cnt;
+      if (lane_b && mine && hot && !m_wave[bank][hit]) begin
+        m_wave[bank][hit] = 1'b1;
+        m_gen[bank][hit]  = m_stepgen[bank];
+      end
+      return;
+    end
+    for (int i = TAB_N; i < ENT_N; i++) if (!m_valid[bank][i] && list_free < 0) list_free = i;
+    for (int i = 0; i < TAB_N; i++) begin
+      int key = m_valid[bank][i] ? m_cnt[bank][i] : 0;
+      if (m_hot(bank, i)) continue;
+      if (low < 0 || key < low_key) begin
+        low = i;
+        low_key = key;
+      end
+    end
+    tab_ok   = low >= 0 && low_key < cnt;
+    put_list = hot && list_free >= 0 && (lane_b || !tab_ok);
+    if (put_list) slot = list_free;
+    else if (tab_ok) slot = low;
+    else begin
+      if (hot) m_ovf++;
+      return;
+    end
+    m_valid[bank][slot] = 1'b1;
+    m_row[bank][slot]   = prow;
+    m_cnt[bank][slot]   = cnt;
+    m_wave[bank][slot]  = lane_b && mine && hot;
+    m_gen[bank][slot]   = m_stepgen[bank];
+  endfunction
+
+  // ==========================================================================
+  // Bench state
+  // ==========================================================================
+
+  string         test_name;
+  int            errors;
+  int            max_over;
+  int            alert_lat_max;
+  logic          compliant;
+  logic          rfm_auto;
+  int            ref_rate;
+  int            gnt_rate;
+
+  // Host: per-bank queues of rows, four cycles of lane A delay
+  logic   [17:0] host_q          [            NB] [$];
+  logic          host_force_q    [            NB] [$];
+  longint        host_last       [            NB];
+  int            host_bo         [            NB];
+  logic          host_alert_prev;
+  logic          lane_a_v        [UOD_ROWA_OFS+1];
+  int            lane_a_bank     [UOD_ROWA_OFS+1];
+  logic   [17:0] lane_a_row      [UOD_ROWA_OFS+1];
+  int            host_rr;
+
+  // Steps
+  typedef struct {
+    int bank;
+    logic [1:0] kind;
+  } go_t;
+  go_t           go_q        [ $];
+  logic          in_slot     [NB];
+  logic          busy_seen   [NB];
+  longint        slot_go     [NB];
+  logic          exp_step    [NB];
+  logic   [17:0] exp_agg     [NB];
+  logic   [17:0] exp_vict    [NB] [$];
+  logic   [17:0] got_vict    [NB] [$];
+  logic          got_reset   [NB];
+  logic          step_radius2[NB];
+  longint        last_b_act  [NB];
+  longint        last_b_pre  [NB];
+  logic          b_open      [NB];
+  int            steps_done;
+
+  // ACT records for the counter stand-in and the tracked-count check
+  typedef struct {
+    logic valid;
+    int bank;
+    logic [17:0] prow;
+    logic reset;
+    logic exp_hit;
+    int exp_cnt;
+    longint host_cycle;
+  } act_t;
+  act_t   a_pipe         [ 3];
+  act_t   b_pipe         [ 3];
+
+  // Alert monitor
+  logic   alert_hist     [ 8];
+  longint alert_rise_at;
+  longint hot_since;
+  logic   hot_pending;
+  int     exp_bo         [NB];
+  logic   exp_viol;
+  int     exp_viol_bank;
+  logic   exp_viol1;
+  int     exp_viol_bank1;
+  int     viol_count     [NB];
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  task automatic fail(string msg);
+    errors++;
+    $error("[%0d] %s: %s", cyc, test_name, msg);
+  endtask
+
+  function automatic logic model_hot_any();
+    for (int b = 0; b < NB; b++) if (m_hot_bank[b]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Cycle engine
+  // ==========================================================================
+
+  task automatic engine_reset();
+    for (int b = 0; b < NB; b++) begin
+      for (int i = 0; i < ENT_N; i++) begin
+        m_valid[b][i] = 1'b0;
+        m_row[b][i]   = '0;
+        m_cnt[b][i]   = 0;
+        m_wave[b][i]  = 1'b0;
+        m_gen[b][i]   = 1'b0;
+      end
+      m_serve[b] = 1'b0;
+      m_stepgen[b] = 1'b0;
+      m_changed[b] = 0;
+      m_hot_bank[b] = 1'b0;
+      host_q[b].delete();
+      host_force_q[b].delete();
+      host_last[b] = -1000;
+      host_bo[b]   = 0;
+      in_slot[b]   = 1'b0;
+      busy_seen[b] = 1'b0;
+      exp_step[b]  = 1'b0;
+      exp_vict[b].delete();
+      got_vict[b].delete();
+      got_reset[b]  = 1'b0;
+      last_b_act[b] = -1000;
+      last_b_pre[b] = -1000;
+      b_open[b]     = 1'b0;
+      exp_bo[b]     = 0;
+    end
+    m_ovf = 0;
+    go_q.delete();
+    for (int i = 0; i <= UOD_ROWA_OFS; i++) lane_a_v[i] = 1'b0;
+    for (int i = 0; i < 3; i++) begin
+      a_pipe[i].valid = 1'b0;
+      b_pipe[i].valid = 1'b0;
+    end
+    for (int i = 0; i < 8; i++) alert_hist[i] = 1'b0;
+    host_alert_prev = 1'b0;
+    alert_rise_at = -1;
+    hot_pending = 1'b0;
+    exp_viol = 1'b0;
+    exp_viol1 = 1'b0;
+    for (int b = 0; b < NB; b++) viol_count[b] = 0;
+    field.delete();
+    true_cnt.delete();
+  endtask
+
+  // Count update of the counter stand-in, then the model
+  task automatic counter_update(input act_t rec, input logic lane_b);
+    int   cnt;
+    key_t key = row_key(rec.bank, rec.prow);
+    cnt = rec.reset ? 1 : (get_field(rec.bank, rec.prow) >= UOD_CNT_MAX ? UOD_CNT_MAX :
+                           get_field(rec.bank, rec.prow) + 1);
+    field[key] = cnt;
+    m_apply(rec.bank, lane_b, rec.prow, cnt, rec.reset, lane_b && in_slot[rec.bank]);
+    if (lane_b) begin
+      act_b_upd_valid <= 1'b1;
+      act_b_upd_bank  <= 5'(rec.bank);
+      act_b_upd_prow  <= rec.prow;
+      act_b_upd_cnt   <= 11'(cnt);
+      act_b_upd_reset <= rec.reset;
+    end else begin
+      act_a_upd_valid <= 1'b1;
+      act_a_upd_bank  <= 5'(rec.bank);
+      act_a_upd_prow  <= rec.prow;
+      act_a_upd_cnt   <= 11'(cnt);
+    end
+    if (!rec.reset && rec.host_cycle >= 0 && cnt >= thr_int()) begin
+      if (!hot_pending) begin
+        hot_pending = 1'b1;
+        hot_since   = rec.host_cycle;
+      end
+    end
+  endtask
+
+  // True activation count and the bound, at the ACT
+  task automatic count_act(int bank, logic [17:0] prow, logic reset);
+    key_t key = row_key(bank, prow);
+    int   t;
+    if (reset) begin
+      true_cnt[key] = 1;
+      return;
+    end
+    t = get_true(bank, prow) + 1;
+    true_cnt[key] = t;
+    if (compliant) begin
+      if (t - int'(reg_mit_thr) > max_over) max_over = t - int'(reg_mit_thr);
+      if (t > int'(reg_mit_thr) + BOUND_EXTRA)
+        fail($sformatf(
+             "bank %0d row %05h reached %0d activations, T+8 is %0d",
+             bank,
+             prow,
+             t,
+             int'(reg_mit_thr) + BOUND_EXTRA
+             ));
+    end
+  endtask
+
+  task automatic check_track(input act_t rec, input logic hit, input logic [10:0] cnt,
+                             input string lane);
+    if (hit !== rec.exp_hit || (hit && int'(cnt) != rec.exp_cnt))
+      fail($sformatf(
+           "lane %s track of bank %0d row %05h: got %0b/%0d, model %0b/%0d",
+           lane,
+           rec.bank,
+           rec.prow,
+           hit,
+           cnt,
+           rec.exp_hit,
+           rec.exp_cnt
+           ));
+    if (rec.exp_hit && rec.exp_cnt != get_field(rec.bank, rec.prow) && !rec.reset)
+      fail($sformatf(
+           "model tracks bank %0d row %05h at %0d, field is %0d",
+           rec.bank,
+           rec.prow,
+           rec.exp_cnt,
+           get_field(
+               rec.bank, rec.prow
+           )
+           ));
+  endtask
+
+  function automatic act_t lookup(int bank, logic [17:0] prow, logic reset, longint host_cycle);
+    act_t rec;
+    int   i = m_find(bank, prow);
+    rec.valid = 1'b1;
+    rec.bank = bank;
+    rec.prow = prow;
+    rec.reset = reset;
+    rec.exp_hit = i >= 0;
+    rec.exp_cnt = i >= 0 ? m_cnt[bank][i] : 0;
+    rec.host_cycle = host_cycle;
+    return rec;
+  endfunction
+
+  // Step start: the model's choice and the expected victims
+  task automatic start_step(int bank, logic [1:0] kind);
+    int   best = m_best(bank);
+    logic take;
+    exp_vict[bank].delete();
+    got_vict[bank].delete();
+    got_reset[bank] = 1'b0;
+    take = best >= 0 && (kind == UOD_MJOB_RFM || m_cnt[bank][best] >= thr_int() ||
+                         (kind == UOD_MJOB_PROACT && m_cnt[bank][best] >= int'(reg_mit_pthr)));
+    exp_step[bank] = take;
+    if (!take) return;
+    if (m_hot(bank, best) && m_wave[bank][best]) begin
+      m_serve[bank]   = m_gen[bank][best];
+      m_stepgen[bank] = ~m_gen[bank][best];
+    end else begin
+      m_stepgen[bank] = ~m_serve[bank];
+    end
+    m_changed[bank] = cyc;
+    exp_agg[bank] = m_row[bank][best];
+    step_radius2[bank] = reg_mit_radius2;
+    for (int d = -2; d <= 2; d++) begin
+      if (d == 0 || (!reg_mit_radius2 && (d == -2 || d == 2))) continue;
+      if (nbr_ok(exp_agg[bank], d)) exp_vict[bank].push_back(nbr_row(exp_agg[bank], d));
+    end
+  endtask
+
+  task automatic lane_b_op(int bank, logic [2:0] op, logic [17:0] prow, logic reset);
+    if (!in_slot[bank]) fail($sformatf("lane B operation on bank %0d outside a step", bank));
+    if (op == UOD_AOP_ACT) begin
+      if (b_open[bank]) fail($sformatf("lane B ACT on open bank %0d", bank));
+      if (cyc - last_b_pre[bank] < UOD_ARR_TRP)
+        fail($sformatf("lane B ACT on bank %0d %0d cycles after PRE", bank, cyc - last_b_pre[bank]
+             ));
+      b_open[bank] = 1'b1;
+      last_b_act[bank] = cyc;
+      if (reset) begin
+        if (!exp_step[bank] || prow != exp_agg[bank])
+          fail($sformatf(
+               "bank %0d reset ACT on row %05h, model chose %05h (step %0b)",
+               bank,
+               prow,
+               exp_agg[bank],
+               exp_step[bank]
+               ));
+        if (got_vict[bank].size() != exp_vict[bank].size())
+          fail($sformatf(
+               "bank %0d reset of %05h after %0d victims, expected %0d",
+               bank,
+               prow,
+               got_vict[bank].size(),
+               exp_vict[bank].size()
+               ));
+        for (int i = 0; i < exp_vict[bank].size(); i++) begin
+          int n = 0;
+          for (int j = 0; j < got_vict[bank].size(); j++) begin
+            if (got_vict[bank][j] == exp_vict[bank][i]) n++;
+          end
+          if (n != 1)
+            fail($sformatf("bank %0d victim %05h refreshed %0d times", bank, exp_vict[bank][i], n));
+        end
+        got_reset[bank] = 1'b1;
+      end else begin
+        got_vict[bank].push_back(prow);
+      end
+    end else begin
+      if (!b_open[bank]) fail($sformatf("lane B PRE on closed bank %0d", bank));
+      if (cyc - last_b_act[bank] < UOD_ARR_TRAS)
+        fail($sformatf("lane B PRE on bank %0d %0d cycles after ACT", bank, cyc - last_b_act[bank]
+             ));
+      b_open[bank] = 1'b0;
+      last_b_pre[bank] = cyc;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cyc = cyc + 1;
+    if (rst_n) engine();
+  end
+
+  task automatic engine();
+    act_t rec;
+    int   pick;
+    logic host_alert;
+    logic dut_alert = alert;
+
+    // Tracked counts of the ACTs two cycles back
+    if (a_pipe[1].valid) check_track(a_pipe[1], mit_a_track_hit, mit_a_track_cnt, "A");
+    if (b_pipe[1].valid) check_track(b_pipe[1], mit_b_track_hit, mit_b_track_cnt, "B");
+
+    // Back-off pulse of the last lane A ACT
+    if (mit_bo_viol_valid !== exp_viol1 || (exp_viol1 && mit_bo_viol_bank != 5'(exp_viol_bank1)))
+      fail($sformatf(
+           "back-off pulse %0b bank %0d, expected %0b bank %0d",
+           mit_bo_viol_valid,
+           mit_bo_viol_bank,
+           exp_viol1,
+           exp_viol_bank1
+           ));
+    if (mit_bo_viol_valid) viol_count[mit_bo_viol_bank]++;
+    exp_viol1 = exp_viol;
+    exp_viol_bank1 = exp_viol_bank;
+    exp_viol = 1'b0;
+
+    // Overflow count
+    if (int'(mit_ovf_cnt) != m_ovf)
+      fail($sformatf("overflow count %0d, model %0d", mit_ovf_cnt, m_ovf));
+
+    // Alert history, newest first
+    for (int i = 7; i > 0; i--) alert_hist[i] = alert_hist[i-1];
+    alert_hist[0] = dut_alert;
+
+    // Alert raise latency, counted from the host cycle of the ACT
+    if (hot_pending) begin
+      int lat = int'(cyc - 1 - hot_since);
+      if (dut_alert) begin
+        if (lat > alert_lat_max) alert_lat_max = lat;
+        hot_pending = 1'b0;
+      end else if (lat > UOD_ALERT_LAT) begin
+        fail($sformatf("alert still low %0d cycles after the host ACT", lat));
+        hot_pending = 1'b0;
+      end
+    end
+
+    // Alert must hold while the model has a hot row, and for the hold time
+    if (dut_alert && !alert_hist[1]) alert_rise_at = cyc - 1;
+    if (!dut_alert && alert_hist[1]) begin
+      if (cyc - 1 - alert_rise_at < longint'(reg_mit_hold))
+        fail($sformatf("alert held %0d cycles, hold is %0d", cyc - 1 - alert_rise_at, reg_mit_hold
+             ));
+    end
+    if (!dut_alert && model_hot_any()) begin
+      logic stale = 1'b0;
+      for (int b = 0; b < NB; b++) if (m_hot_bank[b] && cyc - m_changed[b] <= 3) stale = 1'b1;
+      if (!stale) fail("alert low while a hot row is tracked");
+    end
+
+    // Per-bank status against the model once it has settled
+    for (int b = 0; b < NB; b++) begin
+      int best;
+      if (in_slot[b] || cyc - m_changed[b] <= 4) continue;
+      if (cyc - m_changed[b] != 5 && (cyc % 64) != b) continue;
+      best = m_best(b);
+      if (mit_pending[b] !== m_any_hot(b))
+        fail($sformatf("pending of bank %0d is %0b, model %0b", b, mit_pending[b], m_any_hot(b)));
+      if (mit_any[b] !== (best >= 0)) fail($sformatf("any of bank %0d is %0b", b, mit_any[b]));
+      if (mit_proact[b] !== (best >= 0 && m_cnt[b][best] >= int'(reg_mit_pthr)))
+        fail($sformatf("proact of bank %0d is %0b", b, mit_proact[b]));
+    end
+
+    // Step ends
+    for (int b = 0; b < NB; b++) begin
+      if (!in_slot[b]) continue;
+      if (mit_step_busy[b]) busy_seen[b] = 1'b1;
+      else if (cyc - 1 > slot_go[b]) begin
+        if (!busy_seen[b]) fail($sformatf("bank %0d step never busy", b));
+        if (exp_step[b] && !got_reset[b])
+          fail($sformatf("bank %0d step ended without the counter reset", b));
+        if (!exp_step[b] && got_vict[b].size() != 0)
+          fail($sformatf("bank %0d ran a step the model did not expect", b));
+        if (exp_step[b] && cyc - last_b_pre[b] != UOD_ARR_TRP)
+          fail($sformatf(
+               "bank %0d busy fell %0d cycles after the last PRE grant", b, cyc - last_b_pre[b]));
+        if (b_open[b]) fail($sformatf("bank %0d left open", b));
+        in_slot[b] = 1'b0;
+        if (exp_step[b]) steps_done++;
+      end
+    end
+
+    // Lane B: the operation granted in the last cycle
+    arr_b_valid <= 1'b0;
+    if (mit_lb_req && ref_lb_mit_gnt) begin
+      arr_b_valid <= 1'b1;
+      arr_b_op    <= mit_lb_op;
+      arr_b_bank  <= mit_lb_bank;
+      arr_b_prow  <= mit_lb_prow;
+      lane_b_op(int'(mit_lb_bank), mit_lb_op, mit_lb_prow, mit_lb_reset);
+    end
+
+    // Lane A: the host command of four cycles ago
+    arr_a_valid <= lane_a_v[UOD_ROWA_OFS-1];
+    arr_a_op    <= UOD_AOP_ACT;
+    arr_a_bank  <= 5'(lane_a_bank[UOD_ROWA_OFS-1]);
+    arr_a_prow  <= lane_a_row[UOD_ROWA_OFS-1];
+
+    // Counter updates for the ACTs of two cycles back
+    act_a_upd_valid <= 1'b0;
+    act_b_upd_valid <= 1'b0;
+    act_b_upd_reset <= 1'b0;
+    if (a_pipe[1].valid) counter_update(a_pipe[1], 1'b0);
+    if (b_pipe[1].valid) counter_update(b_pipe[1], 1'b1);
+
+    // Lookups of this cycle's ACTs, after this cycle's updates
+    a_pipe[1] = a_pipe[0];
+    b_pipe[1] = b_pipe[0];
+    a_pipe[0].valid = 1'b0;
+    b_pipe[0].valid = 1'b0;
+    if (lane_a_v[UOD_ROWA_OFS-1]) begin
+      int bank = lane_a_bank[UOD_ROWA_OFS-1];
+      logic [17:0] prow = lane_a_row[UOD_ROWA_OFS-1];
+      a_pipe[0] = lookup(bank, prow, 1'b0, cyc - UOD_ROWA_OFS);
+      count_act(bank, prow, 1'b0);
+
+      // Back-off: the alert the host saw in the cycle before its command
+      if (alert_hist[UOD_ROWA_OFS] && !alert_hist[UOD_ROWA_OFS+1])
+        for (int b = 0; b < NB; b++) exp_bo[b] = 0;
+      if (alert_hist[UOD_ROWA_OFS]) begin
+        exp_viol = exp_bo[bank] >= int'(reg_mit_bolim);
+        exp_viol_bank = bank;
+        exp_bo[bank]++;
+      end
+    end else if (alert_hist[UOD_ROWA_OFS] && !alert_hist[UOD_ROWA_OFS+1]) begin
+      for (int b = 0; b < NB; b++) exp_bo[b] = 0;
+    end
+    if (mit_lb_req && ref_lb_mit_gnt && mit_lb_op == UOD_AOP_ACT) begin
+      b_pipe[0] = lookup(int'(mit_lb_bank), mit_lb_prow, mit_lb_reset, -1);
+      count_act(int'(mit_lb_bank), mit_lb_prow, mit_lb_reset);
+    end
+
+    // Step starts
+    ref_mit_go <= 1'b0;
+    if (go_q.size() != 0) begin
+      go_t go = go_q[0];
+      if (!in_slot[go.bank] && cyc - host_last[go.bank] >= SLOT_GAP) begin
+        void'(go_q.pop_front());
+        ref_mit_go      <= 1'b1;
+        ref_mit_go_bank <= 5'(go.bank);
+        ref_mit_go_kind <= go.kind;
+        in_slot[go.bank]   = 1'b1;
+        busy_seen[go.bank] = 1'b0;
+        slot_go[go.bank]   = cyc;
+        start_step(go.bank, go.kind);
+      end
+    end else if (rfm_auto || ref_rate != 0) begin
+      for (int k = 0; k < NB; k++) begin
+        int b = (int'(cyc) + k) % NB;
+        logic want_rfm = rfm_auto && dut_alert && mit_pending[b];
+        logic want_ref = ref_rate != 0 && ($urandom % 1000) < ref_rate &&
+            (mit_pending[b] || mit_proact[b]);
+        if (in_slot[b] || cyc - host_last[b] < SLOT_GAP) continue;
+        if (want_rfm || want_ref) begin
+          logic [1:0] kind = want_rfm ? UOD_MJOB_RFM :
+              (mit_pending[b] ? UOD_MJOB_PENDING : UOD_MJOB_PROACT);
+          ref_mit_go      <= 1'b1;
+          ref_mit_go_bank <= 5'(b);
+          ref_mit_go_kind <= kind;
+          in_slot[b]   = 1'b1;
+          busy_seen[b] = 1'b0;
+          slot_go[b]   = cyc;
+          start_step(b, kind);
+          break;
+        end
+      end
+    end
+
+    // Host: one ACT a cycle, compliant with the back-off rule it can see
+    host_alert = dut_alert;
+    if (host_alert && !host_alert_prev) for (int b = 0; b < NB; b++) host_bo[b] = 0;
+    host_alert_prev = host_alert;
+    for (int i = UOD_ROWA_OFS; i > 0; i--) begin
+      lane_a_v[i]    = lane_a_v[i-1];
+      lane_a_bank[i] = lane_a_bank[i-1];
+      lane_a_row[i]  = lane_a_row[i-1];
+    end
+    lane_a_v[0] = 1'b0;
+    pick = -1;
+    for (int k = 0; k < NB; k++) begin
+      int   b = (host_rr + k) % NB;
+      logic budget_ok;
+      if (host_q[b].size() == 0 || in_slot[b] || cyc - host_last[b] < HOST_TRC) continue;
+      if (go_q.size() != 0 && go_q[0].bank == b) continue;
+      budget_ok = !host_alert || host_bo[b] < int'(reg_mit_bolim) || !compliant ||
+          host_force_q[b][0];
+      if (!budget_ok) continue;
+      pick = b;
+      break;
+    end
+    if (pick >= 0) begin
+      lane_a_v[0]    = 1'b1;
+      lane_a_bank[0] = pick;
+      lane_a_row[0]  = host_q[pick].pop_front();
+      void'(host_force_q[pick].pop_front());
+      host_last[pick] = cyc;
+      if (host_alert) host_bo[pick]++;
+      host_rr = pick + 1;
+    end
+
+    gnt_en <= ($urandom % 100) < gnt_rate;
+  endtask
+
+  // ==========================================================================
+  // Test tasks
+  // ==========================================================================
+
+  task automatic do_reset(int thr, logic radius2, int pthr = 0, int hold = 64);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    engine_reset();
+    reg_mit_thr     <= 11'(thr);
+    reg_mit_radius2 <= radius2;
+    reg_mit_pthr    <= 11'(pthr == 0 ? thr - 40 : pthr);
+    reg_mit_hold    <= 16'(hold);
+    reg_mit_bolim   <= 8'd8;
+    compliant = 1'b1;
+    rfm_auto  = 1'b1;
+    ref_rate  = 0;
+    gnt_rate  = 70;
+    arr_a_valid <= 1'b0;
+    arr_b_valid <= 1'b0;
+    act_a_upd_valid <= 1'b0;
+    act_b_upd_valid <= 1'b0;
+    ref_mit_go <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic preload(int bank, logic [17:0] prow, int count);
+    field[row_key(bank, prow)] = count;
+    true_cnt[row_key(bank, prow)] = count;
+  endtask
+
+  task automatic act(int bank, logic [17:0] prow, logic force_it = 1'b0);
+    host_q[bank].push_back(prow);
+    host_force_q[bank].push_back(force_it);
+  endtask
+
+  function automatic logic host_idle();
+    for (int b = 0; b < NB; b++) if (host_q[b].size() != 0) return 1'b0;
+    for (int i = 0; i <= UOD_ROWA_OFS; i++) if (lane_a_v[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic logic steps_idle();
+    for (int b = 0; b < NB; b++) if (in_slot[b]) return 1'b0;
+    return go_q.size() == 0;
+  endfunction
+
+  task automatic wait_host();
+    while (!host_idle()) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    wait_host();
+    while (!steps_idle() || alert || model_hot_any()) @(posedge clk);
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic step(int bank, logic [1:0] kind = UOD_MJOB_RFM);
+    go_t go;
+    go.bank = bank;
+    go.kind = kind;
+    go_q.push_back(go);
+    while (go_q.size() != 0) @(posedge clk);
+    while (in_slot[bank]) @(posedge clk);
+  endtask
+
+  task automatic expect_track(int bank, logic [17:0] prow, logic hit, string what);
+    if ((m_find(bank, prow) >= 0) != hit)
+      fail($sformatf(
+           "%s: bank %0d row %05h tracked %0b, rule says %0b",
+           what,
+           bank,
+           prow,
+           m_find(
+               bank, prow
+           ) >= 0,
+           hit
+           ));
+  endtask
+
+  task automatic report(string name);
+    $display("METRIC max_over_T %0d test=%s", max_over, name);
+    $display("METRIC alert_latency_max %0d test=%s", alert_lat_max, name);
+    if (mit_ovf_flag) fail("overflow flag set");
+  endtask
+
+  task automatic begin_test(string name);
+    test_name = name;
+    max_over = -1000000;
+    alert_lat_max = -1;
+    $display("---- %s", name);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  // Replacement: lowest cold entry goes, hot entries stay, list takes hot rows
+  task automatic t_replace();
+    int thr = 200;
+    begin_test("replace");
+    do_reset(thr, 1'b1);
+    rfm_auto = 1'b0;
+    for (int i = 0; i < 12; i++) begin
+      preload(3, 18'(100 + 4 * i), 20 + i);
+      act(3, 18'(100 + 4 * i));
+    end
+    wait_host();
+    for (int i = 0; i < 12; i++) expect_track(3, 18'(100 + 4 * i), 1'b1, "fill");
+    preload(3, 18'(200), 5);
+    act(3, 18'(200));
+    wait_host();
+    expect_track(3, 18'(200), 1'b0, "lower row not inserted");
+    preload(3, 18'(204), 40);
+    act(3, 18'(204));
+    wait_host();
+    expect_track(3, 18'(204), 1'b1, "higher row inserted");
+    expect_track(3, 18'(100), 1'b0, "lowest entry replaced");
+    act(3, 18'(104));
+    wait_host();
+    expect_track(3, 18'(104), 1'b1, "update keeps entry");
+    for (int i = 1; i < 12; i++) begin
+      preload(3, 18'(300 + 4 * i), thr - 5);
+      act(3, 18'(300 + 4 * i));
+    end
+    compliant = 1'b0;
+    wait_host();
+    for (int i = 1; i < 12; i++) expect_track(3, 18'(300 + 4 * i), 1'b1, "hot inserted");
+    preload(3, 18'(400), thr - 5);
+    act(3, 18'(400));
+    wait_host();
+    expect_track(3, 18'(400), 1'b1, "hot row into list");
+    preload(3, 18'(408), thr - 5);
+    act(3, 18'(408));
+    wait_host();
+    expect_track(3, 18'(408), 1'b1, "hot row into the pending list");
+    if (m_find(3, 18'(408)) < TAB_N) fail("hot row with a full table not in the pending list");
+    preload(3, 18'(404), 150);
+    act(3, 18'(404));
+    wait_host();
+    expect_track(3, 18'(404), 1'b0, "cold row with no cold slot");
+    rfm_auto  = 1'b1;
+    compliant = 1'b1;
+    wait_quiet();
+    report("replace");
+  endtask
+
+  // Alert latency and hold
+  task automatic t_alert_hold(int hold);
+    int thr = 120;
+    begin_test($sformatf("alert_hold_%0d", hold));
+    do_reset(thr, 1'b0, 0, hold);
+    preload(7, 18'd5000, thr - 3);
+    act(7, 18'd5000);
+    wait_quiet();
+    preload(12, spare(4), thr - 3);
+    act(12, spare(4));
+    wait_quiet();
+    if (steps_done == 0) fail("no step ran");
+    report($sformatf("alert_hold_%0d", hold));
+  endtask
+
+  // Back-off at the limit and one past it, on two banks at once
+  task automatic t_backoff();
+    int thr = 150;
+    begin_test("backoff");
+    do_reset(thr, 1'b1, 0, 2000);
+    rfm_auto  = 1'b0;
+    compliant = 1'b0;
+    preload(5, 18'd700, thr - 5);
+    preload(9, 18'd710, thr - 5);
+    act(5, 18'd700);
+    act(9, 18'd710);
+    wait_host();
+    while (!alert) @(posedge clk);
+    for (int i = 0; i < 8; i++) begin
+      act(5, 18'(800 + i));
+      act(9, 18'(900 + i));
+    end
+    wait_host();
+    if (mit_ovf_flag) fail("overflow");
+    if (viol_count[5] != 0 || viol_count[9] != 0) fail("back-off flagged within the limit");
+    act(5, 18'd820);
+    act(9, 18'd920);
+    act(9, 18'd921);
+    wait_host();
+    repeat (4) @(posedge clk);
+    if (viol_count[5] != 1 || viol_count[9] != 2)
+      fail($sformatf("back-off pulses %0d and %0d, expected 1 and 2", viol_count[5], viol_count[9]
+           ));
+    rfm_auto  = 1'b1;
+    compliant = 1'b1;
+    wait_quiet();
+    preload(9, 18'd950, thr - 5);
+    act(9, 18'd950);
+    wait_host();
+    for (int i = 0; i < 8; i++) act(9, 18'(960 + i));
+    wait_quiet();
+    if (viol_count[9] != 2) fail("back-off count not restarted at the alert rise");
+    report("backoff");
+  endtask
+
+  // Victim refreshes at region edges, counted on the victims
+  task automatic t_victims(logic radius2);
+    int thr = 100;
+    logic [17:0] rows[$];
+    begin_test($sformatf("victims_r%0d", radius2 ? 2 : 1));
+    do_reset(thr, radius2);
+    rows = '{18'd0, 18'd1, 18'(LAST_NORMAL), 18'd5000, spare(0), spare(1), spare(11), spare(6)};
+    foreach (rows[i]) begin
+      int b = i + 1;
+      for (int d = -2; d <= 2; d++) if (nbr_ok(rows[i], d)) preload(b, nbr_row(rows[i], d), 50);
+      preload(b, rows[i], thr - 6);
+      act(b, rows[i]);
+    end
+    wait_host();
+    foreach (rows[i]) step(i + 1, UOD_MJOB_RFM);
+    foreach (rows[i]) begin
+      for (int d = -2; d <= 2; d++) begin
+        int want;
+        if (d == 0 || !nbr_ok(rows[i], d)) continue;
+        want = (!radius2 && (d == -2 || d == 2)) ? 50 : 51;
+        if (get_field(i + 1, nbr_row(rows[i], d)) != want)
+          fail($sformatf(
+               "victim %05h of %05h has count %0d, expected %0d",
+               nbr_row(
+                   rows[i], d
+               ),
+               rows[i],
+               get_field(
+                   i + 1, nbr_row(rows[i], d)
+               ),
+               want
+               ));
+      end
+      if (get_field(i + 1, rows[i]) != 1) fail("aggressor not reset to 1");
+    end
+    wait_quiet();
+    report($sformatf("victims_r%0d", radius2 ? 2 : 1));
+  endtask
+
+  // Second review case 1: proactive step pushes a neighbour to the threshold
+  task automatic t_case1();
+    int thr = 300;
+    int ti;
+    begin_test("case1_proactive");
+    do_reset(thr, 1'b0, thr - 3);
+    ti = thr_int();
+    rfm_auto = 1'b0;
+    preload(4, 18'd1000, ti - 2);
+    preload(4, 18'd1001, ti - 1);
+    act(4, 18'd1000);
+    wait_host();
+    if (alert) fail("alert before the proactive step");
+    step(4, UOD_MJOB_PROACT);
+    repeat (4) @(posedge clk);
+    if (!alert) fail("alert low after a victim reached the threshold");
+    for (int i = 0; i < 8; i++) act(4, 18'd1001);
+    wait_host();
+    rfm_auto = 1'b1;
+    for (int i = 0; i < 4; i++) act(4, 18'd1001);
+    wait_quiet();
+    report("case1_proactive");
+  endtask
+
+  // Second review case 2: victim refreshes plus the back-off ACTs
+  task automatic t_case2();
+    int thr = 300;
+    int ti;
+    begin_test("case2_radius2_chain");
+    do_reset(thr, 1'b1);
+    ti = thr_int();
+    rfm_auto = 1'b0;
+    for (int r = 0; r < 3; r++) preload(6, 18'(2000 + r), ti - 1);
+    act(6, 18'd2000);
+    wait_host();
+    step(6);
+    step(6);
+    for (int i = 0; i < 8; i++) act(6, 18'd2002);
+    wait_host();
+    rfm_auto = 1'b1;
+    for (int i = 0; i < 4; i++) act(6, 18'd2002);
+    wait_quiet();
+    report("case2_radius2_chain");
+  endtask
+
+  // Second review case 5: a crafted region that overflowed a six-entry list
+  task automatic t_case5();
+    int thr = 300;
+    int ti;
+    int base = 3000;
+    begin_test("case5_list_overflow");
+    do_reset(thr, 1'b1);
+    ti = thr_int();
+    rfm_auto = 1'b0;
+    for (int r = -2; r <= 6; r++) preload(8, 18'(base + r), ti - 1);
+    preload(8, 18'(base + 7), ti - 2);
+    preload(8, 18'(base + 8), ti - 1);
+    preload(8, 18'(base + 10), ti - 1);
+    act(8, 18'(base));
+    wait_host();
+    act(8, 18'(base));
+    act(8, 18'(base + 2));
+    wait_host();
+    step(8);
+    for (int i = 0; i < 2; i++) begin
+      act(8, 18'(base + 4));
+      act(8, 18'(base + 6));
+      act(8, 18'(base + 8));
+    end
+    wait_host();
+    for (int i = 0; i < 4; i++) step(8);
+    rfm_auto = 1'b1;
+    wait_quiet();
+    for (int i = 0; i < 10; i++) act(8, 18'(base + 10));
+    wait_quiet();
+    report("case5_list_overflow");
+  endtask
+
+  // DR-2: four seeds pushed above the threshold in a region one below it
+  task automatic t_dr2_seeds();
+    int thr = 400;
+    int ti;
+    begin_test("dr2_four_seeds");
+    do_reset(thr, 1'b1);
+    ti = thr_int();
+    for (int bank = 0; bank < NB; bank += 5) begin
+      for (int r = 0; r < 60; r++) preload(bank, 18'(6000 + r), ti - 1);
+      for (int s = 0; s < 4; s++) begin
+        act(bank, 18'(6010 + 12 * s));
+        act(bank, 18'(6010 + 12 * s));
+      end
+    end
+    wait_quiet();
+    report("dr2_four_seeds");
+  endtask
+
+  // DR-2: a whole region one below the threshold and a single trigger
+  task automatic t_dr2_region();
+    int thr = 400;
+    int ti;
+    begin_test("dr2_region");
+    do_reset(thr, 1'b1);
+    ti = thr_int();
+    for (int i = 0; i < UOD_NUM_SPARES; i++) preload(2, spare(i), ti - 1);
+    act(2, spare(5));
+    for (int r = 0; r < 80; r++) preload(11, 18'(9000 + r), ti - 1);
+    act(11, 18'd9040);
+    for (int i = 0; i < 8; i++) act(11, 18'(9000 + 10 * i));
+    wait_quiet();
+    report("dr2_region");
+  endtask
+
+  // Randomized adversarial episodes on many banks, both radii
+  task automatic t_adversarial(int episodes);
+    begin_test("adversarial");
+    for (int ep = 0; ep < episodes; ep++) begin
+      logic radius2 = ($urandom % 2) == 1;
+      int   thr = 200 + $urandom % 200;
+      int   ti;
+      do_reset(thr, radius2, thr - 20 - $urandom % 40);
+      ti = thr_int();
+      ref_rate = $urandom % 30;
+      for (int bank = 0; bank < NB; bank++) begin
+        int base = 1000 + $urandom % 100000;
+        int len = 20 + $urandom % 40;
+        int period = 1 + $urandom % 5;
+        int pattern[8];
+        if (($urandom % 3) == 0) continue;
+        for (int k = 0; k < 8; k++) pattern[k] = ti - 1 - (($urandom % 3 == 0) ? $urandom % 5 : 0);
+        for (int r = 0; r < len; r++) preload(bank, 18'(base + r), pattern[r%period]);
+        for (int k = 0; k < 9; k++) begin
+          int r = base + $urandom % len;
+          act(bank, 18'(r));
+          if (($urandom % 2) == 0) act(bank, 18'(r));
+        end
+      end
+      wait_quiet();
+    end
+    report("adversarial");
+  endtask
+
+  // Many-sided hammering on all 32 banks with the host obeying the alert
+  task automatic t_hammer32();
+    begin_test("hammer32");
+    do_reset(150, 1'b1, 110);
+    ref_rate = 20;
+    for (int bank = 0; bank < NB; bank++)
+      for (int r = 0; r < 8; r++) preload(bank, 18'(500 + 64 * bank + r), 110 + $urandom % 30);
+    for (int round = 0; round < 40; round++) begin
+      for (int bank = 0; bank < NB; bank++) begin
+        int base = 500 + 64 * bank;
+        for (int s = 0; s < 4; s++) act(bank, 18'(base + 2 * s + (round % 2)));
+      end
+      wait_host();
+    end
+    wait_quiet();
+    if (steps_done == 0) fail("no step ran");
+    report("hammer32");
+  endtask
+
+  // Radius 1 adversarial run with random lane B back-pressure
+  task automatic t_radius1_random();
+    begin_test("radius1_random");
+    do_reset(250, 1'b0, 230);
+    ref_rate = 10;
+    gnt_rate = 30;
+    for (int bank = 0; bank < NB; bank += 2) begin
+      int base = 20000 + 100 * bank;
+      for (int r = 0; r < 30; r++) preload(bank, 18'(base + r), thr_int() - 1 - ($urandom % 2));
+      for (int k = 0; k < 9; k++) act(bank, 18'(base + $urandom % 30));
+    end
+    wait_quiet();
+    report("radius1_random");
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    string only;
+    int seed;
+    cyc = 0;
+    errors = 0;
+    steps_done = 0;
+    host_rr = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("UOD_TEST=%s", only)) only = "all";
+    engine_reset();
+    compliant = 1'b1;
+    rfm_auto  = 1'b1;
+    ref_rate  = 0;
+    gnt_rate  = 70;
+
+    if (only == "all" || only == "replace") t_replace();
+    if (only == "all" || only == "alert_hold") begin
+      t_alert_hold(64);
+      t_alert_hold(600);
+    end
+    if (only == "all" || only == "backoff") t_backoff();
+    if (only == "all" || only == "victims") begin
+      t_victims(1'b1);
+      t_victims(1'b0);
+    end
+    if (only == "all" || only == "case1") t_case1();
+    if (only == "all" || only == "case2") t_case2();
+    if (only == "all" || only == "case5") t_case5();
+    if (only == "all" || only == "dr2_seeds") t_dr2_seeds();
+    if (only == "all" || only == "dr2_region") t_dr2_region();
+    if (only == "all" || only == "adversarial") t_adversarial(6);
+    if (only == "all" || only == "hammer32") t_hammer32();
+    if (only == "all" || only == "radius1_random") t_radius1_random();
+
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cyc > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles in test %s", cyc, test_name);
+  end
+
+endmodule
