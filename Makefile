@@ -155,8 +155,10 @@ synth:
 	  /^#### report / && $$3 != "end" { name = $$3; printf "" > (dir "/" name ".rpt"); next } \
 	  name != "" { print >> (dir "/" name ".rpt") }' $(SYN_DIR)/synth.log
 	@for report in $(SYN_REPORTS); do \
+	  test -e $(SYN_DIR)/$$report.rpt || \
+	    { echo "error: synthesis report $$report is missing" >&2; exit 1; }; \
 	  test -s $(SYN_DIR)/$$report.rpt || [ $$report = memories ] || \
-	    { echo "error: synthesis report $$report is missing or empty" >&2; exit 1; }; \
+	    { echo "error: synthesis report $$report is empty" >&2; exit 1; }; \
 	done
 	@if grep -E '$(SYN_LATCHES)' $(SYN_DIR)/cells.rpt; then \
 	  echo "error: the netlist contains latches" >&2; exit 1; fi
