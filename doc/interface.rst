@@ -346,7 +346,11 @@ latches the whole register, and its other bytes then read from the latch, so
 a value is read atomically when its bytes are read in ascending order.
 
 A status bit that hardware sets in the same cycle as a write-1-to-clear of
-that bit stays set.
+that bit stays set. The sticky bits of VIOL, MIT_STAT and RPR_STAT are held
+in the units that set them, so a write-1-to-clear reaches them through the
+command pulse. Such a bit reads clear from the third cycle after the write,
+and a read in the first or second cycle after the write can still return it
+set.
 
 8.2 Register map
 ----------------
@@ -640,8 +644,10 @@ snapshot value.
 
 Each bank has 8 hard repair entries, loaded from the fuses, and 4 soft
 entries. Hard entry i maps to spare row i and soft entry j to spare row 8+j.
-A soft entry wins over a hard entry for the same row, and among hard entries
-the highest index wins. A row already open stays on its physical row until
+A soft entry wins over a hard entry for the same row. Among soft entries, and
+among hard entries, the highest index wins, so the newest repair of a row is
+the one in force. A new repair takes the entry above the highest one in use,
+and an entry left invalid below it is not reused. A row already open stays on its physical row until
 it is precharged, and the new mapping applies from the next ACT.
 
 Writing the top byte of SPPR_ROW takes the next free soft entry of RPR_BANK.

@@ -453,6 +453,8 @@ module tb_top;
       "repair_refused":         test_repair_refused();
       "repair_open_row":        test_repair_open_row();
       "repair_during_ecs":      test_repair_during_ecs();
+      "repair_soft_twice":      test_repair_soft_twice();
+      "repair_reg_next_cycle":  test_repair_reg_next_cycle();
       default:              $fatal(1, "tb: unknown test %s", test_name);
     endcase
     finish_test();

@@ -397,7 +397,7 @@ module uod_ref_model;
   // Row mapping
   // ==========================================================================
   function automatic bit [17:0] map_row(bit [4:0] bank, bit [16:0] row);
-    for (int j = 0; j < UOD_NUM_SOFT; j++)
+    for (int j = UOD_NUM_SOFT - 1; j >= 0; j--)
       if (soft_valid[bank][j] && soft_row[bank][j] == row) return {1'b1, 13'd0, 4'(8 + j)};
     for (int e = UOD_NUM_HARD - 1; e >= 0; e--)
       if (hard_valid[bank][e] && hard_row[bank][e] == row) return {1'b1, 13'd0, 4'(e)};
@@ -893,22 +893,26 @@ module uod_ref_model;
     endcase
   endfunction
 
+  // A new repair takes the entry above the highest one in use, and a request
+  // during the fuse load or a program is refused (interface section 13).
   function automatic void soft_repair(bit [4:0] bank, bit [16:0] row);
-    for (int j = 0; j < UOD_NUM_SOFT; j++)
-      if (!soft_valid[bank][j]) begin
-        soft_valid[bank][j] = 1;
-        soft_row[bank][j]   = row;
-        return;
-      end
-    value[UOD_REG_RPR_STAT][UOD_RPR_STAT_ERR] = 1'b1;
+    int entry;
+    entry = 0;
+    for (int j = 0; j < UOD_NUM_SOFT; j++) if (soft_valid[bank][j]) entry = j + 1;
+    if (entry >= UOD_NUM_SOFT || hard_busy || !init_done) begin
+      value[UOD_REG_RPR_STAT][UOD_RPR_STAT_ERR] = 1'b1;
+      return;
+    end
+    soft_valid[bank][entry] = 1;
+    soft_row[bank][entry]   = row;
   endfunction
 
   // A hard repair becomes live when the fuse model acknowledges it
   function automatic void hard_repair(bit [4:0] bank, bit [16:0] row);
     int entry;
-    entry = -1;
-    for (int e = UOD_NUM_HARD - 1; e >= 0; e--) if (!hard_valid[bank][e]) entry = e;
-    if (entry < 0 || hard_busy || !init_done) begin
+    entry = 0;
+    for (int e = 0; e < UOD_NUM_HARD; e++) if (hard_valid[bank][e]) entry = e + 1;
+    if (entry >= UOD_NUM_HARD || hard_busy || !init_done) begin
       value[UOD_REG_RPR_STAT][UOD_RPR_STAT_ERR] = 1'b1;
       return;
     end

@@ -560,6 +560,9 @@
     u_host.regw_n(UOD_REG_HPPR_ROW, 3, 32'd600);
     settle_repair();
     check_reg(UOD_REG_RPR_STAT, 8'h06, 8'h07, "ninth hard repair");
+    // The error bit is held in the repair unit and reads clear from the
+    // third cycle after its W1C (interface specification, section 8.1).
     u_host.regw(UOD_REG_RPR_STAT, 8'h02);
-    check_reg(UOD_REG_RPR_STAT, 8'h04, 8'h07, "RPR_STAT in the cycle after its W1C");
+    repeat (2) @(posedge clk);
+    check_reg(UOD_REG_RPR_STAT, 8'h04, 8'h07, "RPR_STAT in the third cycle after its W1C");
   endtask
