@@ -1203,20 +1203,28 @@ module uod_mit_tb;
 
   // Many-sided hammering on all 32 banks with the host obeying the alert
   task automatic t_hammer32();
+    int   alerts = 0;
+    logic alert_prev = 1'b0;
     begin_test("hammer32");
-    do_reset(150, 1'b1, 110);
-    ref_rate = 20;
+    do_reset(150, 1'b1, 140);
+    ref_rate = 3;
     for (int bank = 0; bank < NB; bank++)
-      for (int r = 0; r < 8; r++) preload(bank, 18'(500 + 64 * bank + r), 110 + $urandom % 30);
+      for (int r = 0; r < 8; r++) preload(bank, 18'(500 + 64 * bank + r), 125 + $urandom % 20);
     for (int round = 0; round < 40; round++) begin
       for (int bank = 0; bank < NB; bank++) begin
         int base = 500 + 64 * bank;
         for (int s = 0; s < 4; s++) act(bank, 18'(base + 2 * s + (round % 2)));
       end
-      wait_host();
+      while (!host_idle()) begin
+        @(posedge clk);
+        if (alert && !alert_prev) alerts++;
+        alert_prev = alert;
+      end
     end
     wait_quiet();
     if (steps_done == 0) fail("no step ran");
+    if (alerts == 0) fail("hammering never raised the alert");
+    $display("hammer32: %0d alert periods, %0d steps", alerts, steps_done);
     report("hammer32");
   endtask
 
@@ -1270,7 +1278,7 @@ module uod_mit_tb;
     if (only == "all" || only == "case5") t_case5();
     if (only == "all" || only == "dr2_seeds") t_dr2_seeds();
     if (only == "all" || only == "dr2_region") t_dr2_region();
-    if (only == "all" || only == "adversarial") t_adversarial(6);
+    if (only == "all" || only == "adversarial") t_adversarial(12);
     if (only == "all" || only == "hammer32") t_hammer32();
     if (only == "all" || only == "radius1_random") t_radius1_random();
 
