@@ -203,14 +203,25 @@ module uod_mit_bank (
     end
   end
 
-  wire                 up_hot = up_cnt >= thr_int;
-  wire                 up_mine = up_lane_b & step_busy;
-  wire                 up_wave = up_mine & up_hot;
-  wire                 tab_ok = low_found & (low_cnt < up_cnt);
-  wire                 up_miss = up_valid & ~up_reset & ~up_hit;
-  wire                 put_list = up_miss & up_hot & list_free & (up_lane_b | ~tab_ok);
-  wire                 put_tab = up_miss & tab_ok & ~put_list;
-  wire [UOD_CNT_W-1:0] hit_cnt = ent_cnt[up_idx];
+  wire                  up_hot = up_cnt >= thr_int;
+  wire                  up_mine = up_lane_b & step_busy;
+  wire                  up_wave = up_mine & up_hot;
+  wire                  tab_ok = low_found & (low_cnt < up_cnt);
+  wire                  up_miss = up_valid & ~up_reset & ~up_hit;
+  wire                  put_list = up_miss & up_hot & list_free & (up_lane_b | ~tab_ok);
+  wire                  put_tab = up_miss & tab_ok & ~put_list;
+  reg  [ UOD_CNT_W-1:0] hit_cnt;
+  reg  [UOD_PROW_W-1:0] best_prow;
+
+  // Entry reads by index, written as muxes over the 18 entries only
+  always @* begin
+    hit_cnt   = {UOD_CNT_W{1'b0}};
+    best_prow = {UOD_PROW_W{1'b0}};
+    for (i = 0; i < ENT_N; i = i + 1) begin
+      if (up_idx == i[IDX_W-1:0]) hit_cnt = ent_cnt[i];
+      if (best_idx == i[IDX_W-1:0]) best_prow = ent_prow[i];
+    end
+  end
   wire [UOD_CNT_W-1:0] raise_cnt = (up_cnt > hit_cnt) ? up_cnt : hit_cnt;
 
   reg  [    ENT_N-1:0] wr_onehot;
@@ -363,7 +374,7 @@ module uod_mit_bank (
             timer     <= {TIMER_W{1'b0}};
             radius2   <= reg_mit_radius2;
             step_hot  <= best_hot;
-            step_prow <= ent_prow[best_idx];
+            step_prow <= best_prow;
             if (best_wave_hot) begin
               serve_gen <= best_gen;
               step_gen  <= ~best_gen;
