@@ -240,8 +240,8 @@ the back-off rule and sends RFM to the pending banks. Each test prints
 ``METRIC alert_latency_max`` (host ACT to alert high, in cycles, -1 where no
 host ACT raised it).
 
-The results below were measured with seed 1 by the simulator and by
-Verilator, which gave the same figures.
+The results below were measured with seed 1 by the simulator. Seeds 2 to 5
+passed as well, with no max_over_T above 6.
 
 =======================  ==============  ==================  =====================
 Test                     max_over_T      alert latency       Case
@@ -258,7 +258,7 @@ Test                     max_over_T      alert latency       Case
 ``dr2_four_seeds``       -3              7                   DR-2
 ``dr2_region``           -3              7                   DR-2
 ``adversarial``          -1              7                   DR-2, both radii
-``hammer32``             -8              -1                  all 32 banks
+``hammer32``             -4              7                   all 32 banks
 ``radius1_random``       -2              7                   radius 1, lane B
                                                              back-pressure
 =======================  ==============  ==================  =====================
