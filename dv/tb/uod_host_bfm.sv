@@ -155,123 +155,240 @@ module uod_host_bfm (
   endfunction
 
   // --------------------------------------------------------------------------
+  // Lane drivers
+  // --------------------------------------------------------------------------
+  // Each lane has one driver process that takes queued requests in order.
+  // The tasks that tests call only queue a request and wait for it, which
+  // keeps every call site small for simulators that inline tasks.
+  typedef struct {
+    bit [2:0]   op;
+    bit [2:0]   bg;
+    bit [1:0]   ba;
+    bit [16:0]  row;
+  } row_req_t;
+
+  typedef struct {
+    bit [1:0]   op;
+    bit [2:0]   bg;
+    bit [1:0]   ba;
+    bit [5:0]   col;
+    bit [127:0] data;
+    bit [15:0]  mask;
+    bit         check;
+  } col_req_t;
+
+  typedef struct {
+    bit         write;
+    bit [7:0]   addr;
+    bit [7:0]   data;
+  } reg_req_t;
+
+  row_req_t   row_queue [$];
+  col_req_t   col_queue [$];
+  reg_req_t   reg_queue [$];
+  longint     row_asked;
+  longint     row_done;
+  longint     col_asked;
+  longint     col_done;
+  longint     reg_asked;
+  longint     reg_done;
+  bit [7:0]   reg_result [longint];
+
+  initial begin
+    row_asked = 0;
+    row_done  = 0;
+    col_asked = 0;
+    col_done  = 0;
+    reg_asked = 0;
+    reg_done  = 0;
+  end
+
+  task automatic row_issue(bit [2:0] op, bit [2:0] bg, bit [1:0] ba, bit [16:0] row);
+    row_req_t request;
+    longint   ticket;
+    request.op  = op;
+    request.bg  = bg;
+    request.ba  = ba;
+    request.row = row;
+    row_queue.push_back(request);
+    row_asked++;
+    ticket = row_asked;
+    wait (row_done >= ticket);
+  endtask
+
+  task automatic col_issue(bit [1:0] op, bit [2:0] bg, bit [1:0] ba, bit [5:0] col, bit [127:0] data,
+                           bit [15:0] mask, bit check);
+    col_req_t request;
+    longint   ticket;
+    request.op    = op;
+    request.bg    = bg;
+    request.ba    = ba;
+    request.col   = col;
+    request.data  = data;
+    request.mask  = mask;
+    request.check = check;
+    col_queue.push_back(request);
+    col_asked++;
+    ticket = col_asked;
+    wait (col_done >= ticket);
+  endtask
+
+  task automatic reg_issue(bit write, bit [7:0] addr, bit [7:0] data, output bit [7:0] rdata);
+    reg_req_t request;
+    longint   ticket;
+    request.write = write;
+    request.addr  = addr;
+    request.data  = data;
+    reg_queue.push_back(request);
+    reg_asked++;
+    ticket = reg_asked;
+    wait (reg_done >= ticket);
+    rdata = reg_result[ticket];
+    reg_result.delete(ticket);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Row lane
   // --------------------------------------------------------------------------
-  task automatic row_issue(bit [2:0] op, bit [2:0] bg, bit [1:0] ba, bit [16:0] row);
+  initial begin : row_driver
+    row_req_t  r;
     bit [2:0]  lane_op;
     bit [4:0]  lane_bank;
     bit [17:0] lane_prow;
     string     note;
     bit        executed;
 
-    @(negedge clk);
-    while (row_cycle == cycle || (rst_n !== 1'b1 && !drive_in_reset) || (!inject && !row_legal(op, bg, ba))) @(negedge clk);
-    row_cycle      = cycle;
-    host_row_valid = 1'b1;
-    host_row_op    = op;
-    host_row_bg    = bg;
-    host_row_ba    = ba;
-    host_row_row   = row;
-    row_cmds++;
+    forever begin
+      wait (row_queue.size() != 0);
+      r = row_queue.pop_front();
+      @(negedge clk);
+      while (row_cycle == cycle || (rst_n !== 1'b1 && !drive_in_reset) || (!inject && !row_legal(r.op, r.bg, r.ba)))
+        @(negedge clk);
+      row_cycle      = cycle;
+      host_row_valid = 1'b1;
+      host_row_op    = r.op;
+      host_row_bg    = r.bg;
+      host_row_ba    = r.ba;
+      host_row_row   = r.row;
+      row_cmds++;
 
-    executed = tb_top.u_ref.row_cmd(cycle, op, bg, ba, row, lane_op, lane_bank, lane_prow, note);
-    if (lane_op <= 3'd2) tb_top.u_sb.expect_lane_a(cycle, lane_op, lane_bank, lane_prow, 0);
-    if (lane_op == 3'd6) tb_top.u_sb.expect_lane_a(cycle, UOD_AOP_PREA, lane_bank, lane_prow, 1);
-    last_executed = executed;
-    last_note     = note;
-    last_cycle    = cycle;
-    if (!quiet || note != "")
-      $display("host: cycle %0d row op %0d bank %0d row %h%s %s", cycle, op, {bg, ba}, row,
-               executed ? "" : " dropped", note);
+      executed = tb_top.u_ref.row_cmd(cycle, r.op, r.bg, r.ba, r.row, lane_op, lane_bank, lane_prow, note);
+      if (lane_op <= 3'd2) tb_top.u_sb.expect_lane_a(cycle, lane_op, lane_bank, lane_prow, 0);
+      if (lane_op == 3'd6) tb_top.u_sb.expect_lane_a(cycle, UOD_AOP_PREA, lane_bank, lane_prow, 1);
+      last_executed = executed;
+      last_note     = note;
+      last_cycle    = cycle;
+      if (!quiet || note != "")
+        $display("host: cycle %0d row op %0d bank %0d row %h%s %s", cycle, r.op, {r.bg, r.ba}, r.row,
+                 executed ? "" : " dropped", note);
 
-    @(posedge clk);
-    #RELEASE_DELAY;
-    host_row_valid = 1'b0;
-    host_row_op    = 3'($urandom);
-    host_row_row   = 17'($urandom);
-  endtask
+      @(posedge clk);
+      #RELEASE_DELAY;
+      host_row_valid = 1'b0;
+      host_row_op    = 3'($urandom);
+      host_row_row   = 17'($urandom);
+      row_done++;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Column lane
   // --------------------------------------------------------------------------
-  task automatic col_issue(bit [1:0] op, bit [2:0] bg, bit [1:0] ba, bit [5:0] col, bit [127:0] data,
-                           bit [15:0] mask, bit check);
-    string note;
-    bit    executed;
+  initial begin : col_driver
+    col_req_t c;
+    string    note;
+    bit       executed;
+    bit       skipped;
 
-    @(negedge clk);
-    while (col_cycle == cycle || (rst_n !== 1'b1 && !drive_in_reset) || (!inject && !col_legal(op, bg, ba))) begin
-      if (!quiet && !inject)
-        $display("host: cycle %0d col op %0d bank %0d waits: %s", cycle, op, {bg, ba},
-                 tb_top.u_ref.col_spacing(cycle, op, {bg, ba}));
-      if (skip_closed && !inject && !tb_top.u_ref.bank_open[{bg, ba}]) begin
-        last_executed = 0;
-        return;
-      end
+    forever begin
+      wait (col_queue.size() != 0);
+      c = col_queue.pop_front();
+      skipped = 0;
       @(negedge clk);
+      while (col_cycle == cycle || (rst_n !== 1'b1 && !drive_in_reset) || (!inject && !col_legal(c.op, c.bg, c.ba))) begin
+        if (!quiet && !inject)
+          $display("host: cycle %0d col op %0d bank %0d waits: %s", cycle, c.op, {c.bg, c.ba},
+                   tb_top.u_ref.col_spacing(cycle, c.op, {c.bg, c.ba}));
+        if (skip_closed && !inject && !tb_top.u_ref.bank_open[{c.bg, c.ba}]) begin
+          skipped = 1;
+          break;
+        end
+        @(negedge clk);
+      end
+
+      if (skipped) last_executed = 0;
+      else begin
+        col_cycle      = cycle;
+        host_col_valid = 1'b1;
+        host_col_op    = c.op;
+        host_col_bg    = c.bg;
+        host_col_ba    = c.ba;
+        host_col_col   = c.col;
+        col_cmds++;
+        if (c.op != UOD_COP_RD) write_data[cycle + UOD_WL] = {c.mask, c.data};
+
+        executed = tb_top.u_ref.col_cmd(cycle, c.op, c.bg, c.ba, c.col, c.data, c.mask, note);
+        if (executed && c.op == UOD_COP_RD)
+          tb_top.u_sb.expect_read(cycle, tb_top.u_ref.exp_data, tb_top.u_ref.exp_corr, tb_top.u_ref.exp_ue, c.check,
+                                  $sformatf("cycle %0d bank %0d col %0d", cycle, {c.bg, c.ba}, c.col));
+        last_executed = executed;
+        last_note     = note;
+        last_cycle    = cycle;
+        if (!quiet || note != "")
+          $display("host: cycle %0d col op %0d bank %0d col %0d%s %s", cycle, c.op, {c.bg, c.ba}, c.col,
+                   executed ? "" : " dropped", note);
+
+        @(posedge clk);
+        #RELEASE_DELAY;
+        host_col_valid = 1'b0;
+        host_col_op    = 2'($urandom);
+        host_col_col   = 6'($urandom);
+      end
+      col_done++;
     end
-    col_cycle      = cycle;
-    host_col_valid = 1'b1;
-    host_col_op    = op;
-    host_col_bg    = bg;
-    host_col_ba    = ba;
-    host_col_col   = col;
-    col_cmds++;
-    if (op != UOD_COP_RD) write_data[cycle + UOD_WL] = {mask, data};
-
-    executed = tb_top.u_ref.col_cmd(cycle, op, bg, ba, col, data, mask, note);
-    if (executed && op == UOD_COP_RD)
-      tb_top.u_sb.expect_read(cycle, tb_top.u_ref.exp_data, tb_top.u_ref.exp_corr, tb_top.u_ref.exp_ue, check,
-                              $sformatf("cycle %0d bank %0d col %0d", cycle, {bg, ba}, col));
-    last_executed = executed;
-    last_note     = note;
-    last_cycle    = cycle;
-    if (!quiet || note != "")
-      $display("host: cycle %0d col op %0d bank %0d col %0d%s %s", cycle, op, {bg, ba}, col,
-               executed ? "" : " dropped", note);
-
-    @(posedge clk);
-    #RELEASE_DELAY;
-    host_col_valid = 1'b0;
-    host_col_op    = 2'($urandom);
-    host_col_col   = 6'($urandom);
-  endtask
+  end
 
   // --------------------------------------------------------------------------
   // Register port
   // --------------------------------------------------------------------------
-  task automatic reg_issue(bit write, bit [7:0] addr, bit [7:0] data, output bit [7:0] rdata);
+  initial begin : reg_driver
+    reg_req_t q;
     bit [7:0] expected;
     bit [7:0] care;
-    longint   issued;
+    longint   ticket;
 
-    @(negedge clk);
-    while (reg_cycle == cycle || (rst_n !== 1'b1 && !drive_in_reset)) @(negedge clk);
-    reg_cycle = cycle;
-    issued    = cycle;
-    reg_req   = 1'b1;
-    reg_wr    = write;
-    reg_addr  = addr;
-    reg_wdata = data;
-    if (write) tb_top.u_ref.reg_write(addr, data, cycle);
-    else if (!tb_top.u_ref.in_reset && cycle >= tb_top.u_ref.accept_from) begin
-      tb_top.u_ref.reg_read(addr, cycle, expected, care);
-      tb_top.u_sb.expect_reg(cycle, addr, expected, care);
-    end
+    forever begin
+      wait (reg_queue.size() != 0);
+      q      = reg_queue.pop_front();
+      ticket = reg_done + 1;
+      @(negedge clk);
+      while (reg_cycle == cycle || (rst_n !== 1'b1 && !drive_in_reset)) @(negedge clk);
+      reg_cycle = cycle;
+      reg_req   = 1'b1;
+      reg_wr    = q.write;
+      reg_addr  = q.addr;
+      reg_wdata = q.data;
+      if (q.write) tb_top.u_ref.reg_write(q.addr, q.data, cycle);
+      else if (!tb_top.u_ref.in_reset && cycle >= tb_top.u_ref.accept_from) begin
+        tb_top.u_ref.reg_read(q.addr, cycle, expected, care);
+        tb_top.u_sb.expect_reg(cycle, q.addr, expected, care);
+      end
 
-    @(posedge clk);
-    #RELEASE_DELAY;
-    reg_req   = 1'b0;
-    reg_wr    = 1'($urandom);
-    reg_addr  = 8'($urandom);
-    reg_wdata = 8'($urandom);
-    rdata     = '0;
-    if (!write) begin
       @(posedge clk);
-      rdata = reg_rdata;
       #RELEASE_DELAY;
+      reg_req   = 1'b0;
+      reg_wr    = 1'($urandom);
+      reg_addr  = 8'($urandom);
+      reg_wdata = 8'($urandom);
+      reg_result[ticket] = '0;
+      if (!q.write) begin
+        @(posedge clk);
+        reg_result[ticket] = reg_rdata;
+        #RELEASE_DELAY;
+      end
+      reg_done++;
     end
-  endtask
+  end
 
   task automatic regw(bit [7:0] addr, bit [7:0] data);
     bit [7:0] unused;
