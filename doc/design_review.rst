@@ -94,14 +94,16 @@ under ``make test``.
        table entry reaches T and the alert stays low, so the host may keep
        activating that row.
      - high
-     - (to be filled in with the mitigation design)
-     - pending
+     - The alert rises on a hot count from either lane, so a maintenance
+       activation that makes a row hot raises it.
+     - ``uod_mit_tb case1_proactive``
    * - R2-2
      - Radius 2, three adjacent rows at T-1. Victim refreshes of the first two
        steps take the third to T+1, and 8 back-off ACTs then take it to T+9.
      - high
-     - (to be filled in with the mitigation design)
-     - pending
+     - Pending work and the alert start at T - 2r, which absorbs the victim
+       refreshes that a waiting hot row can receive.
+     - ``uod_mit_tb case2_radius2_chain``
    * - R2-3
      - 32 RFM slots in consecutive cycles need 320 lane B operations, far
        more than fit in the slots, so steps overrun their slots.
@@ -120,5 +122,7 @@ under ``make test``.
      - Radius 2, a crafted region at T-1. The six-entry pending list must hold
        seven rows and drops one at T, which later reaches T+9.
      - high
-     - (to be filled in with the mitigation design)
-     - pending
+     - A hot row takes a list entry or any free or cold table entry, and the
+       wave is served one layer at a time, which bounds the hot rows of a
+       bank to 17 of its 18 entries.
+     - ``uod_mit_tb case5_list_overflow``

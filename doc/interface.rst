@@ -583,12 +583,21 @@ mitigation step writes 1, because it is itself an activation.
 11.2 Alert and back-off
 -----------------------
 
-The alert rises at most 10 cycles after the host ACT that takes a row to the
-alert threshold (cycle 0 of the ACT to the cycle in which ``alert`` is high).
-It stays high for at least MIT_HOLD cycles and until no bank has pending
-work. MIT_PEND shows the banks with pending work, so that the host knows where
-to send RFM. While the alert is high the block counts host ACTs per bank, and
-an ACT beyond MIT_BOLIM in one bank sets the back-off flag and is executed.
+A row becomes hot when its count reaches T - 2r, where T is MIT_THR and r the
+blast radius (1 or 2). The margin of 2r absorbs the victim refreshes that a
+waiting hot row can receive from its neighbours' steps, so that the bound of
+section 11.4 holds. The alert rises at most 10 cycles after the host ACT that
+makes a row hot (cycle 0 of the ACT to the cycle in which ``alert`` is high),
+and also when a maintenance activation makes a row hot. It stays high for at
+least MIT_HOLD cycles and until no bank has pending work, which is a hot row
+or an unfinished step on one. MIT_PEND shows the banks with pending work, so
+that the host knows where to send RFM.
+
+A host ACT is counted for the back-off when the alert was high in the cycle
+before the ACT was on the host lane. The counts restart when the alert rises.
+The ACT that takes a bank past MIT_BOLIM, and every later one while the alert
+stays high, sets the back-off flag and is executed. MIT_THR must be at least
+10 + 4r.
 
 11.3 Mitigation
 ---------------
