@@ -1,0 +1,191 @@
+// ============================================================================
+// uod_rmw_fwd_fv.sv : masked-write forwarding proof harness
+// ============================================================================
+
+module uod_rmw_fwd_fv (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         cmd_col_valid_p2,
+    input logic [  1:0] cmd_col_op_p2,
+    input logic [  4:0] cmd_col_bank_p2,
+    input logic [ 16:0] cmd_col_row_p2,
+    input logic [  5:0] cmd_col_col_p2,
+    input logic [127:0] host_wdata,
+    input logic [ 15:0] host_wmask,
+    input logic         dec_res_valid,
+    input logic [  1:0] dec_res_src,
+    input logic [127:0] dec_res_data,
+    input logic         dec_res_corr,
+    input logic         dec_res_ue,
+    input logic         ecs_col_req,
+    input logic [  4:0] ecs_col_bank,
+    input logic [ 16:0] ecs_col_row,
+    input logic [  5:0] ecs_col_col,
+    input logic         reg_ecc_bypass,
+    input logic [  4:0] tag_bank,
+    input logic [ 16:0] tag_row,
+    input logic [  5:0] tag_col
+);
+
+  `include "uod_ops.vh"
+
+  localparam integer GAP_W = 3;
+  localparam [GAP_W-1:0] GAP_FAR = 3'd7;
+
+  wire         rmw_ecs_col_gnt;
+  wire         arr_rd_en;
+  wire [  4:0] arr_rd_bank;
+  wire [  5:0] arr_rd_col;
+  wire         rmw_rd_valid;
+  wire [  1:0] rmw_rd_src;
+  wire         rmw_wr_valid;
+  wire [  4:0] rmw_wr_bank;
+  wire [  5:0] rmw_wr_col;
+  wire [127:0] rmw_wr_data;
+  wire         rmw_wr_poison;
+  wire         rmw_wr_host;
+
+  uod_rmw dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cmd_col_valid_p2(cmd_col_valid_p2),
+      .cmd_col_op_p2   (cmd_col_op_p2),
+      .cmd_col_bank_p2 (cmd_col_bank_p2),
+      .cmd_col_row_p2  (cmd_col_row_p2),
+      .cmd_col_col_p2  (cmd_col_col_p2),
+      .host_wdata      (host_wdata),
+      .host_wmask      (host_wmask),
+      .dec_res_valid   (dec_res_valid),
+      .dec_res_src     (dec_res_src),
+      .dec_res_data    (dec_res_data),
+      .dec_res_corr    (dec_res_corr),
+      .dec_res_ue      (dec_res_ue),
+      .ecs_col_req     (ecs_col_req),
+      .ecs_col_bank    (ecs_col_bank),
+      .ecs_col_row     (ecs_col_row),
+      .ecs_col_col     (ecs_col_col),
+      .rmw_ecs_col_gnt (rmw_ecs_col_gnt),
+      .reg_ecc_bypass  (reg_ecc_bypass),
+      .arr_rd_en       (arr_rd_en),
+      .arr_rd_bank     (arr_rd_bank),
+      .arr_rd_col      (arr_rd_col),
+      .rmw_rd_valid    (rmw_rd_valid),
+      .rmw_rd_src      (rmw_rd_src),
+      .rmw_wr_valid    (rmw_wr_valid),
+      .rmw_wr_bank     (rmw_wr_bank),
+      .rmw_wr_col      (rmw_wr_col),
+      .rmw_wr_data     (rmw_wr_data),
+      .rmw_wr_poison   (rmw_wr_poison),
+      .rmw_wr_host     (rmw_wr_host)
+  );
+
+  // ==========================================================================
+  // Inputs
+  // ==========================================================================
+
+  // One reset at the start, then none
+  reg started;
+  initial started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) assume (rst_n == started);
+
+  always @(*) assume (!cmd_col_valid_p2 || cmd_col_op_p2 != 2'd3);
+
+  // ==========================================================================
+  // Symbolic codeword
+  // ==========================================================================
+
+  // The tag is a free input held constant over the trace
+  always @(posedge clk) begin
+    if (started) assume (tag_bank == $past(tag_bank) && tag_row == $past(tag_row) &&
+                         tag_col == $past(tag_col));
+  end
+
+  wire tag_write_p2 = cmd_col_valid_p2 && cmd_col_op_p2 != UOD_COP_RD &&
+      cmd_col_bank_p2 == tag_bank && cmd_col_row_p2 == tag_row && cmd_col_col_p2 == tag_col;
+
+  // Cycles since the previous host write to the codeword, saturating
+  reg [GAP_W-1:0] since_write;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_write <= GAP_FAR;
+    else if (tag_write_p2) since_write <= 3'd1;
+    else if (since_write != GAP_FAR) since_write <= since_write + 3'd1;
+  end
+
+  // Writes to the codeword in cycles 3 to 5, with their gap
+  reg             write_p3;
+  reg             write_p4;
+  reg             write_p5;
+  reg             wrm_p3;
+  reg             wrm_p4;
+  reg             wrm_p5;
+  reg [GAP_W-1:0] gap_p3;
+  reg [GAP_W-1:0] gap_p4;
+  reg [GAP_W-1:0] gap_p5;
+  reg [127:0]     wdata_p5;
+  reg [ 15:0]     wmask_p5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_p3 <= 1'b0;
+      write_p4 <= 1'b0;
+      write_p5 <= 1'b0;
+      wrm_p3   <= 1'b0;
+      wrm_p4   <= 1'b0;
+      wrm_p5   <= 1'b0;
+      gap_p3   <= GAP_FAR;
+      gap_p4   <= GAP_FAR;
+      gap_p5   <= GAP_FAR;
+      wdata_p5 <= '0;
+      wmask_p5 <= '0;
+    end else begin
+      write_p3 <= tag_write_p2;
+      write_p4 <= write_p3;
+      write_p5 <= write_p4;
+      wrm_p3   <= tag_write_p2 && cmd_col_op_p2 == UOD_COP_WRM;
+      wrm_p4   <= wrm_p3;
+      wrm_p5   <= wrm_p4;
+      gap_p3   <= since_write;
+      gap_p4   <= gap_p3;
+      gap_p5   <= gap_p4;
+      wdata_p5 <= host_wdata;
+      wmask_p5 <= host_wmask;
+    end
+  end
+
+  // Merged data of the latest host write to the codeword, from the encoder port
+  reg [127:0] last_merged;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_merged <= '0;
+    else if (write_p5) last_merged <= rmw_wr_data;
+  end
+
+  // Masked bytes come from the previous write, the rest from the new data
+  logic [127:0] expected;
+  always @(*) begin
+    for (int b = 0; b < 16; b++) begin
+      expected[b*8+:8] = wmask_p5[b] ? last_merged[b*8+:8] : wdata_p5[b*8+:8];
+    end
+  end
+
+  wire checked = wrm_p5 && gap_p5 >= 3'd1 && gap_p5 <= 3'd4;
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      fwd_no_byte_lost : assert property (!checked || (rmw_wr_valid && rmw_wr_data == expected));
+    end
+  end
+
+  // The proof must reach a forwarded masked write at every gap
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover_gap_1 : cover property (checked && gap_p5 == 3'd1);
+      cover_gap_4 : cover property (checked && gap_p5 == 3'd4 && wmask_p5 == 16'h5555);
+    end
+  end
+
+endmodule
