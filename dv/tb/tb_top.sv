@@ -414,50 +414,66 @@ module tb_top;
 `include "uod_tests_ecs.sv"
 `include "uod_tests_repair.sv"
 
+  // One process per test: Verilator builds every test into a single
+  // coroutine when they share a case statement, and its memory then grows past
+  // what a build machine holds.
+  bit test_go;
+  bit test_started;
+
+`define UOD_TEST(name) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"name`") begin \
+      test_started = 1'b1; \
+      test_``name(); \
+      finish_test(); \
+    end \
+  end
+
   initial begin
     // Let every model's own initial block run first
     #1ns;
     if (!$value$plusargs("UOD_TEST=%s", test_name)) test_name = "reset_init";
     $display("tb: test %s", test_name);
-    case (test_name)
-      "reset_init":         test_reset_init();
-      "reg_access":         test_reg_access();
-      "rw_single":          test_rw_single();
-      "rw_stream":          test_rw_stream();
-      "rl_fixed":           test_rl_fixed();
-      "reset_traffic":      test_reset_traffic();
-      "wrm_flip_example":   test_wrm_flip_example();
-      "wrm_double_poison":  test_wrm_double_poison();
-      "wrm_gap_sweep":      test_wrm_gap_sweep();
-      "ecc_single_all":     test_ecc_single_all();
-      "ecc_double_all":     test_ecc_double_all();
-      "ecc_test_modes":     test_ecc_test_modes();
-      "random_traffic":     test_random_traffic();
-      "violations":         test_violations();
-      "alert_rfm_bank5":    test_alert_rfm_bank5();
-      "hammer_t8":          test_hammer_t8();
-      "mit_parity":         test_mit_parity();
-      "rfm_floor":          test_rfm_floor();
-      "alert_two_banks":    test_alert_two_banks();
-      "t8_ecs_cursor":      test_t8_ecs_cursor();
-      "ecs_auto_example":   test_ecs_auto_example();
-      "ecs_wrm_example":    test_ecs_wrm_example();
-      "ecs_manual":         test_ecs_manual();
-      "ecs_visit_once":     test_ecs_visit_once();
-      "ecs_refsb_only":     test_ecs_refsb_only();
-      "ecs_pullin_burst":   test_ecs_pullin_burst();
-      "repair_soft_example":    test_repair_soft_example();
-      "repair_spare_aggressor": test_repair_spare_aggressor();
-      "repair_hard":            test_repair_hard();
-      "repair_full_tables":     test_repair_full_tables();
-      "repair_refused":         test_repair_refused();
-      "repair_open_row":        test_repair_open_row();
-      "repair_during_ecs":      test_repair_during_ecs();
-      "repair_soft_twice":      test_repair_soft_twice();
-      "repair_reg_next_cycle":  test_repair_reg_next_cycle();
-      default:              $fatal(1, "tb: unknown test %s", test_name);
-    endcase
-    finish_test();
+    test_go = 1'b1;
+    #1ns;
+    if (!test_started) $fatal(1, "tb: unknown test %s", test_name);
   end
+
+  `UOD_TEST(reset_init)
+  `UOD_TEST(reg_access)
+  `UOD_TEST(rw_single)
+  `UOD_TEST(rw_stream)
+  `UOD_TEST(rl_fixed)
+  `UOD_TEST(reset_traffic)
+  `UOD_TEST(wrm_flip_example)
+  `UOD_TEST(wrm_double_poison)
+  `UOD_TEST(wrm_gap_sweep)
+  `UOD_TEST(ecc_single_all)
+  `UOD_TEST(ecc_double_all)
+  `UOD_TEST(ecc_test_modes)
+  `UOD_TEST(random_traffic)
+  `UOD_TEST(violations)
+  `UOD_TEST(alert_rfm_bank5)
+  `UOD_TEST(hammer_t8)
+  `UOD_TEST(mit_parity)
+  `UOD_TEST(rfm_floor)
+  `UOD_TEST(alert_two_banks)
+  `UOD_TEST(t8_ecs_cursor)
+  `UOD_TEST(ecs_auto_example)
+  `UOD_TEST(ecs_wrm_example)
+  `UOD_TEST(ecs_manual)
+  `UOD_TEST(ecs_visit_once)
+  `UOD_TEST(ecs_refsb_only)
+  `UOD_TEST(ecs_pullin_burst)
+  `UOD_TEST(repair_soft_example)
+  `UOD_TEST(repair_spare_aggressor)
+  `UOD_TEST(repair_hard)
+  `UOD_TEST(repair_full_tables)
+  `UOD_TEST(repair_refused)
+  `UOD_TEST(repair_open_row)
+  `UOD_TEST(repair_during_ecs)
+  `UOD_TEST(repair_soft_twice)
+  `UOD_TEST(repair_reg_next_cycle)
 
 endmodule
