@@ -25,7 +25,11 @@ module uod_row_tb;
   // ==========================================================================
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // A falling edge at time 0 resets the flops before the first clock edge,
+  // which a start from random state needs.
+  initial rst_n = 1'b0;
   wire  rst_sync_n;
 
   always #1.25 clk = ~clk;
