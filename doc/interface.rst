@@ -386,10 +386,10 @@ Addr     Name          Bytes   Type   Reset        Fields
 0x1D     T_RTW         1       RW     4            floor 1
 0x1E     T_WR          1       RW     14           floor 3
 0x1F     T_RTP         1       RW     3            floor 1
-0x20     T_RFCAB       2       RW     164          REFAB slot length, floor 136
-0x22     T_RFCSB       2       RW     136          REFSB slot length, floor 136
-0x24     T_RFM         2       RW     120          RFM slot length, floor 120
-0x26     T_ECSM        2       RW     120          ECSM slot length, floor 120
+0x20     T_RFCAB       2       RW     164          11:0 REFAB slot length, floor 136
+0x22     T_RFCSB       2       RW     136          11:0 REFSB slot length, floor 136
+0x24     T_RFM         2       RW     120          11:0 RFM slot length, floor 120
+0x26     T_ECSM        2       RW     120          11:0 ECSM slot length, floor 120
 0x28     T_REFI        2       RW     1560         refresh interval, floor 200
 0x2B     REF_INIT      1       RW     0            7 short sweep, 3:0 k (section 10.4)
 0x2C     REF_SEL       1       RW     0            4:0 bank for REF_CREDIT and REF_PTR
