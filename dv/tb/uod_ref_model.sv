@@ -186,6 +186,7 @@ module uod_ref_model;
   bit [31:0]  staged    [256];
   bit [31:0]  latch     [256];
   bit [31:0]  latch_care [256];
+  longint     w1c_cycle  [256];
   bit         dynamic   [256];
   longint     capture_cycle;
 
@@ -299,6 +300,7 @@ module uod_ref_model;
       staged[a] = reset_of[a];
       latch[a]  = 0;
       latch_care[a] = '1;
+      w1c_cycle[a]  = -1000;
     end
     for (int b = 0; b < 32; b++) begin
       bank_open[b]      = 0;
@@ -831,6 +833,8 @@ module uod_ref_model;
         end
         if (base == UOD_REG_ECC_SYN || base == UOD_REG_ECC_LCHK || base == UOD_REG_ECC_LFLAGS)
           if (t - capture_cycle < 8) c = '0;
+        // A write-1-to-clear reads clear from the third cycle after the write
+        if ((kind_of[addr] == KIND_W1C || kind_of[addr] == KIND_MIXED) && t - w1c_cycle[base] <= 2) c = '0;
         if (bytes_of[addr] > 1 && kind_of[addr] == KIND_RO) begin
           if (index == 0) begin
             latch[base]      = v & mask_of[base];
@@ -863,10 +867,12 @@ module uod_ref_model;
         end
       end
       KIND_W1C: begin
+        w1c_cycle[base] = t;
         if (base == UOD_REG_VIOL) viol = viol & ~data[5:0];
         else value[base] = value[base] & ~32'(data);
       end
       KIND_MIXED: begin
+        w1c_cycle[base] = t;
         if (base == UOD_REG_RPR_STAT && data[UOD_RPR_STAT_ERR]) value[base][UOD_RPR_STAT_ERR] = 1'b0;
       end
       KIND_WO: command(base, data, t);

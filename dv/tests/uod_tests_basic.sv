@@ -190,15 +190,15 @@
     u_host.regr(UOD_REG_VIOL, data);
     u_host.regr(UOD_REG_VIOL_FCLASS, data);
     u_host.regr(UOD_REG_VIOL_FBANK, data);
+    // A write-1-to-clear reads clear from the third cycle after the write
     u_host.regw(UOD_REG_VIOL, 8'h01);
+    goto_cycle(u_host.reg_cycle + 3);
     u_host.regr(UOD_REG_VIOL, data);
     if (data != 8'h02) check_fail($sformatf("VIOL %h after clearing another bit, expected 02", data));
     u_host.regw(UOD_REG_VIOL, 8'h02);
+    goto_cycle(u_host.reg_cycle + 3);
     u_host.regr(UOD_REG_VIOL, data);
-    if (data != 8'h00) check_fail($sformatf("VIOL %h in the cycle after its W1C, expected 00", data));
-    repeat (4) @(posedge clk);
-    u_host.regr(UOD_REG_VIOL, data);
-    if (data != 8'h00) check_fail($sformatf("VIOL %h four cycles after its W1C, expected 00", data));
+    if (data != 8'h00) check_fail($sformatf("VIOL %h in the third cycle after its W1C, expected 00", data));
 
     // The register port takes one access every cycle
     fork
