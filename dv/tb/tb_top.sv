@@ -287,6 +287,7 @@ module tb_top;
   // block accepts accesses from cycle R+2 (two-stage synchronizer).
   task automatic apply_reset(int cycles);
     @(negedge clk);
+    if (u_sb.pending_reads() != 0) u_ref.cover_hit("reset_with_reads_in_flight");
     rst_n          = 1'b0;
     u_ref.in_reset = 1;
     u_ref.reset_writes(cycle);
@@ -371,6 +372,7 @@ module tb_top;
              cycle, u_sb.reads_checked, u_sb.regs_checked, u_sb.lane_checked);
     $display("tb: array %0d reads %0d writes %0d lane A ACTs %0d lane B ACTs %0d refreshes", u_array.reads,
              u_array.writes, u_array.acts_a, u_array.acts_b, u_array.refs);
+    u_ref.cover_report();
     if (total_errors() == 0) $display("TEST PASSED");
     else check_fail($sformatf("test %s failed with %0d errors", test_name, total_errors()));
     $finish;

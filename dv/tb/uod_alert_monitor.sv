@@ -83,11 +83,13 @@ module uod_alert_monitor (
     backoff_acts[bank]  = backoff_count(bank) + 1;
     count_episode[bank] = last_low + 1;
     if (backoff_acts[bank] > max_backoff) max_backoff = backoff_acts[bank];
+    if (backoff_acts[bank] == backoff_limit) tb_top.u_ref.cover_hit("backoff_limit_reached");
     return backoff_acts[bank] > backoff_limit;
   endfunction
 
   // A MIT_PEND read returned nonzero, so the alert must be high
   function automatic void pending_seen(bit [31:0] banks);
+    if ($countones(banks) >= 2) tb_top.u_ref.cover_hit("alert_two_banks_pending");
     if (banks != 0 && alert !== 1'b1) fail($sformatf("MIT_PEND reads %h while alert is low", banks));
   endfunction
 
@@ -127,6 +129,7 @@ module uod_alert_monitor (
         if (!alert_q) begin
           rise_cycle = cycle;
           rises++;
+          tb_top.u_ref.cover_hit("alert_rise");
           if (due_cycle >= 0 && cycle - (due_cycle - UOD_ALERT_LAT) > max_latency)
             max_latency = cycle - (due_cycle - UOD_ALERT_LAT);
         end
@@ -134,6 +137,7 @@ module uod_alert_monitor (
       end else begin
         last_low = cycle;
         if (alert !== 1'b0) fail("alert unknown");
+        if (alert_q) tb_top.u_ref.cover_hit("alert_fall");
         if (alert_q && cycle - rise_cycle < hold)
           fail($sformatf("alert held %0d cycles, MIT_HOLD is %0d", cycle - rise_cycle, hold));
         if (due_cycle >= 0 && cycle >= due_cycle)

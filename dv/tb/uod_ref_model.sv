@@ -169,6 +169,18 @@ module uod_ref_model;
   bit         viol_cand_row;
   int         viol_counts [6];
 
+  // Cover points of the test plan, counted by name
+  int         cover_counts [string];
+
+  function automatic void cover_hit(string name);
+    if (!cover_counts.exists(name)) cover_counts[name] = 0;
+    cover_counts[name]++;
+  endfunction
+
+  function automatic void cover_report();
+    foreach (cover_counts[name]) $display("COVER %s %0d", name, cover_counts[name]);
+  endfunction
+
   // Statistics
   int         errors;
   longint     reads_predicted;
@@ -384,6 +396,7 @@ module uod_ref_model;
     end
     viol[cls] = 1'b1;
     viol_counts[cls]++;
+    cover_hit($sformatf("violation_class_%0d", cls));
     if (viol_at_cycle_start == 0) begin
       if (!viol_cand_valid || cls < viol_cand_class || (cls == viol_cand_class && row_lane && !viol_cand_row)) begin
         viol_cand_valid = 1;
@@ -580,6 +593,7 @@ module uod_ref_model;
         while (act_history.size() > 8) void'(act_history.pop_front());
         lane_op   = UOD_AOP_ACT;
         lane_prow = bank_prow[bank];
+        if (lane_prow[UOD_PROW_SPARE]) cover_hit("act_spare_row");
         if (tb_top.u_alert.host_act(t, 5'(bank), bank_prow[bank])) begin
           violation(t, UOD_VIOL_BACKOFF, 5'(bank), 1);
           note = {note, " back-off"};
@@ -630,6 +644,7 @@ module uod_ref_model;
           last_pre[b] = t;
         end
         lane_op = any_open ? UOD_AOP_PREA : 3'd6;
+        cover_hit(any_open ? "prea_open_banks" : "prea_no_bank_open");
         return 1;
       end
 
@@ -666,6 +681,7 @@ module uod_ref_model;
             slot_start[b] = t;
             slot_end[b]   = t + slot_length(op);
           end
+        cover_hit($sformatf("slot_op_%0d", op));
         return 1;
       end
 
@@ -717,10 +733,17 @@ module uod_ref_model;
     end
 
     key = cell_key(5'(bank), bank_prow[bank], col);
+    if (bank_change[bank] == t) cover_hit("row_and_column_same_bank_same_cycle");
+    if (op == UOD_COP_WRM)
+      for (int i = 0; i < recent.size(); i++)
+        if (recent[i].key == key && t - recent[i].cycle >= 1 && t - recent[i].cycle <= 8)
+          cover_hit($sformatf("wrm_after_write_gap_%0d", t - recent[i].cycle));
 
     if (op == UOD_COP_RD) begin
       old_word = mem_seen_by_read(key, t);
       decode(old_word, bypass, exp_data, exp_corr, exp_ue);
+      cover_hit(exp_ue ? "read_uncorrectable" : (exp_corr ? "read_corrected" : "read_clean"));
+      if (bypass) cover_hit("read_bypass");
       last_rd[bank] = t;
       reads_predicted++;
       value[UOD_REG_ECC_SYN]    = syndrome(old_word);
@@ -739,14 +762,20 @@ module uod_ref_model;
         merged[8*i +: 8] = mask[i] ? old_data[8*i +: 8] : data[8*i +: 8];
       new_word = encode(merged);
       if (ue && mask != 0) new_word[135:128] = new_word[135:128] ^ UOD_POISON_SYN;
+      if (ue) cover_hit(mask != 0 ? "wrm_poison" : "wrm_full_mask_onto_uncorrectable");
+      if (corr) cover_hit("wrm_onto_corrected");
     end
 
-    if (value[UOD_REG_ECC_CTL][UOD_ECC_CTL_CHK_OVR]) new_word[135:128] = value[UOD_REG_ECC_CHK][7:0];
+    if (value[UOD_REG_ECC_CTL][UOD_ECC_CTL_CHK_OVR]) begin
+      new_word[135:128] = value[UOD_REG_ECC_CHK][7:0];
+      cover_hit("check_override_write");
+    end
     if (value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_ARM]) begin
       if (value[UOD_REG_ECC_POS0][7:0] < UOD_CW_W) new_word[value[UOD_REG_ECC_POS0][7:0]] ^= 1'b1;
       if (value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_TWO] && value[UOD_REG_ECC_POS1][7:0] < UOD_CW_W)
         new_word[value[UOD_REG_ECC_POS1][7:0]] ^= 1'b1;
       value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_ARM] = 1'b0;
+      cover_hit(value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_TWO] ? "inject_two_bits" : "inject_one_bit");
     end
 
     mem_write(key, new_word, t);

@@ -362,6 +362,7 @@
 
     // Commands while in reset are not taken
     @(negedge clk);
+    if (u_sb.pending_reads() != 0) u_ref.cover_hit("reset_with_reads_in_flight");
     rst_n          = 1'b0;
     u_ref.in_reset = 1;
     u_ref.reset_writes(cycle);

@@ -162,12 +162,13 @@
       end
     end
 
-    // Full-rate random writes to four codewords per group
-    for (int i = 0; i < 2000; i++) begin
+    // Full-rate random writes to two codewords in each of three groups, so
+    // that writes to one codeword meet at every gap
+    for (int i = 0; i < 3000; i++) begin
       bit [2:0] bg;
-      bg = 3'(i % 8);
-      if ($urandom % 3 == 0) u_host.wr(bg, 2'd0, 6'($urandom % 4), random_data());
-      else u_host.wrm(bg, 2'd0, 6'($urandom % 4), random_data(), 16'($urandom));
+      bg = 3'($urandom % 3);
+      if ($urandom % 3 == 0) u_host.wr(bg, 2'd0, 6'($urandom % 2), random_data());
+      else u_host.wrm(bg, 2'd0, 6'($urandom % 2), random_data(), 16'($urandom));
     end
     u_host.drain();
     for (int i = 0; i < 32; i++) u_host.rd(3'(i % 8), 2'd0, 6'(i / 8));
