@@ -1,0 +1,303 @@
+=================================
+Ulysses-ODECC Top-Level Test Plan
+=================================
+
+1 Testbench
+===========
+
+The top-level testbench (``tb_top``) instantiates the block (``uod_top``)
+with models of everything outside it and checks every transfer against one
+transaction-level reference model. The model and the tests are written from
+the Ulysses-ODECC Interface Specification and the localparam include files,
+never from the RTL. The testbench is module-based SystemVerilog with tasks,
+and the same sources run in the simulator and in Verilator.
+
+1.1 Components
+--------------
+
+The testbench is built from the modules below.
+
+=====================  ==========================================================
+Module                 Role
+=====================  ==========================================================
+uod_host_bfm           host tasks of the requirements (act, pre, prea, rd, wr,
+                       wrm, ref_ab, ref_sb, rfm, ecs_manual, regw, regr), one
+                       driver process per lane, minimum spacing kept from the
+                       model's rules, violation injection, back-off with RFM to
+                       the banks in MIT_PEND
+uod_array_model        sparse cells, counter fields, adjacency, bit-flip
+                       injection, remapped-row map, lane and row-timing
+                       assertions, true activation counts for the T+8 check
+uod_fuse_model         serial image with random pauses, program handshake with
+                       a delay, entries kept across resets
+uod_alert_monitor      alert latency, hold time, back-off counts per episode
+uod_ref_model          code, expected array contents, bank and slot state,
+                       spacing rules, drops, violation flags and first-violation
+                       latch, register file, repair mirror, cover points
+uod_scoreboard         every read result, register read and lane A operation
+                       compared with the model in its exact cycle
+=====================  ==========================================================
+
+1.2 Checking
+------------
+
+The host driver asks the model for the outcome of every command in the cycle
+it is driven. The scoreboard then expects read data in cycle 5 and only
+then, zero read outputs in every other cycle, each register read one cycle
+after its request, and each executed row command on lane A in cycle 4 with
+the mapped physical row. At the end of a test every codeword that the model
+knows is compared with the array. Outputs must be quiet in reset.
+
+The array model asserts that the two row lanes never address one bank in a
+cycle, that column operations reach open banks only, that an ACT finds its
+bank closed, and that lane B keeps the array's row timing (ACT to PRE 13, PRE
+to ACT 7, REF to ACT 20 cycles). Lane A follows the host, so a test that
+breaks host minima on purpose turns the lane A timing check off. Bound unit
+checkers are compiled in as well.
+
+A test passes when it prints ``TEST PASSED``. Any ``$error`` of a model, the
+scoreboard or a test, an expected read that never returned, or a difference
+between array and model fails it. The cycle watchdog (``+UOD_MAX_CYCLES``,
+400,000 by default) ends a test with ``$fatal``. Measured targets are printed
+as ``METRIC <name> <value>`` and cover points as ``COVER <name> <count>``.
+
+Each test resets the block, writes REF_INIT for a short counter sweep and the
+longest refresh interval in the first accepted cycle, and waits for STATUS
+bit 0. Rows in tests lie inside the swept groups, because the counter fields
+of other rows hold random power-up values.
+
+1.3 Settled readings of the specification
+-----------------------------------------
+
+The specification leaves the points below open. The testbench settles them
+as stated, and a change of the specification changes the testbench.
+
+* The latency from a command to its violation flag is not given. VIOL and
+  the first-violation latch are compared only from 6 cycles after a predicted
+  violation, and tests wait 8 cycles before reading them.
+* Whether a RD counts as earlier than a PRE of the same bank in its own cycle
+  (tRTP) is not given. The same-cycle test checks only that both execute.
+* When one command meets several drop conditions, which flags are set is not
+  given. No test issues such a command.
+* The array's open rows at a block reset are not specified. The array model
+  closes them and commits their pending counter fields.
+
+2 Tests
+=======
+
+The tests below run from ``dv/tests/tests.list`` on fixed seeds. Tests of
+ECS and repair are listed in section 2.2.
+
+2.1 Datapath, registers, violations and mitigation
+--------------------------------------------------
+
+=====================  ==========================================================
+Test                   Checks
+=====================  ==========================================================
+reset_init             fuse load then sweep of groups 0 to 63 and the spare group
+                       of all banks exactly once, fields zero, init violation
+                       before init done, fuse-loaded repairs live on lane A, a
+                       second reset loads and sweeps again
+reg_access             every address against the model, two patterns on every
+                       writable register, staging of multi-byte registers, WO
+                       and undefined addresses, W1C timing, one access a cycle
+rw_single              write, read, masked write and read of one codeword
+rw_stream              eight phases of 512 reads or full writes at one codeword
+                       a cycle across bank groups while ACT and PRE run on the
+                       row lane
+rl_fixed               64 reads on random banks, data exactly RL after RD
+reset_traffic          reset in mid-traffic, commands during reset ignored, the
+                       first accepted cycle (R+2) takes a register write and
+                       refuses a row command, array contents kept
+wrm_flip_example       single flip planted, masked write, read of the merged and
+                       corrected data, written-back codeword clean (40 trials)
+wrm_double_poison      masked write onto flagged double errors: poison syndrome
+                       written, reads flagged and unaltered, all-zero mask not
+                       poisoned, poison kept by a further masked write
+wrm_gap_sweep          WR or WRM then WRM to the same codeword at gaps 1 to 8
+                       with complementary masks, then 3,000 random writes to six
+                       codewords at full rate
+ecc_single_all         all 136 single-bit errors through the top, against the
+                       single table
+ecc_double_all         all 9,180 double-bit patterns through the top, against
+                       the double table and the model
+ecc_test_modes         bypass, check-bit override, one- and two-bit injection,
+                       positions above 135, capture registers
+random_traffic         3,000 random row operations (ACT, PRE, PREA, REFAB, REFSB)
+                       with reads, full and masked writes on all banks, random
+                       legal minima, no violation expected
+violations             each of the 16 minima one cycle early (flag, executed),
+                       state and slot drops, slot edges, same-cycle row and
+                       column commands, first-violation priority, refresh flag
+alert_rfm_bank5        the requirement's alert and RFM example on bank 5
+hammer_t8              four-seed hammering on all 32 banks with a compliant
+                       host, neighbours preset to T-1 in half the banks
+mit_parity             parity error on a tracked row above T and on an untracked
+                       row, ACT_PERRCNT, highest-first mitigation order
+rfm_floor              RFM and ECSM at their floor length with radius 2, host ACT
+                       to the bank in the first cycle after the slot
+alert_two_banks        two banks alerting with overlapping back-off
+t8_ecs_cursor          ECS position on a row at T+8, then ECSM, REFAB and RFM
+=====================  ==========================================================
+
+2.2 ECS and repair
+------------------
+
+The tests below use the same testbench and model.
+
+=======================  ========================================================
+Test                     Checks
+=======================  ========================================================
+ecs_auto_example         the requirement's automatic-pass example
+ecs_wrm_example          flip, masked write, read, then a clean pass
+ecs_manual               one codeword per ECSM, passes, clear, latched snapshot
+ecs_visit_once           each codeword once per pass despite slot ends and
+                         mitigation
+ecs_refsb_only           a pass completed with REFSB slots only
+ecs_pullin_burst         ECS in a burst of pulled-in refreshes
+repair_soft_example      the requirement's soft repair example
+repair_spare_aggressor   aggressors on spare rows at both ends of the region
+repair_hard              hard repair through the program handshake, kept across
+                         a reset
+repair_full_tables       full tables, priorities, soft clear
+repair_refused           requests during the fuse load and during a program
+repair_open_row          repair of an open row, commit in the cycle of an ACT
+repair_during_ecs        repairs during an automatic pass
+repair_soft_twice        a row repaired twice opens its newest spare
+repair_reg_next_cycle    repair registers read in the cycle after a write
+=======================  ========================================================
+
+3 Requirements Mapping
+======================
+
+3.1 Examples
+------------
+
+Each example of the requirements maps to the tests below.
+
+==============================================================  =================================
+Example                                                         Test
+==============================================================  =================================
+ECS_CTL AUTO, ECS_RTHR 4, one pass, snapshot registers          ecs_auto_example
+Bank 5 activated until alert, rfm(5), victims at 1 and 2,       alert_rfm_bank5
+counter reset, alert drops
+Single flip, wrm, rd returns merged corrected data, next        wrm_flip_example, ecs_wrm_example
+ECS pass finds the codeword clean
+SPPR_ROW, act to the row, spare opens, neighbour refresh at     repair_soft_example
+the spare's neighbours
+==============================================================  =================================
+
+3.2 Targets
+-----------
+
+Each target is measured by the test named, which prints the metric.
+
+=====================================================  ===========================  ==========================
+Target                                                 Test                         Metric
+=====================================================  ===========================  ==========================
+Reads and full writes at one codeword per cycle        rw_stream                    codewords_per_cycle
+Read data 2 cycles after array data (RL 5)             rl_fixed                     rl
+Masked write holds a codeword at most 8 cycles         wrm_gap_sweep                data checked at gaps 1-8
+All 136 single-bit errors corrected                    ecc_single_all               single_corrected
+At most 1,536 of 9,180 double patterns miscorrected    ecc_double_all               double_miscorrected
+No row above T+8 before its victims are refreshed      hammer_t8, alert_two_banks,  max_over_T
+                                                       mit_parity, t8_ecs_cursor
+=====================================================  ===========================  ==========================
+
+The T+8 check uses the array model's own counts. For each row and each
+neighbour within the radius the model counts the row's activations since
+that neighbour was last activated or refreshed, and the largest count in
+reach must stay at or below T+8 after every ACT on either lane.
+
+3.3 Invariants and corner cases
+-------------------------------
+
+Each invariant and corner case maps to the tests below.
+
+==============================================================  ====================================
+Invariant or corner case                                        Test
+==============================================================  ====================================
+A codeword matching no column is never altered on read          wrm_double_poison, ecc_double_all
+(array compared with the model at the end of every test)
+Not written back by ECS                                         ecs_auto_example, ecs_visit_once
+Each ECS pass visits every codeword exactly once                ecs_visit_once, repair_during_ecs
+No counter wraps or under-counts                                mit_parity, hammer_t8
+Masked write onto a double error                                wrm_double_poison
+Aggressor repaired to a spare row                               repair_spare_aggressor,
+                                                                repair_soft_example
+Victim-refresh activations counted on the victims               alert_rfm_bank5, hammer_t8
+Alerts on two banks with overlapping back-off                   alert_two_banks, hammer_t8
+ECS in a burst of pulled-in refreshes                           ecs_pullin_burst
+Reset in mid-traffic and access in the first cycle after        reset_traffic, reset_init
+Start from random initial state                                 every test in Verilator
+==============================================================  ====================================
+
+4 Design Review Findings
+========================
+
+Each finding of the design review maps to the tests below.
+
+=====  ======================================================  ==========================================
+Id     Case                                                    Test
+=====  ======================================================  ==========================================
+DR-1   WRM to a codeword written 1 to 6 cycles earlier         wrm_gap_sweep
+DR-2   many-sided hammering with rows at T-1                   hammer_t8 (neighbours at T-1 in half the
+                                                               banks), alert_two_banks
+DR-3   row at T+8 opened again by ECS or the counter reset     t8_ecs_cursor
+DR-4   parity error on a tracked row above T                   mit_parity
+DR-5   REFsb-only host and an ECS pass                         ecs_refsb_only
+DR-6   refresh credit at both timer phases                     not yet written (violations checks the
+                                                               flag after 12 intervals only)
+DR-7   pass counter across passes and clear                    ecs_manual
+DR-8   RFM and ECSM at floor length with radius 2              rfm_floor
+DR-9   ECS pacing accumulator                                  ECS unit testbench
+=====  ======================================================  ==========================================
+
+5 Cover Points
+==============
+
+The reference model and the alert monitor count the cover points below, and
+every test prints them. A cover point is met when some test of the list
+prints a count above zero.
+
+==========================================  ==============================================
+Cover point                                 Event
+==========================================  ==============================================
+read_clean, read_corrected,                 decoder outcome of a host read
+read_uncorrectable
+read_bypass                                 host read with bypass set
+wrm_after_write_gap_1 ... _8                WRM to a codeword written 1 to 8 cycles before
+wrm_onto_corrected                          WRM whose old codeword had a single error
+wrm_poison                                  WRM onto an uncorrectable codeword, bytes kept
+wrm_full_mask_onto_uncorrectable            WRM with all-zero mask onto an uncorrectable
+check_override_write                        write with the check-bit override
+inject_one_bit, inject_two_bits             armed injection taken by a write
+violation_class_0 ... _5                    each violation class predicted
+slot_op_3 ... _6                            REFAB, REFSB, RFM and ECSM slots opened
+prea_open_banks, prea_no_bank_open          PREA with and without open banks
+act_spare_row                               host ACT mapped to a spare row
+row_and_column_same_bank_same_cycle         row and column command to one bank in a cycle
+reset_with_reads_in_flight                  reset while reads are outstanding
+alert_rise, alert_fall                      alert edges
+alert_two_banks_pending                     MIT_PEND read with two or more banks
+backoff_limit_reached                       a bank reaching MIT_BOLIM ACTs in back-off
+==========================================  ==============================================
+
+6 Known Issues
+==============
+
+The tests below fail on the RTL and stay in the suite, listed in
+``dv/tests/known_issues.list``.
+
+=================  ===============================================================
+Test               Reason
+=================  ===============================================================
+reg_access         T_RFCAB, T_RFCSB, T_RFM and T_ECSM keep 12 bits, where the
+                   specification gives 2-byte registers without a narrower field
+alert_rfm_bank5    the alert rises at the 44th activation with T = 48
+=================  ===============================================================
+
+The main simulator's runs start from its default state, because the runner
+passes no simulator option per test. Verilator starts every flop from a
+random value. A refresh-credit test of DR-6 at both timer phases is not yet
+written.
