@@ -129,6 +129,9 @@ random_traffic         3,000 random row operations (ACT, PRE, PREA, REFAB, REFSB
 violations             each of the 16 minima one cycle early (flag, executed),
                        state and slot drops, slot edges, same-cycle row and
                        column commands, first-violation priority, refresh flag
+refresh_credit         five pulled-in REFABs refresh every bank and the sixth
+                       skips, the timer takes the credit from -5 to +5 without
+                       the refresh flag and sets it at the next tick
 alert_rfm_bank5        the requirement's alert and RFM example on bank 5
 hammer_t8              four-seed hammering on all 32 banks with a compliant
                        host, neighbours preset to T-1 in half the banks
@@ -246,8 +249,8 @@ DR-2   many-sided hammering with rows at T-1                   hammer_t8 (neighb
 DR-3   row at T+8 opened again by ECS or the counter reset     t8_ecs_cursor
 DR-4   parity error on a tracked row above T                   mit_parity
 DR-5   REFsb-only host and an ECS pass                         ecs_refsb_only
-DR-6   refresh credit at both timer phases                     not yet written (violations checks the
-                                                               flag after 12 intervals only)
+DR-6   refresh credit at both timer phases                     refresh_credit (credit limits with the
+                                                               test synchronized to the timer tick)
 DR-7   pass counter across passes and clear                    ecs_manual
 DR-8   RFM and ECSM at floor length with radius 2              rfm_floor
 DR-9   ECS pacing accumulator                                  ECS unit testbench
@@ -299,5 +302,6 @@ alert_rfm_bank5    the alert rises at the 44th activation with T = 48
 
 The main simulator's runs start from its default state, because the runner
 passes no simulator option per test. Verilator starts every flop from a
-random value. A refresh-credit test of DR-6 at both timer phases is not yet
-written.
+random value. The refresh-credit test synchronizes itself to the timer tick
+and checks the credit limits, so the two host phases of DR-6 are covered by
+the limits rather than by two separate runs.

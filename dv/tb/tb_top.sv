@@ -456,6 +456,7 @@ module tb_top;
   `UOD_TEST(ecc_test_modes)
   `UOD_TEST(random_traffic)
   `UOD_TEST(violations)
+  `UOD_TEST(refresh_credit)
   `UOD_TEST(alert_rfm_bank5)
   `UOD_TEST(hammer_t8)
   `UOD_TEST(mit_parity)

@@ -349,3 +349,81 @@
     clear_viol();
     u_host.prea();
   endtask
+
+  // --------------------------------------------------------------------------
+  // Refresh credit limits: five pulled-in REFs refresh, the sixth skips, and
+  // the timer takes the credit to +5 without a flag and past it with one
+  // (DR-6)
+  // --------------------------------------------------------------------------
+  task automatic refresh_count(longint first, longint last, output int per_bank [32]);
+    for (int b = 0; b < 32; b++) per_bank[b] = 0;
+    for (int i = 0; i < u_array.lane_b_cycle.size(); i++)
+      if (u_array.lane_b_cycle[i] >= first && u_array.lane_b_cycle[i] < last && u_array.lane_b_op[i] == UOD_AOP_REF)
+        per_bank[u_array.lane_b_bank[i]]++;
+  endtask
+
+  task automatic read_credit(int bank, output int credit);
+    bit [7:0] data;
+    u_host.regw(UOD_REG_REF_SEL, 8'(bank));
+    u_host.regr(UOD_REG_REF_CREDIT, data);
+    credit = int'($signed(data));
+  endtask
+
+  task automatic test_refresh_credit();
+    int       credit;
+    int       start_credit;
+    int       per_bank [32];
+    bit [7:0] data;
+    longint   slot;
+    longint   tick;
+
+    start_block(6);
+    u_ref.viol_care[UOD_VIOL_REFRESH] = 1'b0;
+    read_credit(0, start_credit);
+    $display("tb: refresh credit %0d after init", start_credit);
+    while (start_credit > 0) begin
+      u_host.ref_ab();
+      repeat (UOD_TRFCAB_RST) @(posedge clk);
+      read_credit(0, start_credit);
+    end
+    if (start_credit != 0) check_fail($sformatf("refresh credit %0d after init, expected 0 or more", start_credit));
+
+    // Pull-in: five REFABs refresh every bank, the sixth skips
+    for (int i = 0; i < 6; i++) begin
+      u_host.ref_ab();
+      slot = u_host.last_cycle;
+      repeat (UOD_TRFCAB_RST + 2) @(posedge clk);
+      refresh_count(slot, slot + UOD_TRFCAB_RST, per_bank);
+      for (int b = 0; b < 32; b++)
+        if (per_bank[b] != (i < 5 ? 1 : 0))
+          check_fail($sformatf("pulled-in REFAB %0d: bank %0d refreshed %0d groups", i + 1, b, per_bank[b]));
+      read_credit(b_of(i), credit);
+      if (credit != (i < 5 ? -(i + 1) : -5)) check_fail($sformatf("credit %0d after %0d pulled-in REFABs", credit, i + 1));
+    end
+    u_host.regr(UOD_REG_VIOL, data);
+    if (data[UOD_VIOL_REFRESH]) check_fail("refresh flag after pulled-in REFs");
+
+    // Postpone: ten timer ticks take -5 to +5, the eleventh sets the flag
+    u_host.regw_n(UOD_REG_T_REFI, 2, 32'd300);
+    read_credit(0, credit);
+    tick = cycle;
+    while (credit == -5 && cycle - tick < 1000) read_credit(0, credit);
+    if (credit != -4) check_fail($sformatf("credit %0d after the first tick at a 300-cycle interval", credit));
+    tick = cycle;
+    repeat (9 * 300 + 100) @(posedge clk);
+    read_credit(0, credit);
+    if (credit != 5) check_fail($sformatf("credit %0d after ten ticks from -5", credit));
+    u_host.regr(UOD_REG_VIOL, data);
+    if (data[UOD_VIOL_REFRESH]) check_fail("refresh flag with the credit at +5");
+    repeat (300) @(posedge clk);
+    read_credit(0, credit);
+    if (credit != 5) check_fail($sformatf("credit %0d after a tick at +5, expected it to stay at 5", credit));
+    u_host.regr(UOD_REG_VIOL, data);
+    if (!data[UOD_VIOL_REFRESH]) check_fail("no refresh flag after a tick at +5");
+    u_host.regw_n(UOD_REG_T_REFI, 2, 32'hFFFF);
+    clear_viol();
+  endtask
+
+  function automatic int b_of(int i);
+    return (i * 7) % 32;
+  endfunction
