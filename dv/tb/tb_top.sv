@@ -22,10 +22,14 @@ module tb_top;
   logic   rst_n;
   longint cycle;
 
+  // rst_n falls before the first clock edge, so the asynchronous reset
+  // clears the flops at once whatever their starting value
   initial begin
     clk   = 1'b0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     cycle = 0;
+    #0.5ns;
+    rst_n = 1'b0;
   end
 
   always #(CLK_PERIOD / 2) clk = ~clk;
@@ -178,6 +182,7 @@ module tb_top;
 
   uod_array_model u_array (
       .clk              (clk),
+      .rst_n            (rst_n),
       .arr_a_valid      (arr_a_valid),
       .arr_a_op         (arr_a_op),
       .arr_a_bank       (arr_a_bank),
@@ -252,13 +257,18 @@ module tb_top;
   int reset_errors;
   initial reset_errors = 0;
 
+  // Checked from the second edge, because a flop that starts at a random
+  // value in simulation sees no reset edge and clears only at the first one
   always @(posedge clk) begin
-    if (rst_n === 1'b0 && cycle > 2) begin
+    if (rst_n === 1'b0 && cycle >= 1) begin
       if (arr_a_valid !== 1'b0 || arr_b_valid !== 1'b0 || arr_rd_en !== 1'b0 || arr_wr_en !== 1'b0 ||
           arr_a_cnt_wvalid !== 1'b0 || arr_b_cnt_wvalid !== 1'b0 || fuse_load_req !== 1'b0 ||
           fuse_prog_req !== 1'b0 || host_rvalid !== 1'b0 || reg_rvalid !== 1'b0 || alert !== 1'b0) begin
         reset_errors++;
-        check_fail($sformatf("cycle %0d: an output is active or unknown in reset", cycle));
+        check_fail($sformatf({"an output is active or unknown in reset: arr_a %b arr_b %b rd %b wr %b ",
+                              "counter writes %b %b fuse %b %b rvalid %b reg_rvalid %b alert %b"}, arr_a_valid,
+                             arr_b_valid, arr_rd_en, arr_wr_en, arr_a_cnt_wvalid, arr_b_cnt_wvalid, fuse_load_req,
+                             fuse_prog_req, host_rvalid, reg_rvalid, alert));
       end
     end
   end

@@ -107,7 +107,7 @@ module uod_alert_monitor (
 
     if (rst_n !== 1'b1) begin
       last_low = cycle;
-      if (alert !== 1'b0 && cycle > 2) fail("alert high in reset");
+      if (alert !== 1'b0 && cycle >= 1) fail("alert high in reset");
       reset_state();
     end else begin
       // Alert due after a host ACT that takes its row to T

@@ -6,6 +6,7 @@
 
 module uod_array_model (
     input  logic         clk,
+    input  logic         rst_n,
 
     input  logic         arr_a_valid,
     input  logic [  2:0] arr_a_op,
@@ -371,12 +372,21 @@ module uod_array_model (
   // Column operations see the banks as they were before this cycle's row
   // operations, because a row and a column operation to one bank in the same
   // cycle is itself an error.
+  // Nothing is taken while the block is in reset. Its outputs may hold any
+  // value before the first edge, because rst_n is low from time zero and no
+  // falling edge resets the flops before that edge.
   always @(posedge clk) begin
     bit [135:0] read_value;
     bit [11:0]  field_a;
     bit [11:0]  field_b;
 
     read_value = {$urandom, $urandom, $urandom, $urandom, 8'($urandom)};
+    if (rst_n !== 1'b1) begin
+      arr_rd_data     <= read_value;
+      arr_a_cnt_rdata <= 12'($urandom);
+      arr_b_cnt_rdata <= 12'($urandom);
+      cycle           <= cycle + 1;
+    end else begin
     if (arr_rd_en === 1'b1) begin
       reads++;
       if (!bank_open[arr_rd_bank]) fail($sformatf("read of closed bank %0d", arr_rd_bank));
@@ -428,6 +438,7 @@ module uod_array_model (
     arr_a_cnt_rdata <= field_a;
     arr_b_cnt_rdata <= field_b;
     cycle           <= cycle + 1;
+    end
   end
 
 endmodule
