@@ -485,29 +485,46 @@ module uod_host_bfm (
       service_alert();
   endtask
 
+  // The service runs in a process of its own and callers only wait for it,
+  // so that every ACT call site stays small
+  longint service_asked;
+  longint service_done;
+
+  initial begin
+    service_asked = 0;
+    service_done  = 0;
+  end
+
   task automatic service_alert();
+    longint ticket;
+    if (service_asked == service_done) service_asked++;
+    ticket = service_asked;
+    wait (service_done >= ticket);
+  endtask
+
+  initial begin : alert_service
     bit [31:0] pending;
     int        rounds;
-    if (servicing) begin
-      wait (alert !== 1'b1);
-      return;
-    end
-    servicing = 1;
-    rounds    = 0;
-    while (alert === 1'b1) begin
-      regr_n(UOD_REG_MIT_PEND, 4, pending);
-      tb_top.u_alert.pending_seen(pending);
-      for (int b = 0; b < 32; b++) begin
-        if (!pending[b]) continue;
-        if (tb_top.u_ref.bank_open[b]) pre(3'(b / 4), 2'(b % 4));
-        rfm(3'(b / 4), 2'(b % 4));
-        rfm_sent++;
+    forever begin
+      wait (service_asked > service_done);
+      servicing = 1;
+      rounds    = 0;
+      while (alert === 1'b1) begin
+        regr_n(UOD_REG_MIT_PEND, 4, pending);
+        tb_top.u_alert.pending_seen(pending);
+        for (int b = 0; b < 32; b++) begin
+          if (!pending[b]) continue;
+          if (tb_top.u_ref.bank_open[b]) pre(3'(b / 4), 2'(b % 4));
+          rfm(3'(b / 4), 2'(b % 4));
+          rfm_sent++;
+        end
+        if (pending == 0) repeat (poll_gap) @(posedge clk);
+        rounds++;
+        if (rounds > 100000) $fatal(1, "host: alert never fell");
       end
-      if (pending == 0) repeat (poll_gap) @(posedge clk);
-      rounds++;
-      if (rounds > 100000) $fatal(1, "host: alert never fell");
+      servicing    = 0;
+      service_done = service_asked;
     end
-    servicing = 0;
-  endtask
+  end
 
 endmodule
