@@ -9,6 +9,7 @@ SIM_LABEL          := poppy
 SIM                := poppy sim
 SIM_FLAGS          :=
 SIM_RUN             = $(SIM) $(SIM_FLAGS) -f {filelist} --top {top} --seed {seed}
+SIM_RANDOM          = --two-state=random:{seed} --two-state-module {module}
 
 # ----------------------------------------------------------------------------
 # Elaboration check
