@@ -323,8 +323,14 @@ module uod_ref_sva (
   assert property (cmd_slot_valid_p2 |-> ref_init_done)
   else $error("slot command before the initialization sweep ended");
 
+  // Quiet from the second edge in reset, because from a random start the
+  // flops only take their reset value at the first edge.
+  logic reset_seen;
+
+  always @(posedge clk) reset_seen <= !rst_n;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && reset_seen) begin
       a_reset_quiet :
       assert (!arr_b_valid && !ref_mit_go && !ref_ecs_go && ref_busy == '0 && !ref_init_done)
       else $error("lane B, go or busy active during reset");
