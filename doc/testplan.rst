@@ -141,6 +141,8 @@ rfm_floor              RFM and ECSM at their floor length with radius 2, host AC
                        to the bank in the first cycle after the slot
 alert_two_banks        two banks alerting with overlapping back-off
 t8_ecs_cursor          ECS position on a row at T+8, then ECSM, REFAB and RFM
+backoff_violation      eight ACTs in one bank after the alert pass, the ninth is
+                       flagged as a back-off violation and executed
 =====================  ==========================================================
 
 2.2 ECS and repair

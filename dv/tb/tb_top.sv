@@ -473,6 +473,7 @@ module tb_top;
   `UOD_TEST(rfm_floor)
   `UOD_TEST(alert_two_banks)
   `UOD_TEST(t8_ecs_cursor)
+  `UOD_TEST(backoff_violation)
   `UOD_TEST(ecs_auto_example)
   `UOD_TEST(ecs_wrm_example)
   `UOD_TEST(ecs_manual)

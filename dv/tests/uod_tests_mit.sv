@@ -329,3 +329,35 @@
     $display("METRIC max_over_T %0d", u_array.max_true_count - THRESHOLD);
     u_host.regw(UOD_REG_ECS_CTL, 8'd0);
   endtask
+
+  // --------------------------------------------------------------------------
+  // Back-off violation: a ninth host ACT in one bank while the alert is high
+  // is flagged and executed
+  // --------------------------------------------------------------------------
+  task automatic test_backoff_violation();
+    localparam int THRESHOLD = 48;
+    bit [7:0] data;
+
+    start_block(6);
+    set_threshold(THRESHOLD, 1'b1);
+    u_host.backoff_enable = 0;
+    u_host.regw_n(UOD_REG_MIT_HOLD, 2, 32'd4000);
+    u_alert.hold = 4000;
+    u_array.preset_count(5'd13, 18'd260, THRESHOLD - 1);
+    hammer_row(13, 260, 1);
+    repeat (12) @(posedge clk);
+    if (alert !== 1'b1) check_fail("no alert after the ACT that reached T");
+
+    // Eight ACTs on other rows of the bank are within the limit
+    for (int i = 0; i < 8; i++) hammer_row(13, 300 + 4 * i, 1);
+    check_viol(6'h00, "eight ACTs in back-off");
+    if (alert !== 1'b1) check_fail("alert fell during the back-off ACTs");
+    u_host.act(3'd3, 2'd1, 17'd340);
+    if (!u_host.last_executed) check_fail("the ninth back-off ACT was not executed in the model");
+    u_host.pre(3'd3, 2'd1);
+    check_viol(6'h10, "a ninth ACT in back-off");
+    u_host.regr(UOD_REG_VIOL_FCLASS, data);
+    u_host.regr(UOD_REG_VIOL_FBANK, data);
+    clear_viol();
+    u_host.service_alert();
+  endtask
