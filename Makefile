@@ -52,15 +52,19 @@ lint:
 # ----------------------------------------------------------------------------
 ECC_TABLES    := +ecc_double_table=$(BUILD)/ecc_double_table.hex \
                  +ecc_single_table=$(BUILD)/ecc_single_table.hex
+# The testbench C++ is compiled without optimization: the build then takes a
+# third of the time, and the tests run about a fifth slower.
 VERILATOR_SIM := verilator --binary --timing --assert \
                  --coverage-line --coverage-user \
                  --x-assign unique --x-initial unique \
+                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
                  -Wno-fatal -Wno-lint -Wno-style dv/coverage.vlt
 RUN_TESTS      = python3 scripts/run_tests.py \
                  --tests $(TESTS_LIST) --known $(KNOWN_LIST) \
                  --build $(BUILD) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
                  --sim-label '$(SIM_LABEL)' --sim-run '$(SIM_RUN)' \
-                 --verilator '$(VERILATOR_SIM)' --plusargs '$(ECC_TABLES)'
+                 --verilator '$(VERILATOR_SIM)' --plusargs '$(ECC_TABLES)' \
+                 --sim-random '$(SIM_RANDOM)'
 
 define ecc_tables
 	@test -f scripts/ecc_tables.py || { echo "error: scripts/ecc_tables.py is missing" >&2; exit 1; }

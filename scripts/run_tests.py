@@ -39,6 +39,7 @@ class Test:
     name: str
     seed: int
     plusargs: list
+    random_state: str
     run_id: str
 
 
@@ -71,15 +72,21 @@ def read_tests(path):
             sys.exit(f"error: {path}:{number}: expected '<bench> <test> <seed> [+plusargs]' "
                      f"with a seed of 1 or more")
         bench, name, seed = words[0], words[1], int(words[2])
-        plusargs = words[3:]
-        for plusarg in plusargs:
-            if not plusarg.startswith("+"):
-                sys.exit(f"error: {path}:{number}: '{plusarg}' is not a plusarg")
+        plusargs = []
+        random_state = ""
+        for word in words[3:]:
+            if word.startswith("random-state="):
+                random_state = word.split("=", 1)[1]
+            elif word.startswith("+"):
+                plusargs.append(word)
+            else:
+                sys.exit(f"error: {path}:{number}: '{word}' is neither a plusarg "
+                         f"nor random-state=<module>")
         run_id = f"{bench}.{name}.{seed}"
         seen[run_id] = seen.get(run_id, 0) + 1
         if seen[run_id] > 1:
             run_id += f".{seen[run_id]}"
-        tests.append(Test(bench, name, seed, plusargs, run_id))
+        tests.append(Test(bench, name, seed, plusargs, random_state, run_id))
     return tests
 
 
@@ -158,6 +165,11 @@ def run_simulator(test, args):
         log.write_text(f"error: file list {file_list} is missing\n")
         return Result(test, args.sim_label, "FAIL", 0.0, log)
     command = shlex.split(args.sim_run.format(filelist=file_list, top=top, seed=test.seed))
+    if test.random_state:
+        if not args.sim_random:
+            sys.exit(f"error: {test.run_id} asks for a random start state, "
+                     f"and the simulator has no option for it")
+        command += shlex.split(args.sim_random.format(module=test.random_state, seed=test.seed))
     command += test_plusargs(test, args)
     code, seconds = run_logged(command, log, args.timeout)
     status, metrics = judge(code, log)
@@ -170,7 +182,7 @@ def run_verilator(test, binary, args):
     command = [
         str(binary),
         f"+verilator+seed+{test.seed}",
-        "+verilator+rand+reset+2",
+    ] + (["+verilator+rand+reset+2"] if test.random_state else []) + [
         f"+verilator+coverage+file+{coverage}",
     ] + test_plusargs(test, args)
     code, seconds = run_logged(command, log, args.timeout)
@@ -235,6 +247,8 @@ def main():
     parser.add_argument("--sim-run", required=True)
     parser.add_argument("--verilator", required=True)
     parser.add_argument("--plusargs", default="")
+    parser.add_argument("--sim-random", default="",
+                        help="simulator options of a random start state, with {module} and {seed}")
     parser.add_argument("--simulators", default="all", choices=["all", "verilator"])
     args = parser.parse_args()
 
