@@ -1,0 +1,417 @@
+// ============================================================================
+// uod_formal_props_sva.sv : formally proved properties as bound checkers
+// ============================================================================
+
+// ============================================================================
+// Masked-write forwarding, bound into uod_rmw
+// ============================================================================
+
+module uod_rmw_fwd_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         cmd_col_valid_p2,
+    input logic [  1:0] cmd_col_op_p2,
+    input logic [  4:0] cmd_col_bank_p2,
+    input logic [ 16:0] cmd_col_row_p2,
+    input logic [  5:0] cmd_col_col_p2,
+    input logic [127:0] host_wdata,
+    input logic [ 15:0] host_wmask,
+    input logic         rmw_wr_valid,
+    input logic [127:0] rmw_wr_data
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "uod_ops.vh"
+  `include "uod_pipe.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int TAG_W = 28;
+  localparam int AGE_N = UOD_HIST_DEPTH;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Host columns in cycles 3 to 5
+  logic             write_p3;
+  logic             write_p4;
+  logic             write_p5;
+  logic             wrm_p3;
+  logic             wrm_p4;
+  logic             wrm_p5;
+  logic [TAG_W-1:0] tag_p3;
+  logic [TAG_W-1:0] tag_p4;
+  logic [TAG_W-1:0] tag_p5;
+  logic [    127:0] wdata_p5;
+  logic [     15:0] wmask_p5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_p3 <= 1'b0;
+      write_p4 <= 1'b0;
+      write_p5 <= 1'b0;
+      wrm_p3   <= 1'b0;
+      wrm_p4   <= 1'b0;
+      wrm_p5   <= 1'b0;
+      tag_p3   <= '0;
+      tag_p4   <= '0;
+      tag_p5   <= '0;
+      wdata_p5 <= '0;
+      wmask_p5 <= '0;
+    end else begin
+      write_p3 <= cmd_col_valid_p2 && cmd_col_op_p2 != UOD_COP_RD;
+      write_p4 <= write_p3;
+      write_p5 <= write_p4;
+      wrm_p3   <= cmd_col_valid_p2 && cmd_col_op_p2 == UOD_COP_WRM;
+      wrm_p4   <= wrm_p3;
+      wrm_p5   <= wrm_p4;
+      tag_p3   <= {cmd_col_bank_p2, cmd_col_row_p2, cmd_col_col_p2};
+      tag_p4   <= tag_p3;
+      tag_p5   <= tag_p4;
+      wdata_p5 <= host_wdata;
+      wmask_p5 <= host_wmask;
+    end
+  end
+
+  // Host writes that left the merge stage 1 to 4 cycles ago, with their data
+  logic             past_write[1:AGE_N];
+  logic [TAG_W-1:0] past_tag  [1:AGE_N];
+  logic [    127:0] past_data [1:AGE_N];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int age = 1; age <= AGE_N; age++) begin
+        past_write[age] <= 1'b0;
+        past_tag[age]   <= '0;
+        past_data[age]  <= '0;
+      end
+    end else begin
+      past_write[1] <= write_p5;
+      past_tag[1]   <= tag_p5;
+      past_data[1]  <= rmw_wr_data;
+      for (int age = 2; age <= AGE_N; age++) begin
+        past_write[age] <= past_write[age-1];
+        past_tag[age]   <= past_tag[age-1];
+        past_data[age]  <= past_data[age-1];
+      end
+    end
+  end
+
+  // Youngest earlier write to the same codeword
+  logic         checked;
+  logic [127:0] last_merged;
+  logic [127:0] expected;
+
+  always_comb begin
+    checked     = 1'b0;
+    last_merged = '0;
+    for (int age = AGE_N; age >= 1; age--) begin
+      if (wrm_p5 && past_write[age] && past_tag[age] == tag_p5) begin
+        checked     = 1'b1;
+        last_merged = past_data[age];
+      end
+    end
+    for (int b = 0; b < 16; b++) begin
+      expected[b*8+:8] = wmask_p5[b] ? last_merged[b*8+:8] : wdata_p5[b*8+:8];
+    end
+  end
+
+  fwd_no_byte_lost :
+  assert property (!checked || (rmw_wr_valid && rmw_wr_data == expected))
+  else $error("masked write lost a byte of the previous write to its codeword");
+
+endmodule
+
+// ============================================================================
+// Lane B arbitration, bound into uod_ref_laneb
+// ============================================================================
+
+module uod_ref_laneb_fv_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic engine_gnt,
+    input logic mit_lb_req,
+    input logic ecs_lb_req,
+    input logic ref_lb_mit_gnt,
+    input logic ref_lb_ecs_gnt
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [1:0] mit_wait;
+  logic [1:0] ecs_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mit_wait <= 2'd0;
+      ecs_wait <= 2'd0;
+    end else begin
+      mit_wait <= (mit_lb_req && !ref_lb_mit_gnt) ? mit_wait + 2'd1 : 2'd0;
+      ecs_wait <= (ecs_lb_req && !ref_lb_ecs_gnt) ? ecs_wait + 2'd1 : 2'd0;
+    end
+  end
+
+  logic [2:0] grants;
+  assign grants = {engine_gnt, ref_lb_mit_gnt, ref_lb_ecs_gnt};
+
+  laneb_one_grant :
+  assert property ((grants & (grants - 3'd1)) == 3'd0)
+  else $error("lane B granted two requesters in one cycle");
+
+  laneb_mit_gnt_requested :
+  assert property (!ref_lb_mit_gnt || mit_lb_req)
+  else $error("lane B granted mitigation without a request");
+
+  laneb_ecs_gnt_requested :
+  assert property (!ref_lb_ecs_gnt || ecs_lb_req)
+  else $error("lane B granted ECS without a request");
+
+  laneb_mit_served :
+  assert property (!(mit_lb_req && !ref_lb_mit_gnt && mit_wait == 2'd2))
+  else $error("mitigation request waited more than three cycles");
+
+  laneb_ecs_served :
+  assert property (!(ecs_lb_req && !ref_lb_ecs_gnt && ecs_wait == 2'd2))
+  else $error("ECS request waited more than three cycles");
+
+  laneb_no_idle :
+  assert property (!(mit_lb_req || ecs_lb_req) || (grants != 3'd0))
+  else $error("lane B idle with a request waiting");
+
+endmodule
+
+// ============================================================================
+// Command dispatch, bound into uod_cmd
+// ============================================================================
+
+module uod_cmd_fv_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [31:0] ref_busy,
+    input logic        cmd_row_valid_p2,
+    input logic [ 2:0] cmd_row_op_p2,
+    input logic [ 4:0] cmd_row_bank_p2,
+    input logic        cmd_slot_valid_p2,
+    input logic [ 1:0] cmd_slot_op_p2,
+    input logic [ 4:0] cmd_slot_bank_p2,
+    input logic        cmd_col_valid_p2,
+    input logic [ 4:0] cmd_col_bank_p2
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "uod_ops.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Banks touched by each dispatch
+  logic [31:0] row_hits;
+  logic [31:0] slot_hits;
+  logic [31:0] col_hits;
+
+  always_comb begin
+    for (int bank = 0; bank < 32; bank++) begin
+      row_hits[bank] = cmd_row_valid_p2 &&
+          (cmd_row_op_p2 == UOD_AOP_PREA || cmd_row_bank_p2 == 5'(bank));
+      slot_hits[bank] = cmd_slot_valid_p2 &&
+          (cmd_slot_op_p2 == UOD_SLOT_REFAB || cmd_slot_op_p2 == UOD_SLOT_ECSM ||
+           (cmd_slot_op_p2 == UOD_SLOT_REFSB && cmd_slot_bank_p2[1:0] == 2'(bank)) ||
+           (cmd_slot_op_p2 == UOD_SLOT_RFM && cmd_slot_bank_p2 == 5'(bank)));
+      col_hits[bank] = cmd_col_valid_p2 && cmd_col_bank_p2 == 5'(bank);
+    end
+  end
+
+  // Bank state rebuilt from the row dispatches, and busy as seen by the check
+  logic [31:0] bank_open;
+  logic [31:0] bank_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_open <= '0;
+      bank_busy <= '0;
+    end else begin
+      for (int bank = 0; bank < 32; bank++) begin
+        if (row_hits[bank]) bank_open[bank] <= (cmd_row_op_p2 == UOD_AOP_ACT);
+      end
+      bank_busy <= ref_busy | slot_hits;
+    end
+  end
+
+  cmd_no_busy_dispatch :
+  assert property ((bank_busy & (row_hits | slot_hits | col_hits)) == '0)
+  else $error("command dispatched to a bank inside a slot");
+
+  cmd_no_col_closed :
+  assert property ((col_hits & ~bank_open) == '0)
+  else $error("column command dispatched to a closed bank");
+
+  cmd_no_act_open :
+  assert property (((cmd_row_op_p2 == UOD_AOP_ACT ? row_hits : '0) & bank_open) == '0)
+  else $error("ACT dispatched to an open bank");
+
+  cmd_slot_closed :
+  assert property ((slot_hits & bank_open) == '0)
+  else $error("slot dispatched with a covered bank open");
+
+  cmd_one_row_dispatch :
+  assert property (!(cmd_row_valid_p2 && cmd_slot_valid_p2))
+  else $error("row and slot dispatch in one cycle");
+
+endmodule
+
+// ============================================================================
+// Atomic ECS_EC read, bound into uod_reg
+// ============================================================================
+
+module uod_reg_fv_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        reg_req,
+    input logic        reg_wr,
+    input logic [ 7:0] reg_addr,
+    input logic        reg_rvalid,
+    input logic [ 7:0] reg_rdata,
+    input logic [23:0] trn_ec
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "uod_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic        read_prev;
+  logic [ 7:0] addr_prev;
+  logic [ 7:0] ec_low_prev;
+  logic        ec_snap_valid;
+  logic [23:0] ec_snap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_prev     <= 1'b0;
+      addr_prev     <= 8'd0;
+      ec_low_prev   <= 8'd0;
+      ec_snap_valid <= 1'b0;
+      ec_snap       <= 24'd0;
+    end else begin
+      read_prev   <= reg_req && !reg_wr;
+      addr_prev   <= reg_addr;
+      ec_low_prev <= trn_ec[7:0];
+      if (reg_req && !reg_wr && reg_addr == UOD_REG_ECS_EC) begin
+        ec_snap_valid <= 1'b1;
+        ec_snap       <= trn_ec;
+      end
+    end
+  end
+
+  logic ec_read_done;
+  assign ec_read_done = reg_rvalid && read_prev;
+
+  reg_ec_low_now :
+  assert property (!(ec_read_done && addr_prev == UOD_REG_ECS_EC) || reg_rdata == ec_low_prev)
+  else $error("ECS_EC low byte differs from the count");
+
+  reg_ec_mid_latched :
+  assert property (!(ec_read_done && ec_snap_valid && addr_prev == UOD_REG_ECS_EC + 8'd1) ||
+                   reg_rdata == ec_snap[15:8])
+  else $error("ECS_EC byte 1 not read from the latch");
+
+  reg_ec_high_latched :
+  assert property (!(ec_read_done && ec_snap_valid && addr_prev == UOD_REG_ECS_EC + 8'd2) ||
+                   reg_rdata == ec_snap[23:16])
+  else $error("ECS_EC byte 2 not read from the latch");
+
+endmodule
+
+// ============================================================================
+// ECS codeword order, bound into uod_ecs
+// ============================================================================
+
+module uod_ecs_fv_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        rmw_ecs_col_gnt,
+    input logic [ 4:0] ecs_col_bank,
+    input logic [16:0] ecs_col_row,
+    input logic [ 5:0] ecs_col_col,
+    input logic        ecs_res_keep,
+    input logic        ecs_preset_now,
+    input logic [27:0] ecs_pos
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic        gnt_p3;
+  logic        gnt_p4;
+  logic        gnt_p5;
+  logic [27:0] addr_p3;
+  logic [27:0] addr_p4;
+  logic [27:0] addr_p5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gnt_p3  <= 1'b0;
+      gnt_p4  <= 1'b0;
+      gnt_p5  <= 1'b0;
+      addr_p3 <= '0;
+      addr_p4 <= '0;
+      addr_p5 <= '0;
+    end else begin
+      gnt_p3  <= rmw_ecs_col_gnt;
+      gnt_p4  <= gnt_p3;
+      gnt_p5  <= gnt_p4;
+      addr_p3 <= {ecs_col_row, ecs_col_bank, ecs_col_col};
+      addr_p4 <= addr_p3;
+      addr_p5 <= addr_p4;
+    end
+  end
+
+  logic result_kept;
+  assign result_kept = ecs_res_keep && !ecs_preset_now;
+
+  logic        kept_prev;
+  logic        preset_prev;
+  logic [27:0] pos_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_prev   <= 1'b0;
+      preset_prev <= 1'b0;
+      pos_prev    <= '0;
+    end else begin
+      kept_prev   <= result_kept;
+      preset_prev <= ecs_preset_now;
+      pos_prev    <= ecs_pos;
+    end
+  end
+
+  logic pass_end_prev;
+  logic pos_stepped;
+  assign pass_end_prev = (pos_prev[10:0] == 11'h7ff);
+  assign pos_stepped = kept_prev ?
+      (ecs_pos == pos_prev + 28'd1 || (pass_end_prev && ecs_pos == 28'd0)) :
+      (ecs_pos == pos_prev);
+
+  ecs_pos_step :
+  assert property (preset_prev || pos_stepped)
+  else $error("ECS position did not advance by exactly one codeword");
+
+  ecs_checked_at_position :
+  assert property (!result_kept || (gnt_p5 && addr_p5 == ecs_pos))
+  else $error("ECS position moved on a codeword other than the one at the position");
+
+endmodule
+
+bind uod_rmw uod_rmw_fwd_sva u_rmw_fwd_sva (.*);
+bind uod_ref_laneb uod_ref_laneb_fv_sva u_laneb_fv_sva (.*);
+bind uod_cmd uod_cmd_fv_sva u_cmd_fv_sva (.*);
+bind uod_reg uod_reg_fv_sva u_reg_fv_sva (.*);
+bind uod_ecs uod_ecs_fv_sva u_ecs_fv_sva (.*);
