@@ -182,7 +182,6 @@ def run_verilator(test, binary, args):
     command = [
         str(binary),
         f"+verilator+seed+{test.seed}",
-    ] + (["+verilator+rand+reset+2"] if test.random_state else []) + [
         f"+verilator+coverage+file+{coverage}",
     ] + test_plusargs(test, args)
     code, seconds = run_logged(command, log, args.timeout)
