@@ -35,10 +35,8 @@ summary="$build/summary.txt"
 # undecided result counts as a failure.
 for sby_file in "${proofs[@]}"; do
   name=$(basename "$sby_file" .sby)
-  start=$(date +%s)
-  (cd "$here" && sby -f --prefix "$build/$name" "$sby_file") >"$build/$name.log" 2>&1
+  (cd "$here" && sby -f -j 2 --prefix "$build/$name" "$sby_file") >"$build/$name.log" 2>&1
   status=$?
-  elapsed=$(($(date +%s) - start))
 
   tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^[[:space:]]*$/d;p}' "$sby_file" | awk '{print $1}')
   [ -n "$tasks" ] || tasks="-"
@@ -46,7 +44,9 @@ for sby_file in "${proofs[@]}"; do
     if [ "$task" = "-" ]; then dir="$build/$name"; else dir="$build/${name}_$task"; fi
     result=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
     [ -n "$result" ] || result="MISSING"
-    printf '%-18s %-8s %-8s %4ds\n' "$name" "$task" "$result" "$elapsed" | tee -a "$summary"
+    elapsed=$(sed -n 's/.*summary: Elapsed clock time .*(\([0-9]*\)).*/\1/p' "$dir/logfile.txt" 2>/dev/null | tail -1)
+    [ -n "$elapsed" ] || elapsed="-"
+    printf '%-18s %-8s %-8s %5s s\n' "$name" "$task" "$result" "$elapsed" | tee -a "$summary"
     [ "$result" = "PASS" ] || failed=1
   done
   [ $status -eq 0 ] || failed=1

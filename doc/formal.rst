@@ -1,0 +1,223 @@
+==================================
+Ulysses-ODECC Formal Proofs
+==================================
+
+1 Proofs
+========
+
+Each proof is a SymbiYosys job on one unit at its die size. A harness
+``formal/<name>_fv.sv`` instantiates the unit, constrains its inputs with
+assumptions taken from the specification and states each property as a
+clocked ``assert property`` of one expression. Yosys reads the RTL and the
+harness through ``read_slang``. ``make formal`` runs ``formal/run.sh``, which
+runs every ``.sby`` file of ``formal/`` into the build folder and fails unless
+every task of every job ends in PASS. An error, a time-out or an undecided
+result is a failure.
+
+Every job has a prove task and a cover task. The cover task must reach the
+cover points of the harness, which show that the checked case (a forwarded
+masked write, a request that waits its longest, a second ECS job) occurs in
+the proof's state space, so that no assertion passes only because its
+trigger cannot happen.
+
+2 Results
+=========
+
+The table below lists the properties and their results. The times are the
+wall-clock times of the prove tasks in ``make formal`` on 2 cores. A proof
+by k-induction or PDR holds for every reachable state and is called
+unbounded. A bounded proof holds for every trace of the given length from
+reset.
+
+==========================  ==================  ====================  ===============  ======  ======
+Property                    Unit                Engine                Depth            Result  Time
+==========================  ==================  ====================  ===============  ======  ======
+fwd_no_byte_lost            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    5 s
+laneb_one_grant             ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
+laneb_mit_gnt_requested     ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
+laneb_ecs_gnt_requested     ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
+laneb_mit_served            ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
+laneb_ecs_served            ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
+laneb_no_idle               ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
+cmd_no_busy_dispatch        ``uod_cmd``         abc pdr               unbounded        PASS    4 s
+cmd_no_col_closed           ``uod_cmd``         abc pdr               unbounded        PASS    4 s
+cmd_no_act_open             ``uod_cmd``         abc pdr               unbounded        PASS    4 s
+cmd_slot_closed             ``uod_cmd``         abc pdr               unbounded        PASS    4 s
+cmd_one_row_dispatch        ``uod_cmd``         abc pdr               unbounded        PASS    4 s
+reg_rvalid_latency          ``uod_reg``         abc pdr               unbounded        PASS    3 s
+reg_rdata_idle              ``uod_reg``         abc pdr               unbounded        PASS    3 s
+reg_ec_low_now              ``uod_reg``         abc pdr               unbounded        PASS    3 s
+reg_ec_mid_latched          ``uod_reg``         abc pdr               unbounded        PASS    3 s
+reg_ec_high_latched         ``uod_reg``         abc pdr               unbounded        PASS    3 s
+reg_floors                  ``uod_reg``         abc pdr               unbounded        PASS    3 s
+ecs_checked_at_position     ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    43 s
+ecs_pos_step                ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    43 s
+==========================  ==================  ====================  ===============  ======  ======
+
+The forwarding proof is a k-induction that closed within its depth of 12
+cycles, and the PDR proofs take no depth. Properties of one unit are proved
+in one job and share its time. All five jobs, with their cover tasks, took
+60 seconds in ``make formal``.
+
+3 Properties
+============
+
+3.1 Masked-write forwarding
+---------------------------
+
+For two host writes to one codeword (bank, logical row and column) where the
+second is a WRM issued 1 to 4 cycles after the first, the data that
+``uod_rmw`` presents to the encoder for the second write equals the merge of
+its new bytes into the first write's merged data. The codeword is a free
+input held constant over the trace, so the proof covers every codeword. The
+first write may be a WR or a WRM, and the first write's merged data is taken
+from ``rmw_wr_data`` in its merge cycle. When more writes to the codeword
+fall inside the gap, the property holds against the youngest of them.
+
+The decoder result, the ECS request and address, the bypass bit and all
+other host commands are free, so the decoded old data of the second write is
+arbitrary and cannot make the property pass by chance. The harness applies
+one reset at the start and none later, because a reset empties the write
+history by design.
+
+3.2 Lane B arbitration
+----------------------
+
+The arbiter of ``uod_ref_laneb`` grants at most one of the refresh engine,
+``uod_mit`` and ``uod_ecs`` in each cycle, grants a requester only while it
+requests, and never leaves lane B idle while a requester waits. A request
+held by ``uod_mit`` or ``uod_ecs`` is granted no later than the third cycle
+of the request, the bound of the lane B section of the refresh scheduler
+description. The harness assumes that each requester holds its request with
+its operation and bank until the grant, as the requester contract states.
+The refresh needs, the pending vector, the group pointers and the sweep
+inputs are free.
+
+3.3 Command dispatch
+--------------------
+
+The harness follows one bank, a free input held constant, and rebuilds its
+open state from the row dispatches of ``uod_cmd``. It checks that no row,
+slot or column command is dispatched to the bank while it is busy, that a
+column command is dispatched only to an open bank, that an ACT or a slot is
+never dispatched to an open bank, and that the row lane dispatches at most
+one row command or slot per cycle. The column
+lane has one valid bit, so it cannot dispatch twice in a cycle.
+
+Busy is the bank's bit of ``ref_busy`` in the cycle in which the command was
+checked, or a slot covering the bank dispatched in that cycle. With the busy
+window of ``uod_ref`` (high from s+3 to s+L for a slot command in cycle s),
+this drops every command that arrives in cycles s+1 to s+L-1. ``ref_busy``
+itself is a free input, so the proof holds for any busy vector.
+
+3.4 Register port
+-----------------
+
+``reg_rvalid`` is high exactly one cycle after each read and low in every
+other cycle, and ``reg_rdata`` is zero while ``reg_rvalid`` is low. The low
+byte of ECS_EC returns the count at the start of the read, and bytes 1 and 2
+return the value latched by the last read of the low byte, so the three
+bytes read in ascending order give one value. The effective minima and slot
+lengths never fall below their floors, and the effective ECS hours stay
+within 12 to 48, whatever is written. All unit status inputs are free.
+
+3.5 ECS position
+----------------
+
+Every ECS result that moves the position belongs to the codeword read at
+that position, and the position moves by exactly one codeword per kept
+result, or from the last codeword of a pass (column 63 of bank 31) to 0.
+Between kept results the position holds, except when a preset lands. The
+harness assumes that the read lane grants only a request, that lane B grants
+only a request, and that the decoder returns an ECS result exactly three
+cycles after each read grant, as the column pipeline does. Mode, pacing,
+test mode, preset, bypass, the go pulses and the row mapping are free.
+
+The proof is bounded at 40 cycles from reset. Within this depth a trace
+reaches a row end and a second job, as the cover task shows. k-induction
+fails on unreachable states of the job state machine, and PDR had not
+finished after 6 minutes.
+
+4 Input Assumptions
+===================
+
+The assumptions of every harness are listed below. Each comes from the
+specification's input rules or from the behaviour of a neighbouring unit.
+
+================  ===================================================================
+Harness           Assumptions
+================  ===================================================================
+uod_rmw_fwd_fv    one reset at the start, valid column opcodes only
+uod_ref_laneb_fv  one reset at the start, requests held with operation and bank until
+                  the grant
+uod_cmd_fv        one reset at the start
+uod_reg_fv        one reset at the start
+uod_ecs_fv        one reset at the start, grants only of requests, ECS results
+                  exactly three cycles after each read grant
+================  ===================================================================
+
+5 Simulation Checkers
+=====================
+
+Every property above also runs as concurrent SVA in the simulator. The
+bound checker ``uod_reg_sva`` already asserts ``reg_rvalid_latency``,
+``reg_rdata_idle`` and ``reg_floors`` with the same expressions. The other
+properties are in ``dv/sva/uod_formal_props_sva.sv``, which binds one checker
+into each of ``uod_rmw``, ``uod_ref_laneb``, ``uod_cmd``, ``uod_reg`` and
+``uod_ecs``.
+
+The checkers use the same expressions as the harnesses. Where a harness
+follows one free codeword or bank, its checker follows all of them at once.
+The forwarding checker keeps the last four host writes that left the merge
+stage with their tags and data, and the command checker keeps the open and
+busy state of all 32 banks. The ECS checker also asserts that a kept result
+has a read grant three cycles earlier, which the harness assumes.
+
+The top-level tests random_traffic, wrm_gap_sweep, wrm_double_poison,
+rw_stream, violations, alert_two_banks, ecs_visit_once, ecs_auto_example,
+ecs_manual and t8_ecs_cursor and the unit benches of the command front end,
+the datapath, ECS and the refresh scheduler ran with the checkers bound and
+raised no assertion. reg_access fails on its listed known issue and on no
+checker.
+
+6 Planted Faults
+================
+
+Each proof was run against deliberate test bugs, each planted in a copy of
+the RTL and never in the product, to show that its properties can fail. The
+table below lists them.
+
+=================  ======================================================  =======================
+Unit               Fault                                                   Failed property
+=================  ======================================================  =======================
+``uod_rmw``        oldest history match wins instead of the youngest       fwd_no_byte_lost
+``uod_rmw``        history compare drops entry 3                           fwd_no_byte_lost
+``uod_ref_laneb``  engine before ECS after a mitigation grant              laneb_ecs_served
+``uod_cmd``        slot dispatched last cycle left out of the busy check   cmd_no_busy_dispatch
+``uod_cmd``        column command accepted without the open-bank check     cmd_no_col_closed
+``uod_reg``        ECS_EC latched on a read of byte 1                      reg_ec_high_latched
+``uod_ecs``        position advances by two                                ecs_pos_step
+``uod_ecs``        results kept after an abort                             ecs_checked_at_position
+``uod_ecs``        job column loaded from the position instead of the      none
+                   start position
+=================  ======================================================  =======================
+
+The last fault survives because a go in the cycle in which a preset lands is
+declined, so the loaded column is never used. This was found by reading the
+RTL and was not proved with an equivalence checker. The first fault of
+``uod_rmw`` was also run in the top-level test wrm_gap_sweep, where the
+forwarding checker failed.
+
+7 Limits
+========
+
+* No lane B operation leaving its bank's slot window is not proved formally,
+  because it depends on the banks that ``uod_mit`` and ``uod_ecs`` address.
+  The bound checker ``uod_ref_sva`` asserts it in simulation.
+* The ECS proof is bounded at 40 cycles, so a fault that shows only after a
+  longer run, such as one at the pass end of a full pass without preset, is
+  not excluded by it.
+* The register proof checks the latch of ECS_EC only, and not the other
+  latched registers.
+* No harness applies a reset after the first cycle, so behaviour across a
+  reset in mid-traffic is left to simulation.
