@@ -32,7 +32,8 @@ reset.
 ==========================  ==================  ====================  ===============  ======  ======
 Property                    Unit                Engine                Depth            Result  Time
 ==========================  ==================  ====================  ===============  ======  ======
-fwd_no_byte_lost            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    5 s
+fwd_no_byte_lost            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    6 s
+ecs_wb_not_stale            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    6 s
 laneb_one_grant             ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_mit_gnt_requested     ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_ecs_gnt_requested     ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
@@ -44,20 +45,20 @@ cmd_no_col_closed           ``uod_cmd``         abc pdr               unbounded 
 cmd_no_act_open             ``uod_cmd``         abc pdr               unbounded        PASS    4 s
 cmd_slot_closed             ``uod_cmd``         abc pdr               unbounded        PASS    4 s
 cmd_one_row_dispatch        ``uod_cmd``         abc pdr               unbounded        PASS    4 s
-reg_rvalid_latency          ``uod_reg``         abc pdr               unbounded        PASS    3 s
-reg_rdata_idle              ``uod_reg``         abc pdr               unbounded        PASS    3 s
-reg_ec_low_now              ``uod_reg``         abc pdr               unbounded        PASS    3 s
-reg_ec_mid_latched          ``uod_reg``         abc pdr               unbounded        PASS    3 s
-reg_ec_high_latched         ``uod_reg``         abc pdr               unbounded        PASS    3 s
-reg_floors                  ``uod_reg``         abc pdr               unbounded        PASS    3 s
-ecs_checked_at_position     ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    43 s
-ecs_pos_step                ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    43 s
+reg_rvalid_latency          ``uod_reg``         abc pdr               unbounded        PASS    2 s
+reg_rdata_idle              ``uod_reg``         abc pdr               unbounded        PASS    2 s
+reg_ec_low_now              ``uod_reg``         abc pdr               unbounded        PASS    2 s
+reg_ec_mid_latched          ``uod_reg``         abc pdr               unbounded        PASS    2 s
+reg_ec_high_latched         ``uod_reg``         abc pdr               unbounded        PASS    2 s
+reg_floors                  ``uod_reg``         abc pdr               unbounded        PASS    2 s
+ecs_checked_at_position     ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    44 s
+ecs_pos_step                ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    44 s
 ==========================  ==================  ====================  ===============  ======  ======
 
 The forwarding proof is a k-induction that closed within its depth of 12
 cycles, and the PDR proofs take no depth. Properties of one unit are proved
 in one job and share its time. All five jobs, with their cover tasks, took
-60 seconds in ``make formal``.
+61 seconds in ``make formal``.
 
 3 Properties
 ============
@@ -73,6 +74,10 @@ input held constant over the trace, so the proof covers every codeword. The
 first write may be a WR or a WRM, and the first write's merged data is taken
 from ``rmw_wr_data`` in its merge cycle. When more writes to the codeword
 fall inside the gap, the property holds against the youngest of them.
+
+An ECS write-back never lands on a codeword to which a host write left the
+merge stage in the four cycles before it, because the ECS read missed that
+write and its corrected data is older (``ecs_wb_not_stale``).
 
 The decoder result, the ECS request and address, the bypass bit and all
 other host commands are free, so the decoded old data of the second write is
@@ -169,15 +174,16 @@ into each of ``uod_rmw``, ``uod_ref_laneb``, ``uod_cmd``, ``uod_reg`` and
 The checkers use the same expressions as the harnesses. Where a harness
 follows one free codeword or bank, its checker follows all of them at once.
 The forwarding checker keeps the last four host writes that left the merge
-stage with their tags and data, and the command checker keeps the open and
+stage with their tags and data and compares both masked writes and ECS
+write-backs against them, and the command checker keeps the open and
 busy state of all 32 banks. The ECS checker also asserts that a kept result
 has a read grant three cycles earlier, which the harness assumes.
 
 The top-level tests random_traffic, wrm_gap_sweep, wrm_double_poison,
 rw_stream, violations, alert_two_banks, ecs_visit_once, ecs_auto_example,
-ecs_manual and t8_ecs_cursor and the unit benches of the command front end,
-the datapath, ECS and the refresh scheduler ran with the checkers bound and
-raised no assertion. reg_access fails on its listed known issue and on no
+ecs_manual, ecs_wrm_example and t8_ecs_cursor and the unit benches of the
+command front end, the datapath, ECS and the refresh scheduler ran with seed
+1 and the checkers bound, and raised no assertion. reg_access fails on its listed known issue and on no
 checker.
 
 6 Planted Faults
@@ -192,6 +198,7 @@ Unit               Fault                                                   Faile
 =================  ======================================================  =======================
 ``uod_rmw``        oldest history match wins instead of the youngest       fwd_no_byte_lost
 ``uod_rmw``        history compare drops entry 3                           fwd_no_byte_lost
+``uod_rmw``        ECS write-back kept on a history match                  ecs_wb_not_stale
 ``uod_ref_laneb``  engine before ECS after a mitigation grant              laneb_ecs_served
 ``uod_cmd``        slot dispatched last cycle left out of the busy check   cmd_no_busy_dispatch
 ``uod_cmd``        column command accepted without the open-bank check     cmd_no_col_closed
@@ -205,8 +212,8 @@ Unit               Fault                                                   Faile
 The last fault survives because a go in the cycle in which a preset lands is
 declined, so the loaded column is never used. This was found by reading the
 RTL and was not proved with an equivalence checker. The first fault of
-``uod_rmw`` was also run in the top-level test wrm_gap_sweep, where the
-forwarding checker failed.
+``uod_rmw`` was also run in the top-level test wrm_gap_sweep, and the third
+in the datapath unit bench, and the forwarding checker failed in both.
 
 7 Limits
 ========

@@ -170,6 +170,32 @@ module uod_rmw_fwd_fv (
 
   wire checked = wrm_p5 && gap_p5 >= 3'd1 && gap_p5 <= 3'd4;
 
+  // ECS reads of the codeword, and host writes to it that left the merge
+  // stage in the last four cycles
+  wire ecs_tag_p2 = rmw_ecs_col_gnt && ecs_col_bank == tag_bank && ecs_col_row == tag_row &&
+      ecs_col_col == tag_col;
+
+  reg       ecs_p3;
+  reg       ecs_p4;
+  reg       ecs_p5;
+  reg [3:0] recent_write;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecs_p3       <= 1'b0;
+      ecs_p4       <= 1'b0;
+      ecs_p5       <= 1'b0;
+      recent_write <= 4'd0;
+    end else begin
+      ecs_p3       <= ecs_tag_p2;
+      ecs_p4       <= ecs_p3;
+      ecs_p5       <= ecs_p4;
+      recent_write <= {recent_write[2:0], write_p5};
+    end
+  end
+
+  wire ecs_writeback = ecs_p5 && rmw_wr_valid && !rmw_wr_host;
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -177,6 +203,7 @@ module uod_rmw_fwd_fv (
   always @(posedge clk) begin
     if (rst_n) begin
       fwd_no_byte_lost : assert property (!checked || (rmw_wr_valid && rmw_wr_data == expected));
+      ecs_wb_not_stale : assert property (!ecs_writeback || recent_write == 4'd0);
     end
   end
 
@@ -185,6 +212,7 @@ module uod_rmw_fwd_fv (
     if (rst_n) begin
       cover_gap_1 : cover property (checked && gap_p5 == 3'd1);
       cover_gap_4 : cover property (checked && gap_p5 == 3'd4 && wmask_p5 == 16'h5555);
+      cover_ecs_writeback : cover property (ecs_writeback);
     end
   end
 

@@ -16,7 +16,12 @@ module uod_rmw_fwd_sva (
     input logic [  5:0] cmd_col_col_p2,
     input logic [127:0] host_wdata,
     input logic [ 15:0] host_wmask,
+    input logic         rmw_ecs_col_gnt,
+    input logic [  4:0] ecs_col_bank,
+    input logic [ 16:0] ecs_col_row,
+    input logic [  5:0] ecs_col_col,
     input logic         rmw_wr_valid,
+    input logic         rmw_wr_host,
     input logic [127:0] rmw_wr_data
 );
 
@@ -119,6 +124,48 @@ module uod_rmw_fwd_sva (
   fwd_no_byte_lost :
   assert property (!checked || (rmw_wr_valid && rmw_wr_data == expected))
   else $error("masked write lost a byte of the previous write to its codeword");
+
+  // ECS reads in cycles 3 to 5
+  logic             ecs_p3;
+  logic             ecs_p4;
+  logic             ecs_p5;
+  logic [TAG_W-1:0] ecs_tag_p3;
+  logic [TAG_W-1:0] ecs_tag_p4;
+  logic [TAG_W-1:0] ecs_tag_p5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecs_p3     <= 1'b0;
+      ecs_p4     <= 1'b0;
+      ecs_p5     <= 1'b0;
+      ecs_tag_p3 <= '0;
+      ecs_tag_p4 <= '0;
+      ecs_tag_p5 <= '0;
+    end else begin
+      ecs_p3     <= rmw_ecs_col_gnt;
+      ecs_p4     <= ecs_p3;
+      ecs_p5     <= ecs_p4;
+      ecs_tag_p3 <= {ecs_col_bank, ecs_col_row, ecs_col_col};
+      ecs_tag_p4 <= ecs_tag_p3;
+      ecs_tag_p5 <= ecs_tag_p4;
+    end
+  end
+
+  // Host writes to the ECS codeword that left the merge stage in the last
+  // four cycles
+  logic [AGE_N-1:0] recent_write;
+  logic             ecs_writeback;
+
+  always_comb begin
+    for (int age = 1; age <= AGE_N; age++) begin
+      recent_write[age-1] = past_write[age] && past_tag[age] == ecs_tag_p5;
+    end
+  end
+  assign ecs_writeback = ecs_p5 && rmw_wr_valid && !rmw_wr_host;
+
+  ecs_wb_not_stale :
+  assert property (!ecs_writeback || recent_write == '0)
+  else $error("ECS wrote back over a newer host write");
 
 endmodule
 
