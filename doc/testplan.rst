@@ -234,7 +234,8 @@ Victim-refresh activations counted on the victims               alert_rfm_bank5,
 Alerts on two banks with overlapping back-off                   alert_two_banks, hammer_t8
 ECS in a burst of pulled-in refreshes                           ecs_pullin_burst
 Reset in mid-traffic and access in the first cycle after        reset_traffic, reset_init
-Start from random initial state                                 every test in Verilator
+Start from random initial state                                 reset_init, random_traffic (the
+                                                                test list's random-state lines)
 ==============================================================  ====================================
 
 4 Design Review Findings
@@ -302,8 +303,9 @@ reg_access         T_RFCAB, T_RFCSB, T_RFM and T_ECSM keep 12 bits, where the
 alert_rfm_bank5    the alert rises at the 44th activation with T = 48
 =================  ===============================================================
 
-The main simulator's runs start from its default state, because the runner
-passes no simulator option per test. Verilator starts every flop from a
-random value. The refresh-credit test synchronizes itself to the timer tick
+In the main simulator the test-list lines marked random-state start the
+block from random values, and the testbench gives rst_n a falling edge before
+the first clock so that the asynchronous reset takes hold at once. Verilator
+runs start from its default state. The refresh-credit test synchronizes itself to the timer tick
 and checks the credit limits, so the two host phases of DR-6 are covered by
 the limits rather than by two separate runs.
