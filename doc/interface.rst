@@ -546,7 +546,8 @@ and 12.
 Slot    Maintenance
 ======  ======================================================================
 REFAB   a mitigation step in each bank with pending work, or a proactive step;
-        one ECS chunk in the ECS bank (automatic mode)
+        an ECS chunk in the ECS bank (automatic mode), and a further chunk
+        in each bank that the position reaches while the slot has time
 REFSB   the same for the 8 covered banks
 RFM     a mitigation step from the highest entry of the bank, whatever its
         count

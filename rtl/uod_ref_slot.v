@@ -299,9 +299,9 @@ module uod_ref_slot (
         end else if (left != {LEFT_W{1'b0}}) begin
           left <= left - 12'd1;
 
-          // One ECS job per slot: an admission in any bank closes ECS for
-          // every open slot, so an ECSM checks exactly one codeword.
-          if (admit_ecs) ecs_used <= 1'b1;
+          // One ECS job per ECSM slot: an admission in any bank closes ECS
+          // for the whole slot, so an ECSM checks exactly one codeword.
+          if (admit_ecs && (kind == UOD_SLOT_ECSM)) ecs_used <= 1'b1;
 
           if (left == 12'd1) begin
             phase <= PH_IDLE;
@@ -321,6 +321,7 @@ module uod_ref_slot (
                 if (here) begin
                   phase   <= PH_GO;
                   job_ecs <= admit_ecs;
+                  if (admit_ecs) ecs_used <= 1'b1;
                 end
               end
               PH_GO:   phase <= PH_RUN;
