@@ -165,8 +165,9 @@ uod_ecs_fv        one reset at the start, grants only of requests, ECS results
 =====================
 
 Every property above also runs as concurrent SVA in the simulator. The
-bound checker ``uod_reg_sva`` already asserts ``reg_rvalid_latency``,
-``reg_rdata_idle`` and ``reg_floors`` with the same expressions. The other
+bound checker ``uod_reg_sva`` already asserts the conditions of
+``reg_rvalid_latency``, ``reg_rdata_idle`` and ``reg_floors``, the last as
+two assertions. The other
 properties are in ``dv/sva/uod_formal_props_sva.sv``, which binds one checker
 into each of ``uod_rmw``, ``uod_ref_laneb``, ``uod_cmd``, ``uod_reg`` and
 ``uod_ecs``.
@@ -218,9 +219,14 @@ in the datapath unit bench, and the forwarding checker failed in both.
 7 Limits
 ========
 
-* No lane B operation leaving its bank's slot window is not proved formally,
-  because it depends on the banks that ``uod_mit`` and ``uod_ecs`` address.
-  The bound checker ``uod_ref_sva`` asserts it in simulation.
+* That lane B addresses a bank only inside its slot window is not proved
+  formally. With mitigation and ECS traffic it depends on the banks that
+  ``uod_mit`` and ``uod_ecs`` address. A harness around the whole of
+  ``uod_ref`` with refresh traffic only was tried and dropped, because the
+  counter sweep takes at least 86 cycles before the first slot, the cover
+  search had reached only 28 cycles after 2.5 minutes, and the PDR run
+  stopped on undefined constants in the model. The bound checker
+  ``uod_ref_sva`` asserts the window in simulation.
 * The ECS proof is bounded at 40 cycles, so a fault that shows only after a
   longer run, such as one at the pass end of a full pass without preset, is
   not excluded by it.
