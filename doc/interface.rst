@@ -539,8 +539,8 @@ timer run at an unknown phase. RFM and ECSM slots do not refresh.
 
 After its refresh each covered bank may run maintenance work, as below: one
 mitigation step after another while the slot has time for a whole step, or
-at most one ECS chunk. The details of mitigation and ECS are in sections 11
-and 12.
+one ECS chunk. An ECSM slot runs exactly one ECS codeword in all. The details
+of mitigation and ECS are in sections 11 and 12.
 
 ======  ======================================================================
 Slot    Maintenance
