@@ -125,7 +125,8 @@ ecc_test_modes         bypass, check-bit override, one- and two-bit injection,
                        positions above 135, capture registers
 random_traffic         3,000 random row operations (ACT, PRE, PREA, REFAB, REFSB)
                        with reads, full and masked writes on all banks, random
-                       legal minima, no violation expected
+                       legal minima, one or two bit flips planted in recently
+                       written codewords of closed banks, no violation expected
 violations             each of the 16 minima one cycle early (flag, executed),
                        state and slot drops, slot edges, same-cycle row and
                        column commands, first-violation priority, refresh flag

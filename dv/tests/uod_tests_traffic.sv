@@ -55,13 +55,24 @@
             for (int g = 0; g < 8; g++) if (u_ref.bank_open[g * 4 + ba]) u_host.pre(3'(g), ba);
             u_host.ref_sb(ba);
           end else if (open_count < 12 || choice < 55) begin
-            if (!u_ref.bank_open[bank]) u_host.act(3'(bank / 4), 2'(bank % 4), 17'($urandom % 1024));
+            if (!u_ref.bank_open[bank])
+              u_host.act(3'(bank / 4), 2'(bank % 4), 17'(($urandom % 2) ? $urandom % 8 : $urandom % 1024));
           end else begin
             closing[bank] = 1'b1;
             if (u_ref.bank_open[bank]) u_host.pre(3'(bank / 4), 2'(bank % 4));
           end
           closing = '0;
           row_ops++;
+          // Flip one or two bits of a recently written codeword in a closed
+          // bank, where no write is in flight
+          if (row_ops % 10 == 0 && u_ref.recent.size() != 0) begin
+            bit [28:0] key;
+            key = u_ref.recent[$urandom % u_ref.recent.size()].key;
+            if (!u_ref.bank_open[key[28:24]] && !u_ref.in_slot(key[28:24], cycle)) begin
+              plant_flip(key[28:24], key[23:6], key[5:0], $urandom % UOD_CW_W);
+              if ($urandom % 3 == 0) plant_flip(key[28:24], key[23:6], key[5:0], $urandom % UOD_CW_W);
+            end
+          end
           if (row_ops % 500 == 0)
             $display("tb: cycle %0d, %0d row and %0d column commands", cycle, u_host.row_cmds, u_host.col_cmds);
         end
