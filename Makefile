@@ -17,12 +17,14 @@ include tools/tools.mk
 
 need_command   = command -v $(1) >/dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
 
-.PHONY: ci lint test elab coverage synth pnr clean
+.PHONY: ci lint test elab coverage coverage-report formal synth pnr clean
 
 ci:
 	$(MAKE) lint
 	$(MAKE) test
+	$(MAKE) coverage-report
 	$(MAKE) elab
+	$(MAKE) formal
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -85,11 +87,19 @@ test:
 COVERAGE_DIR  := $(BUILD)/coverage
 COVERAGE_MIN  := 90
 
+# coverage runs the Verilator half of the test list and reports. CI reports
+# instead from the data that make test has just written (coverage-report).
 coverage:
 	@$(call need_command,verilator_coverage)
 	$(ecc_tables)
 	rm -rf $(COVERAGE_DIR)
 	$(RUN_TESTS) --simulators verilator || touch $(COVERAGE_DIR)/tests_failed
+	$(MAKE) coverage-report
+
+coverage-report:
+	@$(call need_command,verilator_coverage)
+	@ls $(COVERAGE_DIR)/data/*.dat >/dev/null 2>&1 || \
+	  { echo "error: no coverage data in $(COVERAGE_DIR)/data, run make test first" >&2; exit 1; }
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat
 	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat
@@ -114,6 +124,15 @@ coverage:
 	  echo "error: tests failed, so the coverage above is not a result" >&2; status=1; \
 	fi; \
 	exit $$status
+
+# ----------------------------------------------------------------------------
+# Formal
+# ----------------------------------------------------------------------------
+FORMAL_DIR    := $(BUILD)/formal
+
+formal:
+	@$(call need_command,sby)
+	formal/run.sh $(FORMAL_DIR)
 
 # ----------------------------------------------------------------------------
 # Elaboration check

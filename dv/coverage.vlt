@@ -11,3 +11,8 @@ coverage_off -file "dv/*"
 // Exclusions
 // Each line below names its file and lines and gives its reason first. An RTL
 // file without coverage points must be named here too, or make coverage fails.
+
+// The top level and the refresh scheduler's own top hold only instances and
+// nets, so they carry no statement or branch to cover.
+coverage_off -file "rtl/uod_top.v"
+coverage_off -file "rtl/uod_ref.v"

@@ -9,3 +9,4 @@ dv/sva/uod_ecs_sva.sv
 dv/sva/uod_trn_sva.sv
 dv/sva/uod_ref_sva.sv
 dv/sva/uod_mit_sva.sv
+dv/sva/uod_formal_props_sva.sv
