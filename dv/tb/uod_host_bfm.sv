@@ -36,6 +36,7 @@ module uod_host_bfm (
 `include "uod_ops.vh"
 `include "uod_pipe.vh"
 `include "uod_regmap.vh"
+`include "uod_timing.vh"
 
   localparam realtime RELEASE_DELAY = 0.2ns;
 
@@ -137,7 +138,7 @@ module uod_host_bfm (
         covered = tb_top.u_ref.slot_banks(op, bg, ba);
         for (int b = 0; b < 32; b++) begin
           if ((covered[b] || op == UOD_ROP_REFAB || op == UOD_ROP_ECSM) && tb_top.u_ref.in_slot(b, cycle)) return 0;
-          if (covered[b] && tb_top.u_ref.check_gap(cycle, tb_top.u_ref.last_pre[b], UOD_REG_T_RP, 7, "tRP") != "")
+          if (covered[b] && tb_top.u_ref.check_gap(cycle, tb_top.u_ref.last_pre[b], UOD_REG_T_RP, UOD_TRP_MIN, "tRP") != "")
             return 0;
         end
         return 1;

@@ -880,7 +880,7 @@ module uod_ref_model;
     endcase
   endfunction
 
-  // Returns the base of a multi-byte register whose commit this write made
+  // One register byte written from the port
   function automatic void reg_write(input bit [7:0] addr, input bit [7:0] data, input longint t);
     int base;
     int index;
@@ -909,7 +909,7 @@ module uod_ref_model;
     endcase
   endfunction
 
-  // Side effects of a committed register, filled as features are modelled
+  // Side effects of a committed register
   function automatic void committed(int base, longint t);
     case (base)
       UOD_REG_SPPR_ROW: soft_repair(5'(value[UOD_REG_RPR_BANK]), 17'(value[base]));
