@@ -98,11 +98,12 @@
     set_threshold(THRESHOLD, 1'b1);
     u_host.backoff_enable = 1;
 
-    // Seeds spaced five rows apart, their neighbours already at T-1 in part
+    // Seeds three to six rows apart, their neighbours already at T-1 in part
     // of the banks (the design review's adversarial start)
     for (int b = 0; b < 32; b++)
       for (int s = 0; s < 4; s++) begin
-        seeds[b][s] = 100 + 5 * s + 40 * (b % 8);
+        if (s == 0) seeds[b][s] = 100 + 40 * (b % 8) + $urandom % 16;
+        else        seeds[b][s] = seeds[b][s - 1] + 3 + $urandom % 4;
         if (b % 2 == 1)
           for (int d = -2; d <= 2; d++)
             if (d != 0) u_array.preset_count(5'(b), 18'(seeds[b][s] + d), THRESHOLD - 1);
