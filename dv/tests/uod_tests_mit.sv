@@ -42,7 +42,10 @@
     end
     $display("tb: alert after %0d activations of row %0d, T is %0d, counter field %h", acts, ROW, THRESHOLD,
              u_array.field_peek(5'd5, 18'(ROW)));
-    if (acts != THRESHOLD) check_fail($sformatf("alert after %0d activations, expected at the %0dth", acts, THRESHOLD));
+    // A row is hot, and the alert rises, at T - 2r (interface specification,
+    // section 11.2), with blast radius 2 here.
+    if (acts != THRESHOLD - 4)
+      check_fail($sformatf("alert after %0d activations, expected at the %0dth", acts, THRESHOLD - 4));
     u_host.regr_n(UOD_REG_MIT_PEND, 4, pending);
     u_alert.pending_seen(pending);
     if (pending != 32'h20) check_fail($sformatf("MIT_PEND %h, expected bank 5 alone", pending));
