@@ -493,8 +493,13 @@ PREA, REFAB or ECSM while any bank is in a slot      slot      dropped
 PRE to a closed bank                                 none      no operation
 ===================================================  ========  =================
 
-Back-off violations (section 11) and refresh violations (section 10) are
-flagged and never drop a command. When several violations occur in one
+A spacing, state, slot or init flag is set by the check in cycle 1 of the
+command and reads set from cycle 2, so a register read issued in cycle 2
+returns it. A command that meets several drop conditions sets one flag, the
+first of init, slot and state. Spacing is checked only between executed
+commands, so a dropped command neither sets the spacing flag nor counts as
+the earlier command of a minimum. Back-off violations (section 11) and
+refresh violations (section 10) are flagged and never drop a command. When several violations occur in one
 cycle, the first-violation latch takes the lowest class number, and the row
 lane before the column lane. It keeps the first violation seen while every
 flag was clear and re-arms once every flag is clear again.
@@ -506,7 +511,9 @@ When the row lane and the column lane address the same bank in one cycle,
 the column command sees the bank state before the row command. An ACT and a
 RD to a closed bank in one cycle therefore drop the RD, and a PRE and a RD to
 an open bank in one cycle execute both (the RD reads before the PRE reaches
-the array).
+the array). The column command then counts as earlier than the PRE with a gap
+of 0, so that PRE sets the spacing flag through tRTP (after a RD) or tWR
+(after a write).
 
 10 Maintenance Slots and Refresh
 ================================
