@@ -280,6 +280,10 @@ the other bits are zero. Adjacency is linear inside each region and does not
 wrap or cross regions. Refresh group g (0 to 8,191) holds normal rows 16g to
 16g+15, and group 8,192 holds the 12 spare rows.
 
+The array shares the block's reset. While ``rst_n`` is low the array closes
+every open row, committing its counter field, so the block and the array
+both leave reset with every bank precharged.
+
 The block keeps the array's own row timing on lane B: ACT to PRE of a bank
 at least 13 cycles, PRE to ACT at least 7, REF or REFCLR to the next ACT at
 least 20. Lane A follows the host's commands, whose minima have floors at
