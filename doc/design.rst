@@ -244,3 +244,25 @@ value of each timing minimum, which is the larger of the programmed value and
 its floor. Command pulses (``reg_*_req``, ``reg_*_clr``, ``reg_ecs_preset``,
 ``reg_trn_clear``) last one cycle, in the cycle after the register write that
 caused them.
+
+4 Unit Documents
+================
+
+Each unit's behaviour is described in a document of its own, listed below
+with the units it covers.
+
+===============================================================  =====================
+Document                                                         Units
+===============================================================  =====================
+Ulysses-ODECC Command Front End and Registers                    uod_cmd, uod_reg
+Ulysses-ODECC Row Mapping, Repair and Activation Counting        uod_row, uod_act
+Ulysses-ODECC Column Datapath and ECC Code                       uod_rmw, uod_enc,
+                                                                 uod_dec
+Ulysses-ODECC Refresh Scheduler, Slots and Lane B                uod_ref
+Ulysses-ODECC Mitigation Unit                                    uod_mit
+Ulysses-ODECC ECS and Transparency                               uod_ecs, uod_trn
+===============================================================  =====================
+
+Verification is described in the Ulysses-ODECC Top-Level Test Plan and the
+Ulysses-ODECC Formal Proofs, and the review of the plan in the Ulysses-ODECC
+Design Review.

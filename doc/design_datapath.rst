@@ -1,5 +1,6 @@
-Column datapath and ECC code
-============================
+==========================================
+Ulysses-ODECC Column Datapath and ECC Code
+==========================================
 
 The column datapath is made of three units. ``uod_rmw`` schedules the array
 read lane and the array write lane, merges masked writes and keeps the write

@@ -132,16 +132,16 @@ after which the overflows of that cycle are counted.
 
 The unit's status outputs are registered and have the meaning below.
 
-======================  ============================================================
-Output                  Meaning
-======================  ============================================================
-``alert``               section 4
-``mit_pending[b]``      bank b holds a hot entry or runs a step of a hot aggressor
-``mit_proact[b]``       the first-ranked entry of bank b is at or above MIT_PTHR
-``mit_any[b]``          bank b holds any entry
-``mit_step_busy[b]``    section 3
-``mit_*_track_hit/cnt`` tracked count of the lane's ACT, cycle a+1
-======================  ============================================================
+========================  ============================================================
+Output                    Meaning
+========================  ============================================================
+``alert``                 section 4
+``mit_pending[b]``        bank b holds a hot entry or runs a step of a hot aggressor
+``mit_proact[b]``         the first-ranked entry of bank b is at or above MIT_PTHR
+``mit_any[b]``            bank b holds any entry
+``mit_step_busy[b]``      section 3
+``mit_*_track_hit/cnt``   tracked count of the lane's ACT, cycle a+1
+========================  ============================================================
 
 7 Bound
 =======
@@ -243,25 +243,25 @@ host ACT raised it).
 The results below were measured with seed 1 by the simulator. Seeds 2 to 5
 passed as well, with no max_over_T above 6.
 
-=======================  ==============  ==================  =====================
-Test                     max_over_T      alert latency       Case
-=======================  ==============  ==================  =====================
-``replace``              -159            7                   replacement rules
-``alert_hold`` (64, 600) -2              7                   latency, hold
-``backoff``              -4              7                   limit and one past,
-                                                             two banks
-``victims`` (r2, r1)     -5              -1                  region edges, counts
-                                                             on victims
-``case1_proactive``      6               6                   R2-1
-``case2_radius2_chain``  5               7                   R2-2
-``case5_list_overflow``  -2              7                   R2-5
-``dr2_four_seeds``       -3              7                   DR-2
-``dr2_region``           -3              7                   DR-2
-``adversarial``          -1              7                   DR-2, both radii
-``hammer32``             -4              7                   all 32 banks
-``radius1_random``       -2              7                   radius 1, lane B
-                                                             back-pressure
-=======================  ==============  ==================  =====================
+==========================  ==============  ==================  =====================
+Test                        max_over_T      alert latency       Case
+==========================  ==============  ==================  =====================
+``replace``                 -159            7                   replacement rules
+``alert_hold`` (64, 600)    -2              7                   latency, hold
+``backoff``                 -4              7                   limit and one past,
+                                                                two banks
+``victims`` (r2, r1)        -5              -1                  region edges, counts
+                                                                on victims
+``case1_proactive``         6               6                   R2-1
+``case2_radius2_chain``     5               7                   R2-2
+``case5_list_overflow``     -2              7                   R2-5
+``dr2_four_seeds``          -3              7                   DR-2
+``dr2_region``              -3              7                   DR-2
+``adversarial``             -1              7                   DR-2, both radii
+``hammer32``                -4              7                   all 32 banks
+``radius1_random``          -2              7                   radius 1, lane B
+                                                                back-pressure
+==========================  ==============  ==================  =====================
 
 The target is the specification's limit of T + 8, so every max_over_T must
 be 8 or less. These figures are from the unit testbench only. The top-level

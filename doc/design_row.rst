@@ -1,6 +1,6 @@
-=============================================
-Row Mapping, Repair and Activation Counting
-=============================================
+=========================================================
+Ulysses-ODECC Row Mapping, Repair and Activation Counting
+=========================================================
 
 ``uod_row`` maps the logical row of every host ACT and every ECS lookup to a
 physical row, loads the hard repair table from the fuses, carries out soft and

@@ -1,6 +1,6 @@
-====================================
+=====================================
 Ulysses-ODECC Interface Specification
-====================================
+=====================================
 
 1 Overview
 ==========
@@ -189,14 +189,14 @@ the received check byte.
 
 The decoder outcome is as follows.
 
-=============================  ==========  =====  ======  =====================
-Syndrome                       Data        rcorr  rue     Remark
-=============================  ==========  =====  ======  =====================
-zero                           unchanged   0      0
-equal to a data column         bit flipped 1      0       single error
-equal to a check-bit column    unchanged   1      0       check bit in error
-any other value (P included)   unchanged   0      1       never altered
-=============================  ==========  =====  ======  =====================
+=============================  ===========  =====  ======  =====================
+Syndrome                       Data         rcorr  rue     Remark
+=============================  ===========  =====  ======  =====================
+zero                           unchanged    0      0
+equal to a data column         bit flipped  1      0       single error
+equal to a check-bit column    unchanged    1      0       check bit in error
+any other value (P included)   unchanged    0      1       never altered
+=============================  ===========  =====  ======  =====================
 
 Every single-bit error is corrected. Of the 9,180 double-bit patterns, 1,536
 are miscorrected (1,024 odd and even column pairs, whose sum is an odd column,
