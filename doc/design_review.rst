@@ -36,7 +36,7 @@ under ``make test``.
        cycles after the read. A four-entry history of array writes feeds the
        youngest matching write into the WRM merge, the write issued in the
        same cycle included.
-     - pending
+     - top ``wrm_gap_sweep`` (gaps 1 to 8), ``random_traffic``, ``uod_datapath_tb``, formal ``fwd_no_byte_lost``
    * - DR-2
      - Many-sided hammering with rows prepared at T-1 around the back-off
        targets overflows a 12-entry table. A dropped row comes back at T+1
@@ -45,50 +45,50 @@ under ``make test``.
      - Per-bank mitigation job with a pending list, processed highest first
        across slots, alert held while any bank has pending work, overflow
        flag and counter.
-     - pending
+     - top ``hammer_t8``, ``alert_two_banks``, ``uod_mit_tb dr2_four_seeds``, ``dr2_region``, ``adversarial``
    * - DR-3
      - A row at T+8 is opened again by ECS or by its own counter-reset ACT
        before its victims are refreshed.
      - high
      - ECS never opens a row in a bank with pending work. Victims are
        refreshed before the aggressor's counter-reset ACT.
-     - pending
+     - top ``t8_ecs_cursor``
    * - DR-4
      - A parity error on a row tracked at T+6 replaces its count by T.
      - medium
      - A bad field becomes the larger of T and the tracked count, and a
        table entry is never lowered except by mitigation.
-     - pending
+     - top ``mit_parity``, ``uod_row_tb`` counter rules
    * - DR-5
      - A host that refreshes only with REFSB starves automatic ECS.
      - medium
      - ECS may run in REFSB slots that cover its bank, using read and write
        lane cycles that host traffic leaves free. A status bit reports a
        pass behind schedule.
-     - pending
+     - top ``ecs_refsb_only``
    * - DR-6
      - The refresh timer and the host's REFs run at an unknown phase, so 4
        postponed REFs raised the flag and a fourth pull-in was skipped.
      - medium
      - Credit range -5 to +5, flag above +5, skip only at -5.
-     - pending
+     - top ``refresh_credit``, ``uod_ref_tb`` credit phases
    * - DR-7
      - The pass counter cleared at each pass end.
      - medium
      - The pass counter clears only on command.
-     - pending
+     - top ``ecs_manual``
    * - DR-8
      - A radius-2 mitigation step does not fit a DDR5-size RFM window.
      - medium
      - Slot-length floors that fit the work.
-     - pending
+     - top ``rfm_floor``, ``uod_ref_tb`` floor spacing
    * - DR-9
      - ECS pacing with an integer cycle count per codeword runs 0.008 %
        fast, so a 12-hour pass ends early.
      - low
      - Fractional accumulator at exactly 2^28 codewords per programmed
        period, with no divider.
-     - pending
+     - ``uod_ecs_tb`` pacing
    * - R2-1
      - A proactive step pushes a neighbour to T into the pending list, no
        table entry reaches T and the alert stays low, so the host may keep
@@ -110,14 +110,14 @@ under ``make test``.
      - high
      - A step starts only when it fits in its slot with lane B shared among
        every open slot. A step not started leaves its bank pending.
-     - pending
+     - ``uod_ref_tb`` 32 RFMs in consecutive cycles, REFAB with 32 pending banks
    * - R2-4
      - The counter fields hold arbitrary values at power-up, so most first
        ACTs raise the alert.
      - high
      - A counter initialization sweep with REFCLR after the fuse load, before
        row commands are accepted, with a shortened test mode.
-     - pending
+     - top ``reset_init`` (short sweep), ``uod_ref_tb`` full and short sweeps
    * - R2-5
      - Radius 2, a crafted region at T-1. The six-entry pending list must hold
        seven rows and drops one at T, which later reaches T+9.
