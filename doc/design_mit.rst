@@ -42,6 +42,11 @@ cycle. Two ACTs to one bank, on either lane, are at least two cycles apart.
 The slot rules and the host ACT spacing guarantee this, and the bound
 checker asserts it.
 
+The update of a tracked row takes the entry's count from the row's own
+lookup, carried for two cycles, and not from a read of the entry. This is
+exact because of the two-cycle spacing, and the bound checker compares the
+two on every hit.
+
 2 Pending Threshold
 ===================
 
@@ -58,7 +63,9 @@ rules all use T\ :sub:`p`.
 
 ``uod_ref`` starts a step with ``ref_mit_go``. The step chooses one
 aggressor A of the bank two cycles later, from the registered result of a
-comparison over all 18 entries. The entries are ranked in this order:
+comparison over all 18 entries. The comparison runs in two rounds, within
+groups of three entries and then among the six group winners, so that it
+fits in one cycle. Among equal keys the lower entry index wins. The entries are ranked in this order:
 
 1. wave entries that are hot, those of the layer being served first, then
    the highest count;

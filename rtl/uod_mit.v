@@ -99,11 +99,12 @@ module uod_mit (
 
   reg [UOD_CNT_W-1:0] thr_int;
   wire [UOD_CNT_W-1:0] margin = reg_mit_radius2 ? MARGIN_R2 : MARGIN_R1;
+  wire [UOD_CNT_W-1:0] thr_next = (reg_mit_thr > margin) ? reg_mit_thr - margin :
+                                  {{(UOD_CNT_W - 1) {1'b0}}, 1'b1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) thr_int <= {UOD_CNT_W{1'b1}};
-    else if (reg_mit_thr > margin) thr_int <= reg_mit_thr - margin;
-    else thr_int <= {{(UOD_CNT_W - 1) {1'b0}}, 1'b1};
+    else thr_int <= thr_next;
   end
 
   // ==========================================================================
@@ -133,17 +134,19 @@ module uod_mit (
     b_hit = 1'b0;
     b_idx = {IDX_W{1'b0}};
     b_cnt = {UOD_CNT_W{1'b0}};
+    // A bank returns a zero count on a miss, so the count is selected by the
+    // lane's bank alone, and the later hit flag stays off the count path.
     for (b = 0; b < NB; b = b + 1) begin
-      if (lk_a_sel[b] && lk_hit[b]) begin
-        a_hit = 1'b1;
-        a_idx = a_idx | lk_idx[b*IDX_W+:IDX_W];
+      if (lk_a_sel[b]) begin
+        a_hit = a_hit | lk_hit[b];
         a_cnt = a_cnt | lk_cnt[b*UOD_CNT_W+:UOD_CNT_W];
       end
-      if (lk_b_sel[b] && lk_hit[b]) begin
-        b_hit = 1'b1;
-        b_idx = b_idx | lk_idx[b*IDX_W+:IDX_W];
+      if (lk_b_sel[b]) begin
+        b_hit = b_hit | lk_hit[b];
         b_cnt = b_cnt | lk_cnt[b*UOD_CNT_W+:UOD_CNT_W];
       end
+      if (lk_a_sel[b] && lk_hit[b]) a_idx = a_idx | lk_idx[b*IDX_W+:IDX_W];
+      if (lk_b_sel[b] && lk_hit[b]) b_idx = b_idx | lk_idx[b*IDX_W+:IDX_W];
     end
   end
 
@@ -201,10 +204,21 @@ module uod_mit (
   wire [           NB-1:0] up_a_sel;
   wire [           NB-1:0] up_b_sel;
 
+  // Row and threshold compares of the lanes, shared by the banks so that the
+  // forward does not wait for the bank's lane select
+  wire                     same_aa = act_a_upd_prow == arr_a_prow;
+  wire                     same_ab = act_a_upd_prow == arr_b_prow;
+  wire                     same_ba = act_b_upd_prow == arr_a_prow;
+  wire                     same_bb = act_b_upd_prow == arr_b_prow;
+  wire                     cnt_a_hot = act_a_upd_cnt >= thr_int;
+  wire                     cnt_b_hot = act_b_upd_cnt >= thr_int;
+
   genvar g;
   generate
     for (g = 0; g < NB; g = g + 1) begin : g_bank
       wire up_lane_b = up_b_sel[g];
+      wire up_lk_same = up_lane_b ? (lk_b_sel[g] ? same_bb : same_ba) :
+                                    (lk_b_sel[g] ? same_ab : same_aa);
 
       assign lk_a_sel[g] = look_a & (arr_a_bank == g);
       assign lk_b_sel[g] = look_b & (arr_b_bank == g);
@@ -215,6 +229,7 @@ module uod_mit (
           .clk            (clk),
           .rst_n          (rst_n),
           .thr_int        (thr_int),
+          .thr_next       (thr_next),
           .reg_mit_pthr   (reg_mit_pthr),
           .reg_mit_radius2(reg_mit_radius2),
           .lk_valid       (lk_a_sel[g] | lk_b_sel[g]),
@@ -225,10 +240,13 @@ module uod_mit (
           .up_valid       (up_a_sel[g] | up_b_sel[g]),
           .up_lane_b      (up_lane_b),
           .up_prow        (up_lane_b ? act_b_upd_prow : act_a_upd_prow),
-          .up_cnt         (up_lane_b ? act_b_upd_cnt : act_a_upd_cnt),
+          .up_a_cnt       (act_a_upd_cnt),
+          .up_b_cnt       (act_b_upd_cnt),
+          .up_hot         (up_lane_b ? cnt_b_hot : cnt_a_hot),
           .up_reset       (up_lane_b & act_b_upd_reset),
           .up_hit         (up_lane_b ? b_hit_p2 : a_hit_p2),
           .up_idx         (up_lane_b ? b_slot_p2 : a_slot_p2),
+          .up_lk_same     (up_lk_same),
           .up_ovf         (up_ovf[g]),
           .go             (ref_mit_go & (ref_mit_go_bank == g)),
           .go_kind        (ref_mit_go_kind),
@@ -251,32 +269,55 @@ module uod_mit (
   // Lane B request, one bank at a time, round-robin
   // ==========================================================================
 
-  reg  [IDX_W-1:0] rr_next;
-  reg  [   NB-1:0] cand;
-  reg              pick_found;
-  reg  [IDX_W-1:0] pick_bank;
-  reg  [IDX_W-1:0] scan;
-  wire             slot_free = ~mit_lb_req | ref_lb_mit_gnt;
+  // The round-robin start is kept as a mask of the banks at or after it, and
+  // the loaded bank as a one-hot, so that the choice is two priority encoders
+  // and one-hot selects rather than a rotated scan.
+  reg  [     IDX_W-1:0] rr_next;
+  reg  [        NB-1:0] rr_mask;
+  reg  [        NB-1:0] lb_onehot;
+  reg  [        NB-1:0] cand;
+  reg  [        NB-1:0] cand_sel;
+  reg  [        NB-1:0] cand_below;
+  reg  [        NB-1:0] pick_onehot;
+  reg  [        NB-1:0] pick_mux;
+  reg                   pick_found;
+  reg  [     IDX_W-1:0] pick_bank;
+  reg  [           2:0] pick_op;
+  reg                   pick_pre;
+  reg  [UOD_PROW_W-1:0] pick_agg;
+  wire                  slot_free = ~mit_lb_req | ref_lb_mit_gnt;
 
   always @* begin
-    cand = op_ready;
-    if (mit_lb_req) cand[mit_lb_bank] = 1'b0;
-    pick_found = 1'b0;
-    pick_bank  = rr_next;
+    cand          = op_ready & ~(mit_lb_req ? lb_onehot : {NB{1'b0}});
+    pick_found    = |cand;
+    cand_sel      = (|(cand & rr_mask)) ? (cand & rr_mask) : cand;
+
+    cand_below[0] = 1'b0;
+    for (b = 1; b < NB; b = b + 1) cand_below[b] = cand_below[b-1] | cand_sel[b-1];
+    pick_onehot = cand_sel & ~cand_below;
+
+    // With no candidate the select rests on rr_next, which sets mit_nbr_prow
+    pick_mux[0] = pick_found ? pick_onehot[0] : rr_mask[0];
+    for (b = 1; b < NB; b = b + 1) begin
+      pick_mux[b] = pick_found ? pick_onehot[b] : rr_mask[b] & ~rr_mask[b-1];
+    end
+
+    pick_bank = pick_found ? {IDX_W{1'b0}} : rr_next;
+    pick_op   = 3'd0;
+    pick_pre  = 1'b0;
+    pick_agg  = {UOD_PROW_W{1'b0}};
     for (b = 0; b < NB; b = b + 1) begin
-      scan = rr_next + b[IDX_W-1:0];
-      if (!pick_found && cand[scan]) begin
-        pick_found = 1'b1;
-        pick_bank  = scan;
+      if (pick_onehot[b]) pick_bank = pick_bank | b[IDX_W-1:0];
+      if (pick_mux[b]) begin
+        pick_op  = pick_op | op_index[b*3+:3];
+        pick_pre = pick_pre | op_pre[b];
+        pick_agg = pick_agg | step_prow[b*UOD_PROW_W+:UOD_PROW_W];
       end
     end
   end
 
-  wire [           2:0] pick_op = op_index[pick_bank*3+:3];
-  wire                  pick_pre = op_pre[pick_bank];
-  wire [UOD_PROW_W-1:0] pick_agg = step_prow[pick_bank*UOD_PROW_W+:UOD_PROW_W];
-  reg  [UOD_PROW_W-1:0] pick_prow;
-  reg                   pick_exists;
+  reg [UOD_PROW_W-1:0] pick_prow;
+  reg                  pick_exists;
 
   assign mit_nbr_prow = pick_agg;
 
@@ -311,8 +352,8 @@ module uod_mit (
   always @* begin
     op_gnt  = {NB{1'b0}};
     op_skip = {NB{1'b0}};
-    if (mit_lb_req && ref_lb_mit_gnt) op_gnt[mit_lb_bank] = 1'b1;
-    if (pick_skip) op_skip[pick_bank] = 1'b1;
+    if (mit_lb_req && ref_lb_mit_gnt) op_gnt = lb_onehot;
+    if (pick_skip) op_skip = pick_onehot;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -323,6 +364,8 @@ module uod_mit (
       mit_lb_prow  <= {UOD_PROW_W{1'b0}};
       mit_lb_reset <= 1'b0;
       rr_next      <= {IDX_W{1'b0}};
+      rr_mask      <= {NB{1'b1}};
+      lb_onehot    <= {NB{1'b0}};
     end else begin
       if (pick_load) begin
         mit_lb_req   <= 1'b1;
@@ -331,6 +374,8 @@ module uod_mit (
         mit_lb_prow  <= pick_prow;
         mit_lb_reset <= ~pick_pre & (pick_op > OP_P2);
         rr_next      <= pick_bank + 1'b1;
+        rr_mask      <= pick_onehot[NB-1] ? {NB{1'b1}} : cand_below;
+        lb_onehot    <= pick_onehot;
       end else if (ref_lb_mit_gnt) begin
         mit_lb_req <= 1'b0;
       end
@@ -341,8 +386,7 @@ module uod_mit (
   // Alert, back-off and overflow
   // ==========================================================================
 
-  wire upd_hot = (act_a_upd_valid & (act_a_upd_cnt >= thr_int)) |
-                 (act_b_upd_valid & ~act_b_upd_reset & (act_b_upd_cnt >= thr_int));
+  wire upd_hot = (act_a_upd_valid & cnt_a_hot) | (act_b_upd_valid & ~act_b_upd_reset & cnt_b_hot);
 
   uod_mit_alert u_alert (
       .clk              (clk),

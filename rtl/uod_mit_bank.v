@@ -8,6 +8,7 @@ module uod_mit_bank (
 
     // Thresholds
     input wire [10:0] thr_int,
+    input wire [10:0] thr_next,
     input wire [10:0] reg_mit_pthr,
     input wire        reg_mit_radius2,
 
@@ -22,10 +23,13 @@ module uod_mit_bank (
     input  wire        up_valid,
     input  wire        up_lane_b,
     input  wire [17:0] up_prow,
-    input  wire [10:0] up_cnt,
+    input  wire [10:0] up_a_cnt,
+    input  wire [10:0] up_b_cnt,
+    input  wire        up_hot,
     input  wire        up_reset,
     input  wire        up_hit,
     input  wire [ 4:0] up_idx,
+    input  wire        up_lk_same,
     output wire        up_ovf,
 
     // Step start
@@ -91,12 +95,13 @@ module uod_mit_bank (
   reg     [      UOD_CNT_W-1:0] ent_cnt      [0:ENT_N-1];
   reg     [          ENT_N-1:0] ent_wave;
   reg     [          ENT_N-1:0] ent_gen;
+  reg     [          ENT_N-1:0] ent_hot;
 
   reg                           serve_gen;
   reg                           step_gen;
 
-  wire    [          ENT_N-1:0] ent_hot;
   wire    [          ENT_N-1:0] ent_wave_hot;
+  wire    [          ENT_N-1:0] ent_proact;
   wire    [    ENT_N*KEY_W-1:0] best_keys;
   wire    [TAB_N*UOD_CNT_W-1:0] low_keys;
   wire    [          TAB_N-1:0] low_cand;
@@ -104,8 +109,8 @@ module uod_mit_bank (
   genvar e;
   generate
     for (e = 0; e < ENT_N; e = e + 1) begin : g_ent
-      assign ent_hot[e] = ent_valid[e] & (ent_cnt[e] >= thr_int);
       assign ent_wave_hot[e] = ent_hot[e] & ent_wave[e];
+      assign ent_proact[e] = ent_cnt[e] >= reg_mit_pthr;
       assign best_keys[e*KEY_W+:KEY_W] = {
         ent_wave_hot[e], ent_wave_hot[e] & (ent_gen[e] == serve_gen), ent_cnt[e]
       };
@@ -128,6 +133,8 @@ module uod_mit_bank (
   wire                 low_found_c;
   wire [    IDX_W-1:0] low_idx_c;
   wire [UOD_CNT_W-1:0] low_key_c;
+  wire [    ENT_N-1:0] best_win_c;
+  wire [    TAB_N-1:0] low_win_c;
 
   uod_mit_pick #(
       .NUM   (ENT_N),
@@ -139,7 +146,8 @@ module uod_mit_bank (
       .keys (best_keys),
       .found(best_found_c),
       .idx  (best_idx_c),
-      .key  (best_key_c)
+      .key  (best_key_c),
+      .win  (best_win_c)
   );
 
   uod_mit_pick #(
@@ -152,15 +160,21 @@ module uod_mit_bank (
       .keys (low_keys),
       .found(low_found_c),
       .idx  (low_idx_c),
-      .key  (low_key_c)
+      .key  (low_key_c),
+      .win  (low_win_c)
   );
 
-  reg                 best_found;
-  reg [    IDX_W-1:0] best_idx;
-  reg [    KEY_W-1:0] best_key;
-  reg                 low_found;
-  reg [    IDX_W-1:0] low_idx;
-  reg [UOD_CNT_W-1:0] low_cnt;
+  // The winner's MIT_PTHR flag is compared ahead of the pick and selected by
+  // its one-hot win, to keep a compare off the end of the pick.
+  wire                 best_proact_c = |(best_win_c & ent_proact);
+
+  reg                  best_found;
+  reg  [    IDX_W-1:0] best_idx;
+  reg  [    KEY_W-1:0] best_key;
+  reg                  low_found;
+  reg  [    IDX_W-1:0] low_idx;
+  reg  [    TAB_N-1:0] low_win;
+  reg  [UOD_CNT_W-1:0] low_cnt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,6 +183,7 @@ module uod_mit_bank (
       best_key   <= {KEY_W{1'b0}};
       low_found  <= 1'b0;
       low_idx    <= {IDX_W{1'b0}};
+      low_win    <= {TAB_N{1'b0}};
       low_cnt    <= {UOD_CNT_W{1'b0}};
     end else begin
       best_found <= best_found_c;
@@ -176,6 +191,7 @@ module uod_mit_bank (
       best_key   <= best_key_c;
       low_found  <= low_found_c;
       low_idx    <= low_idx_c;
+      low_win    <= low_win_c;
       low_cnt    <= low_key_c;
     end
   end
@@ -203,26 +219,47 @@ module uod_mit_bank (
     end
   end
 
-  wire                  up_hot = up_cnt >= thr_int;
+  // Compares run on both lanes' counts ahead of the lane select, whose bank
+  // decode arrives late and has a wide fan-out.
+  wire [ UOD_CNT_W-1:0] up_cnt = up_lane_b ? up_b_cnt : up_a_cnt;
+  wire                  tab_below_a = low_cnt < up_a_cnt;
+  wire                  tab_below_b = low_cnt < up_b_cnt;
   wire                  up_mine = up_lane_b & step_busy;
   wire                  up_wave = up_mine & up_hot;
-  wire                  tab_ok = low_found & (low_cnt < up_cnt);
+  wire                  tab_ok = low_found & (up_lane_b ? tab_below_b : tab_below_a);
   wire                  up_miss = up_valid & ~up_reset & ~up_hit;
   wire                  put_list = up_miss & up_hot & list_free & (up_lane_b | ~tab_ok);
   wire                  put_tab = up_miss & tab_ok & ~put_list;
-  reg  [ UOD_CNT_W-1:0] hit_cnt;
   reg  [UOD_PROW_W-1:0] best_prow;
 
   // Entry reads by index, written as muxes over the 18 entries only
   always @* begin
-    hit_cnt   = {UOD_CNT_W{1'b0}};
     best_prow = {UOD_PROW_W{1'b0}};
     for (i = 0; i < ENT_N; i = i + 1) begin
-      if (up_idx == i[IDX_W-1:0]) hit_cnt = ent_cnt[i];
       if (best_idx == i[IDX_W-1:0]) best_prow = ent_prow[i];
     end
   end
-  wire [UOD_CNT_W-1:0] raise_cnt = (up_cnt > hit_cnt) ? up_cnt : hit_cnt;
+
+  // The count of a tracked row is taken from its lookup two cycles earlier
+  // instead of a read by up_idx, to shorten the path into the forward. No
+  // other update reaches the bank in between, because two ACTs to one bank
+  // are at least two cycles apart, so it equals the entry's count.
+  reg [UOD_CNT_W-1:0] hit_cnt_p1;
+  reg [UOD_CNT_W-1:0] hit_cnt;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_cnt_p1 <= {UOD_CNT_W{1'b0}};
+      hit_cnt    <= {UOD_CNT_W{1'b0}};
+    end else begin
+      hit_cnt_p1 <= lk_cnt;
+      hit_cnt    <= hit_cnt_p1;
+    end
+  end
+
+  wire [UOD_CNT_W-1:0] raise_a_cnt = (up_a_cnt > hit_cnt) ? up_a_cnt : hit_cnt;
+  wire [UOD_CNT_W-1:0] raise_b_cnt = (up_b_cnt > hit_cnt) ? up_b_cnt : hit_cnt;
+  wire [UOD_CNT_W-1:0] raise_cnt = up_lane_b ? raise_b_cnt : raise_a_cnt;
 
   reg  [    ENT_N-1:0] wr_onehot;
   reg  [    IDX_W-1:0] wr_idx;
@@ -245,7 +282,7 @@ module uod_mit_bank (
         if (list_free_onehot[i]) wr_idx = i[IDX_W-1:0];
       end
     end else if (put_tab) begin
-      wr_onehot[low_idx] = 1'b1;
+      wr_onehot[TAB_N-1:0] = low_win;
       wr_idx = low_idx;
       wr_keep = 1'b1;
     end
@@ -253,17 +290,26 @@ module uod_mit_bank (
 
   assign up_ovf = up_miss & up_hot & ~put_list & ~put_tab;
 
+  // Hot flags are registered and compared against the threshold of the next
+  // cycle, so they always equal valid and count at or above thr_int. This
+  // keeps the threshold compare out of both picks.
+  wire wr_hot = wr_cnt >= thr_next;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ent_valid <= {ENT_N{1'b0}};
       ent_wave  <= {ENT_N{1'b0}};
       ent_gen   <= {ENT_N{1'b0}};
+      ent_hot   <= {ENT_N{1'b0}};
       for (i = 0; i < ENT_N; i = i + 1) begin
         ent_prow[i] <= {UOD_PROW_W{1'b0}};
         ent_cnt[i]  <= {UOD_CNT_W{1'b0}};
       end
     end else begin
       for (i = 0; i < ENT_N; i = i + 1) begin
+        if (wr_onehot[i]) ent_hot[i] <= wr_keep & wr_hot;
+        else ent_hot[i] <= ent_valid[i] & (ent_cnt[i] >= thr_next);
+
         if (wr_onehot[i]) begin
           ent_valid[i] <= wr_keep;
           ent_prow[i]  <= up_prow;
@@ -292,7 +338,7 @@ module uod_mit_bank (
     end
   end
 
-  wire                 lk_fwd = wr_keep & (up_prow == lk_prow);
+  wire                 lk_fwd = wr_keep & up_lk_same;
   reg  [    IDX_W-1:0] lk_match_idx;
   reg  [UOD_CNT_W-1:0] lk_match_cnt;
 
@@ -430,7 +476,7 @@ module uod_mit_bank (
       any     <= 1'b0;
     end else begin
       pending <= hot_any | step_hot;
-      proact  <= best_found_c & (best_key_c[UOD_CNT_W-1:0] >= reg_mit_pthr);
+      proact  <= best_found_c & best_proact_c;
       any     <= |ent_valid;
     end
   end

@@ -38,7 +38,10 @@ module uod_mit_sva (
     input logic [31:0] mit_pending,
     input logic        mit_bo_viol_valid,
     input logic        mit_ovf_flag,
-    input logic [15:0] mit_ovf_cnt
+    input logic [15:0] mit_ovf_cnt,
+    input logic [ 4:0] rr_next,
+    input logic [31:0] rr_mask,
+    input logic [31:0] lb_onehot
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -66,6 +69,15 @@ module uod_mit_sva (
       mit_lb_reset
   ))
   else $error("lane B request changed before its grant");
+
+  // Round-robin mask and loaded bank kept beside their indices
+  a_rr_mask :
+  assert property (rr_mask == ~((32'd1 << rr_next) - 32'd1))
+  else $error("round-robin mask differs from its start bank");
+
+  a_lb_onehot :
+  assert property (mit_lb_req |-> lb_onehot == 32'd1 << mit_lb_bank)
+  else $error("one-hot of the loaded bank differs from its index");
 
   a_lb_in_step :
   assert property (mit_lb_req |-> mit_step_busy[mit_lb_bank])
@@ -156,11 +168,19 @@ module uod_mit_bank_sva (
     input logic        rst_n,
     input logic [17:0] ent_valid,
     input logic [17:0] ent_prow [0:17],
+    input logic [10:0] ent_cnt  [0:17],
+    input logic [17:0] ent_hot,
+    input logic [10:0] thr_int,
+    input logic        lk_valid,
+    input logic        lk_hit,
+    input logic [10:0] lk_cnt,
     input logic        go,
     input logic        step_busy,
     input logic        up_valid,
     input logic        up_reset,
     input logic        up_hit,
+    input logic [ 4:0] up_idx,
+    input logic [10:0] hit_cnt,
     input logic        up_ovf
 );
 
@@ -177,7 +197,24 @@ module uod_mit_bank_sva (
     return 1'b0;
   endfunction
 
+  function automatic logic [17:0] hot_by_count(logic [17:0] valid, logic [10:0] cnt[0:17],
+                                                logic [10:0] thr);
+    for (int i = 0; i < 18; i++) hot_by_count[i] = valid[i] && cnt[i] >= thr;
+  endfunction
+
   // Table invariants
+  a_hot_flags :
+  assert property (ent_hot == hot_by_count(ent_valid, ent_cnt, thr_int))
+  else $error("registered hot flags differ from the counts");
+
+  a_hit_count :
+  assert property (up_valid && up_hit |-> up_idx < 18 && hit_cnt == ent_cnt[up_idx])
+  else $error("carried count of a tracked row differs from its entry");
+
+  a_miss_count :
+  assert property (lk_valid && !lk_hit |-> lk_cnt == 11'd0)
+  else $error("lookup miss with a nonzero count");
+
   a_no_duplicate :
   assert property (!has_duplicate(ent_valid, ent_prow))
   else $error("a row is held by two entries");
