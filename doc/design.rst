@@ -264,5 +264,6 @@ Ulysses-ODECC ECS and Transparency                               uod_ecs, uod_tr
 ===============================================================  =====================
 
 Verification is described in the Ulysses-ODECC Top-Level Test Plan and the
-Ulysses-ODECC Formal Proofs, and the review of the plan in the Ulysses-ODECC
-Design Review.
+Ulysses-ODECC Formal Proofs, the synthesis results in the Ulysses-ODECC
+Synthesis Results, the review of the plan in the Ulysses-ODECC Design Review,
+and the open items in the Ulysses-ODECC Known Issues.
