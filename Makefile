@@ -17,7 +17,7 @@ include tools/tools.mk
 
 need_command   = command -v $(1) >/dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
 
-.PHONY: ci lint test elab coverage coverage-report formal synth pnr clean
+.PHONY: ci lint test elab coverage coverage-report formal ecs-full synth pnr clean
 
 ci:
 	$(MAKE) lint
@@ -133,6 +133,23 @@ FORMAL_DIR    := $(BUILD)/formal
 formal:
 	@$(call need_command,sby)
 	formal/run.sh $(FORMAL_DIR)
+
+# ----------------------------------------------------------------------------
+# Full-size ECS pass (outside CI)
+# ----------------------------------------------------------------------------
+ECS_FULL_DIR  := $(BUILD)/ecs_full
+ECS_FULL_TOP  := uod_ecs_full_tb
+
+ecs-full:
+	@$(call need_command,verilator)
+	@mkdir -p $(ECS_FULL_DIR)
+	verilator --binary --timing --assert -O3 -MAKEFLAGS "OPT_FAST=-O2" \
+	  -j $(JOBS) --Mdir $(ECS_FULL_DIR)/obj --top-module $(ECS_FULL_TOP) \
+	  -o $(ECS_FULL_TOP) -f dv/unit/$(ECS_FULL_TOP).f > $(ECS_FULL_DIR)/build.log 2>&1 || \
+	  { tail -n 40 $(ECS_FULL_DIR)/build.log; exit 1; }
+	time $(ECS_FULL_DIR)/obj/$(ECS_FULL_TOP) 2>&1 | tee $(ECS_FULL_DIR)/run.log
+	@grep -q '^TEST PASSED' $(ECS_FULL_DIR)/run.log || \
+	  { echo "error: the full ECS pass did not pass" >&2; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Elaboration check
