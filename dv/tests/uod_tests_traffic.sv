@@ -64,11 +64,14 @@
           closing = '0;
           row_ops++;
           // Flip one or two bits of a recently written codeword in a closed
-          // bank, where no write is in flight
+          // bank, where no write is in flight. A write lands in the array six
+          // cycles after its command, so a bank whose last write is more
+          // recent than that may still take one after its PRE.
           if (row_ops % 10 == 0 && u_ref.recent.size() != 0) begin
             bit [28:0] key;
             key = u_ref.recent[$urandom % u_ref.recent.size()].key;
-            if (!u_ref.bank_open[key[28:24]] && !u_ref.in_slot(key[28:24], cycle)) begin
+            if (!u_ref.bank_open[key[28:24]] && !u_ref.in_slot(key[28:24], cycle) &&
+                cycle - u_ref.last_wr[key[28:24]] > UOD_COL_WR_OFS + 2) begin
               plant_flip(key[28:24], key[23:6], key[5:0], $urandom % UOD_CW_W);
               if ($urandom % 3 == 0) plant_flip(key[28:24], key[23:6], key[5:0], $urandom % UOD_CW_W);
             end

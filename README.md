@@ -1,0 +1,110 @@
+# Ulysses-ODECC
+
+Ulysses-ODECC is the on-die ECC and reliability block of a 32 Gb x8 DDR5
+die, written in Verilog-2005 for a 400 MHz array clock on ASAP7. It sits
+between the die's command decoder and the cell array, protects every column
+access with a 128+8 SEC Hamming code, and in the background scrubs the array,
+counts row activations, refreshes the victims of hammered rows and maps failed
+rows to spares.
+
+## Block diagram
+
+```
+                 host row lane    host column lane   write data   register port
+                       |                 |               |              |
+                       v                 v               |              v
+                  +---------------------------+          |        +----------+
+                  |  uod_cmd  bank state,     |          |        | uod_reg  |
+                  |  spacing, violations      |          |        | config,  |
+                  +---------------------------+          |        | status   |
+                    |          |            |            |        +----------+
+              ACT/PRE|     slots|      RD/WR/WRM          |
+                    v          v            v            v
+              +---------+ +---------+  +---------+  +---------+   read data
+              | uod_row | | uod_ref |  | uod_rmw |->| uod_enc |--> array write lane
+              | mapping,| | refresh,|  | merge,  |  +---------+
+              | repair, | | slots,  |  | history |<-| uod_dec |<-- array read lane
+              | fuses   | | lane B  |  +---------+  +---------+--> host read data
+              +---------+ +---------+       ^
+                  |          ^  |  ^        |
+            lane A|   steps  |  |  | chunks |
+                  |   +---------+  +---------+   +---------+
+                  |   | uod_mit |  | uod_ecs |-->| uod_trn |
+                  |   | tables, |  | scrub   |   | counts, |
+                  |   | alert   |  +---------+   | worst   |
+                  |   +---------+                +---------+
+                  |        ^
+                  |   +---------+
+                  +-->| uod_act |<-- counter fields of lanes A and B
+                      +---------+
+```
+
+## Features
+
+- (136,128) Hamming code on every column access: all single-bit errors
+  corrected, double-bit errors flagged except the 1,536 patterns the code
+  miscorrects, two cycles from array data to corrected data.
+- Reads and full writes at one codeword per cycle with a fixed read latency
+  of 5 and write latency of 4; masked writes by read-modify-write with
+  forwarding between back-to-back writes to one codeword, and poison on a
+  masked write onto an uncorrectable codeword.
+- Command front end with the open-row state of 32 banks, 16 programmable
+  spacing minima and sticky violation flags by class.
+- Refresh scheduler with per-bank credit and group pointers, maintenance slots
+  for REFab, REFsb, RFM and manual ECS, and a second array row lane for
+  maintenance.
+- Activation counting in the array's per-row counter fields, aggressor tables
+  and victim refresh of blast radius 1 or 2, and the alert to the host.
+- Error check and scrub over all 2^28 codewords in automatic or manual mode,
+  with the corrected and uncorrectable counts, the worst row and a pass
+  counter in snapshot registers.
+- Soft repair (4 entries per bank) and fuse-loaded hard repair (8 entries per
+  bank) with fuse programming.
+
+## Repository
+
+| Folder | Content |
+|---|---|
+| rtl/ | RTL, file list `rtl/uod.f`, include files in `rtl/include/` |
+| dv/ | top-level testbench, unit benches, bound checkers, test list |
+| doc/ | interface specification, microarchitecture, design review, test plan |
+| sw/ | C register header |
+| syn/ | timing constraints and layout settings |
+| scripts/ | table generators, test runner and checks |
+| tools/ | make include and scripts of the team's simulation, synthesis, layout and equivalence tools, with their versions |
+
+## Use
+
+`make ci` is the test command. It runs `make lint` (Verilator and slang),
+`make test` (every test of `dv/tests/tests.list` in the simulator and in
+Verilator) and `make elab` (the synthesis tool's elaboration check).
+`.ci/run` installs the Python packages that the flow uses and runs it.
+`make ci` also reports line and branch coverage from the Verilator runs of
+`make test` and runs the formal proofs. `make coverage`, `make synth`,
+`make ecs-full` and `make pnr` run outside CI. The tools behind each target
+are listed in `tools/README.rst`.
+
+## Measured results
+
+The table gives the requirement's targets and what the named make target
+measured on this tree. Figures from `make test` are the same in the simulator
+and in Verilator.
+
+| Target | Requirement | Measured | Target that measured it |
+|---|---|---|---|
+| Reads and full writes back to back across bank groups | 1 codeword per cycle | 1.000 codeword per cycle (`rw_stream`) | `make test` |
+| Array data to corrected output | 2 cycles | 2 cycles, RL 5 (`rl_fixed`) | `make test` |
+| Masked write holds its codeword | at most 8 cycles | 4 cycles, array read in cycle 2 to write-back in cycle 6 (`uod_datapath_tb`) | `make test` |
+| Single-bit errors corrected | all 136 | 136 (`ecc_single_all`) | `make test` |
+| Double-bit patterns miscorrected | at most 1,536 of 9,180 | 1,536, the other 7,644 flagged (`ecc_double_all`, matching the table recomputed from the matrix) | `make test` |
+| Activations of a row before its victims are refreshed | at most T+8 | at most T+8 (worst `t8_ecs_cursor` at T+8, `alert_two_banks` T+7, `hammer_t8` T+1; unit bench worst T+6) | `make test` |
+| Alert after the host ACT that makes a row hot | within 10 cycles | at most 7 cycles (`uod_mit_tb`) | `make test` |
+| Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 7 minutes of simulation | `make ecs-full` |
+| Line and branch coverage of the RTL | 90 % | 97.9 % lines, 96.2 % branches | `make coverage-report` after `make test` |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +67.6 ps, 202,316 cells, 32,774 flops | `make synth` |
+| Formal proofs | pass | 5 jobs, 21 properties, all pass (4 unbounded, 1 to a depth of 40 cycles) | `make formal` |
+
+## Known issues
+
+The open items, with their reasons, are listed in the Ulysses-ODECC Known
+Issues document in `doc/`. Layout (`make pnr`) has not been run on the block.
