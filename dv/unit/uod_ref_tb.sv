@@ -1131,6 +1131,7 @@ module uod_ref_tb;
     rst_n = 1'b0;
     idle(3);
     @(negedge clk);
+    if (ref_sel_credit != 4'd0 || ref_sel_ptr != '0) fail("readback not at its reset value in reset");
     model_reset();
     reg_ref_sel = 5'd4;
     rst_n = 1'b1;
