@@ -1,0 +1,171 @@
+===============
+Mutation Tests
+===============
+
+The mutation tests measure whether the unit tests notice a small fault in the
+RTL. A fault is a change of one operator or constant on one line. Each fault
+is applied to a copy of the RTL in the build folder, and the unit bench of the
+faulted file is run on that copy. The fault is killed when the test fails.
+These faults are deliberate test bugs, and none of them is ever applied to
+``rtl/``. The table of faults is ``dv/mutants/mutants.tsv``.
+
+1 Drawing the Lines
+===================
+
+``scripts/mutants_draw.py`` draws the lines once, for the whole block. The
+candidates are the logic lines of ``rtl/uod_*.v`` and of the ``rtl/lib`` files
+that the simulation file list names. ``uod_top.v`` holds only instances and
+is left out, and so are the include files, because one of them is generated
+and the others hold constants. Declarations, parameters, loop headers and
+generate conditions are not logic lines. A line in the reset branch of a data
+register is also left out, because no port shows that value before the first
+valid transfer.
+
+The candidate lines are listed by file and line number and shuffled once by
+``shuf``. Its random source is a SHA-256 stream of a fixed seed string
+(``uod-mutants``), so the same RTL always gives the same draw. The shuffled
+lines are taken in order. Each line gets the first operator of section 2 that
+applies to it, at its leftmost place, and a line where none applies is
+skipped. A line is a control line when it is a branch condition or when the
+signal that it drives is a single bit, a state, a valid, request or grant
+signal, a flag, a counter or a pointer. All other lines are data lines. The
+draw stops when it holds 15 lines of each class.
+
+The table in use was drawn from the committed RTL in which every unit existed.
+A row leaves the table only when its mutant does not build or its line is
+gone. A later draw (``--append``) keeps every row and only adds rows.
+
+2 Operators
+===========
+
+The operators are tried in the order of the following table.
+
+=====  ===============================  ==========================================
+Order  Operator                         Notes
+=====  ===============================  ==========================================
+1      ``==`` and ``!=`` swapped
+2      ``&&`` and ``||`` swapped
+3      ``&`` and ``|`` swapped          binary and reduction forms
+4      ``<`` and ``<=`` swapped         comparisons only, never an assignment
+5      ``>`` and ``>=`` swapped         shifts are not touched
+6      ``+ 1`` to ``+ 2``, ``- 1`` to   not inside a bit range or a replication
+       ``- 2``                          count
+7      ``1'b1`` and ``1'b0`` swapped
+8      a ``~`` or ``!`` dropped
+9      the arms of ``? :`` swapped      both arms on the line
+=====  ===============================  ==========================================
+
+3 Running the Mutants
+=====================
+
+``scripts/mutants_run.py`` runs the table, and ``make mutants`` calls it.
+Every row gets its own copy of ``rtl/`` and ``dv/``, and its line is rewritten
+by exact replacement of the old text with the new. A row whose old text is no
+longer found on its line is applied to the nearest line that holds the same
+code. Every copy is parsed with slang before the run. The row's test then runs
+in the simulator with the command, seed and plusargs of the regression, and
+the run is judged as in ``make test``.
+
+The unchanged design is run first on every bench that the rows use, and a row
+whose bench fails there is not run. A row whose status reads ``equivalent``
+must, when it survives, also be proved equal to the original module by eqy.
+The outcomes are listed in the following table.
+
+==============  ==========================================================  ========
+Outcome         Meaning                                                     Fails
+==============  ==========================================================  ========
+killed          the test failed, its cycle watchdog included                no
+survived        the test passed                                             yes
+survived, with  the row is waived or proved equivalent                      no
+reason
+build-error     the copy does not parse, or the simulator did not build it  yes
+line-gone       no line of the file holds the old text                      yes
+timeout         the run passed the wall-clock limit                         yes
+baseline-fail   the unchanged design fails the row's test                   yes
+no-bench        the row's unit bench does not exist                         yes
+unproved        the equivalence proof did not pass                          yes
+==============  ==========================================================  ========
+
+A build error and a time-out are never counted as kills. At most two rows may
+be waived, each with its reason in the status column.
+
+The ``--units`` option runs only the rows of the named units (``uod_enc``,
+``uod_mit`` or ``lib``, for example), so that the rows of a unit can join CI
+when the unit's own tests pass.
+
+4 Results
+=========
+
+The table was drawn from the committed RTL in which all eleven units first
+existed, and every row was run. Rows M01, M12 and M22 then left the table
+because later timing work rewrote their lines in ``uod_mit_bank.v`` and
+``uod_mit_pick.v``, and a later draw added M31 to M33. The figures come from
+``scripts/mutants_run.py`` on the whole table, which is what ``make mutants``
+runs. They are summarized by class in the following table.
+
+=========  ====  ======  ==========  ======  ========
+Class      Rows  Killed  Equivalent  Waived  Survived
+=========  ====  ======  ==========  ======  ========
+control    15    13      0           1       1
+data       15    11      2           1       1
+all        30    24      2           2       2
+=========  ====  ======  ==========  ======  ========
+
+The rows fell on the units as in the following table. No row fell on
+``uod_enc``, ``uod_dec``, ``uod_rmw``, ``uod_reg`` or ``rtl/lib``.
+
+========  ===================  ====  ======  =========================
+Unit      Test                 Rows  Killed  Not killed
+========  ===================  ====  ======  =========================
+uod_mit   uod_mit_tb all       7     6       M14 (waived)
+uod_cmd   uod_cmd_tb cmd_unit  6     5       M16 (waived)
+uod_ref   uod_ref_tb ref_unit  7     4       M07, M33 (survived), M21
+uod_ecs   uod_ecs_tb ecs_unit  4     3       M20
+uod_act   uod_row_tb row_unit  3     3
+uod_row   uod_row_tb row_unit  2     2
+uod_trn   uod_ecs_tb ecs_unit  1     1
+========  ===================  ====  ======  =========================
+
+Every kill is a failed check of the bench or of a bound checker. No row
+failed to build or ran out of time.
+
+5 Survivors
+===========
+
+The six rows that the tests did not kill are listed in the following table.
+Rows M20 and M21 are proved equal to the original module by eqy on every run.
+Rows M14 and M16 are the two waivers, and each is equal to the original by the
+reasoning given. Row M07 is a gap in the tests, and row M33 is not yet
+explained.
+
+====  =================  ==========================================================
+Row   Handling           Reason
+====  =================  ==========================================================
+M07   survived           ``ref_sel_ptr`` resets to all ones instead of zero. The
+                         register is overwritten in the next cycle, and the ref
+                         bench never compares it in the first cycle after reset.
+                         A check of ``ref_sel_ptr`` and ``ref_sel_credit`` against
+                         the model from the first cycle after every reset kills it.
+M14   waived             ``timer`` in ``uod_mit_bank`` is read only in ST_RUN and
+                         ST_DONE, and the only entry to ST_RUN loads it with zero,
+                         so its reset value is never seen. eqy matches the register
+                         and sees the reset values differ. A sequential miter
+                         proof (SymbiYosys, abc pdr) did not finish in 20 minutes.
+M16   waived             ``lowest_bank`` in ``uod_cmd`` returns its default only for
+                         an empty mask. A violation is raised only for a known
+                         command, which covers at least one bank, so the default
+                         never reaches a port. eqy cuts the logic at the named
+                         bank masks and cannot show this.
+M33   survived           ``lowest_bank`` in ``uod_ref_laneb`` returns all ones
+                         instead of zero for an empty vector. It feeds
+                         ``refresh_pick`` when no refresh candidate exists. It is
+                         either equal to the original, if the pick is used only
+                         with a candidate, or needs a check of the lane B bank
+                         when no refresh is pending. Neither has been done.
+M20   equivalent (eqy)   The ECS chunk length is a minimum. For equal operands
+                         both compares pick the same value.
+M21   equivalent (eqy)   Every arm of the loop writes every bit of ``slot_cover``,
+                         so the default assignment is never seen.
+====  =================  ==========================================================
+
+Until rows M07 and M33 are handled, ``make mutants`` fails on them.
