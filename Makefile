@@ -17,7 +17,7 @@ include tools/tools.mk
 
 need_command   = command -v $(1) >/dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
 
-.PHONY: ci lint test elab coverage coverage-report formal ecs-full synth pnr clean
+.PHONY: ci lint test elab coverage coverage-report formal mutants ecs-full synth pnr clean
 
 ci:
 	$(MAKE) lint
@@ -25,6 +25,7 @@ ci:
 	$(MAKE) coverage-report
 	$(MAKE) elab
 	$(MAKE) formal
+	$(MAKE) mutants
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -133,6 +134,21 @@ FORMAL_DIR    := $(BUILD)/formal
 formal:
 	@$(call need_command,sby)
 	formal/run.sh $(FORMAL_DIR)
+
+# ----------------------------------------------------------------------------
+# Mutation tests
+# ----------------------------------------------------------------------------
+MUTANT_TABLE  := dv/mutants/mutants.tsv
+MUTANT_DIR    := $(BUILD)/mutants
+MUTANT_UNITS  ?=
+
+mutants:
+	@$(call need_command,$(firstword $(SIM)))
+	@$(call need_command,slang)
+	@$(call need_command,eqy)
+	python3 scripts/mutants_run.py --table $(MUTANT_TABLE) --build $(MUTANT_DIR) \
+	  --sim-run '$(SIM_RUN)' --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  $(if $(strip $(MUTANT_UNITS)),--units '$(strip $(MUTANT_UNITS))')
 
 # ----------------------------------------------------------------------------
 # Full-size ECS pass (outside CI)

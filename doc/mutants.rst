@@ -106,9 +106,9 @@ runs. They are summarized by class in the following table.
 =========  ====  ======  ==========  ======  ========
 Class      Rows  Killed  Equivalent  Waived  Survived
 =========  ====  ======  ==========  ======  ========
-control    15    13      0           1       1
-data       15    11      2           1       1
-all        30    24      2           2       2
+control    15    14      0           1       0
+data       15    11      3           1       0
+all        30    25      3           2       0
 =========  ====  ======  ==========  ======  ========
 
 The rows fell on the units as in the following table. No row fell on
@@ -119,7 +119,7 @@ Unit      Test                 Rows  Killed  Not killed
 ========  ===================  ====  ======  =========================
 uod_mit   uod_mit_tb all       7     6       M14 (waived)
 uod_cmd   uod_cmd_tb cmd_unit  6     5       M16 (waived)
-uod_ref   uod_ref_tb ref_unit  7     4       M07, M33 (survived), M21
+uod_ref   uod_ref_tb ref_unit  7     5       M21, M33 (equivalent)
 uod_ecs   uod_ecs_tb ecs_unit  4     3       M20
 uod_act   uod_row_tb row_unit  3     3
 uod_row   uod_row_tb row_unit  2     2
@@ -132,20 +132,18 @@ failed to build or ran out of time.
 5 Survivors
 ===========
 
-The six rows that the tests did not kill are listed in the following table.
-Rows M20 and M21 are proved equal to the original module by eqy on every run.
-Rows M14 and M16 are the two waivers, and each is equal to the original by the
-reasoning given. Row M07 is a gap in the tests, and row M33 is not yet
-explained.
+The rows that the first runs did not kill are listed in the following table.
+Rows M20, M21 and M33 are proved equal to the original module by eqy on every
+run. Rows M14 and M16 are the two waivers, and each is equal to the original
+by the reasoning given. Row M07 was a gap in the tests and is now killed.
 
 ====  =================  ==========================================================
 Row   Handling           Reason
 ====  =================  ==========================================================
-M07   survived           ``ref_sel_ptr`` resets to all ones instead of zero. The
-                         register is overwritten in the next cycle, and the ref
-                         bench never compares it in the first cycle after reset.
-                         A check of ``ref_sel_ptr`` and ``ref_sel_credit`` against
-                         the model from the first cycle after every reset kills it.
+M07   killed             ``ref_sel_ptr`` resets to all ones instead of zero. The
+                         register is overwritten in the next cycle, so the ref
+                         bench now compares the readback with its reset value
+                         while reset is asserted, which kills the row.
 M14   waived             ``timer`` in ``uod_mit_bank`` is read only in ST_RUN and
                          ST_DONE, and the only entry to ST_RUN loads it with zero,
                          so its reset value is never seen. eqy matches the register
@@ -156,16 +154,14 @@ M16   waived             ``lowest_bank`` in ``uod_cmd`` returns its default only
                          command, which covers at least one bank, so the default
                          never reaches a port. eqy cuts the logic at the named
                          bank masks and cannot show this.
-M33   survived           ``lowest_bank`` in ``uod_ref_laneb`` returns all ones
-                         instead of zero for an empty vector. It feeds
-                         ``refresh_pick`` when no refresh candidate exists. It is
-                         either equal to the original, if the pick is used only
-                         with a candidate, or needs a check of the lane B bank
-                         when no refresh is pending. Neither has been done.
+M33   equivalent (eqy)   ``lowest_bank`` in ``uod_ref_laneb`` returns all ones
+                         instead of zero for an empty vector. An empty candidate
+                         vector loads neither the refresh request nor its bank
+                         register, so the default never reaches a register.
 M20   equivalent (eqy)   The ECS chunk length is a minimum. For equal operands
                          both compares pick the same value.
 M21   equivalent (eqy)   Every arm of the loop writes every bit of ``slot_cover``,
                          so the default assignment is never seen.
 ====  =================  ==========================================================
 
-Until rows M07 and M33 are handled, ``make mutants`` fails on them.
+With these rows handled, ``make mutants`` passes, and it runs in ``make ci``.

@@ -154,13 +154,11 @@ module uod_ref_laneb (
   reg  [   UOD_BANK_W-1:0] refresh_bank;
   wire [UOD_NUM_BANKS-1:0] refresh_cand;
   wire [UOD_NUM_BANKS-1:0] refresh_first;
-  wire [   UOD_BANK_W-1:0] refresh_pick;
   wire                     refresh_load;
 
   assign refresh_cand = slot_ref_need
       & ~(({{(UOD_NUM_BANKS-1){1'b0}}, refresh_req}) << refresh_bank);
   assign refresh_first = refresh_cand & mit_pending;
-  assign refresh_pick = (|refresh_first) ? lowest_bank(refresh_first) : lowest_bank(refresh_cand);
   assign refresh_load = ~refresh_req | (engine_gnt & ~sweeping);
 
   always @(posedge clk or negedge rst_n) begin
@@ -168,8 +166,10 @@ module uod_ref_laneb (
       refresh_req  <= 1'b0;
       refresh_bank <= {UOD_BANK_W{1'b0}};
     end else if (refresh_load) begin
-      refresh_req  <= (init_state == INIT_DONE) & (|refresh_cand);
-      refresh_bank <= refresh_pick;
+      refresh_req <= (init_state == INIT_DONE) & (|refresh_cand);
+      if (|refresh_cand) begin
+        refresh_bank <= (|refresh_first) ? lowest_bank(refresh_first) : lowest_bank(refresh_cand);
+      end
     end
   end
 
