@@ -12,25 +12,26 @@ against a 2,500 ps clock (400 MHz). The table below gives the figures that
 =================================  ========================
 Figure                             Value
 =================================  ========================
-Cells                              202,316
+Cells                              202,280
 Registers                          32,774
-Area                               30,012.2 um\ :sup:`2`
-Worst setup slack, clock ``clk``   +67.6 ps
+Area                               30,020.8 um\ :sup:`2`
+Worst setup slack, clock ``clk``   +109.3 ps
 Total negative setup slack         0 ps
 =================================  ========================
 
 The constraints (``syn/uod_top.sdc``) define one clock, so every timed path
 falls in the single path group of ``clk``. This covers register to register
 paths as well as paths from the inputs and to the outputs, whose external
-delays are 30 % of the period. The worst path runs from a bank's step state
-through the choice of the next lane B request into ``mit_lb_prow``.
+delays are 30 % of the period. In the run before the last change of the
+refresh engine the worst path ran from a bank's step state through the choice
+of the next lane B request into ``mit_lb_prow``, at +67.6 ps.
 
 2 Conditions
 ============
 
 Slacks are setup slacks with ideal clocks and with wire loads estimated from
 fan-out, before placement. Synthesis also estimates the slack after layout,
-which was met by 1 ps in the same run, so the margin left for placement and
+which was met by 12 ps in the same run, so the margin left for placement and
 routing is small.
 
 The libraries are the ASAP7 RVT standard cells at the SS corner (NLDM
