@@ -100,7 +100,7 @@ and in Verilator.
 | Activations of a row before its victims are refreshed | at most T+8 | at most T+8 (worst `t8_ecs_cursor` at T+8, `alert_two_banks` T+7, `hammer_t8` T+1; unit bench worst T+6) | `make test` |
 | Alert after the host ACT that makes a row hot | within 10 cycles | at most 7 cycles (`uod_mit_tb`) | `make test` |
 | Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 7 minutes of simulation | `make ecs-full` |
-| Line and branch coverage of the RTL | 90 % | 97.9 % lines, 96.2 % branches | `make coverage-report` after `make test` |
+| Line and branch coverage of the RTL | 90 % | 98.3 % lines, 96.7 % branches | `make coverage-report` after `make test` |
 | Setup slack at 2.5 ns, slow corner, before layout | not negative | +109.3 ps, 202,280 cells, 32,774 flops, area 30,021 um2 | `make synth` |
 | Formal proofs | pass | 5 jobs, 21 properties, all pass (4 unbounded, 1 to a depth of 40 cycles) | `make formal` |
 | One-line RTL mutants | at most 2 waived | 30 drawn: 25 killed, 3 proved equivalent by eqy, 2 waived with reasons | `make mutants` |
