@@ -166,9 +166,6 @@ def run_simulator(test, args):
         return Result(test, args.sim_label, "FAIL", 0.0, log)
     command = shlex.split(args.sim_run.format(filelist=file_list, top=top, seed=test.seed))
     if test.random_state:
-        if not args.sim_random:
-            sys.exit(f"error: {test.run_id} asks for a random start state, "
-                     f"and the simulator has no option for it")
         command += shlex.split(args.sim_random.format(module=test.random_state, seed=test.seed))
     command += test_plusargs(test, args)
     code, seconds = run_logged(command, log, args.timeout)
@@ -256,6 +253,10 @@ def main():
     tests = read_tests(args.tests)
     if not tests:
         sys.exit(f"error: test list {args.tests} holds no test")
+    missing = [test.run_id for test in tests if test.random_state and not args.sim_random]
+    if missing:
+        sys.exit(f"error: {', '.join(missing)} ask for a random start state, "
+                 f"and the simulator has no option for it")
     known = read_known_issues(args.known)
     for folder in ("tests", "verilator", "coverage/data"):
         (Path(args.build) / folder).mkdir(parents=True, exist_ok=True)
