@@ -2,9 +2,10 @@
 # synth.tcl : synthesis of the block for the ASAP7 slow corner
 # ============================================================================
 
-# Words: top, file list, SDC, netlist, threads, dont-use patterns, libraries
-lassign $argv top file_list sdc_file netlist threads dont_use
-set libraries [lrange $argv 6 end]
+# Words: top, file list, SDC, netlist, threads, dont-use patterns, stages
+# folder, libraries
+lassign $argv top file_list sdc_file netlist threads dont_use stages_dir
+set libraries [lrange $argv 7 end]
 
 # ----------------------------------------------------------------------------
 # File list
@@ -56,7 +57,10 @@ read_sdc $sdc_file
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
-synthesize
+# The inner stages guide the equivalence check and leave the netlist as it is.
+# Stale stages of an earlier run would mislead the check, so they go first.
+file delete -force $stages_dir
+synthesize -stages $stages_dir
 
 # ----------------------------------------------------------------------------
 # Reports

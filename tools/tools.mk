@@ -24,8 +24,9 @@ LINTSYN_RUN         = $(LINTSYN) --top $(TOP) $(LINTSYN_FLAGS) -f $(RTL_LIST)
 SYNTH              := gatesyn
 SYNTH_SCRIPT       := tools/synth.tcl
 SYNTH_THREADS      ?= $(JOBS)
+SYNTH_STAGES        = $(SYN_DIR)/stages
 SYNTH_RUN           = $(SYNTH) $(SYNTH_SCRIPT) $(TOP) $(SYN_LIST) $(SYN_SDC) $(SYN_NETLIST) \
-                      $(SYNTH_THREADS) "$(SYN_DONT_USE)" $(SYN_LIBS)
+                      $(SYNTH_THREADS) "$(SYN_DONT_USE)" $(SYNTH_STAGES) $(SYN_LIBS)
 
 # ----------------------------------------------------------------------------
 # Layout
