@@ -28,6 +28,8 @@ module uod_ref_model;
     longint     cycle;
     bit [28:0]  key;
     bit [135:0] previous;
+    bit [127:0] merged;
+    bit         poison;
   } write_t;
 
   // ==========================================================================
@@ -94,11 +96,13 @@ module uod_ref_model;
     return value;
   endfunction
 
-  function automatic void mem_write(bit [28:0] key, bit [135:0] value, longint t);
+  function automatic void mem_write(bit [28:0] key, bit [135:0] value, bit [127:0] merged, bit poison, longint t);
     write_t entry;
-    entry.cycle  = t;
-    entry.key    = key;
+    entry.cycle    = t;
+    entry.key      = key;
     entry.previous = mem_get(key);
+    entry.merged   = merged;
+    entry.poison   = poison;
     recent.push_back(entry);
     while (recent.size() > 16) void'(recent.pop_front());
     mem[key] = value;
@@ -708,6 +712,7 @@ module uod_ref_model;
     bit         corr;
     bit         ue;
     bit         bypass;
+    bit         poison;
     string      broken;
 
     bank   = bank_of(bg, ba);
@@ -753,15 +758,27 @@ module uod_ref_model;
       return 1;
     end
 
+    poison = 0;
     if (op == UOD_COP_WR) begin
+      merged   = data;
       new_word = encode(data);
     end else begin
       old_word = mem_get(key);
       decode(old_word, bypass, old_data, corr, ue);
+      // A write whose array write lands after this read is forwarded with
+      // its merged data and poison, before any check-bit override or
+      // injection
+      for (int i = 0; i < recent.size(); i++)
+        if (recent[i].key == key && recent[i].cycle + UOD_COL_WR_OFS >= t + UOD_COL_RD_OFS) begin
+          old_data = recent[i].merged;
+          ue       = recent[i].poison;
+          corr     = 0;
+        end
       for (int i = 0; i < UOD_MASK_W; i++)
         merged[8*i +: 8] = mask[i] ? old_data[8*i +: 8] : data[8*i +: 8];
+      poison   = ue && mask != 0;
       new_word = encode(merged);
-      if (ue && mask != 0) new_word[135:128] = new_word[135:128] ^ UOD_POISON_SYN;
+      if (poison) new_word[135:128] = new_word[135:128] ^ UOD_POISON_SYN;
       if (ue) cover_hit(mask != 0 ? "wrm_poison" : "wrm_full_mask_onto_uncorrectable");
       if (corr) cover_hit("wrm_onto_corrected");
     end
@@ -778,7 +795,7 @@ module uod_ref_model;
       cover_hit(value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_TWO] ? "inject_two_bits" : "inject_one_bit");
     end
 
-    mem_write(key, new_word, t);
+    mem_write(key, new_word, merged, poison, t);
     last_wr[bank] = t;
     writes_predicted++;
     return 1;
