@@ -81,6 +81,12 @@ as stated, and a change of the specification changes the testbench.
   given. No test issues such a command.
 * The array's open rows at a block reset are not specified. The array model
   closes them and commits their pending counter fields.
+* A WRM within four cycles of a write to its codeword takes that write's
+  merged data and poison state. The testbench takes these as they were
+  before check-bit override and injection, which act on the written
+  codeword after the check bits are computed.
+* The cycle from which a change of ECC_CTL acts on a write in flight is not
+  given. The masked-write test keeps the override set over both writes.
 
 2 Tests
 =======
@@ -123,6 +129,11 @@ ecc_double_all         all 9,180 double-bit patterns through the top, against
                        the double table and the model
 ecc_test_modes         bypass, check-bit override, one- and two-bit injection,
                        positions above 135, capture registers
+wrm_test_modes         WR then WRM to the same codeword at gaps 1 to 8, both with
+                       check-bit override, or the WR with one-bit or two-bit
+                       injection (flagged and miscorrected pairs), with the
+                       error bytes kept: array word, read outcome, then an ECS
+                       pass and reads after it
 random_traffic         3,000 random row operations (ACT, PRE, PREA, REFAB, REFSB)
                        with reads, full and masked writes on all banks, random
                        legal minima, one or two bit flips planted in recently
@@ -229,6 +240,7 @@ Not written back by ECS                                         ecs_auto_example
 Each ECS pass visits every codeword exactly once                ecs_visit_once, repair_during_ecs
 No counter wraps or under-counts                                mit_parity, hammer_t8
 Masked write onto a double error                                wrm_double_poison
+Masked write after an overridden or injected write             wrm_test_modes
 Aggressor repaired to a spare row                               repair_spare_aggressor,
                                                                 repair_soft_example
 Victim-refresh activations counted on the victims               alert_rfm_bank5, hammer_t8

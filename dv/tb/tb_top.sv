@@ -480,6 +480,7 @@ module tb_top;
   `UOD_TEST(ecs_visit_once)
   `UOD_TEST(ecs_refsb_only)
   `UOD_TEST(ecs_pullin_burst)
+  `UOD_TEST(wrm_test_modes)
   `UOD_TEST(repair_soft_example)
   `UOD_TEST(repair_spare_aggressor)
   `UOD_TEST(repair_hard)

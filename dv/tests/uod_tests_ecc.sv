@@ -107,6 +107,13 @@
     u_host.pre(3'd1, 2'd3);
   endtask
 
+  // Floors of the write-to-write minima, so that gaps 1 to 3 are legal
+  task automatic write_minima_floor();
+    u_host.regw(UOD_REG_T_CCD_L_WR, 8'd1);
+    u_host.regw(UOD_REG_T_CCD_M, 8'd1);
+    u_host.regw(UOD_REG_T_CCD_L, 8'd1);
+  endtask
+
   // --------------------------------------------------------------------------
   // WR or WRM then WRM to the same codeword at gaps 1 to 8 (DR-1), then a
   // full-rate stream of writes to a few codewords across bank groups
@@ -125,10 +132,7 @@
     longint     first_cycle;
 
     start_block(6);
-    // Floors of the write-to-write minima so that gaps 1 to 3 are legal
-    u_host.regw(UOD_REG_T_CCD_L_WR, 8'd1);
-    u_host.regw(UOD_REG_T_CCD_M, 8'd1);
-    u_host.regw(UOD_REG_T_CCD_L, 8'd1);
+    write_minima_floor();
     for (int g = 0; g < 8; g++) u_host.act(3'(g), 2'd0, 17'(600 + g));
 
     col = 0;

@@ -921,3 +921,219 @@
     if (ecs_errors != 0) check_fail($sformatf("%0d ECS watch errors", ecs_errors));
     u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
   endtask
+
+  // --------------------------------------------------------------------------
+  // WRM after a WR with check-bit override or injection to the same
+  // codeword, at gaps 1 to 8, then reads and an ECS pass
+  // --------------------------------------------------------------------------
+  typedef enum int {
+    MODE_OVERRIDE,
+    MODE_ONE_BIT,
+    MODE_TWO_FLAGGED,
+    MODE_TWO_MISCORRECTED
+  } wrm_mode_e;
+
+  typedef struct {
+    wrm_mode_e  mode;
+    int         gap;
+    bit [4:0]   bank;
+    bit [5:0]   col;
+    bit [135:0] word;
+  } wrm_mode_case_t;
+
+  // Mask bit of the byte holding a data bit, none for a check bit or -1
+  function automatic bit [15:0] keep_byte(int position);
+    return (position >= 0 && position < UOD_DATA_W) ? 16'(1) << (position / 8) : 16'd0;
+  endfunction
+
+  // Data bits of a codeword bit pattern
+  function automatic bit [127:0] data_flips(int first, int second);
+    bit [127:0] flips;
+    flips = '0;
+    if (first >= 0 && first < UOD_DATA_W) flips[first] = 1'b1;
+    if (second >= 0 && second < UOD_DATA_W) flips[second] = 1'b1;
+    return flips;
+  endfunction
+
+  // One WR in the test mode and one WRM at the gap. Returns the codeword
+  // that the specification gives for the array after both.
+  task automatic wrm_mode_pair(wrm_mode_e mode, int gap, bit [4:0] bank, bit [5:0] col, output bit [135:0] word);
+    bit [127:0] first_data;
+    bit [127:0] second_data;
+    bit [127:0] old_data;
+    bit [15:0]  mask;
+    bit [7:0]   check;
+    bit [7:0]   control;
+    int         first;
+    int         second;
+    int         alias_bit;
+    bit         poison;
+    longint     first_cycle;
+
+    first_data  = random_data();
+    second_data = ~first_data;
+    first       = -1;
+    second      = -1;
+    alias_bit   = -1;
+    case (mode)
+      MODE_OVERRIDE: begin
+        // A check byte that reads as a single error at a kept data bit
+        alias_bit = $urandom % UOD_DATA_W;
+        check     = u_ref.check_bits(first_data) ^ u_ref.h_col[alias_bit];
+        control   = 8'h02;
+      end
+      MODE_ONE_BIT: begin
+        first   = $urandom % UOD_CW_W;
+        control = 8'h04;
+      end
+      MODE_TWO_FLAGGED: begin
+        flagged_pair(first, second);
+        control = 8'h0C;
+      end
+      default: begin
+        do begin
+          first     = $urandom % UOD_DATA_W;
+          second    = $urandom % UOD_DATA_W;
+          alias_bit = (first == second) ? -1 : u_ref.syn_to_pos[u_ref.h_col[first] ^ u_ref.h_col[second]];
+        end while (alias_bit < 0 || alias_bit >= UOD_DATA_W);
+        control = 8'h0C;
+      end
+    endcase
+
+    // Keep the bytes that an error touches and replace at least one other
+    mask = keep_byte(first) | keep_byte(second) | keep_byte(alias_bit) | (16'($urandom) & 16'($urandom));
+    if (mask == 16'hFFFF) mask = keep_byte(first) | keep_byte(second) | keep_byte(alias_bit);
+    if (mask == 16'h0000) mask = 16'h0001;
+
+    if (mode == MODE_OVERRIDE) u_host.regw(UOD_REG_ECC_CHK, check);
+    if (first >= 0) u_host.regw(UOD_REG_ECC_POS0, 8'(first));
+    if (second >= 0) u_host.regw(UOD_REG_ECC_POS1, 8'(second));
+    u_host.regw(UOD_REG_ECC_CTL, control);
+    repeat (4) @(posedge clk);
+    #0.2ns;
+
+    u_host.wr(3'(bank / 4), 2'(bank % 4), col, first_data);
+    first_cycle = u_host.last_cycle;
+    goto_cycle(first_cycle + gap);
+    u_host.wrm(3'(bank / 4), 2'(bank % 4), col, second_data, mask);
+    if (u_host.last_cycle != first_cycle + gap)
+      check_fail($sformatf("WRM issued %0d cycles after the WR, intended %0d", u_host.last_cycle - first_cycle, gap));
+    u_host.drain();
+    u_host.regr(UOD_REG_ECC_CTL, control);
+    if (control[UOD_ECC_CTL_INJ_ARM]) check_fail("injection still armed after the injected write");
+    u_host.regw(UOD_REG_ECC_CTL, 8'h00);
+
+    // Old data of the WRM: the WR's data within four cycles, else the array
+    // word as decoded
+    old_data = first_data;
+    poison   = 0;
+    if (gap > UOD_COL_WR_OFS - UOD_COL_RD_OFS)
+      case (mode)
+        MODE_OVERRIDE:         old_data = first_data ^ data_flips(alias_bit, -1);
+        MODE_ONE_BIT:          old_data = first_data;
+        MODE_TWO_FLAGGED: begin
+          old_data = first_data ^ data_flips(first, second);
+          poison   = 1;
+        end
+        default:               old_data = first_data ^ data_flips(first, second) ^ data_flips(alias_bit, -1);
+      endcase
+    word = u_ref.encode(merge(old_data, second_data, mask));
+    if (poison) word[135:128] ^= UOD_POISON_SYN;
+    if (mode == MODE_OVERRIDE) word[135:128] = check;
+
+    if (u_array.peek(bank, 18'd0, col) !== word)
+      check_fail($sformatf("mode %s gap %0d mask %h: array holds %h, expected %h", mode.name(), gap, mask,
+             u_array.peek(bank, 18'd0, col), word));
+  endtask
+
+  // A read of the codeword against the decoder outcome of the given word
+  task automatic wrm_mode_read(wrm_mode_case_t item, bit [135:0] word, string where);
+    bit [127:0] value;
+    bit [127:0] data;
+    bit         corr;
+    bit         ue;
+    bit         exp_corr;
+    bit         exp_ue;
+    u_ref.decode(word, 1'b0, data, exp_corr, exp_ue);
+    u_host.rd_wait(3'(item.bank / 4), 2'(item.bank % 4), item.col, value, corr, ue);
+    if (value != data || corr != exp_corr || ue != exp_ue)
+      check_fail($sformatf("%s: mode %s gap %0d: read %h corr %b ue %b, expected %h corr %b ue %b", where,
+             item.mode.name(), item.gap, value, corr, ue, data, exp_corr, exp_ue));
+  endtask
+
+  task automatic test_wrm_test_modes();
+    wrm_mode_case_t cases [$];
+    wrm_mode_case_t item;
+    ecs_result_t    expected;
+    bit [28:0]      cells [$];
+    bit [135:0]     words [$];
+    bit [127:0]     data;
+    bit             corr;
+    bit             ue;
+    int             own_ec;
+    int             own_ue;
+    int             slots;
+
+    start_block(2);
+    write_minima_floor();
+    for (int m = 0; m < 4; m++) u_host.act(3'(2 * m + 1), 2'(m), 17'd0);
+
+    // Every mode at gaps 1 to 8, twice, in row 0 of one bank per mode
+    for (int m = 0; m < 4; m++)
+      for (int rep = 0; rep < 2; rep++)
+        for (int gap = 1; gap <= 8; gap++) begin
+          item.mode = wrm_mode_e'(m);
+          item.gap  = gap;
+          item.bank = 5'(4 * (2 * m + 1) + m);
+          item.col  = 6'(8 * rep + gap - 1);
+          wrm_mode_pair(item.mode, gap, item.bank, item.col, item.word);
+          wrm_mode_read(item, item.word, "read after the WRM");
+          cases.push_back(item);
+        end
+    u_host.prea();
+
+    // ECS finds each codeword as the decoder outcome of its word
+    own_ec = 0;
+    own_ue = 0;
+    foreach (cases[i]) begin
+      u_ref.decode(cases[i].word, 1'b0, data, corr, ue);
+      own_ec += corr;
+      own_ue += ue;
+    end
+    if (compare_array() != 0) check_fail("the array differs from the model before the ECS pass");
+    expected = ecs_predict(1, 1);
+    if (expected.ec != own_ec || expected.ue != own_ue)
+      check_fail($sformatf("row 0 holds %0d corrected and %0d uncorrectable codewords, the cases give %0d and %0d",
+             expected.ec, expected.ue, own_ec, own_ue));
+    $display("tb: before the pass %0d corrected and %0d uncorrectable codewords", own_ec, own_ue);
+    ecs_errant_cells(1, cells, words);
+    ecs_auto_setup(0, 1);
+    ecs_watch_clear();
+    ecs_refab_pass(8 * 32, slots);
+    ecs_check_snapshot(expected, 1, "pass after the masked writes");
+    void'(ecs_check_visits(ecs_key(0, 0, 0), ecs_key(0, 31, 63), "pass after the masked writes"));
+    ecs_check_array(cells, words, "pass after the masked writes");
+    foreach (cases[i]) begin
+      bit [28:0] place;
+      place = {cases[i].bank, 18'd0, cases[i].col};
+      u_ref.decode(cases[i].word, 1'b0, data, corr, ue);
+      if (!ecs_last.exists(place)) check_fail($sformatf("ECS never read mode %s gap %0d", cases[i].mode.name(), cases[i].gap));
+      else if (ecs_last[place].corr != corr || ecs_last[place].ue != ue)
+        check_fail($sformatf("ECS read mode %s gap %0d with corr %b ue %b, expected %b %b", cases[i].mode.name(),
+               cases[i].gap, ecs_last[place].corr, ecs_last[place].ue, corr, ue));
+    end
+    u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
+    ecs_wait_slots();
+
+    // After the pass a corrected codeword reads clean with the corrected
+    // data, and an uncorrectable one is unchanged
+    for (int m = 0; m < 4; m++) u_host.act(3'(2 * m + 1), 2'(m), 17'd0);
+    foreach (cases[i]) begin
+      bit [135:0] after;
+      u_ref.decode(cases[i].word, 1'b0, data, corr, ue);
+      after = corr ? u_ref.encode(data) : cases[i].word;
+      wrm_mode_read(cases[i], after, "read after the ECS pass");
+    end
+    u_host.prea();
+    if (ecs_errors != 0) check_fail($sformatf("%0d ECS watch errors", ecs_errors));
+  endtask
