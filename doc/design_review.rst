@@ -71,7 +71,7 @@ under ``make test``.
        postponed REFs raised the flag and a fourth pull-in was skipped.
      - medium
      - Credit range -5 to +5, flag above +5, skip only at -5.
-     - top ``refresh_credit``, ``uod_ref_tb`` credit phases
+     - top ``refresh_credit``, ``refresh_phases``, ``uod_ref_tb`` credit phases
    * - DR-7
      - The pass counter cleared at each pass end.
      - medium

@@ -87,6 +87,9 @@ as stated, and a change of the specification changes the testbench.
   codeword after the check bits are computed.
 * The cycle from which a change of ECC_CTL acts on a write in flight is not
   given. The masked-write test keeps the override set over both writes.
+* The phase of the refresh timer is not given. The phase test finds the tick
+  from the first change of REF_CREDIT and places its REFABs at least 60
+  cycles from it.
 
 2 Tests
 =======
@@ -144,6 +147,10 @@ violations             each of the 16 minima one cycle early (flag, executed),
 refresh_credit         five pulled-in REFABs refresh every bank and the sixth
                        skips, the timer takes the credit from -5 to +5 without
                        the refresh flag and sets it at the next tick
+refresh_phases         T_REFI 1560 from reset, REFABs ending just before the
+                       timer tick and starting just after it, 4, 5 and 6
+                       postponed and pulled-in at each phase: refresh flag,
+                       credit, and the group that every bank refreshes or skips
 alert_rfm_bank5        the requirement's alert and RFM example on bank 5
 hammer_t8              four-seed hammering on all 32 banks with a compliant
                        host, neighbours preset to T-1 in half the banks
@@ -265,8 +272,8 @@ DR-2   many-sided hammering with rows at T-1                   hammer_t8 (neighb
 DR-3   row at T+8 opened again by ECS or the counter reset     t8_ecs_cursor
 DR-4   parity error on a tracked row above T                   mit_parity
 DR-5   REFsb-only host and an ECS pass                         ecs_refsb_only
-DR-6   refresh credit at both timer phases                     refresh_credit (credit limits with the
-                                                               test synchronized to the timer tick)
+DR-6   refresh credit at both timer phases                     refresh_phases, refresh_credit (credit
+                                                               limits)
 DR-7   pass counter across passes and clear                    ecs_manual
 DR-8   RFM and ECSM at floor length with radius 2              rfm_floor
 DR-9   ECS pacing accumulator                                  ECS unit testbench
@@ -319,6 +326,4 @@ alert_rfm_bank5    the alert rises at the 44th activation with T = 48
 In the main simulator the test-list lines marked random-state start the
 block from random values, and the testbench gives rst_n a falling edge before
 the first clock so that the asynchronous reset takes hold at once. Verilator
-runs start from its default state. The refresh-credit test synchronizes itself to the timer tick
-and checks the credit limits, so the two host phases of DR-6 are covered by
-the limits rather than by two separate runs.
+runs start from its default state.

@@ -467,6 +467,7 @@ module tb_top;
   `UOD_TEST(random_traffic)
   `UOD_TEST(violations)
   `UOD_TEST(refresh_credit)
+  `UOD_TEST(refresh_phases)
   `UOD_TEST(alert_rfm_bank5)
   `UOD_TEST(hammer_t8)
   `UOD_TEST(mit_parity)

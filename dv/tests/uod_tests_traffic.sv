@@ -441,3 +441,225 @@
   function automatic int b_of(int i);
     return (i * 7) % 32;
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Refresh credit with the host's REFs just before and just after the timer
+  // tick: 4, 5 and 6 postponed and pulled-in REFABs at each phase (DR-6)
+  // --------------------------------------------------------------------------
+  localparam int PHASE_REFI   = 1560;
+  localparam int PHASE_MARGIN = 60;
+
+  // Expected state, from the rules of the refresh section
+  longint     phase_tick;
+  int         phase_credit;
+  bit         phase_flag;
+  bit [13:0]  phase_ptr [32];
+  int         phase_skips;
+
+  // Credit of one bank and the cycle of the read, which returns the state at
+  // the start of that cycle. Called right after a clock edge, the read goes
+  // out in the current cycle.
+  task automatic phase_read_credit(int bank, bit select, output int credit, output longint when);
+    bit [7:0] data;
+    if (select) u_host.regw(UOD_REG_REF_SEL, 8'(bank));
+    when = cycle;
+    u_host.regr(UOD_REG_REF_CREDIT, data);
+    credit = int'($signed(data));
+  endtask
+
+  // First cycle in which bank 0 reads a credit one above the previous read
+  task automatic phase_find_tick(longint limit, output longint tick, output int credit);
+    int     previous;
+    int     now;
+    longint when;
+    phase_read_credit(0, 1'b1, previous, when);
+    tick = -1;
+    while (cycle < limit) begin
+      phase_read_credit(0, 1'b0, now, when);
+      if (now == previous + 1) begin
+        tick   = when;
+        credit = now;
+        return;
+      end
+      if (now != previous) check_fail($sformatf("credit moved from %0d to %0d without a tick", previous, now));
+      previous = now;
+    end
+  endtask
+
+  // A tick that would take the credit above +5 sets the flag instead
+  task automatic phase_timer_tick();
+    if (phase_credit == 5) phase_flag = 1;
+    else phase_credit++;
+  endtask
+
+  task automatic phase_check_credit(string where);
+    int     credit;
+    longint when;
+    for (int i = 0; i < 3; i++) begin
+      int bank;
+      bank = (i == 0) ? 0 : ((i == 1) ? 17 : 31);
+      phase_read_credit(bank, 1'b1, credit, when);
+      if (credit != phase_credit)
+        check_fail($sformatf("%s: bank %0d credit %0d, expected %0d", where, bank, credit, phase_credit));
+    end
+  endtask
+
+  task automatic phase_check_flag(string where);
+    bit [7:0] data;
+    u_host.regr(UOD_REG_VIOL, data);
+    if (data[UOD_VIOL_REFRESH] != phase_flag)
+      check_fail($sformatf("%s: refresh flag %b, expected %b", where, data[UOD_VIOL_REFRESH], phase_flag));
+    if (phase_flag) begin
+      clear_viol();
+      phase_flag = 0;
+    end
+  endtask
+
+  // One REFAB slot, then its lane B refreshes against the credit rule
+  task automatic phase_refab(string where);
+    longint slot;
+    bit     refresh;
+    int     count [32];
+    bit [13:0] group [32];
+    u_host.ref_ab();
+    slot    = u_host.last_cycle;
+    refresh = phase_credit > -5;
+    if (refresh) phase_credit--;
+    else phase_skips++;
+    goto_cycle(slot + UOD_TRFCAB_RST + 2);
+    for (int b = 0; b < 32; b++) count[b] = 0;
+    for (int i = 0; i < u_array.lane_b_cycle.size(); i++)
+      if (u_array.lane_b_cycle[i] >= slot && u_array.lane_b_cycle[i] < slot + UOD_TRFCAB_RST) begin
+        if (u_array.lane_b_op[i] == UOD_AOP_REF) begin
+          count[u_array.lane_b_bank[i]]++;
+          group[u_array.lane_b_bank[i]] = u_array.lane_b_row[i][13:0];
+        end else check_fail($sformatf("%s: lane B op %0d in bank %0d inside the REFAB slot", where,
+                                      u_array.lane_b_op[i], u_array.lane_b_bank[i]));
+      end
+    for (int b = 0; b < 32; b++) begin
+      if (count[b] != (refresh ? 1 : 0))
+        check_fail($sformatf("%s: REFAB in cycle %0d refreshed bank %0d %0d times, expected %0d", where, slot, b,
+               count[b], refresh ? 1 : 0));
+      else if (refresh && group[b] != phase_ptr[b])
+        check_fail($sformatf("%s: REFAB in cycle %0d refreshed group %0d of bank %0d, expected %0d", where, slot,
+               group[b], b, phase_ptr[b]));
+      if (refresh) phase_ptr[b] = (phase_ptr[b] == UOD_SPARE_GROUP) ? 14'd0 : phase_ptr[b] + 14'd1;
+    end
+  endtask
+
+  // One timer interval with the given REFABs, placed so that the last slot
+  // ends PHASE_MARGIN cycles before the tick or the first starts
+  // PHASE_MARGIN cycles after it
+  task automatic phase_interval(bit early, int refs, string where);
+    longint next_tick;
+    next_tick = phase_tick + PHASE_REFI;
+    if (early) begin
+      goto_cycle(next_tick - PHASE_MARGIN - refs * (UOD_TRFCAB_RST + 2));
+      for (int i = 0; i < refs; i++) phase_refab(where);
+      if (cycle > next_tick - PHASE_MARGIN / 2) check_fail($sformatf("%s: REFABs ran into the tick", where));
+      if (refs != 0) phase_check_credit(where);
+      goto_cycle(next_tick);
+      phase_tick = next_tick;
+      phase_timer_tick();
+    end else begin
+      goto_cycle(next_tick);
+      phase_tick = next_tick;
+      phase_timer_tick();
+      goto_cycle(next_tick + PHASE_MARGIN);
+      for (int i = 0; i < refs; i++) phase_refab(where);
+      if (cycle > next_tick + PHASE_REFI - PHASE_MARGIN) check_fail($sformatf("%s: REFABs ran into the tick", where));
+      phase_check_credit(where);
+    end
+  endtask
+
+  // Steady state of an on-time host: one REFAB per interval, the credit at 0
+  // after it with REFs after the tick and at -1 with REFs before it
+  task automatic phase_settle(bit early, string where);
+    int level;
+    int rounds;
+    level  = early ? -1 : 0;
+    rounds = 0;
+    do begin
+      int refs;
+      refs = phase_credit + (early ? 0 : 1) - level;
+      phase_interval(early, (refs > 0) ? refs : 0, where);
+      rounds++;
+    end while (phase_credit != level + (early ? 1 : 0) && rounds < 8);
+    phase_interval(early, 1, where);
+    phase_interval(early, 1, where);
+    phase_check_flag({where, ", steady"});
+  endtask
+
+  task automatic phase_case(bit early, bit postpone, int count);
+    string where;
+    int    skips;
+    bit    flagged;
+    where = $sformatf("%0d %s REFs %s the tick", count, postpone ? "postponed" : "pulled-in",
+                      early ? "before" : "after");
+    phase_settle(early, where);
+    skips = phase_skips;
+    if (postpone) begin
+      for (int i = 0; i < count; i++) phase_interval(early, 0, where);
+      phase_interval(early, count + 1, where);
+    end else begin
+      phase_interval(early, count + 1, where);
+      for (int i = 0; i < count; i++) phase_interval(early, 0, where);
+    end
+    if (cycle < phase_tick + PHASE_MARGIN) goto_cycle(phase_tick + PHASE_MARGIN);
+    flagged = phase_flag;
+    phase_check_flag(where);
+    $display("tb: %s: refresh flag %b, %0d skipped", where, flagged, phase_skips - skips);
+    // From a steady host, postponed REFs take the credit to count+1 with
+    // REFs after the tick and to count before it, and pulled-in REFs take it
+    // to -count after the tick and to -(count+1) before it. So 4 never
+    // flags or skips, 5 flags only after the tick and skips only before it,
+    // and 6 flags and skips at both phases.
+    if (postpone && flagged != (count == 6 || (count == 5 && !early)))
+      check_fail($sformatf("%s: refresh flag %b against the rule", where, flagged));
+    if (!postpone && (phase_skips != skips) != (count == 6 || (count == 5 && early)))
+      check_fail($sformatf("%s: %0d REFABs skipped against the rule", where, phase_skips - skips));
+    if (postpone && phase_skips != skips) check_fail($sformatf("%s: postponed REFs skipped", where));
+    if (!postpone && flagged) check_fail($sformatf("%s: refresh flag after pulled-in REFs", where));
+  endtask
+
+  task automatic test_refresh_phases();
+    int     credit;
+    longint when;
+    longint tick;
+    bit [31:0] pointer;
+
+    apply_reset(8);
+    @(negedge clk);
+    u_host.regw(UOD_REG_REF_INIT, 8'h82);
+    u_host.regw_n(UOD_REG_T_REFI, 2, PHASE_REFI);
+    wait_init();
+    u_ref.viol_care[UOD_VIOL_REFRESH] = 1'b0;
+    phase_flag  = 0;
+    phase_skips = 0;
+
+    for (int b = 0; b < 32; b++) begin
+      u_host.regw(UOD_REG_REF_SEL, 8'(b));
+      u_host.regr_n(UOD_REG_REF_PTR, 2, pointer);
+      phase_ptr[b] = pointer[13:0];
+    end
+
+    // Timer phase from the credit register, and its interval
+    phase_find_tick(cycle + PHASE_REFI + 100, tick, credit);
+    if (tick < 0) $fatal(1, "tb: no refresh timer tick seen within one interval");
+    phase_tick   = tick;
+    phase_credit = credit;
+    $display("tb: timer tick in cycle %0d, credit %0d", tick, credit);
+    goto_cycle(tick + PHASE_REFI - 20);
+    phase_find_tick(tick + PHASE_REFI + 20, tick, credit);
+    if (tick < 0 || tick - phase_tick < PHASE_REFI - 2 || tick - phase_tick > PHASE_REFI + 2)
+      check_fail($sformatf("second tick %0d cycles after the first, expected %0d", tick - phase_tick, PHASE_REFI));
+    else phase_tick = tick;
+    phase_timer_tick();
+    if (credit != phase_credit) check_fail($sformatf("credit %0d after the second tick, expected %0d", credit, phase_credit));
+
+    for (int early = 0; early < 2; early++)
+      for (int count = 4; count <= 6; count++) begin
+        phase_case(early, 1'b1, count);
+        phase_case(early, 1'b0, count);
+      end
+  endtask
