@@ -147,10 +147,11 @@ violations             each of the 16 minima one cycle early (flag, executed),
 refresh_credit         five pulled-in REFABs refresh every bank and the sixth
                        skips, the timer takes the credit from -5 to +5 without
                        the refresh flag and sets it at the next tick
-refresh_phases         T_REFI 1560 from reset, REFABs ending just before the
-                       timer tick and starting just after it, 4, 5 and 6
-                       postponed and pulled-in at each phase: refresh flag,
-                       credit, and the group that every bank refreshes or skips
+refresh_phases         T_REFI 1,160 and T_RFCAB 136 from reset, REFABs ending
+                       just before the timer tick or starting just after it
+                       (one run a phase), 4, 5 and 6 postponed and pulled-in:
+                       refresh flag, credit, and the group that every bank
+                       refreshes or skips
 alert_rfm_bank5        the requirement's alert and RFM example on bank 5
 hammer_t8              four-seed hammering on all 32 banks with a compliant
                        host, neighbours preset to T-1 in half the banks

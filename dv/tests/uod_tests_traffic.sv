@@ -444,9 +444,12 @@
 
   // --------------------------------------------------------------------------
   // Refresh credit with the host's REFs just before and just after the timer
-  // tick: 4, 5 and 6 postponed and pulled-in REFABs at each phase (DR-6)
+  // tick: 4, 5 and 6 postponed and pulled-in REFABs at each phase (DR-6).
+  // +refresh_phase=before or after runs one phase only.
   // --------------------------------------------------------------------------
-  localparam int PHASE_REFI   = 1560;
+  // Floor slot length and a short interval that still holds seven slots
+  localparam int PHASE_REFI   = 1160;
+  localparam int PHASE_RFC    = 136;
   localparam int PHASE_MARGIN = 60;
 
   // Expected state, from the rules of the refresh section
@@ -526,10 +529,10 @@
     refresh = phase_credit > -5;
     if (refresh) phase_credit--;
     else phase_skips++;
-    goto_cycle(slot + UOD_TRFCAB_RST + 2);
+    goto_cycle(slot + PHASE_RFC + 2);
     for (int b = 0; b < 32; b++) count[b] = 0;
     for (int i = 0; i < u_array.lane_b_cycle.size(); i++)
-      if (u_array.lane_b_cycle[i] >= slot && u_array.lane_b_cycle[i] < slot + UOD_TRFCAB_RST) begin
+      if (u_array.lane_b_cycle[i] >= slot && u_array.lane_b_cycle[i] < slot + PHASE_RFC) begin
         if (u_array.lane_b_op[i] == UOD_AOP_REF) begin
           count[u_array.lane_b_bank[i]]++;
           group[u_array.lane_b_bank[i]] = u_array.lane_b_row[i][13:0];
@@ -554,7 +557,7 @@
     longint next_tick;
     next_tick = phase_tick + PHASE_REFI;
     if (early) begin
-      goto_cycle(next_tick - PHASE_MARGIN - refs * (UOD_TRFCAB_RST + 2));
+      goto_cycle(next_tick - PHASE_MARGIN - refs * (PHASE_RFC + 2));
       for (int i = 0; i < refs; i++) phase_refab(where);
       if (cycle > next_tick - PHASE_MARGIN / 2) check_fail($sformatf("%s: REFABs ran into the tick", where));
       if (refs != 0) phase_check_credit(where);
@@ -585,7 +588,6 @@
       phase_interval(early, (refs > 0) ? refs : 0, where);
       rounds++;
     end while (phase_credit != level + (early ? 1 : 0) && rounds < 8);
-    phase_interval(early, 1, where);
     phase_interval(early, 1, where);
     phase_check_flag({where, ", steady"});
   endtask
@@ -627,11 +629,15 @@
     longint when;
     longint tick;
     bit [31:0] pointer;
+    string  phase;
 
+    if (!$value$plusargs("refresh_phase=%s", phase)) phase = "both";
+    if (phase != "both" && phase != "before" && phase != "after") $fatal(1, "tb: +refresh_phase=%s", phase);
     apply_reset(8);
     @(negedge clk);
     u_host.regw(UOD_REG_REF_INIT, 8'h82);
     u_host.regw_n(UOD_REG_T_REFI, 2, PHASE_REFI);
+    u_host.regw_n(UOD_REG_T_RFCAB, 2, PHASE_RFC);
     wait_init();
     u_ref.viol_care[UOD_VIOL_REFRESH] = 1'b0;
     phase_flag  = 0;
@@ -657,9 +663,11 @@
     phase_timer_tick();
     if (credit != phase_credit) check_fail($sformatf("credit %0d after the second tick, expected %0d", credit, phase_credit));
 
-    for (int early = 0; early < 2; early++)
+    for (int early = 0; early < 2; early++) begin
+      if ((early && phase == "after") || (!early && phase == "before")) continue;
       for (int count = 4; count <= 6; count++) begin
         phase_case(early, 1'b1, count);
         phase_case(early, 1'b0, count);
       end
+    end
   endtask
