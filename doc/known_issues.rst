@@ -49,15 +49,7 @@ which keeps it from failing ``make test``.
    * - Cover points
      - Three of the 18 cover points of the bound checkers were not reached by
        the test list in the run that measured coverage.
-   * - DR-6 phases
-     - The top-level refresh credit test checks the limits synchronized to
-       the timer tick. The two host phases are run as separate cases only in
-       the refresh scheduler's unit testbench.
    * - Poison aliasing
      - A single-bit error on a poisoned codeword aliases to a correctable
        syndrome at 128 of 136 positions. This is a limit of the code, stated
        in the interface specification.
-   * - Forwarding and test modes
-     - A masked write within four cycles of an overridden or injected write
-       to the same codeword merges into the data before the override or
-       injection. This case is documented and not exercised.
