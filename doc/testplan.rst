@@ -81,6 +81,15 @@ as stated, and a change of the specification changes the testbench.
   given. No test issues such a command.
 * The array's open rows at a block reset are not specified. The array model
   closes them and commits their pending counter fields.
+* A WRM within four cycles of a write to its codeword takes that write's
+  merged data and poison state. The testbench takes these as they were
+  before check-bit override and injection, which act on the written
+  codeword after the check bits are computed.
+* The cycle from which a change of ECC_CTL acts on a write in flight is not
+  given. The masked-write test keeps the override set over both writes.
+* The phase of the refresh timer is not given. The phase test finds the tick
+  from the first change of REF_CREDIT and places its REFABs at least 60
+  cycles from it.
 
 2 Tests
 =======
@@ -123,6 +132,11 @@ ecc_double_all         all 9,180 double-bit patterns through the top, against
                        the double table and the model
 ecc_test_modes         bypass, check-bit override, one- and two-bit injection,
                        positions above 135, capture registers
+wrm_test_modes         WR then WRM to the same codeword at gaps 1 to 8, both with
+                       check-bit override, or the WR with one-bit or two-bit
+                       injection (flagged and miscorrected pairs), with the
+                       error bytes kept: array word, read outcome, then an ECS
+                       pass and reads after it
 random_traffic         3,000 random row operations (ACT, PRE, PREA, REFAB, REFSB)
                        with reads, full and masked writes on all banks, random
                        legal minima, one or two bit flips planted in recently
@@ -133,6 +147,11 @@ violations             each of the 16 minima one cycle early (flag, executed),
 refresh_credit         five pulled-in REFABs refresh every bank and the sixth
                        skips, the timer takes the credit from -5 to +5 without
                        the refresh flag and sets it at the next tick
+refresh_phases         T_REFI 1,160 and T_RFCAB 136 from reset, REFABs ending
+                       just before the timer tick or starting just after it
+                       (one run a phase), 4, 5 and 6 postponed and pulled-in:
+                       refresh flag, credit, and the group that every bank
+                       refreshes or skips
 alert_rfm_bank5        the requirement's alert and RFM example on bank 5
 hammer_t8              four-seed hammering on all 32 banks with a compliant
                        host, neighbours preset to T-1 in half the banks
@@ -229,6 +248,7 @@ Not written back by ECS                                         ecs_auto_example
 Each ECS pass visits every codeword exactly once                ecs_visit_once, repair_during_ecs
 No counter wraps or under-counts                                mit_parity, hammer_t8
 Masked write onto a double error                                wrm_double_poison
+Masked write after an overridden or injected write             wrm_test_modes
 Aggressor repaired to a spare row                               repair_spare_aggressor,
                                                                 repair_soft_example
 Victim-refresh activations counted on the victims               alert_rfm_bank5, hammer_t8
@@ -253,8 +273,8 @@ DR-2   many-sided hammering with rows at T-1                   hammer_t8 (neighb
 DR-3   row at T+8 opened again by ECS or the counter reset     t8_ecs_cursor
 DR-4   parity error on a tracked row above T                   mit_parity
 DR-5   REFsb-only host and an ECS pass                         ecs_refsb_only
-DR-6   refresh credit at both timer phases                     refresh_credit (credit limits with the
-                                                               test synchronized to the timer tick)
+DR-6   refresh credit at both timer phases                     refresh_phases, refresh_credit (credit
+                                                               limits)
 DR-7   pass counter across passes and clear                    ecs_manual
 DR-8   RFM and ECSM at floor length with radius 2              rfm_floor
 DR-9   ECS pacing accumulator                                  ECS unit testbench
@@ -307,6 +327,4 @@ alert_rfm_bank5    the alert rises at the 44th activation with T = 48
 In the main simulator the test-list lines marked random-state start the
 block from random values, and the testbench gives rst_n a falling edge before
 the first clock so that the asynchronous reset takes hold at once. Verilator
-runs start from its default state. The refresh-credit test synchronizes itself to the timer tick
-and checks the credit limits, so the two host phases of DR-6 are covered by
-the limits rather than by two separate runs.
+runs start from its default state.
