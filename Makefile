@@ -145,7 +145,7 @@ MUTANT_UNITS  ?=
 mutants:
 	@$(call need_command,$(firstword $(SIM)))
 	@$(call need_command,slang)
-	@$(call need_command,eqy)
+	@$(call need_command,yosys)
 	python3 scripts/mutants_run.py --table $(MUTANT_TABLE) --build $(MUTANT_DIR) \
 	  --sim-run '$(SIM_RUN)' --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  $(if $(strip $(MUTANT_UNITS)),--units '$(strip $(MUTANT_UNITS))')

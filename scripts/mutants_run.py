@@ -29,6 +29,9 @@ COULD_NOT_RUN = ("build-error", "line-gone", "timeout", "baseline-fail", "no-ben
 # The simulator compiles and runs in one step. A compiler diagnostic in its log
 # marks a build error, which is never counted as a kill.
 DIAGNOSTIC = re.compile(r"^\S+:\d+(:\d+)?:\s*error\b", re.IGNORECASE | re.MULTILINE)
+# Printed by the SAT solver when the miter has no counterexample, which the
+# equivalence proof needs on top of a zero exit code.
+PROVED = "SAT proof finished - no model found: SUCCESS!"
 
 
 # ----------------------------------------------------------------------------
@@ -196,30 +199,46 @@ def run_row(row, args, settings, plusargs, baselines):
     return "killed", detail, log
 
 
+def equivalence_script(top, files, gold, gate):
+    """Yosys script of a combinational miter with every register cut into ports."""
+    script = []
+    for name, root in (("gold", gold.resolve()), ("gate", gate.resolve())):
+        reads = " ".join(str(root / path) for path in files)
+        script += [f"read_verilog -I {root / 'rtl/include'} {reads}",
+                   f"prep -flatten -top {top}",
+                   "memory_map",
+                   "dffunmap",
+                   "expose -dff -evert-dff",
+                   "opt_clean",
+                   "select -assert-none t:$*ff* t:$*dlatch* t:$mem*",
+                   f"rename {top} {name}",
+                   f"design -stash {name}"]
+    script += ["design -copy-from gold -as gold gold",
+               "design -copy-from gate -as gate gate",
+               "miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter",
+               "hierarchy -top miter",
+               "opt -keepdc",
+               "sat -verify -prove-asserts -enable_undef -set-def-inputs miter"]
+    return "\n".join(script) + "\n"
+
+
 def prove_equivalent(row, folder, baseline, timeout):
-    """Prove the mutated module equal to the original with eqy."""
-    if shutil.which("eqy") is None:
-        return False, "eqy is not on PATH"
+    """Prove the mutated module equal to the original, register for register."""
+    if shutil.which("yosys") is None:
+        return False, "yosys is not on PATH"
     match = re.search(r"^\s*module\s+(\w+)", (baseline / row["file"]).read_text(), re.MULTILINE)
     if not match:
         return False, f"no module in {row['file']}"
     files = [line.strip() for line in (folder / f"{parse_test(row['test'])[0]}.rtl.f")
              .read_text().splitlines() if line.strip().startswith("rtl/")]
-    sections = []
-    for name, root in (("gold", baseline.resolve()), ("gate", folder.resolve())):
-        reads = " ".join(str(root / path) for path in files)
-        sections.append(f"[{name}]\nread_verilog -I {root / 'rtl/include'} {reads}\n"
-                        f"prep -top {match.group(1)}\n")
-    sections.append("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n")
-    job = folder / "equivalence.eqy"
-    job.write_text("\n".join(sections))
-    work = folder / "equivalence"
-    if work.exists():
-        shutil.rmtree(work)
-    code, _ = run_logged(["eqy", "-f", job.name], folder / "equivalence.log", folder, timeout)
-    if code == 0:
-        return True, "eqy proved it equivalent"
-    return False, f"eqy did not prove it equivalent, see {folder / 'equivalence.log'}"
+    (folder / "equivalence.ys").write_text(equivalence_script(match.group(1), files, baseline,
+                                                              folder))
+    log = folder / "equivalence.log"
+    code, seconds = run_logged(["yosys", "-s", "equivalence.ys"], log, folder, timeout)
+    if code == 0 and PROVED in log.read_text(errors="replace"):
+        return True, f"proved equivalent in {seconds:.1f} s"
+    reason = "timed out" if code is None else f"exit code {code}"
+    return False, f"not proved equivalent ({reason}), see {log}"
 
 
 def run_baseline(test, args, settings, plusargs):
