@@ -182,7 +182,6 @@ def run_row(row, args, settings, plusargs, baselines):
     if not built:
         return "build-error", f"{note} see {log}".strip(), log
     result, seconds, log = run_test(folder, test, args, settings, plusargs)
-    text = log.read_text(errors="replace").partition("\n")[2]
     detail = f"{note} {seconds:.1f} s".strip()
     if result == "TIMEOUT":
         return "timeout", detail, log
@@ -194,7 +193,7 @@ def run_row(row, args, settings, plusargs, baselines):
                 return "unproved", f"{detail} {message}", log
             return "survived", f"{detail} {message}", log
         return "survived", detail, log
-    if DIAGNOSTIC.search(text):
+    if any(DIAGNOSTIC.search(block) for block in run_tests.log_blocks(log)):
         return "build-error", detail, log
     return "killed", detail, log
 

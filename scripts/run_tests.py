@@ -147,13 +147,34 @@ def build_verilator(bench, build_jobs, args):
     return binary, log
 
 
+def log_blocks(log, size=1 << 24):
+    """The log after its first line, the command, in blocks of whole lines."""
+    with open(log, errors="replace") as handle:
+        handle.readline()
+        rest = ""
+        while block := handle.read(size):
+            block = rest + block
+            cut = block.rfind("\n") + 1
+            rest = block[cut:]
+            if cut:
+                yield block[:cut]
+        if rest:
+            yield rest
+
+
 def judge(code, log):
     if code is None:
         return "TIMEOUT", []
-    # The first line of the log is the command itself.
-    text = Path(log).read_text(errors="replace").partition("\n")[2]
-    metrics = METRIC_LINE.findall(text)
-    if code == 0 and PASS_LINE.search(text) and not FAIL_LINE.search(text):
+    # A faulty design can write gigabytes of errors, so the log is read in blocks.
+    metrics = []
+    passed = failed = False
+    for block in log_blocks(log):
+        if "METRIC" in block:
+            metrics += METRIC_LINE.findall(block)
+        if not passed and "TEST PASSED" in block:
+            passed = PASS_LINE.search(block) is not None
+        failed = failed or FAIL_LINE.search(block) is not None
+    if code == 0 and passed and not failed:
         return "PASS", metrics
     return "FAIL", metrics
 
