@@ -68,8 +68,8 @@ the run is judged as in ``make test``.
 
 The unchanged design is run first on every bench that the rows use, and a row
 whose bench fails there is not run. A row whose status reads ``equivalent``
-must, when it survives, also be proved equal to the original module by eqy.
-The outcomes are listed in the following table.
+must, when it survives, also be proved equal to the original module, as
+described in section 3.1. The outcomes are listed in the following table.
 
 ==============  ==========================================================  ========
 Outcome         Meaning                                                     Fails
@@ -92,6 +92,30 @@ be waived, each with its reason in the status column.
 The ``--units`` option runs only the rows of the named units (``uod_enc``,
 ``uod_mit`` or ``lib``, for example), so that the rows of a unit can join CI
 when the unit's own tests pass.
+
+3.1 Equivalence Proof
+---------------------
+
+The proof is a Yosys script that the runner writes into the row's folder
+(``equivalence.ys``). Both copies of the faulted module are read and
+flattened, and every register is cut into ports. Its present state becomes an
+input, and its next state, clock, reset and reset value become outputs. The
+two copies are joined into one combinational miter in which they share every
+input, the register states included. The SAT solver then shows that no input
+makes any output of the two copies differ, where an undefined value in the
+original module matches any value.
+
+The two copies start from the same state, and each next state and each output
+is the same function of that state and the inputs, so the copies stay equal
+for any number of cycles. The result is therefore an unbounded proof, found
+without enumerating cycles or partitions. A fault that changes the reset value
+or the encoding of a register cannot be proved this way, even where no port
+ever shows the difference (row M14 is such a case).
+
+The proof passes only when Yosys exits with zero and its log holds the
+solver's success line. A counterexample, a crash, a missing Yosys or a run
+past the wall-clock limit of ``make mutants`` (``TEST_TIMEOUT``, 900 s) ends
+the row as ``unproved``.
 
 4 Results
 =========
@@ -133,9 +157,10 @@ failed to build or ran out of time.
 ===========
 
 The rows that the first runs did not kill are listed in the following table.
-Rows M20, M21 and M33 are proved equal to the original module by eqy on every
-run. Rows M14 and M16 are the two waivers, and each is equal to the original
-by the reasoning given. Row M07 was a gap in the tests and is now killed.
+Rows M20, M21 and M33 are proved equal to the original module on every run,
+by the proof of section 3.1. Rows M14 and M16 are the two waivers, and each is
+equal to the original by the reasoning given. Row M07 was a gap in the tests
+and is now killed.
 
 ====  =================  ==========================================================
 Row   Handling           Reason
@@ -146,22 +171,39 @@ M07   killed             ``ref_sel_ptr`` resets to all ones instead of zero. The
                          while reset is asserted, which kills the row.
 M14   waived             ``timer`` in ``uod_mit_bank`` is read only in ST_RUN and
                          ST_DONE, and the only entry to ST_RUN loads it with zero,
-                         so its reset value is never seen. eqy matches the register
-                         and sees the reset values differ. A sequential miter
-                         proof (SymbiYosys, abc pdr) did not finish in 20 minutes.
+                         so its reset value is never seen. The proof of section
+                         3.1 pairs the registers and sees the reset values differ.
+                         A sequential miter proof (SymbiYosys, abc pdr) did not
+                         finish in 20 minutes.
 M16   waived             ``lowest_bank`` in ``uod_cmd`` returns its default only for
                          an empty mask. A violation is raised only for a known
                          command, which covers at least one bank, so the default
-                         never reaches a port. eqy cuts the logic at the named
-                         bank masks and cannot show this.
-M33   equivalent (eqy)   ``lowest_bank`` in ``uod_ref_laneb`` returns all ones
+                         never reaches a port. A partitioned eqy proof cut the
+                         logic at the named bank masks and could not show this.
+                         The proof of section 3.1 does show it when run by hand
+                         on the row, but the row is still waived in the table.
+M33   equivalent         ``lowest_bank`` in ``uod_ref_laneb`` returns all ones
                          instead of zero for an empty vector. An empty candidate
                          vector loads neither the refresh request nor its bank
                          register, so the default never reaches a register.
-M20   equivalent (eqy)   The ECS chunk length is a minimum. For equal operands
+M20   equivalent         The ECS chunk length is a minimum. For equal operands
                          both compares pick the same value.
-M21   equivalent (eqy)   Every arm of the loop writes every bit of ``slot_cover``,
+M21   equivalent         Every arm of the loop writes every bit of ``slot_cover``,
                          so the default assignment is never seen.
 ====  =================  ==========================================================
+
+The proofs of the equivalent rows took the times in the following table in
+one run of ``make mutants`` with ``JOBS=3`` on a shared 8-core machine, whose
+load average was between 30 and 40. Each time is the wall time of the Yosys
+run, from the row's line in the report. The whole run of 30 rows took
+16 min 53 s.
+
+===  ===========================================  ========  ======
+Row  Method                                       Run time  Result
+===  ===========================================  ========  ======
+M20  combinational miter, registers cut (3.1)     1.1 s     proved
+M21  combinational miter, registers cut (3.1)     54.6 s    proved
+M33  combinational miter, registers cut (3.1)     4.8 s     proved
+===  ===========================================  ========  ======
 
 With these rows handled, ``make mutants`` passes, and it runs in ``make ci``.

@@ -103,7 +103,7 @@ and in Verilator.
 | Line and branch coverage of the RTL | 90 % | 98.3 % lines, 96.7 % branches | `make coverage-report` after `make test` |
 | Setup slack at 2.5 ns, slow corner, before layout | not negative | +109.3 ps, 202,280 cells, 32,774 flops, area 30,021 um2 | `make synth` |
 | Formal proofs | pass | 5 jobs, 21 properties, all pass (4 unbounded, 1 to a depth of 40 cycles) | `make formal` |
-| One-line RTL mutants | at most 2 waived | 30 drawn: 25 killed, 3 proved equivalent by eqy, 2 waived with reasons | `make mutants` |
+| One-line RTL mutants | at most 2 waived | 30 drawn: 25 killed, 3 proved equivalent, 2 waived with reasons | `make mutants` |
 
 ## Known issues
 
