@@ -17,7 +17,7 @@ include tools/tools.mk
 
 need_command   = command -v $(1) >/dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
 
-.PHONY: ci lint test elab coverage coverage-report formal mutants ecs-full synth pnr clean
+.PHONY: ci lint test elab coverage coverage-report formal mutants ecs-full synth pnr pnr-report clean
 
 ci:
 	$(MAKE) lint
@@ -224,6 +224,7 @@ synth:
 # Layout
 # ----------------------------------------------------------------------------
 PNR_DIR       := $(BUILD)/pnr
+PNR_CORNERS   := WC BC
 
 pnr: synth
 	@mkdir -p $(PNR_DIR)
@@ -231,6 +232,12 @@ pnr: synth
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  SYNTH_NETLIST_FILES=$(abspath $(SYN_NETLIST)) \
 	  NUM_CORES=$(JOBS) $(PNR_FLOW_VARS)
+	python3 scripts/pnr_report.py --flow-dir $(PNR_DIR) --design $(TOP) \
+	  --corners $(PNR_CORNERS) --sdc $(SYN_SDC) | tee $(PNR_DIR)/pnr_report.txt
+
+pnr-report:
+	python3 scripts/pnr_report.py --flow-dir $(PNR_DIR) --design $(TOP) \
+	  --corners $(PNR_CORNERS) --sdc $(SYN_SDC)
 
 clean:
 	rm -rf $(BUILD)
