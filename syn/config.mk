@@ -30,3 +30,12 @@ export GDS_ALLOW_EMPTY    = fake.*
 # ----------------------------------------------------------------------------
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.60
+
+# ----------------------------------------------------------------------------
+# Hooks
+# ----------------------------------------------------------------------------
+export PRE_FLOORPLAN_TCL            = $(UOD_ROOT)/syn/async_checks_off.tcl
+export POST_FLOORPLAN_TCL           = $(UOD_ROOT)/syn/async_checks_on.tcl
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(UOD_ROOT)/syn/async_checks_off.tcl
+export PRE_GLOBAL_PLACE_TCL         = $(UOD_ROOT)/syn/async_checks_off.tcl
+export POST_FINAL_REPORT_TCL        = $(UOD_ROOT)/syn/corner_report.tcl
