@@ -16,11 +16,16 @@ which keeps it from failing ``make test``.
 
    * - Item
      - Reason
-   * - Layout not run
-     - ``make pnr`` has only been tried on a small stand-in design. The block
-       (about 197,000 cells) has not been placed and routed, so no routed
-       slack, DRC or hold figure exists, and no routed netlist has been proved
-       equal to the RTL or simulated from unknown values.
+   * - Routed netlist not checked
+     - ``make pnr`` places and routes the whole block and meets its pass
+       criteria at both corners (Ulysses-ODECC Synthesis Results, section 3).
+       The routed netlist has not been proved equal to the RTL or simulated
+       from unknown values.
+   * - Register-file macros timed at one corner
+     - The platform's register-file macros have a single Liberty view, at the
+       typical corner (0.7 V, 25 C). Both layout corners time the macro pins
+       with these figures, so setup and hold at the macros are not checked
+       against slow-corner or fast-corner macro timing.
    * - Full-size ECS pass not run
      - A pass over all 2^28 codewords has no make target yet. Passes are run
        in the row-limited test mode only, at the top level and in the ECS unit

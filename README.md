@@ -82,7 +82,10 @@ Verilator) and `make elab` (the synthesis tool's elaboration check).
 `make ci` also reports line and branch coverage from the Verilator runs of
 `make test` and runs the formal proofs. `make coverage`, `make synth`,
 `make ecs-full` and `make pnr` run outside CI. The tools behind each target
-are listed in `tools/README.rst`.
+are listed in `tools/README.rst`. `make pnr` lays out the whole block in one
+piece, not unit by unit, and fails unless every pass criterion of the layout
+is met at both corners. `make pnr-report` prints the figures of the last run
+again.
 
 ## Measured results
 
@@ -102,10 +105,12 @@ and in Verilator.
 | Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 7 minutes of simulation | `make ecs-full` |
 | Line and branch coverage of the RTL | 90 % | 98.3 % lines, 96.7 % branches | `make coverage-report` after `make test` |
 | Setup slack at 2.5 ns, slow corner, before layout | not negative | +109.3 ps, 202,280 cells, 32,774 flops, area 30,021 um2 | `make synth` |
+| Layout of the whole block at 2.5 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | all met: setup +610.7 ps (WC), hold +17.7 ps (BC), 0 unrouted nets, 0 DRC violations, 231,924 cells | `make pnr` |
 | Formal proofs | pass | 5 jobs, 21 properties, all pass (4 unbounded, 1 to a depth of 40 cycles) | `make formal` |
 | One-line RTL mutants | at most 2 waived | 30 drawn: 25 killed, 3 proved equivalent, 2 waived with reasons | `make mutants` |
 
 ## Known issues
 
 The open items, with their reasons, are listed in the Ulysses-ODECC Known
-Issues document in `doc/`. Layout (`make pnr`) has not been run on the block.
+Issues document in `doc/`. The routed netlist of `make pnr` has not been
+proved equal to the RTL or simulated.
