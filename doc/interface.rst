@@ -250,6 +250,14 @@ Test modes are set in ECC_CTL (section 8).
 * Capture. ECC_SYN, ECC_LCHK and ECC_LFLAGS hold the syndrome, the received
   check byte and the flags of the last host read.
 
+Override and injection act on the codeword as it goes to the array, after the
+merge and the check bits. A WRM that takes an earlier write's data by the
+forwarding of section 5.3 therefore takes that write's merged data and poison
+state as they were before the override or the injection. The overridden or
+flipped bits of the earlier write are not seen by the WRM, and its own check
+bits are computed from the merged data (and overridden or flipped again only if
+the mode still applies to the WRM).
+
 6 Array Port
 ============
 
