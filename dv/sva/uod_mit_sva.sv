@@ -33,15 +33,15 @@ module uod_mit_sva (
     input logic        ref_lb_mit_gnt,
     input logic        reg_mit_ovf_clr,
     input logic        reg_mit_cnt_clr,
-    input logic [10:0] thr_int,
+    input logic [10:0] mit_threshold,
     input logic        alert,
     input logic [31:0] mit_pending,
     input logic        mit_bo_viol_valid,
     input logic        mit_ovf_flag,
     input logic [15:0] mit_ovf_cnt,
-    input logic [ 4:0] rr_next,
-    input logic [31:0] rr_mask,
-    input logic [31:0] lb_onehot
+    input logic [ 4:0] mit_round_robin_next,
+    input logic [31:0] mit_round_robin_mask,
+    input logic [31:0] mit_lane_b_onehot
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -72,11 +72,11 @@ module uod_mit_sva (
 
   // Round-robin mask and loaded bank kept beside their indices
   a_rr_mask :
-  assert property (rr_mask == ~((32'd1 << rr_next) - 32'd1))
+  assert property (mit_round_robin_mask == ~((32'd1 << mit_round_robin_next) - 32'd1))
   else $error("round-robin mask differs from its start bank");
 
   a_lb_onehot :
-  assert property (mit_lb_req |-> lb_onehot == 32'd1 << mit_lb_bank)
+  assert property (mit_lb_req |-> mit_lane_b_onehot == 32'd1 << mit_lb_bank)
   else $error("one-hot of the loaded bank differs from its index");
 
   a_lb_in_step :
@@ -140,8 +140,9 @@ module uod_mit_sva (
 
   // Alert
   a_alert_on_hot :
-  assert property ((act_a_upd_valid && act_a_upd_cnt >= thr_int) ||
-                   (act_b_upd_valid && !act_b_upd_reset && act_b_upd_cnt >= thr_int) |=> alert)
+  assert property ((act_a_upd_valid && act_a_upd_cnt >= mit_threshold) ||
+                   (act_b_upd_valid && !act_b_upd_reset && act_b_upd_cnt >= mit_threshold)
+                   |=> alert)
   else $error("alert not raised the cycle after a hot count");
 
   a_pending_alert :
@@ -166,22 +167,22 @@ endmodule
 module uod_mit_bank_sva (
     input logic        clk,
     input logic        rst_n,
-    input logic [17:0] ent_valid,
-    input logic [17:0] ent_prow [0:17],
-    input logic [10:0] ent_cnt  [0:17],
-    input logic [17:0] ent_hot,
-    input logic [10:0] thr_int,
-    input logic        lk_valid,
-    input logic        lk_hit,
-    input logic [10:0] lk_cnt,
-    input logic        go,
-    input logic        step_busy,
-    input logic        up_valid,
-    input logic        up_reset,
-    input logic        up_hit,
-    input logic [ 4:0] up_idx,
-    input logic [10:0] hit_cnt,
-    input logic        up_ovf
+    input logic [17:0] mit_entry_valid,
+    input logic [17:0] mit_entry_prow  [0:17],
+    input logic [10:0] mit_entry_count [0:17],
+    input logic [17:0] mit_entry_hot,
+    input logic [10:0] mit_threshold,
+    input logic        mit_valid_s0,
+    input logic        mit_hit_s0,
+    input logic [10:0] mit_count_s0,
+    input logic        mit_go,
+    input logic        mit_step_busy,
+    input logic        mit_valid_s2,
+    input logic        mit_reset_s2,
+    input logic        mit_hit_s2,
+    input logic [ 4:0] mit_index_s2,
+    input logic [10:0] mit_hit_count_s2,
+    input logic        mit_overflow_s2
 );
 
   default clocking cb @(posedge clk);
@@ -204,27 +205,28 @@ module uod_mit_bank_sva (
 
   // Table invariants
   a_hot_flags :
-  assert property (ent_hot == hot_by_count(ent_valid, ent_cnt, thr_int))
+  assert property (mit_entry_hot == hot_by_count(mit_entry_valid, mit_entry_count, mit_threshold))
   else $error("registered hot flags differ from the counts");
 
   a_hit_count :
-  assert property (up_valid && up_hit |-> up_idx < 18 && hit_cnt == ent_cnt[up_idx])
+  assert property (mit_valid_s2 && mit_hit_s2 |-> mit_index_s2 < 18 &&
+                   mit_hit_count_s2 == mit_entry_count[mit_index_s2])
   else $error("carried count of a tracked row differs from its entry");
 
   a_miss_count :
-  assert property (lk_valid && !lk_hit |-> lk_cnt == 11'd0)
+  assert property (mit_valid_s0 && !mit_hit_s0 |-> mit_count_s0 == 11'd0)
   else $error("lookup miss with a nonzero count");
 
   a_no_duplicate :
-  assert property (!has_duplicate(ent_valid, ent_prow))
+  assert property (!has_duplicate(mit_entry_valid, mit_entry_prow))
   else $error("a row is held by two entries");
 
   a_go_when_idle :
-  assert property (go |-> !step_busy)
+  assert property (mit_go |-> !mit_step_busy)
   else $error("step start while a step runs");
 
   a_ovf_only_miss :
-  assert property (up_ovf |-> up_valid && !up_hit && !up_reset)
+  assert property (mit_overflow_s2 |-> mit_valid_s2 && !mit_hit_s2 && !mit_reset_s2)
   else $error("overflow on a tracked row");
 
 endmodule
