@@ -144,11 +144,12 @@ M07   killed             ``ref_sel_ptr`` resets to all ones instead of zero. The
                          register is overwritten in the next cycle, so the ref
                          bench now compares the readback with its reset value
                          while reset is asserted, which kills the row.
-M14   waived             ``timer`` in ``uod_mit_bank`` is read only in ST_RUN and
-                         ST_DONE, and the only entry to ST_RUN loads it with zero,
-                         so its reset value is never seen. eqy matches the register
-                         and sees the reset values differ. A sequential miter
-                         proof (SymbiYosys, abc pdr) did not finish in 20 minutes.
+M14   waived             ``mit_step_timer`` in ``uod_mit_bank`` is read only in
+                         STEP_RUN and STEP_DONE, and the only entry to STEP_RUN
+                         loads it with zero, so its reset value is never seen. eqy
+                         matches the register and sees the reset values differ. A
+                         sequential miter proof (SymbiYosys, abc pdr) did not
+                         finish in 20 minutes.
 M16   waived             ``lowest_bank`` in ``uod_cmd`` returns its default only for
                          an empty mask. A violation is raised only for a known
                          command, which covers at least one bank, so the default
