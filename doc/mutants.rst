@@ -96,6 +96,11 @@ when the unit's own tests pass.
 3.1 Equivalence Proof
 ---------------------
 
+The rows were first proved with eqy, which split the faulted module into
+partitions at its named signals. Row M21 then needed 1,018 partitions and ran
+past the time limit, so the runner now proves every row with the single miter
+below, which states the same equality in one call of Yosys's SAT solver.
+
 The proof is a Yosys script that the runner writes into the row's folder
 (``equivalence.ys``). Both copies of the faulted module are read and
 flattened, and every register is cut into ports. Its present state becomes an
@@ -131,8 +136,8 @@ runs. They are summarized by class in the following table.
 Class      Rows  Killed  Equivalent  Waived  Survived
 =========  ====  ======  ==========  ======  ========
 control    15    14      0           1       0
-data       15    11      3           1       0
-all        30    25      3           2       0
+data       15    11      4           0       0
+all        30    25      4           1       0
 =========  ====  ======  ==========  ======  ========
 
 The rows fell on the units as in the following table. No row fell on
@@ -142,7 +147,7 @@ The rows fell on the units as in the following table. No row fell on
 Unit      Test                 Rows  Killed  Not killed
 ========  ===================  ====  ======  =========================
 uod_mit   uod_mit_tb all       7     6       M14 (waived)
-uod_cmd   uod_cmd_tb cmd_unit  6     5       M16 (waived)
+uod_cmd   uod_cmd_tb cmd_unit  6     5       M16 (equivalent)
 uod_ref   uod_ref_tb ref_unit  7     5       M21, M33 (equivalent)
 uod_ecs   uod_ecs_tb ecs_unit  4     3       M20
 uod_act   uod_row_tb row_unit  3     3
@@ -157,10 +162,10 @@ failed to build or ran out of time.
 ===========
 
 The rows that the first runs did not kill are listed in the following table.
-Rows M20, M21 and M33 are proved equal to the original module on every run,
-by the proof of section 3.1. Rows M14 and M16 are the two waivers, and each is
-equal to the original by the reasoning given. Row M07 was a gap in the tests
-and is now killed.
+Rows M16, M20, M21 and M33 are proved equal to the original module on every
+run, by the proof of section 3.1. Row M14 is the one waiver, and it is equal
+to the original by the reasoning given. Row M07 was a gap in the tests and is
+now killed.
 
 ====  =================  ==========================================================
 Row   Handling           Reason
@@ -175,13 +180,13 @@ M14   waived             ``mit_step_timer`` in ``uod_mit_bank`` is read only in
                          proof of section 3.1 pairs the registers and sees the
                          reset values differ. A sequential miter proof
                          (SymbiYosys, abc pdr) did not finish in 20 minutes.
-M16   waived             ``lowest_bank`` in ``uod_cmd`` returns its default only for
+M16   equivalent         ``lowest_bank`` in ``uod_cmd`` returns its default only for
                          an empty mask. A violation is raised only for a known
                          command, which covers at least one bank, so the default
                          never reaches a port. A partitioned eqy proof cut the
-                         logic at the named bank masks and could not show this.
-                         The proof of section 3.1 does show it when run by hand
-                         on the row, but the row is still waived in the table.
+                         logic at the named bank masks and could not show this,
+                         and the row was waived until the proof of section 3.1
+                         showed it.
 M33   equivalent         ``lowest_bank`` in ``uod_ref_laneb`` returns all ones
                          instead of zero for an empty vector. An empty candidate
                          vector loads neither the refresh request nor its bank
@@ -205,5 +210,8 @@ M20  combinational miter, registers cut (3.1)     1.1 s     proved
 M21  combinational miter, registers cut (3.1)     54.6 s    proved
 M33  combinational miter, registers cut (3.1)     4.8 s     proved
 ===  ===========================================  ========  ======
+
+Row M16 was moved from the waivers to the proved rows after that run. Its
+proof took 8.4 s when the runner was given that row alone (``--ids M16``).
 
 With these rows handled, ``make mutants`` passes, and it runs in ``make ci``.

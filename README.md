@@ -107,7 +107,7 @@ and in Verilator.
 | Setup slack at 2.5 ns, slow corner, before layout | not negative | +109.3 ps, 202,280 cells, 32,774 flops, area 30,021 um2 | `make synth` |
 | Layout of the whole block at 2.5 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | all met: setup +610.7 ps (WC), hold +17.7 ps (BC), 0 unrouted nets, 0 DRC violations, 231,924 cells | `make pnr` |
 | Formal proofs | pass | 5 jobs, 21 properties, all pass (4 unbounded, 1 to a depth of 40 cycles) | `make formal` |
-| One-line RTL mutants | at most 2 waived | 30 drawn: 25 killed, 3 proved equivalent, 2 waived with reasons | `make mutants` |
+| One-line RTL mutants | at most 2 waived | 30 drawn: 25 killed, 4 proved equivalent, 1 waived with its reason | `make mutants` |
 
 ## Known issues
 
