@@ -26,10 +26,12 @@ which keeps it from failing ``make test``.
        typical corner (0.7 V, 25 C). Both layout corners time the macro pins
        with these figures, so setup and hold at the macros are not checked
        against slow-corner or fast-corner macro timing.
-   * - Full-size ECS pass not run
-     - A pass over all 2^28 codewords has no make target yet. Passes are run
-       in the row-limited test mode only, at the top level and in the ECS unit
-       testbench.
+   * - Full-size ECS pass in the ECS unit only
+     - ``make ecs-full`` runs one pass over all 2^28 codewords through the ECS
+       and transparency units, with stand-ins for the refresh scheduler, the
+       row mapping and the datapath that grant ECS whenever it asks. It runs
+       outside CI because it takes about 7 minutes of simulation. At the top
+       level and in CI, passes run in the row-limited test mode only.
    * - Random start in Verilator
      - A flop whose asynchronous reset is already low at time zero sees no
        reset edge in Verilator before the first clock, so the bound checkers
