@@ -60,26 +60,28 @@ a bank may start in cycle s+L of the previous one.
 2.2 Bank phases
 ---------------
 
-Each bank steps through the phases below while its slot is open. A bank that
-skips its refresh, and every bank of an RFM or ECSM slot, starts in MAINT.
+Each bank steps through the phases below (``ref_slot_phase``) while its slot
+is open. A bank that skips its refresh, and every bank of an RFM or ECSM slot,
+starts in PHASE_MAINTENANCE.
 
-=======  ===================================================================
-Phase    Meaning
-=======  ===================================================================
-IDLE     no slot
-REF      waiting for the refresh engine to issue the bank's REF
-HOLD     REF issued, waiting until a maintenance ACT would reach the array
-         UOD_ARR_TREF cycles after it
-MAINT    a job may be admitted
-GO       go pulse issued
-RUN      job running, until ``mit_step_busy`` of the bank falls or
-         ``ecs_done`` pulses, then back to MAINT
-=======  ===================================================================
+=================  =========================================================
+Phase              Meaning
+=================  =========================================================
+PHASE_IDLE         no slot
+PHASE_REF          waiting for the refresh engine to issue the bank's REF
+PHASE_HOLD         REF issued, waiting until a maintenance ACT would reach
+                   the array UOD_ARR_TREF cycles after it
+PHASE_MAINTENANCE  a job may be admitted
+PHASE_GO           go pulse issued
+PHASE_RUN          job running, until ``mit_step_busy`` of the bank falls or
+                   ``ecs_done`` pulses, then back to PHASE_MAINTENANCE
+=================  =========================================================
 
 The first admission after a REF grant in cycle g is decided in g+18, so its
 go is in g+19 and its first lane B operation can reach the array in g+21.
-More steps may follow in MAINT while the slot has time, and the ECS chunk
-runs at most once per bank and slot. A bank never runs two jobs at once.
+More steps may follow in PHASE_MAINTENANCE while the slot has time, and the
+ECS chunk runs at most once per bank and slot. A bank never runs two jobs at
+once.
 
 3 Refresh Credit and Pointers
 =============================
@@ -110,9 +112,9 @@ late.
 4.1 Choice
 ----------
 
-A bank in MAINT chooses its job from registered copies of ``mit_pending``,
-``mit_proact``, ``mit_any``, ``ecs_want`` and ``ecs_bank``, which are one
-cycle old. The table below gives the choice.
+A bank in PHASE_MAINTENANCE chooses its job from registered copies of
+``mit_pending``, ``mit_proact``, ``mit_any``, ``ecs_want`` and ``ecs_bank``,
+which are one cycle old. The table below gives the choice.
 
 ===========  ===============================================================
 Slot         Job of bank b
@@ -181,9 +183,10 @@ whatever order ``uod_mit`` gives its own steps.
 With the requester contract a radius-2 step ends at most 2 + 5*(UOD_ARR_TRAS
 + UOD_ARR_TRP) = 102 cycles after its go, plus its waits. Let n be the number
 of running steps and e be 1 while an ECS chunk runs. A job decided in cycle
-d, with its go in d+1, sees ``left`` = deadline - d. The table below gives
-the admission rule, in which every count is from the registered job state
-and may count a job that ended in the previous cycle.
+d, with its go in d+1, sees left = deadline - d in its bank's
+``ref_slot_left``. The table below gives the admission rule, in which every
+count is from the registered job state and may count a job that ended in the
+previous cycle.
 
 ===========  =================================  ==============================
 Job          Admitted when                      Slack kept for the job
@@ -228,16 +231,17 @@ start after the first steps end are admitted as well.
 The floors of the timing include file were checked against the rule of
 section 5.3.
 
-* RFM and ECSM, 120. The bank is in MAINT in s+3 with left = L, and a lone
-  step needs 113. The floor leaves 7 cycles of slack, so consecutive RFMs
-  run one step at a time. Two steps in RFMs one cycle apart need L >= 133,
-  because the first step must keep 20 cycles of slack. A manual ECS
-  codeword needs 47.
-* REFAB, 136. The first REF is granted in s+4 and that bank is in MAINT in
-  s+22 with left = L - 19, so one step fits from L = 132, and at 136 it keeps
-  4 cycles of slack, just enough for the ECS chunk beside it. The last of 32
-  REFs is granted by s+4+3*31 = s+97 even when a step and a chunk contend for
-  lane B, and ends by s+117, inside the deadline from L = 114.
+* RFM and ECSM, 120. The bank is in PHASE_MAINTENANCE in s+3 with left = L,
+  and a lone step needs 113. The floor leaves 7 cycles of slack, so
+  consecutive RFMs run one step at a time. Two steps in RFMs one cycle apart
+  need L >= 133, because the first step must keep 20 cycles of slack. A
+  manual ECS codeword needs 47.
+* REFAB, 136. The first REF is granted in s+4 and that bank is in
+  PHASE_MAINTENANCE in s+22 with left = L - 19, so one step fits from
+  L = 132, and at 136 it keeps 4 cycles of slack, just enough for the ECS
+  chunk beside it. The last of 32 REFs is granted by s+4+3*31 = s+97 even
+  when a step and a chunk contend for lane B, and ends by s+117, inside the
+  deadline from L = 114.
 * REFSB, 136. The same as REFAB. When REFSBs on all four ba values overlap,
   the engine holds at most 32 REFs, so the bound above still applies.
 

@@ -160,8 +160,9 @@ M33   equivalent (eqy)   ``lowest_bank`` in ``uod_ref_laneb`` returns all ones
                          register, so the default never reaches a register.
 M20   equivalent (eqy)   The ECS chunk length is a minimum. For equal operands
                          both compares pick the same value.
-M21   equivalent (eqy)   Every arm of the loop writes every bit of ``slot_cover``,
-                         so the default assignment is never seen.
+M21   equivalent (eqy)   Every arm of the loop writes every bit of
+                         ``ref_slot_cover_p2``, so the default assignment is never
+                         seen.
 ====  =================  ==========================================================
 
 With these rows handled, ``make mutants`` passes, and it runs in ``make ci``.

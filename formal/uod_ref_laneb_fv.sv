@@ -8,9 +8,9 @@ module uod_ref_laneb_fv (
     input logic         row_init_done,
     input logic         reg_ref_init_short,
     input logic [  3:0] reg_ref_init_k,
-    input logic [ 31:0] slot_ref_need,
+    input logic [ 31:0] ref_refresh_need,
     input logic [ 31:0] mit_pending,
-    input logic [447:0] group_ptr,
+    input logic [447:0] ref_group_pointer_flat,
     input logic         mit_lb_req,
     input logic [  2:0] mit_lb_op,
     input logic [  4:0] mit_lb_bank,
@@ -23,8 +23,8 @@ module uod_ref_laneb_fv (
 );
 
   wire        ref_init_done;
-  wire        lb_ref_gnt;
-  wire [ 4:0] lb_ref_gnt_bank;
+  wire        ref_lb_refresh_gnt;
+  wire [ 4:0] ref_lb_refresh_gnt_bank;
   wire        ref_lb_mit_gnt;
   wire        ref_lb_ecs_gnt;
   wire        arr_b_valid;
@@ -34,33 +34,33 @@ module uod_ref_laneb_fv (
   wire        ref_lb_reset;
 
   uod_ref_laneb dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .row_init_done     (row_init_done),
-      .reg_ref_init_short(reg_ref_init_short),
-      .reg_ref_init_k    (reg_ref_init_k),
-      .ref_init_done     (ref_init_done),
-      .slot_ref_need     (slot_ref_need),
-      .mit_pending       (mit_pending),
-      .group_ptr         (group_ptr),
-      .lb_ref_gnt        (lb_ref_gnt),
-      .lb_ref_gnt_bank   (lb_ref_gnt_bank),
-      .mit_lb_req        (mit_lb_req),
-      .mit_lb_op         (mit_lb_op),
-      .mit_lb_bank       (mit_lb_bank),
-      .mit_lb_prow       (mit_lb_prow),
-      .mit_lb_reset      (mit_lb_reset),
-      .ref_lb_mit_gnt    (ref_lb_mit_gnt),
-      .ecs_lb_req        (ecs_lb_req),
-      .ecs_lb_op         (ecs_lb_op),
-      .ecs_lb_bank       (ecs_lb_bank),
-      .ecs_lb_prow       (ecs_lb_prow),
-      .ref_lb_ecs_gnt    (ref_lb_ecs_gnt),
-      .arr_b_valid       (arr_b_valid),
-      .arr_b_op          (arr_b_op),
-      .arr_b_bank        (arr_b_bank),
-      .arr_b_prow        (arr_b_prow),
-      .ref_lb_reset      (ref_lb_reset)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .row_init_done          (row_init_done),
+      .reg_ref_init_short     (reg_ref_init_short),
+      .reg_ref_init_k         (reg_ref_init_k),
+      .ref_init_done          (ref_init_done),
+      .ref_refresh_need       (ref_refresh_need),
+      .mit_pending            (mit_pending),
+      .ref_group_pointer_flat (ref_group_pointer_flat),
+      .ref_lb_refresh_gnt     (ref_lb_refresh_gnt),
+      .ref_lb_refresh_gnt_bank(ref_lb_refresh_gnt_bank),
+      .mit_lb_req             (mit_lb_req),
+      .mit_lb_op              (mit_lb_op),
+      .mit_lb_bank            (mit_lb_bank),
+      .mit_lb_prow            (mit_lb_prow),
+      .mit_lb_reset           (mit_lb_reset),
+      .ref_lb_mit_gnt         (ref_lb_mit_gnt),
+      .ecs_lb_req             (ecs_lb_req),
+      .ecs_lb_op              (ecs_lb_op),
+      .ecs_lb_bank            (ecs_lb_bank),
+      .ecs_lb_prow            (ecs_lb_prow),
+      .ref_lb_ecs_gnt         (ref_lb_ecs_gnt),
+      .arr_b_valid            (arr_b_valid),
+      .arr_b_op               (arr_b_op),
+      .arr_b_bank             (arr_b_bank),
+      .arr_b_prow             (arr_b_prow),
+      .ref_lb_reset           (ref_lb_reset)
   );
 
   // ==========================================================================
@@ -126,7 +126,7 @@ module uod_ref_laneb_fv (
   // Properties
   // ==========================================================================
 
-  wire [2:0] grants = {dut.engine_gnt, ref_lb_mit_gnt, ref_lb_ecs_gnt};
+  wire [2:0] grants = {dut.ref_engine_gnt, ref_lb_mit_gnt, ref_lb_ecs_gnt};
 
   always @(posedge clk) begin
     if (rst_n) begin

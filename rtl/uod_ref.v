@@ -67,45 +67,45 @@ module uod_ref (
     output wire [13:0] ref_sel_ptr
 );
 
-  wire [ 31:0] credit_at_min;
-  wire [447:0] group_ptr;
-  wire [ 31:0] slot_ref_need;
-  wire         lb_ref_gnt;
-  wire [  4:0] lb_ref_gnt_bank;
+  wire [ 31:0] ref_credit_at_min;
+  wire [447:0] ref_group_pointer_flat;
+  wire [ 31:0] ref_refresh_need;
+  wire         ref_lb_refresh_gnt;
+  wire [  4:0] ref_lb_refresh_gnt_bank;
 
   // ==========================================================================
   // Slots and admission
   // ==========================================================================
 
   uod_ref_slot u_slot (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cmd_slot_valid_p2(cmd_slot_valid_p2),
-      .cmd_slot_op_p2   (cmd_slot_op_p2),
-      .cmd_slot_bank_p2 (cmd_slot_bank_p2),
-      .reg_t_rfcab      (reg_t_rfcab),
-      .reg_t_rfcsb      (reg_t_rfcsb),
-      .reg_t_rfm        (reg_t_rfm),
-      .reg_t_ecsm       (reg_t_ecsm),
-      .credit_at_min    (credit_at_min),
-      .slot_ref_need    (slot_ref_need),
-      .lb_ref_gnt       (lb_ref_gnt),
-      .lb_ref_gnt_bank  (lb_ref_gnt_bank),
-      .mit_pending      (mit_pending),
-      .mit_proact       (mit_proact),
-      .mit_any          (mit_any),
-      .mit_step_busy    (mit_step_busy),
-      .ref_mit_go       (ref_mit_go),
-      .ref_mit_go_bank  (ref_mit_go_bank),
-      .ref_mit_go_kind  (ref_mit_go_kind),
-      .ecs_want         (ecs_want),
-      .ecs_bank         (ecs_bank),
-      .ecs_busy         (ecs_busy),
-      .ecs_done         (ecs_done),
-      .ref_ecs_go       (ref_ecs_go),
-      .ref_ecs_go_manual(ref_ecs_go_manual),
-      .ref_ecs_go_budget(ref_ecs_go_budget),
-      .ref_busy         (ref_busy)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cmd_slot_valid_p2      (cmd_slot_valid_p2),
+      .cmd_slot_op_p2         (cmd_slot_op_p2),
+      .cmd_slot_bank_p2       (cmd_slot_bank_p2),
+      .reg_t_rfcab            (reg_t_rfcab),
+      .reg_t_rfcsb            (reg_t_rfcsb),
+      .reg_t_rfm              (reg_t_rfm),
+      .reg_t_ecsm             (reg_t_ecsm),
+      .ref_credit_at_min      (ref_credit_at_min),
+      .ref_refresh_need       (ref_refresh_need),
+      .ref_lb_refresh_gnt     (ref_lb_refresh_gnt),
+      .ref_lb_refresh_gnt_bank(ref_lb_refresh_gnt_bank),
+      .mit_pending            (mit_pending),
+      .mit_proact             (mit_proact),
+      .mit_any                (mit_any),
+      .mit_step_busy          (mit_step_busy),
+      .ref_mit_go             (ref_mit_go),
+      .ref_mit_go_bank        (ref_mit_go_bank),
+      .ref_mit_go_kind        (ref_mit_go_kind),
+      .ecs_want               (ecs_want),
+      .ecs_bank               (ecs_bank),
+      .ecs_busy               (ecs_busy),
+      .ecs_done               (ecs_done),
+      .ref_ecs_go             (ref_ecs_go),
+      .ref_ecs_go_manual      (ref_ecs_go_manual),
+      .ref_ecs_go_budget      (ref_ecs_go_budget),
+      .ref_busy               (ref_busy)
   );
 
   // ==========================================================================
@@ -113,19 +113,19 @@ module uod_ref (
   // ==========================================================================
 
   uod_ref_credit u_credit (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .timer_en          (ref_init_done),
-      .reg_t_refi        (reg_t_refi),
-      .ref_exec_valid    (lb_ref_gnt),
-      .ref_exec_bank     (lb_ref_gnt_bank),
-      .credit_at_min     (credit_at_min),
-      .group_ptr         (group_ptr),
-      .ref_ref_viol_valid(ref_ref_viol_valid),
-      .ref_ref_viol_bank (ref_ref_viol_bank),
-      .reg_ref_sel       (reg_ref_sel),
-      .ref_sel_credit    (ref_sel_credit),
-      .ref_sel_ptr       (ref_sel_ptr)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ref_timer_en           (ref_init_done),
+      .reg_t_refi             (reg_t_refi),
+      .ref_lb_refresh_gnt     (ref_lb_refresh_gnt),
+      .ref_lb_refresh_gnt_bank(ref_lb_refresh_gnt_bank),
+      .ref_credit_at_min      (ref_credit_at_min),
+      .ref_group_pointer_flat (ref_group_pointer_flat),
+      .ref_ref_viol_valid     (ref_ref_viol_valid),
+      .ref_ref_viol_bank      (ref_ref_viol_bank),
+      .reg_ref_sel            (reg_ref_sel),
+      .ref_sel_credit         (ref_sel_credit),
+      .ref_sel_ptr            (ref_sel_ptr)
   );
 
   // ==========================================================================
@@ -133,33 +133,33 @@ module uod_ref (
   // ==========================================================================
 
   uod_ref_laneb u_laneb (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .row_init_done     (row_init_done),
-      .reg_ref_init_short(reg_ref_init_short),
-      .reg_ref_init_k    (reg_ref_init_k),
-      .ref_init_done     (ref_init_done),
-      .slot_ref_need     (slot_ref_need),
-      .mit_pending       (mit_pending),
-      .group_ptr         (group_ptr),
-      .lb_ref_gnt        (lb_ref_gnt),
-      .lb_ref_gnt_bank   (lb_ref_gnt_bank),
-      .mit_lb_req        (mit_lb_req),
-      .mit_lb_op         (mit_lb_op),
-      .mit_lb_bank       (mit_lb_bank),
-      .mit_lb_prow       (mit_lb_prow),
-      .mit_lb_reset      (mit_lb_reset),
-      .ref_lb_mit_gnt    (ref_lb_mit_gnt),
-      .ecs_lb_req        (ecs_lb_req),
-      .ecs_lb_op         (ecs_lb_op),
-      .ecs_lb_bank       (ecs_lb_bank),
-      .ecs_lb_prow       (ecs_lb_prow),
-      .ref_lb_ecs_gnt    (ref_lb_ecs_gnt),
-      .arr_b_valid       (arr_b_valid),
-      .arr_b_op          (arr_b_op),
-      .arr_b_bank        (arr_b_bank),
-      .arr_b_prow        (arr_b_prow),
-      .ref_lb_reset      (ref_lb_reset)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .row_init_done          (row_init_done),
+      .reg_ref_init_short     (reg_ref_init_short),
+      .reg_ref_init_k         (reg_ref_init_k),
+      .ref_init_done          (ref_init_done),
+      .ref_refresh_need       (ref_refresh_need),
+      .mit_pending            (mit_pending),
+      .ref_group_pointer_flat (ref_group_pointer_flat),
+      .ref_lb_refresh_gnt     (ref_lb_refresh_gnt),
+      .ref_lb_refresh_gnt_bank(ref_lb_refresh_gnt_bank),
+      .mit_lb_req             (mit_lb_req),
+      .mit_lb_op              (mit_lb_op),
+      .mit_lb_bank            (mit_lb_bank),
+      .mit_lb_prow            (mit_lb_prow),
+      .mit_lb_reset           (mit_lb_reset),
+      .ref_lb_mit_gnt         (ref_lb_mit_gnt),
+      .ecs_lb_req             (ecs_lb_req),
+      .ecs_lb_op              (ecs_lb_op),
+      .ecs_lb_bank            (ecs_lb_bank),
+      .ecs_lb_prow            (ecs_lb_prow),
+      .ref_lb_ecs_gnt         (ref_lb_ecs_gnt),
+      .arr_b_valid            (arr_b_valid),
+      .arr_b_op               (arr_b_op),
+      .arr_b_bank             (arr_b_bank),
+      .arr_b_prow             (arr_b_prow),
+      .ref_lb_reset           (ref_lb_reset)
   );
 
 endmodule

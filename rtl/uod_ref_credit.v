@@ -7,16 +7,16 @@ module uod_ref_credit (
     input wire rst_n,
 
     // Interval timer
-    input wire        timer_en,
+    input wire        ref_timer_en,
     input wire [15:0] reg_t_refi,
 
     // Executed refresh job
-    input wire       ref_exec_valid,
-    input wire [4:0] ref_exec_bank,
+    input wire       ref_lb_refresh_gnt,
+    input wire [4:0] ref_lb_refresh_gnt_bank,
 
     // Per-bank state
-    output wire [ 31:0] credit_at_min,
-    output wire [447:0] group_ptr,
+    output wire [ 31:0] ref_credit_at_min,
+    output wire [447:0] ref_group_pointer_flat,
 
     // Overflow event
     output reg       ref_ref_viol_valid,
@@ -53,18 +53,18 @@ module uod_ref_credit (
   // Interval timer
   // ==========================================================================
 
-  reg  [15:0] refi_count;
-  wire        refi_tick;
+  reg  [15:0] ref_refi_count;
+  wire        ref_refi_tick;
 
-  assign refi_tick = timer_en & (refi_count >= (reg_t_refi - 16'd1));
+  assign ref_refi_tick = ref_timer_en & (ref_refi_count >= (reg_t_refi - 16'd1));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      refi_count <= 16'd0;
-    end else if (!timer_en || refi_tick) begin
-      refi_count <= 16'd0;
+      ref_refi_count <= 16'd0;
+    end else if (!ref_timer_en || ref_refi_tick) begin
+      ref_refi_count <= 16'd0;
     end else begin
-      refi_count <= refi_count + 16'd1;
+      ref_refi_count <= ref_refi_count + 16'd1;
     end
   end
 
@@ -72,39 +72,41 @@ module uod_ref_credit (
   // Per-bank credit and pointer
   // ==========================================================================
 
-  wire [UOD_NUM_BANKS-1:0] credit_over;
-  wire [UOD_NUM_BANKS*CREDIT_W-1:0] credit_flat;
+  wire [UOD_NUM_BANKS-1:0] ref_credit_over;
+  wire [UOD_NUM_BANKS*CREDIT_W-1:0] ref_credit_count_flat;
 
   genvar b;
   generate
     for (b = 0; b < UOD_NUM_BANKS; b = b + 1) begin : g_bank
-      reg  [   CREDIT_W-1:0] credit;
-      reg  [UOD_GROUP_W-1:0] pointer;
-      wire                   executed;
+      reg  [   CREDIT_W-1:0] ref_credit_count;
+      reg  [UOD_GROUP_W-1:0] ref_group_pointer;
+      wire                   ref_refresh_executed;
 
-      assign executed = ref_exec_valid & (ref_exec_bank == b);
-      assign credit_over[b] = refi_tick & ~executed & (credit == CREDIT_TOP);
-      assign credit_at_min[b] = (credit == CREDIT_BOTTOM);
-      assign credit_flat[b*CREDIT_W+:CREDIT_W] = credit;
-      assign group_ptr[b*UOD_GROUP_W+:UOD_GROUP_W] = pointer;
+      assign ref_refresh_executed = ref_lb_refresh_gnt & (ref_lb_refresh_gnt_bank == b);
+      assign ref_credit_over[b] = ref_refi_tick & ~ref_refresh_executed
+          & (ref_credit_count == CREDIT_TOP);
+      assign ref_credit_at_min[b] = (ref_credit_count == CREDIT_BOTTOM);
+      assign ref_credit_count_flat[b*CREDIT_W+:CREDIT_W] = ref_credit_count;
+      assign ref_group_pointer_flat[b*UOD_GROUP_W+:UOD_GROUP_W] = ref_group_pointer;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          credit <= {CREDIT_W{1'b0}};
-        end else if (refi_tick && !executed) begin
-          if (credit != CREDIT_TOP) begin
-            credit <= credit + 4'd1;
+          ref_credit_count <= {CREDIT_W{1'b0}};
+        end else if (ref_refi_tick && !ref_refresh_executed) begin
+          if (ref_credit_count != CREDIT_TOP) begin
+            ref_credit_count <= ref_credit_count + 4'd1;
           end
-        end else if (executed && !refi_tick) begin
-          credit <= credit - 4'd1;
+        end else if (ref_refresh_executed && !ref_refi_tick) begin
+          ref_credit_count <= ref_credit_count - 4'd1;
         end
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          pointer <= {UOD_GROUP_W{1'b0}};
-        end else if (executed) begin
-          pointer <= (pointer == LAST_GROUP) ? {UOD_GROUP_W{1'b0}} : pointer + 14'd1;
+          ref_group_pointer <= {UOD_GROUP_W{1'b0}};
+        end else if (ref_refresh_executed) begin
+          ref_group_pointer <= (ref_group_pointer == LAST_GROUP) ? {UOD_GROUP_W{1'b0}}
+              : ref_group_pointer + 14'd1;
         end
       end
     end
@@ -117,21 +119,21 @@ module uod_ref_credit (
   // All banks usually overflow on the same tick, so the events queue here and
   // leave one per cycle. Ticks are at least 200 cycles apart, so the queue
   // drains long before the next one.
-  reg  [UOD_NUM_BANKS-1:0] viol_pending;
-  wire [   UOD_BANK_W-1:0] viol_next_bank;
+  reg  [UOD_NUM_BANKS-1:0] ref_viol_pending;
+  wire [   UOD_BANK_W-1:0] ref_viol_next_bank;
 
-  assign viol_next_bank = lowest_bank(viol_pending);
+  assign ref_viol_next_bank = lowest_bank(ref_viol_pending);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      viol_pending       <= {UOD_NUM_BANKS{1'b0}};
+      ref_viol_pending   <= {UOD_NUM_BANKS{1'b0}};
       ref_ref_viol_valid <= 1'b0;
       ref_ref_viol_bank  <= {UOD_BANK_W{1'b0}};
     end else begin
-      viol_pending       <= (viol_pending & ~({{(UOD_NUM_BANKS-1){1'b0}}, 1'b1} << viol_next_bank))
-          | credit_over;
-      ref_ref_viol_valid <= |viol_pending;
-      ref_ref_viol_bank <= viol_next_bank;
+      ref_viol_pending   <= (ref_viol_pending
+          & ~({{(UOD_NUM_BANKS-1){1'b0}}, 1'b1} << ref_viol_next_bank)) | ref_credit_over;
+      ref_ref_viol_valid <= |ref_viol_pending;
+      ref_ref_viol_bank <= ref_viol_next_bank;
     end
   end
 
@@ -144,8 +146,8 @@ module uod_ref_credit (
       ref_sel_credit <= {CREDIT_W{1'b0}};
       ref_sel_ptr    <= {UOD_GROUP_W{1'b0}};
     end else begin
-      ref_sel_credit <= credit_flat[reg_ref_sel*CREDIT_W+:CREDIT_W];
-      ref_sel_ptr    <= group_ptr[reg_ref_sel*UOD_GROUP_W+:UOD_GROUP_W];
+      ref_sel_credit <= ref_credit_count_flat[reg_ref_sel*CREDIT_W+:CREDIT_W];
+      ref_sel_ptr    <= ref_group_pointer_flat[reg_ref_sel*UOD_GROUP_W+:UOD_GROUP_W];
     end
   end
 

@@ -13,11 +13,11 @@ module uod_ref_laneb (
     output reg        ref_init_done,
 
     // Refresh jobs
-    input  wire [ 31:0] slot_ref_need,
+    input  wire [ 31:0] ref_refresh_need,
     input  wire [ 31:0] mit_pending,
-    input  wire [447:0] group_ptr,
-    output wire         lb_ref_gnt,
-    output wire [  4:0] lb_ref_gnt_bank,
+    input  wire [447:0] ref_group_pointer_flat,
+    output wire         ref_lb_refresh_gnt,
+    output wire [  4:0] ref_lb_refresh_gnt_bank,
 
     // Mitigation requests
     input  wire        mit_lb_req,
@@ -52,7 +52,7 @@ module uod_ref_laneb (
   localparam integer DRAIN_W = 5;
   localparam [DRAIN_W-1:0] DRAIN_LEN = UOD_ARR_TREF[DRAIN_W-1:0];
   localparam [UOD_GROUP_W-1:0] SPARE_GROUP = UOD_SPARE_GROUP[UOD_GROUP_W-1:0];
-  localparam [UOD_GROUP_W-1:0] LAST_NORMAL = SPARE_GROUP - 14'd1;
+  localparam [UOD_GROUP_W-1:0] LAST_NORMAL_GROUP = SPARE_GROUP - 14'd1;
   localparam integer LAST_BANK_INDEX = UOD_NUM_BANKS - 1;
   localparam [UOD_BANK_W-1:0] LAST_BANK = LAST_BANK_INDEX[UOD_BANK_W-1:0];
 
@@ -63,9 +63,9 @@ module uod_ref_laneb (
   localparam [1:0] INIT_DONE = 2'd3;
 
   // Requesters, also the round-robin pointer values
-  localparam [1:0] RQ_ENGINE = 2'd0;
-  localparam [1:0] RQ_MIT = 2'd1;
-  localparam [1:0] RQ_ECS = 2'd2;
+  localparam [1:0] REQUESTER_ENGINE = 2'd0;
+  localparam [1:0] REQUESTER_MIT = 2'd1;
+  localparam [1:0] REQUESTER_ECS = 2'd2;
 
   function [UOD_BANK_W-1:0] lowest_bank;
     input [UOD_NUM_BANKS-1:0] vec;
@@ -82,17 +82,17 @@ module uod_ref_laneb (
   // Counter initialization sweep
   // ==========================================================================
 
-  reg  [            1:0] init_state;
-  reg  [ UOD_BANK_W-1:0] sweep_bank;
-  reg  [UOD_GROUP_W-1:0] sweep_group;
-  reg  [UOD_GROUP_W-1:0] sweep_last;
-  reg  [    DRAIN_W-1:0] drain_count;
-  wire                   sweeping;
-  wire                   engine_gnt;
-  wire [UOD_GROUP_W-1:0] short_last;
+  reg  [            1:0] ref_init_state;
+  reg  [ UOD_BANK_W-1:0] ref_sweep_bank;
+  reg  [UOD_GROUP_W-1:0] ref_sweep_group;
+  reg  [UOD_GROUP_W-1:0] ref_sweep_last_group;
+  reg  [    DRAIN_W-1:0] ref_drain_count;
+  wire                   ref_sweeping;
+  wire                   ref_engine_gnt;
+  wire [UOD_GROUP_W-1:0] ref_short_last_group;
 
-  assign sweeping = (init_state == INIT_SWEEP);
-  assign short_last = (reg_ref_init_k >= 4'd13) ? LAST_NORMAL
+  assign ref_sweeping = (ref_init_state == INIT_SWEEP);
+  assign ref_short_last_group = (reg_ref_init_k >= 4'd13) ? LAST_NORMAL_GROUP
       : ({{(UOD_GROUP_W - 1) {1'b0}}, 1'b1} << reg_ref_init_k) - 14'd1;
 
   // Groups run in the outer loop and banks in the inner one, so a bank sees
@@ -100,46 +100,46 @@ module uod_ref_laneb (
   // out the last REFCLR so that the first host ACT finds its bank ready.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_state    <= INIT_WAIT;
-      sweep_bank    <= {UOD_BANK_W{1'b0}};
-      sweep_group   <= {UOD_GROUP_W{1'b0}};
-      sweep_last    <= LAST_NORMAL;
-      drain_count   <= DRAIN_LEN;
-      ref_init_done <= 1'b0;
+      ref_init_state       <= INIT_WAIT;
+      ref_sweep_bank       <= {UOD_BANK_W{1'b0}};
+      ref_sweep_group      <= {UOD_GROUP_W{1'b0}};
+      ref_sweep_last_group <= LAST_NORMAL_GROUP;
+      ref_drain_count      <= DRAIN_LEN;
+      ref_init_done        <= 1'b0;
     end else begin
-      case (init_state)
+      case (ref_init_state)
         INIT_WAIT: begin
           if (row_init_done) begin
-            init_state  <= INIT_SWEEP;
-            sweep_bank  <= {UOD_BANK_W{1'b0}};
-            sweep_group <= {UOD_GROUP_W{1'b0}};
-            sweep_last  <= reg_ref_init_short ? short_last : LAST_NORMAL;
+            ref_init_state       <= INIT_SWEEP;
+            ref_sweep_bank       <= {UOD_BANK_W{1'b0}};
+            ref_sweep_group      <= {UOD_GROUP_W{1'b0}};
+            ref_sweep_last_group <= reg_ref_init_short ? ref_short_last_group : LAST_NORMAL_GROUP;
           end
         end
         INIT_SWEEP: begin
-          if (engine_gnt) begin
-            sweep_bank <= sweep_bank + 5'd1;
-            if (sweep_bank == LAST_BANK) begin
-              if (sweep_group == SPARE_GROUP) begin
-                init_state  <= INIT_DRAIN;
-                drain_count <= DRAIN_LEN;
-              end else if (sweep_group == sweep_last) begin
-                sweep_group <= SPARE_GROUP;
+          if (ref_engine_gnt) begin
+            ref_sweep_bank <= ref_sweep_bank + 5'd1;
+            if (ref_sweep_bank == LAST_BANK) begin
+              if (ref_sweep_group == SPARE_GROUP) begin
+                ref_init_state  <= INIT_DRAIN;
+                ref_drain_count <= DRAIN_LEN;
+              end else if (ref_sweep_group == ref_sweep_last_group) begin
+                ref_sweep_group <= SPARE_GROUP;
               end else begin
-                sweep_group <= sweep_group + 14'd1;
+                ref_sweep_group <= ref_sweep_group + 14'd1;
               end
             end
           end
         end
         INIT_DRAIN: begin
-          if (drain_count == {DRAIN_W{1'b0}}) begin
-            init_state    <= INIT_DONE;
-            ref_init_done <= 1'b1;
+          if (ref_drain_count == {DRAIN_W{1'b0}}) begin
+            ref_init_state <= INIT_DONE;
+            ref_init_done  <= 1'b1;
           end else begin
-            drain_count <= drain_count - 5'd1;
+            ref_drain_count <= ref_drain_count - 5'd1;
           end
         end
-        default: init_state <= INIT_DONE;
+        default: ref_init_state <= INIT_DONE;
       endcase
     end
   end
@@ -150,87 +150,89 @@ module uod_ref_laneb (
 
   // The engine holds one registered refresh request. Banks with pending
   // mitigation work go first so their steps can start early in the slot.
-  reg                      refresh_req;
-  reg  [   UOD_BANK_W-1:0] refresh_bank;
-  wire [UOD_NUM_BANKS-1:0] refresh_cand;
-  wire [UOD_NUM_BANKS-1:0] refresh_first;
-  wire                     refresh_load;
+  reg                      ref_refresh_req;
+  reg  [   UOD_BANK_W-1:0] ref_refresh_bank;
+  wire [UOD_NUM_BANKS-1:0] ref_refresh_candidate;
+  wire [UOD_NUM_BANKS-1:0] ref_refresh_first;
+  wire                     ref_refresh_load;
 
-  assign refresh_cand = slot_ref_need
-      & ~(({{(UOD_NUM_BANKS-1){1'b0}}, refresh_req}) << refresh_bank);
-  assign refresh_first = refresh_cand & mit_pending;
-  assign refresh_load = ~refresh_req | (engine_gnt & ~sweeping);
+  assign ref_refresh_candidate = ref_refresh_need
+      & ~(({{(UOD_NUM_BANKS-1){1'b0}}, ref_refresh_req}) << ref_refresh_bank);
+  assign ref_refresh_first = ref_refresh_candidate & mit_pending;
+  assign ref_refresh_load = ~ref_refresh_req | (ref_engine_gnt & ~ref_sweeping);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      refresh_req  <= 1'b0;
-      refresh_bank <= {UOD_BANK_W{1'b0}};
-    end else if (refresh_load) begin
-      refresh_req <= (init_state == INIT_DONE) & (|refresh_cand);
-      if (|refresh_cand) begin
-        refresh_bank <= (|refresh_first) ? lowest_bank(refresh_first) : lowest_bank(refresh_cand);
+      ref_refresh_req  <= 1'b0;
+      ref_refresh_bank <= {UOD_BANK_W{1'b0}};
+    end else if (ref_refresh_load) begin
+      ref_refresh_req <= (ref_init_state == INIT_DONE) & (|ref_refresh_candidate);
+      if (|ref_refresh_candidate) begin
+        ref_refresh_bank <= (|ref_refresh_first) ? lowest_bank(ref_refresh_first) :
+            lowest_bank(ref_refresh_candidate);
       end
     end
   end
 
-  wire                   engine_req;
-  wire [       OP_W-1:0] engine_op;
-  wire [ UOD_BANK_W-1:0] engine_bank;
-  wire [UOD_GROUP_W-1:0] engine_group;
+  wire                   ref_engine_req;
+  wire [       OP_W-1:0] ref_engine_op;
+  wire [ UOD_BANK_W-1:0] ref_engine_bank;
+  wire [UOD_GROUP_W-1:0] ref_engine_group;
 
-  assign engine_req = sweeping | refresh_req;
-  assign engine_op = sweeping ? UOD_AOP_REFCLR : UOD_AOP_REF;
-  assign engine_bank = sweeping ? sweep_bank : refresh_bank;
-  assign engine_group = sweeping ? sweep_group : group_ptr[refresh_bank*UOD_GROUP_W+:UOD_GROUP_W];
+  assign ref_engine_req = ref_sweeping | ref_refresh_req;
+  assign ref_engine_op = ref_sweeping ? UOD_AOP_REFCLR : UOD_AOP_REF;
+  assign ref_engine_bank = ref_sweeping ? ref_sweep_bank : ref_refresh_bank;
+  assign ref_engine_group = ref_sweeping ? ref_sweep_group
+      : ref_group_pointer_flat[ref_refresh_bank*UOD_GROUP_W+:UOD_GROUP_W];
 
-  assign lb_ref_gnt = engine_gnt & ~sweeping;
-  assign lb_ref_gnt_bank = refresh_bank;
+  assign ref_lb_refresh_gnt = ref_engine_gnt & ~ref_sweeping;
+  assign ref_lb_refresh_gnt_bank = ref_refresh_bank;
 
   // ==========================================================================
   // Round-robin arbiter
   // ==========================================================================
 
-  reg [1:0] last_gnt;
-  reg       gnt_engine;
-  reg       gnt_mit;
-  reg       gnt_ecs;
+  reg [1:0] ref_last_gnt;
+  reg       ref_arbiter_engine_gnt;
+  reg       ref_arbiter_mit_gnt;
+  reg       ref_arbiter_ecs_gnt;
 
   always @* begin
-    gnt_engine = 1'b0;
-    gnt_mit    = 1'b0;
-    gnt_ecs    = 1'b0;
-    case (last_gnt)
-      RQ_ENGINE: begin
-        if (mit_lb_req) gnt_mit = 1'b1;
-        else if (ecs_lb_req) gnt_ecs = 1'b1;
-        else if (engine_req) gnt_engine = 1'b1;
+    ref_arbiter_engine_gnt = 1'b0;
+    ref_arbiter_mit_gnt    = 1'b0;
+    ref_arbiter_ecs_gnt    = 1'b0;
+    case (ref_last_gnt)
+      REQUESTER_ENGINE: begin
+        if (mit_lb_req) ref_arbiter_mit_gnt = 1'b1;
+        else if (ecs_lb_req) ref_arbiter_ecs_gnt = 1'b1;
+        else if (ref_engine_req) ref_arbiter_engine_gnt = 1'b1;
       end
-      RQ_MIT: begin
-        if (ecs_lb_req) gnt_ecs = 1'b1;
-        else if (engine_req) gnt_engine = 1'b1;
-        else if (mit_lb_req) gnt_mit = 1'b1;
+      REQUESTER_MIT: begin
+        if (ecs_lb_req) ref_arbiter_ecs_gnt = 1'b1;
+        else if (ref_engine_req) ref_arbiter_engine_gnt = 1'b1;
+        else if (mit_lb_req) ref_arbiter_mit_gnt = 1'b1;
       end
       default: begin
-        if (engine_req) gnt_engine = 1'b1;
-        else if (mit_lb_req) gnt_mit = 1'b1;
-        else if (ecs_lb_req) gnt_ecs = 1'b1;
+        if (ref_engine_req) ref_arbiter_engine_gnt = 1'b1;
+        else if (mit_lb_req) ref_arbiter_mit_gnt = 1'b1;
+        else if (ecs_lb_req) ref_arbiter_ecs_gnt = 1'b1;
       end
     endcase
   end
 
-  assign engine_gnt     = gnt_engine;
-  assign ref_lb_mit_gnt = gnt_mit;
-  assign ref_lb_ecs_gnt = gnt_ecs;
+  assign ref_engine_gnt = ref_arbiter_engine_gnt;
+  assign ref_lb_mit_gnt = ref_arbiter_mit_gnt;
+  assign ref_lb_ecs_gnt = ref_arbiter_ecs_gnt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_gnt <= RQ_ECS;
-    end else if (gnt_engine) begin
-      last_gnt <= RQ_ENGINE;
-    end else if (gnt_mit) begin
-      last_gnt <= RQ_MIT;
-    end else if (gnt_ecs) begin
-      last_gnt <= RQ_ECS;
+      ref_last_gnt <= REQUESTER_ECS;
+    end else if (ref_arbiter_engine_gnt) begin
+      ref_last_gnt <= REQUESTER_ENGINE;
+    end else if (ref_arbiter_mit_gnt) begin
+      ref_last_gnt <= REQUESTER_MIT;
+    end else if (ref_arbiter_ecs_gnt) begin
+      ref_last_gnt <= REQUESTER_ECS;
     end
   end
 
@@ -246,20 +248,20 @@ module uod_ref_laneb (
       arr_b_prow   <= {UOD_PROW_W{1'b0}};
       ref_lb_reset <= 1'b0;
     end else begin
-      arr_b_valid  <= gnt_engine | gnt_mit | gnt_ecs;
-      ref_lb_reset <= gnt_mit & mit_lb_reset & (mit_lb_op == UOD_AOP_ACT);
-      if (gnt_mit) begin
+      arr_b_valid  <= ref_arbiter_engine_gnt | ref_arbiter_mit_gnt | ref_arbiter_ecs_gnt;
+      ref_lb_reset <= ref_arbiter_mit_gnt & mit_lb_reset & (mit_lb_op == UOD_AOP_ACT);
+      if (ref_arbiter_mit_gnt) begin
         arr_b_op   <= mit_lb_op;
         arr_b_bank <= mit_lb_bank;
         arr_b_prow <= mit_lb_prow;
-      end else if (gnt_ecs) begin
+      end else if (ref_arbiter_ecs_gnt) begin
         arr_b_op   <= ecs_lb_op;
         arr_b_bank <= ecs_lb_bank;
         arr_b_prow <= ecs_lb_prow;
       end else begin
-        arr_b_op   <= engine_op;
-        arr_b_bank <= engine_bank;
-        arr_b_prow <= {{(UOD_PROW_W - UOD_GROUP_W) {1'b0}}, engine_group};
+        arr_b_op   <= ref_engine_op;
+        arr_b_bank <= ref_engine_bank;
+        arr_b_prow <= {{(UOD_PROW_W - UOD_GROUP_W) {1'b0}}, ref_engine_group};
       end
     end
   end

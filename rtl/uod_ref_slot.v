@@ -18,10 +18,10 @@ module uod_ref_slot (
     input wire [11:0] reg_t_ecsm,
 
     // Refresh jobs
-    input  wire [31:0] credit_at_min,
-    output wire [31:0] slot_ref_need,
-    input  wire        lb_ref_gnt,
-    input  wire [ 4:0] lb_ref_gnt_bank,
+    input  wire [31:0] ref_credit_at_min,
+    output wire [31:0] ref_refresh_need,
+    input  wire        ref_lb_refresh_gnt,
+    input  wire [ 4:0] ref_lb_refresh_gnt_bank,
 
     // Mitigation steps
     input  wire [31:0] mit_pending,
@@ -87,12 +87,12 @@ module uod_ref_slot (
   // ==========================================================================
 
   localparam integer PHASE_W = 3;
-  localparam [PHASE_W-1:0] PH_IDLE = 3'd0;
-  localparam [PHASE_W-1:0] PH_REF = 3'd1;
-  localparam [PHASE_W-1:0] PH_HOLD = 3'd2;
-  localparam [PHASE_W-1:0] PH_MAINT = 3'd3;
-  localparam [PHASE_W-1:0] PH_GO = 3'd4;
-  localparam [PHASE_W-1:0] PH_RUN = 3'd5;
+  localparam [PHASE_W-1:0] PHASE_IDLE = 3'd0;
+  localparam [PHASE_W-1:0] PHASE_REF = 3'd1;
+  localparam [PHASE_W-1:0] PHASE_HOLD = 3'd2;
+  localparam [PHASE_W-1:0] PHASE_MAINTENANCE = 3'd3;
+  localparam [PHASE_W-1:0] PHASE_GO = 3'd4;
+  localparam [PHASE_W-1:0] PHASE_RUN = 3'd5;
 
   function [UOD_BANK_W-1:0] lowest_bank;
     input [UOD_NUM_BANKS-1:0] vec;
@@ -120,31 +120,32 @@ module uod_ref_slot (
   // Slot decode
   // ==========================================================================
 
-  reg  [UOD_NUM_BANKS-1:0] slot_cover;
-  reg  [       LEFT_W-1:0] slot_len;
-  wire                     slot_refresh;
+  reg  [UOD_NUM_BANKS-1:0] ref_slot_cover_p2;
+  reg  [       LEFT_W-1:0] ref_slot_length_p2;
+  wire                     ref_slot_refresh_p2;
 
-  assign slot_refresh = (cmd_slot_op_p2 == UOD_SLOT_REFAB) | (cmd_slot_op_p2 == UOD_SLOT_REFSB);
+  assign ref_slot_refresh_p2 = (cmd_slot_op_p2 == UOD_SLOT_REFAB)
+      | (cmd_slot_op_p2 == UOD_SLOT_REFSB);
 
-  always @* begin : p_cover
+  always @* begin : p_slot_cover
     integer k;
-    slot_cover = {UOD_NUM_BANKS{1'b0}};
+    ref_slot_cover_p2 = {UOD_NUM_BANKS{1'b0}};
     for (k = 0; k < UOD_NUM_BANKS; k = k + 1) begin
       case (cmd_slot_op_p2)
-        UOD_SLOT_REFSB: slot_cover[k] = k[UOD_BA_W-1:0] == cmd_slot_bank_p2[UOD_BA_W-1:0];
-        UOD_SLOT_RFM:   slot_cover[k] = k[UOD_BANK_W-1:0] == cmd_slot_bank_p2;
-        default:        slot_cover[k] = 1'b1;
+        UOD_SLOT_REFSB: ref_slot_cover_p2[k] = k[UOD_BA_W-1:0] == cmd_slot_bank_p2[UOD_BA_W-1:0];
+        UOD_SLOT_RFM:   ref_slot_cover_p2[k] = k[UOD_BANK_W-1:0] == cmd_slot_bank_p2;
+        default:        ref_slot_cover_p2[k] = 1'b1;
       endcase
     end
-    if (!cmd_slot_valid_p2) slot_cover = {UOD_NUM_BANKS{1'b0}};
+    if (!cmd_slot_valid_p2) ref_slot_cover_p2 = {UOD_NUM_BANKS{1'b0}};
   end
 
   always @* begin
     case (cmd_slot_op_p2)
-      UOD_SLOT_REFAB: slot_len = reg_t_rfcab;
-      UOD_SLOT_REFSB: slot_len = reg_t_rfcsb;
-      UOD_SLOT_RFM:   slot_len = reg_t_rfm;
-      default:        slot_len = reg_t_ecsm;
+      UOD_SLOT_REFAB: ref_slot_length_p2 = reg_t_rfcab;
+      UOD_SLOT_REFSB: ref_slot_length_p2 = reg_t_rfcsb;
+      UOD_SLOT_RFM:   ref_slot_length_p2 = reg_t_rfm;
+      default:        ref_slot_length_p2 = reg_t_ecsm;
     endcase
   end
 
@@ -155,33 +156,33 @@ module uod_ref_slot (
   // The thresholds are registered from the current job count plus the job
   // admitted in this cycle. A job that ends still counts for one cycle, which
   // only makes the next decision more cautious.
-  wire [UOD_NUM_BANKS-1:0] step_active;
-  wire [UOD_NUM_BANKS-1:0] job_active;
-  reg                      ecs_job;
-  wire                     admit_step;
-  wire                     admit_ecs;
-  reg  [       LEFT_W-1:0] step_threshold;
-  reg  [       LEFT_W-1:0] ecs_threshold;
-  reg  [       LEFT_W-1:0] ecs_offset;
-  wire [      COUNT_W-1:0] step_count;
-  wire [       LEFT_W-1:0] step_count_w;
-  wire                     ecs_count;
+  wire [UOD_NUM_BANKS-1:0] ref_step_active;
+  wire [UOD_NUM_BANKS-1:0] ref_job_active;
+  reg                      ref_ecs_job;
+  wire                     ref_admit_step;
+  wire                     ref_admit_ecs;
+  reg  [       LEFT_W-1:0] ref_step_threshold;
+  reg  [       LEFT_W-1:0] ref_ecs_threshold;
+  reg  [       LEFT_W-1:0] ref_ecs_offset;
+  wire [      COUNT_W-1:0] ref_step_count;
+  wire [       LEFT_W-1:0] ref_step_count_wide;
+  wire                     ref_ecs_count;
 
-  assign step_count = popcount(step_active) + {{(COUNT_W - 1) {1'b0}}, admit_step};
-  assign step_count_w = {{(LEFT_W - COUNT_W) {1'b0}}, step_count};
-  assign ecs_count = ecs_job | admit_ecs;
+  assign ref_step_count = popcount(ref_step_active) + {{(COUNT_W - 1) {1'b0}}, ref_admit_step};
+  assign ref_step_count_wide = {{(LEFT_W - COUNT_W) {1'b0}}, ref_step_count};
+  assign ref_ecs_count = ref_ecs_job | ref_admit_ecs;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_threshold <= STEP_BASE[LEFT_W-1:0];
-      ecs_threshold  <= ECS_BASE[LEFT_W-1:0] + ECS_MIN_BUDGET[LEFT_W-1:0];
-      ecs_offset     <= ECS_BASE[LEFT_W-1:0];
+      ref_step_threshold <= STEP_BASE[LEFT_W-1:0];
+      ref_ecs_threshold  <= ECS_BASE[LEFT_W-1:0] + ECS_MIN_BUDGET[LEFT_W-1:0];
+      ref_ecs_offset     <= ECS_BASE[LEFT_W-1:0];
     end else begin
-      step_threshold <= STEP_BASE[LEFT_W-1:0] + step_count_w * STEP_DELAY[LEFT_W-1:0]
-          + (ecs_count ? ECS_DELAY[LEFT_W-1:0] : {LEFT_W{1'b0}});
-      ecs_threshold  <= ECS_BASE[LEFT_W-1:0] + ECS_MIN_BUDGET[LEFT_W-1:0]
-          + step_count_w * STEP_DELAY[LEFT_W-1:0];
-      ecs_offset <= ECS_BASE[LEFT_W-1:0] + step_count_w * STEP_DELAY[LEFT_W-1:0];
+      ref_step_threshold <= STEP_BASE[LEFT_W-1:0] + ref_step_count_wide * STEP_DELAY[LEFT_W-1:0]
+          + (ref_ecs_count ? ECS_DELAY[LEFT_W-1:0] : {LEFT_W{1'b0}});
+      ref_ecs_threshold  <= ECS_BASE[LEFT_W-1:0] + ECS_MIN_BUDGET[LEFT_W-1:0]
+          + ref_step_count_wide * STEP_DELAY[LEFT_W-1:0];
+      ref_ecs_offset <= ECS_BASE[LEFT_W-1:0] + ref_step_count_wide * STEP_DELAY[LEFT_W-1:0];
     end
   end
 
@@ -192,28 +193,28 @@ module uod_ref_slot (
   // The job choice works from registered copies to keep the unit's inputs off
   // the admission path. The ECS job stays marked one cycle past ecs_done so
   // that a new chunk is never chosen from the bank of the last one.
-  reg [UOD_NUM_BANKS-1:0] pending_q;
-  reg [UOD_NUM_BANKS-1:0] proact_q;
-  reg [UOD_NUM_BANKS-1:0] any_q;
-  reg                     ecs_want_q;
-  reg [   UOD_BANK_W-1:0] ecs_bank_q;
-  reg                     ecs_done_q;
+  reg [UOD_NUM_BANKS-1:0] ref_mit_pending_q;
+  reg [UOD_NUM_BANKS-1:0] ref_mit_proact_q;
+  reg [UOD_NUM_BANKS-1:0] ref_mit_any_q;
+  reg                     ref_ecs_want_q;
+  reg [   UOD_BANK_W-1:0] ref_ecs_bank_q;
+  reg                     ref_ecs_done_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q  <= {UOD_NUM_BANKS{1'b0}};
-      proact_q   <= {UOD_NUM_BANKS{1'b0}};
-      any_q      <= {UOD_NUM_BANKS{1'b0}};
-      ecs_want_q <= 1'b0;
-      ecs_bank_q <= {UOD_BANK_W{1'b0}};
-      ecs_done_q <= 1'b0;
+      ref_mit_pending_q <= {UOD_NUM_BANKS{1'b0}};
+      ref_mit_proact_q  <= {UOD_NUM_BANKS{1'b0}};
+      ref_mit_any_q     <= {UOD_NUM_BANKS{1'b0}};
+      ref_ecs_want_q    <= 1'b0;
+      ref_ecs_bank_q    <= {UOD_BANK_W{1'b0}};
+      ref_ecs_done_q    <= 1'b0;
     end else begin
-      pending_q  <= mit_pending;
-      proact_q   <= mit_proact;
-      any_q      <= mit_any;
-      ecs_want_q <= ecs_want;
-      ecs_bank_q <= ecs_bank;
-      ecs_done_q <= ecs_done;
+      ref_mit_pending_q <= mit_pending;
+      ref_mit_proact_q  <= mit_proact;
+      ref_mit_any_q     <= mit_any;
+      ref_ecs_want_q    <= ecs_want;
+      ref_ecs_bank_q    <= ecs_bank;
+      ref_ecs_done_q    <= ecs_done;
     end
   end
 
@@ -221,112 +222,116 @@ module uod_ref_slot (
   // Per-bank slot state
   // ==========================================================================
 
-  reg  [                     1:0] share_count;
-  wire                            share_ecs_turn;
-  wire [       UOD_NUM_BANKS-1:0] bank_maint;
-  wire [       UOD_NUM_BANKS-1:0] step_want;
-  wire [       UOD_NUM_BANKS-1:0] step_fits;
-  wire [       UOD_NUM_BANKS-1:0] ecs_pick;
-  wire [       UOD_NUM_BANKS-1:0] ecs_contend;
-  wire [       UOD_NUM_BANKS-1:0] slack_ok_step;
-  wire [       UOD_NUM_BANKS-1:0] slack_ok_ecs;
-  wire [     UOD_NUM_BANKS*2-1:0] step_kind_flat;
-  wire [UOD_NUM_BANKS*LEFT_W-1:0] left_flat;
-  wire [     UOD_NUM_BANKS*2-1:0] kind_flat;
-  wire [          UOD_BANK_W-1:0] admit_bank;
-  wire [       UOD_NUM_BANKS-1:0] busy_next;
+  reg  [                     1:0] ref_share_count;
+  wire                            ref_share_ecs_turn;
+  wire [       UOD_NUM_BANKS-1:0] ref_bank_maintenance;
+  wire [       UOD_NUM_BANKS-1:0] ref_step_want;
+  wire [       UOD_NUM_BANKS-1:0] ref_step_fits;
+  wire [       UOD_NUM_BANKS-1:0] ref_ecs_pick;
+  wire [       UOD_NUM_BANKS-1:0] ref_ecs_contend;
+  wire [       UOD_NUM_BANKS-1:0] ref_step_slack_ok;
+  wire [       UOD_NUM_BANKS-1:0] ref_ecs_slack_ok;
+  wire [     UOD_NUM_BANKS*2-1:0] ref_step_kind_flat;
+  wire [UOD_NUM_BANKS*LEFT_W-1:0] ref_slot_left_flat;
+  wire [     UOD_NUM_BANKS*2-1:0] ref_slot_kind_flat;
+  wire [          UOD_BANK_W-1:0] ref_admit_bank;
+  wire [       UOD_NUM_BANKS-1:0] ref_busy_next;
 
-  assign share_ecs_turn = (share_count == 2'd3);
+  assign ref_share_ecs_turn = (ref_share_count == 2'd3);
 
   genvar b;
   generate
     for (b = 0; b < UOD_NUM_BANKS; b = b + 1) begin : g_bank
-      reg  [ LEFT_W-1:0] left;
-      reg  [PHASE_W-1:0] phase;
-      reg  [        1:0] kind;
-      reg  [ HOLD_W-1:0] hold;
-      reg                job_ecs;
-      reg                ecs_used;
-      reg  [ LEFT_W-1:0] slack;
-      wire               start;
-      wire               here;
-      wire               is_ecs_bank;
-      wire               ecs_free;
-      wire               refresh_kind;
-      wire               job_end;
+      reg  [ LEFT_W-1:0] ref_slot_left;
+      reg  [PHASE_W-1:0] ref_slot_phase;
+      reg  [        1:0] ref_slot_kind;
+      reg  [ HOLD_W-1:0] ref_hold_count;
+      reg                ref_job_is_ecs;
+      reg                ref_ecs_used;
+      reg  [ LEFT_W-1:0] ref_job_slack;
+      wire               ref_slot_start;
+      wire               ref_admit_here;
+      wire               ref_is_ecs_bank;
+      wire               ref_ecs_free;
+      wire               ref_refresh_kind;
+      wire               ref_job_end;
 
-      assign start = slot_cover[b];
-      assign here = (admit_step | admit_ecs) & (admit_bank == b);
-      assign is_ecs_bank = (ecs_bank_q == b);
-      assign refresh_kind = (kind == UOD_SLOT_REFAB) | (kind == UOD_SLOT_REFSB);
-      assign ecs_free = is_ecs_bank & ~ecs_used & ~pending_q[b];
-      assign job_end = job_ecs ? ecs_done : ~mit_step_busy[b];
+      assign ref_slot_start = ref_slot_cover_p2[b];
+      assign ref_admit_here = (ref_admit_step | ref_admit_ecs) & (ref_admit_bank == b);
+      assign ref_is_ecs_bank = (ref_ecs_bank_q == b);
+      assign ref_refresh_kind = (ref_slot_kind == UOD_SLOT_REFAB)
+          | (ref_slot_kind == UOD_SLOT_REFSB);
+      assign ref_ecs_free = ref_is_ecs_bank & ~ref_ecs_used & ~ref_mit_pending_q[b];
+      assign ref_job_end = ref_job_is_ecs ? ecs_done : ~mit_step_busy[b];
 
       // Job choice
-      assign ecs_contend[b] = refresh_kind & ecs_free & ecs_want_q & proact_q[b];
-      assign ecs_pick[b] = (refresh_kind & ecs_free & ecs_want_q & (~proact_q[b] | share_ecs_turn))
-          | ((kind == UOD_SLOT_ECSM) & ecs_free);
-      assign step_want[b] = (kind == UOD_SLOT_RFM) ? any_q[b]
-          : (kind == UOD_SLOT_ECSM) ? (is_ecs_bank & pending_q[b])
-          : (pending_q[b] | (proact_q[b] & ~ecs_pick[b]));
-      assign step_kind_flat[b*2+:2] = (kind == UOD_SLOT_RFM) ? UOD_MJOB_RFM
-          : pending_q[b] ? UOD_MJOB_PENDING : UOD_MJOB_PROACT;
+      assign ref_ecs_contend[b] = ref_refresh_kind & ref_ecs_free & ref_ecs_want_q
+          & ref_mit_proact_q[b];
+      assign ref_ecs_pick[b] = (ref_refresh_kind & ref_ecs_free & ref_ecs_want_q
+          & (~ref_mit_proact_q[b] | ref_share_ecs_turn))
+          | ((ref_slot_kind == UOD_SLOT_ECSM) & ref_ecs_free);
+      assign ref_step_want[b] = (ref_slot_kind == UOD_SLOT_RFM) ? ref_mit_any_q[b]
+          : (ref_slot_kind == UOD_SLOT_ECSM) ? (ref_is_ecs_bank & ref_mit_pending_q[b])
+          : (ref_mit_pending_q[b] | (ref_mit_proact_q[b] & ~ref_ecs_pick[b]));
+      assign ref_step_kind_flat[b*2+:2] = (ref_slot_kind == UOD_SLOT_RFM) ? UOD_MJOB_RFM
+          : ref_mit_pending_q[b] ? UOD_MJOB_PENDING : UOD_MJOB_PROACT;
 
-      assign bank_maint[b] = (phase == PH_MAINT);
-      assign step_fits[b] = (left >= step_threshold);
-      assign slot_ref_need[b] = (phase == PH_REF);
-      assign job_active[b] = (phase == PH_GO) | (phase == PH_RUN);
-      assign step_active[b] = job_active[b] & ~job_ecs;
-      assign slack_ok_step[b] = ~job_active[b] | (slack >= STEP_DELAY[LEFT_W-1:0]);
-      assign slack_ok_ecs[b] = ~job_active[b] | (slack >= ECS_DELAY[LEFT_W-1:0]);
-      assign left_flat[b*LEFT_W+:LEFT_W] = left;
-      assign kind_flat[b*2+:2] = kind;
-      assign busy_next[b] = start | (left > 12'd3);
+      assign ref_bank_maintenance[b] = (ref_slot_phase == PHASE_MAINTENANCE);
+      assign ref_step_fits[b] = (ref_slot_left >= ref_step_threshold);
+      assign ref_refresh_need[b] = (ref_slot_phase == PHASE_REF);
+      assign ref_job_active[b] = (ref_slot_phase == PHASE_GO) | (ref_slot_phase == PHASE_RUN);
+      assign ref_step_active[b] = ref_job_active[b] & ~ref_job_is_ecs;
+      assign ref_step_slack_ok[b] = ~ref_job_active[b] | (ref_job_slack >= STEP_DELAY[LEFT_W-1:0]);
+      assign ref_ecs_slack_ok[b] = ~ref_job_active[b] | (ref_job_slack >= ECS_DELAY[LEFT_W-1:0]);
+      assign ref_slot_left_flat[b*LEFT_W+:LEFT_W] = ref_slot_left;
+      assign ref_slot_kind_flat[b*2+:2] = ref_slot_kind;
+      assign ref_busy_next[b] = ref_slot_start | (ref_slot_left > 12'd3);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          left     <= {LEFT_W{1'b0}};
-          phase    <= PH_IDLE;
-          kind     <= UOD_SLOT_REFAB;
-          hold     <= {HOLD_W{1'b0}};
-          job_ecs  <= 1'b0;
-          ecs_used <= 1'b0;
-        end else if (start) begin
-          left     <= slot_len;
-          kind     <= cmd_slot_op_p2;
-          ecs_used <= 1'b0;
-          phase    <= (slot_refresh && !credit_at_min[b]) ? PH_REF : PH_MAINT;
-        end else if (left != {LEFT_W{1'b0}}) begin
-          left <= left - 12'd1;
+          ref_slot_left  <= {LEFT_W{1'b0}};
+          ref_slot_phase <= PHASE_IDLE;
+          ref_slot_kind  <= UOD_SLOT_REFAB;
+          ref_hold_count <= {HOLD_W{1'b0}};
+          ref_job_is_ecs <= 1'b0;
+          ref_ecs_used   <= 1'b0;
+        end else if (ref_slot_start) begin
+          ref_slot_left <= ref_slot_length_p2;
+          ref_slot_kind <= cmd_slot_op_p2;
+          ref_ecs_used <= 1'b0;
+          ref_slot_phase <= (ref_slot_refresh_p2 && !ref_credit_at_min[b]) ? PHASE_REF
+              : PHASE_MAINTENANCE;
+        end else if (ref_slot_left != {LEFT_W{1'b0}}) begin
+          ref_slot_left <= ref_slot_left - 12'd1;
 
           // One ECS job per ECSM slot: an admission in any bank closes ECS
           // for the whole slot, so an ECSM checks exactly one codeword.
-          if (admit_ecs && (kind == UOD_SLOT_ECSM)) ecs_used <= 1'b1;
+          if (ref_admit_ecs && (ref_slot_kind == UOD_SLOT_ECSM)) ref_ecs_used <= 1'b1;
 
-          if (left == 12'd1) begin
-            phase <= PH_IDLE;
+          if (ref_slot_left == 12'd1) begin
+            ref_slot_phase <= PHASE_IDLE;
           end else begin
-            case (phase)
-              PH_REF: begin
-                if (lb_ref_gnt && (lb_ref_gnt_bank == b)) begin
-                  phase <= PH_HOLD;
-                  hold  <= HOLD_LEN;
+            case (ref_slot_phase)
+              PHASE_REF: begin
+                if (ref_lb_refresh_gnt && (ref_lb_refresh_gnt_bank == b)) begin
+                  ref_slot_phase <= PHASE_HOLD;
+                  ref_hold_count <= HOLD_LEN;
                 end
               end
-              PH_HOLD: begin
-                if (hold == {HOLD_W{1'b0}}) phase <= PH_MAINT;
-                else hold <= hold - 5'd1;
+              PHASE_HOLD: begin
+                if (ref_hold_count == {HOLD_W{1'b0}}) ref_slot_phase <= PHASE_MAINTENANCE;
+                else ref_hold_count <= ref_hold_count - 5'd1;
               end
-              PH_MAINT: begin
-                if (here) begin
-                  phase   <= PH_GO;
-                  job_ecs <= admit_ecs;
-                  if (admit_ecs) ecs_used <= 1'b1;
+              PHASE_MAINTENANCE: begin
+                if (ref_admit_here) begin
+                  ref_slot_phase <= PHASE_GO;
+                  ref_job_is_ecs <= ref_admit_ecs;
+                  if (ref_admit_ecs) ref_ecs_used <= 1'b1;
                 end
               end
-              PH_GO:   phase <= PH_RUN;
-              PH_RUN:  if (job_end) phase <= PH_MAINT;
-              default: phase <= PH_IDLE;
+              PHASE_GO:  ref_slot_phase <= PHASE_RUN;
+              PHASE_RUN: if (ref_job_end) ref_slot_phase <= PHASE_MAINTENANCE;
+              default:   ref_slot_phase <= PHASE_IDLE;
             endcase
           end
         end
@@ -334,19 +339,22 @@ module uod_ref_slot (
 
       // Each admission elsewhere spends part of this job's slack. Both results
       // are formed ahead of the admission to keep the adders off its path.
-      wire [LEFT_W-1:0] slack_after_step;
-      wire [LEFT_W-1:0] slack_after_ecs;
+      wire [LEFT_W-1:0] ref_slack_after_step;
+      wire [LEFT_W-1:0] ref_slack_after_ecs;
 
-      assign slack_after_step = slack_ok_step[b] ? slack - STEP_DELAY[LEFT_W-1:0] : {LEFT_W{1'b0}};
-      assign slack_after_ecs  = slack_ok_ecs[b] ? slack - ECS_DELAY[LEFT_W-1:0] : {LEFT_W{1'b0}};
+      assign ref_slack_after_step = ref_step_slack_ok[b] ? ref_job_slack - STEP_DELAY[LEFT_W-1:0]
+          : {LEFT_W{1'b0}};
+      assign ref_slack_after_ecs = ref_ecs_slack_ok[b] ? ref_job_slack - ECS_DELAY[LEFT_W-1:0]
+          : {LEFT_W{1'b0}};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          slack <= {LEFT_W{1'b0}};
-        end else if (here) begin
-          slack <= admit_ecs ? ECS_RESERVE[LEFT_W-1:0] : left - step_threshold;
-        end else if ((admit_step || admit_ecs) && job_active[b]) begin
-          slack <= admit_ecs ? slack_after_ecs : slack_after_step;
+          ref_job_slack <= {LEFT_W{1'b0}};
+        end else if (ref_admit_here) begin
+          ref_job_slack <= ref_admit_ecs ? ECS_RESERVE[LEFT_W-1:0]
+              : ref_slot_left - ref_step_threshold;
+        end else if ((ref_admit_step || ref_admit_ecs) && ref_job_active[b]) begin
+          ref_job_slack <= ref_admit_ecs ? ref_slack_after_ecs : ref_slack_after_step;
         end
       end
     end
@@ -356,22 +364,23 @@ module uod_ref_slot (
   // Admission, one job per cycle
   // ==========================================================================
 
-  wire [UOD_NUM_BANKS-1:0] step_ready;
-  wire [       LEFT_W-1:0] ecs_left;
-  wire                     ecs_ready;
-  wire [       LEFT_W-1:0] ecs_budget;
-  wire [   UOD_BANK_W-1:0] step_bank;
+  wire [UOD_NUM_BANKS-1:0] ref_step_ready;
+  wire [       LEFT_W-1:0] ref_ecs_left;
+  wire                     ref_ecs_ready;
+  wire [       LEFT_W-1:0] ref_ecs_budget;
+  wire [   UOD_BANK_W-1:0] ref_step_bank;
 
-  assign step_ready = bank_maint & step_want & step_fits & {UOD_NUM_BANKS{&slack_ok_step}};
-  assign step_bank = lowest_bank(step_ready);
-  assign ecs_left = left_flat[ecs_bank_q*LEFT_W+:LEFT_W];
-  assign ecs_budget = ecs_left - ecs_offset;
-  assign ecs_ready = |(bank_maint & ecs_pick) & (ecs_left >= ecs_threshold) & (&slack_ok_ecs)
-      & ~ecs_job & ~ecs_busy;
+  assign ref_step_ready = ref_bank_maintenance & ref_step_want & ref_step_fits
+      & {UOD_NUM_BANKS{&ref_step_slack_ok}};
+  assign ref_step_bank = lowest_bank(ref_step_ready);
+  assign ref_ecs_left = ref_slot_left_flat[ref_ecs_bank_q*LEFT_W+:LEFT_W];
+  assign ref_ecs_budget = ref_ecs_left - ref_ecs_offset;
+  assign ref_ecs_ready = |(ref_bank_maintenance & ref_ecs_pick)
+      & (ref_ecs_left >= ref_ecs_threshold) & (&ref_ecs_slack_ok) & ~ref_ecs_job & ~ecs_busy;
 
-  assign admit_ecs = ecs_ready;
-  assign admit_step = ~ecs_ready & (|step_ready);
-  assign admit_bank = ecs_ready ? ecs_bank_q : step_bank;
+  assign ref_admit_ecs = ref_ecs_ready;
+  assign ref_admit_step = ~ref_ecs_ready & (|ref_step_ready);
+  assign ref_admit_bank = ref_ecs_ready ? ref_ecs_bank_q : ref_step_bank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -382,12 +391,12 @@ module uod_ref_slot (
       ref_ecs_go_manual <= 1'b0;
       ref_ecs_go_budget <= {LEFT_W{1'b0}};
     end else begin
-      ref_mit_go        <= admit_step;
-      ref_mit_go_bank   <= step_bank;
-      ref_mit_go_kind   <= step_kind_flat[step_bank*2+:2];
-      ref_ecs_go        <= admit_ecs;
-      ref_ecs_go_manual <= (kind_flat[ecs_bank_q*2+:2] == UOD_SLOT_ECSM);
-      ref_ecs_go_budget <= ecs_budget;
+      ref_mit_go        <= ref_admit_step;
+      ref_mit_go_bank   <= ref_step_bank;
+      ref_mit_go_kind   <= ref_step_kind_flat[ref_step_bank*2+:2];
+      ref_ecs_go        <= ref_admit_ecs;
+      ref_ecs_go_manual <= (ref_slot_kind_flat[ref_ecs_bank_q*2+:2] == UOD_SLOT_ECSM);
+      ref_ecs_go_budget <= ref_ecs_budget;
     end
   end
 
@@ -397,22 +406,23 @@ module uod_ref_slot (
 
   // Where ECS and a proactive step contend for the ECS bank, the step wins
   // three times and ECS the fourth.
-  wire contend_here;
+  wire ref_contend_here;
 
-  assign contend_here = |(ecs_contend & bank_maint);
+  assign ref_contend_here = |(ref_ecs_contend & ref_bank_maintenance);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ecs_job     <= 1'b0;
-      share_count <= 2'd0;
+      ref_ecs_job     <= 1'b0;
+      ref_share_count <= 2'd0;
     end else begin
-      if (admit_ecs) ecs_job <= 1'b1;
-      else if (ecs_done_q) ecs_job <= 1'b0;
+      if (ref_admit_ecs) ref_ecs_job <= 1'b1;
+      else if (ref_ecs_done_q) ref_ecs_job <= 1'b0;
 
-      if (contend_here && admit_ecs) begin
-        share_count <= 2'd0;
-      end else if (contend_here && admit_step && (step_bank == ecs_bank_q) && !share_ecs_turn) begin
-        share_count <= share_count + 2'd1;
+      if (ref_contend_here && ref_admit_ecs) begin
+        ref_share_count <= 2'd0;
+      end else if (ref_contend_here && ref_admit_step && (ref_step_bank == ref_ecs_bank_q)
+          && !ref_share_ecs_turn) begin
+        ref_share_count <= ref_share_count + 2'd1;
       end
     end
   end
@@ -423,7 +433,7 @@ module uod_ref_slot (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ref_busy <= {UOD_NUM_BANKS{1'b0}};
-    else ref_busy <= busy_next;
+    else ref_busy <= ref_busy_next;
   end
 
 endmodule

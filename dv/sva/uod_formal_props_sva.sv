@@ -176,7 +176,7 @@ endmodule
 module uod_ref_laneb_fv_sva (
     input logic clk,
     input logic rst_n,
-    input logic engine_gnt,
+    input logic ref_engine_gnt,
     input logic mit_lb_req,
     input logic ecs_lb_req,
     input logic ref_lb_mit_gnt,
@@ -201,7 +201,7 @@ module uod_ref_laneb_fv_sva (
   end
 
   logic [2:0] grants;
-  assign grants = {engine_gnt, ref_lb_mit_gnt, ref_lb_ecs_gnt};
+  assign grants = {ref_engine_gnt, ref_lb_mit_gnt, ref_lb_ecs_gnt};
 
   laneb_one_grant :
   assert property ((grants & (grants - 3'd1)) == 3'd0)
