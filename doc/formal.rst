@@ -12,7 +12,10 @@ clocked ``assert property`` of one expression. Yosys reads the RTL and the
 harness through ``read_slang``. ``make formal`` runs ``formal/run.sh``, which
 runs every ``.sby`` file of ``formal/`` into the build folder and fails unless
 every task of every job ends in PASS. An error, a time-out or an undecided
-result is a failure.
+result is a failure. The slot-window job ``formal/long/uod_ref_window.sby``
+runs far longer than ``make formal`` allows, so ``formal/run.sh`` does not
+run it. It is run by hand with ``sby -f uod_ref_window.sby TASK`` in
+``formal/long`` (section 3.6).
 
 Every job has a prove task and a cover task. The cover task must reach the
 cover points of the harness, which show that the checked case (a forwarded
@@ -58,7 +61,9 @@ ecs_pos_step                ``uod_ecs``         smtbmc bitwuzla       40 (bounde
 The forwarding proof is a k-induction that closed within its depth of 12
 cycles, and the PDR proofs take no depth. Properties of one unit are proved
 in one job and share its time. All five jobs, with their cover tasks, took
-61 seconds in ``make formal``.
+61 seconds in ``make formal``. The slot-window property is not in the table,
+because its job is not part of ``make formal`` and has no proof. Its runs
+are given in section 3.6.
 
 3 Properties
 ============
@@ -143,29 +148,108 @@ reaches a row end and a second job, as the cover task shows. k-induction
 fails on unreachable states of the job state machine, and PDR had not
 finished after 6 minutes.
 
+3.6 Slot window
+---------------
+
+Lane B addresses a bank only inside the window of the last slot that covered
+it (``laneb_op_in_window``). For a slot on the dispatch bus in cycle t with
+length L, the window runs from t+2 to t+L+1. REFCLR operations of the counter
+sweep are exempt, because no slot is open during the sweep. The harness
+``uod_ref_window_fv`` holds ``uod_ref_slot`` and ``uod_ref_laneb`` with all
+32 banks and keeps its own window per bank, as the bound checker does.
+
+Slot commands, their opcode and bank are free. A slot is sent only after
+``ref_init_done`` and never to a bank that was busy or covered in the
+previous cycle, which is what ``cmd_no_busy_dispatch`` proves of the command
+front end. The four slot lengths are free, held constant, and at or above
+their floors in the timing include file. The refresh credit (the bank at -5),
+``mit_pending``, ``mit_proact``, ``mit_any``, ``ecs_want`` and the group
+pointers are free in every cycle.
+
+The mitigation and ECS units are replaced by requesters that keep the
+handshake and the requester contract of the refresh scheduler description
+(section 5.1), as listed below. Each time bound is looser than the contract
+by one or two cycles, so the models allow all that the contract allows,
+except where the last item says otherwise.
+
+* A mitigation step starts at its go, raises ``mit_step_busy`` of its bank
+  in the next cycle and ends by itself. It has at most one ACT or PRE ready
+  at a time and at most 10 in all. Ready operations are presented one at a
+  time on ``mit_lb_*``, held with their fields until the grant, and a request
+  is presented whenever a step has one ready. Cycles with an operation ready
+  and not granted are waits. The last grant comes no later than 96 cycles
+  after the go and ``mit_step_busy`` falls no later than 104 cycles after
+  it, both not counting waits, where the contract gives 95 and 102.
+* An ECS chunk starts at its go in the bank that ``ecs_bank`` shows, keeps
+  ``ecs_busy`` high until ``ecs_done`` and presents at most 2 operations in
+  the same way. ``ecs_done`` comes no later than ``ref_ecs_go_budget`` + 1
+  cycles after the go, not counting waits.
+* ``ecs_bank`` holds from each ``ecs_done`` until the next go, as the
+  contract requires, and also from reset until the first go, which the
+  contract does not require.
+
+The sizes were reduced as follows. The RTL has no parameter for the number
+of banks, so all 32 banks remain. The counter sweep runs in its short test
+mode with k = 0, the shortest legal sweep, which takes 86 cycles. The tasks
+``prove_short``, ``bmc_short`` and ``cover_short`` skip the sweep altogether.
+Their job script changes the reset value of the sweep state register to its
+done state and that of ``ref_init_done`` to 1 in the proof model, so slots
+may start in the first cycle after reset and the arbiter starts from its
+reset pointer. The RTL itself is not changed. The slot lengths cannot be
+shortened below their floors, so a window ends at the earliest 121 cycles
+after its slot command, in cycle 122 of the short tasks.
+
+The table below gives the runs of the job. They ran on 2 cores of a shared
+machine under heavy load, and the times are wall-clock times from the start
+of the task. No run proved the property.
+
+============  ===============  =============  ====================================  ======
+Task          Engine           Sweep          Result                                Time
+============  ===============  =============  ====================================  ======
+prove         abc pdr          short, k = 0   reached frame 4, stopped, no result   21 min
+prove_short   abc pdr          skipped        reached frame 5, stopped, no result   44 min
+bmc_short     abc bmc3         skipped        PASS for cycles 0 to 14, stopped      50 min
+cover_short   smtbmc bitwuzla  skipped        PASS, all 3 cover points reached      10 min
+============  ===============  =============  ====================================  ======
+
+The bounded run covers the first 15 cycles after reset, in which a slot can
+start, its REFs reach lane B and the first mitigation step and ECS chunk
+issue their first operations, as the cover task shows at steps 5 and 6.
+Every bounded frame took longer than the one before (the 15th took nearly
+10 minutes), so the 122 cycles in which the first window can end are far out
+of reach. An operation outside its window would most likely fall at the
+window's end, so the bounded run says little about the property.
+``bmc_short`` asks for 200 cycles and was stopped by a time limit, and both
+PDR runs were stopped by hand.
+
 4 Input Assumptions
 ===================
 
 The assumptions of every harness are listed below. Each comes from the
 specification's input rules or from the behaviour of a neighbouring unit.
 
-================  ===================================================================
-Harness           Assumptions
-================  ===================================================================
-uod_rmw_fwd_fv    one reset at the start, valid column opcodes only
-uod_ref_laneb_fv  one reset at the start, requests held with operation and bank until
-                  the grant
-uod_cmd_fv        one reset at the start
-uod_reg_fv        one reset at the start
-uod_ecs_fv        one reset at the start, grants only of requests, ECS results
-                  exactly three cycles after each read grant
-================  ===================================================================
+==================  ===================================================================
+Harness             Assumptions
+==================  ===================================================================
+uod_rmw_fwd_fv      one reset at the start, valid column opcodes only
+uod_ref_laneb_fv    one reset at the start, requests held with operation and bank until
+                    the grant
+uod_cmd_fv          one reset at the start
+uod_reg_fv          one reset at the start
+uod_ecs_fv          one reset at the start, grants only of requests, ECS results
+                    exactly three cycles after each read grant
+uod_ref_window_fv   one reset at the start, slots only after the sweep and never to a
+                    busy bank, slot lengths constant and at or above their floors,
+                    requesters that keep the requester contract (section 3.6)
+==================  ===================================================================
 
 5 Simulation Checkers
 =====================
 
 Every property above also runs as concurrent SVA in the simulator. The
-bound checker ``uod_reg_sva`` already asserts the conditions of
+bound checker ``uod_ref_sva`` asserts the slot window as ``a_op_in_window``,
+with the same windows as the harness of section 3.6. The bound checker
+``uod_reg_sva`` already asserts the conditions of
 ``reg_rvalid_latency``, ``reg_rdata_idle`` and ``reg_floors``, the last as
 two assertions. The other
 properties are in ``dv/sva/uod_formal_props_sva.sv``, which binds one checker
@@ -208,25 +292,27 @@ Unit               Fault                                                   Faile
 ``uod_ecs``        results kept after an abort                             ecs_checked_at_position
 ``uod_ecs``        job column loaded from the position instead of the      none
                    start position
+``uod_ref_laneb``  REF sent to the sweep bank instead of the refresh bank  laneb_op_in_window
 =================  ======================================================  =======================
 
 The last fault survives because a go in the cycle in which a preset lands is
 declined, so the loaded column is never used. This was found by reading the
 RTL and was not proved with an equivalence checker. The first fault of
 ``uod_rmw`` was also run in the top-level test wrm_gap_sweep, and the third
-in the datapath unit bench, and the forwarding checker failed in both.
+in the datapath unit bench, and the forwarding checker failed in both. The
+slot-window fault was run with the job of task ``bmc_short`` at a depth of
+12 cycles, and ``laneb_op_in_window`` failed at step 5.
 
 7 Limits
 ========
 
 * That lane B addresses a bank only inside its slot window is not proved
-  formally. With mitigation and ECS traffic it depends on the banks that
-  ``uod_mit`` and ``uod_ecs`` address. A harness around the whole of
-  ``uod_ref`` with refresh traffic only was tried and dropped, because the
-  counter sweep takes at least 86 cycles before the first slot, the cover
-  search had reached only 28 cycles after 2.5 minutes, and the PDR run
-  stopped on undefined constants in the model. The bound checker
+  formally (section 3.6). PDR gave no result and the bounded check stops
+  short of the first cycle in which a window can close. The bound checker
   ``uod_ref_sva`` asserts the window in simulation.
+* The slot-window harness replaces ``uod_mit`` and ``uod_ecs`` by models of
+  the requester contract, so even a finished proof would hold only for
+  requesters that keep the contract.
 * The ECS proof is bounded at 40 cycles, so a fault that shows only after a
   longer run, such as one at the pass end of a full pass without preset, is
   not excluded by it.

@@ -42,8 +42,13 @@ which keeps it from failing ``make test``.
        host repeats the RFM.
    * - Slot-window property not proved formally
      - That lane B never touches a bank outside its slot window is asserted
-       in simulation only. The formal harness around the whole refresh
-       scheduler did not reach its first slot in the time allowed.
+       in simulation by the bound checker. A formal harness around the slot
+       and lane B units, with the mitigation and ECS units replaced by models
+       of their requester contract, runs outside ``make formal`` because it
+       is slow. PDR gave no result, and the bounded check, with the counter
+       sweep skipped, reached 15 cycles, short of cycle 122 in
+       which the first window can end. The Formal Proofs document gives the
+       runs in section 3.6.
    * - ECS formal proof bounded
      - The ECS position properties are proved to a depth of 40 cycles only.
    * - Cover points
