@@ -193,8 +193,9 @@ M33   equivalent         ``lowest_bank`` in ``uod_ref_laneb`` returns all ones
                          register, so the default never reaches a register.
 M20   equivalent         The ECS chunk length is a minimum. For equal operands
                          both compares pick the same value.
-M21   equivalent         Every arm of the loop writes every bit of ``slot_cover``,
-                         so the default assignment is never seen.
+M21   equivalent         Every arm of the loop writes every bit of
+                         ``ref_slot_cover_p2``, so the default assignment is never
+                         seen.
 ====  =================  ==========================================================
 
 The proofs of the equivalent rows took the times in the following table in
