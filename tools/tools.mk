@@ -7,7 +7,9 @@
 # ----------------------------------------------------------------------------
 SIM_LABEL          := poppy
 SIM                := poppy sim
-SIM_FLAGS          :=
+# A run ends at its 100th error. A fault that breaks reset otherwise fails an
+# assertion in every cycle and writes a log of several gigabytes.
+SIM_FLAGS          := --stop-after-errors 100
 SIM_RUN             = $(SIM) $(SIM_FLAGS) -f {filelist} --top {top} --seed {seed}
 SIM_RANDOM          = --two-state=random:{seed} --two-state-module {module}
 
