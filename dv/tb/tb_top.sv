@@ -95,6 +95,9 @@ module tb_top;
   logic         reg_rvalid;
   logic [  7:0] reg_rdata;
 
+  // Start state, printed so that runs from a random start can be compared
+  initial #0.25ns $display("start state: host_rdata %h", host_rdata);
+
   uod_top u_dut (
       .clk              (clk),
       .rst_n            (rst_n),

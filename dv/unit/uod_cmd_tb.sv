@@ -50,7 +50,7 @@ module uod_cmd_tb;
   // ==========================================================================
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint cycle = 0;
   int errors = 0;
   int checks = 0;
@@ -1826,6 +1826,9 @@ module uod_cmd_tb;
     void'($urandom(seed));
     $display("uod_cmd_tb: test %s, seed %0d", test, seed);
 
+    // Reset by an edge, so that flops from a random start state see it
+    #1;
+    $display("start state: reg_rdata %h", reg_rdata);
     reset_dut(4);
     tick(INIT_DELAY);
     init_done_now();

@@ -1050,7 +1050,9 @@ module uod_datapath_tb;
     load_tables();
 
     // Reset by an edge, so that flops from a random start state see it
-    #1 rst_n = 1'b0;
+    #1;
+    $display("start state: host_rdata %h", host_rdata);
+    rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     idle(2);
