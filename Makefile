@@ -62,12 +62,15 @@ VERILATOR_SIM := verilator --binary --timing --assert \
                  --x-assign unique --x-initial unique \
                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
                  -Wno-fatal -Wno-lint -Wno-style dv/coverage.vlt
+# Runs with a random start state take random values for every variable that
+# has no initial value, seeded by the test seed.
+VERILATOR_RANDOM := +verilator+rand+reset+2
 RUN_TESTS      = python3 scripts/run_tests.py \
                  --tests $(TESTS_LIST) --known $(KNOWN_LIST) \
                  --build $(BUILD) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
                  --sim-label '$(SIM_LABEL)' --sim-run '$(SIM_RUN)' \
                  --verilator '$(VERILATOR_SIM)' --plusargs '$(ECC_TABLES)' \
-                 --sim-random '$(SIM_RANDOM)'
+                 --sim-random '$(SIM_RANDOM)' --verilator-random '$(VERILATOR_RANDOM)'
 
 define ecc_tables
 	@test -f scripts/ecc_tables.py || { echo "error: scripts/ecc_tables.py is missing" >&2; exit 1; }

@@ -201,7 +201,11 @@ def run_verilator(test, binary, args):
         str(binary),
         f"+verilator+seed+{test.seed}",
         f"+verilator+coverage+file+{coverage}",
-    ] + test_plusargs(test, args)
+    ]
+    # Verilator has no option for one module, so the whole model starts random.
+    if test.random_state:
+        command += shlex.split(args.verilator_random)
+    command += test_plusargs(test, args)
     code, seconds = run_logged(command, log, args.timeout)
     status, metrics = judge(code, log)
     return Result(test, VERILATOR, status, seconds, log, metrics)
@@ -266,6 +270,8 @@ def main():
     parser.add_argument("--plusargs", default="")
     parser.add_argument("--sim-random", default="",
                         help="simulator options of a random start state, with {module} and {seed}")
+    parser.add_argument("--verilator-random", default="",
+                        help="Verilator runtime options of a random start state")
     parser.add_argument("--simulators", default="all", choices=["all", "verilator"])
     args = parser.parse_args()
 
@@ -278,6 +284,10 @@ def main():
     if missing:
         sys.exit(f"error: {', '.join(missing)} ask for a random start state, "
                  f"and the simulator has no option for it")
+    missing = [test.run_id for test in tests if test.random_state and not args.verilator_random]
+    if missing:
+        sys.exit(f"error: {', '.join(missing)} ask for a random start state, "
+                 f"and Verilator has no option for it")
     known = read_known_issues(args.known)
     for folder in ("tests", "verilator", "coverage/data"):
         (Path(args.build) / folder).mkdir(parents=True, exist_ok=True)
