@@ -90,6 +90,7 @@ test:
 # ----------------------------------------------------------------------------
 COVERAGE_DIR  := $(BUILD)/coverage
 COVERAGE_MIN  := 90
+COVER_EXCLUDE := dv/cover_excluded.list
 
 # coverage runs the Verilator half of the test list and reports. CI reports
 # instead from the data that make test has just written (coverage-report).
@@ -124,6 +125,9 @@ coverage-report:
 	    echo "error: $$file has no coverage data" >&2; status=1; \
 	  fi; \
 	done; \
+	python3 scripts/cover_report.py --merged $(COVERAGE_DIR)/merged.dat \
+	  --data $(COVERAGE_DIR)/data --logs $(BUILD)/tests --excluded $(COVER_EXCLUDE) \
+	  --output $(COVERAGE_DIR)/cover_points.txt || status=1; \
 	if [ -e $(COVERAGE_DIR)/tests_failed ]; then \
 	  echo "error: tests failed, so the coverage above is not a result" >&2; status=1; \
 	fi; \

@@ -185,6 +185,23 @@ module uod_ref_model;
     foreach (cover_counts[name]) $display("COVER %s %0d", name, cover_counts[name]);
   endfunction
 
+  // Every cover point of the test plan is reported from zero, so that the
+  // coverage report sees the unreached ones too.
+  initial begin
+    string names[$];
+    names = '{"read_clean", "read_corrected", "read_uncorrectable", "read_bypass",
+              "wrm_onto_corrected", "wrm_poison", "wrm_full_mask_onto_uncorrectable",
+              "check_override_write", "inject_one_bit", "inject_two_bits",
+              "prea_open_banks", "prea_no_bank_open", "act_spare_row",
+              "row_and_column_same_bank_same_cycle", "reset_with_reads_in_flight",
+              "alert_rise", "alert_fall", "alert_two_banks_pending",
+              "backoff_limit_reached"};
+    for (int gap = 1; gap <= 8; gap++) names.push_back($sformatf("wrm_after_write_gap_%0d", gap));
+    for (int cls = 0; cls < 6; cls++) names.push_back($sformatf("violation_class_%0d", cls));
+    for (int op = 3; op <= 6; op++) names.push_back($sformatf("slot_op_%0d", op));
+    foreach (names[i]) if (!cover_counts.exists(names[i])) cover_counts[names[i]] = 0;
+  end
+
   // Statistics
   int         errors;
   longint     reads_predicted;
