@@ -428,6 +428,7 @@ module tb_top;
 `include "uod_tests_mit.sv"
 `include "uod_tests_ecs.sv"
 `include "uod_tests_repair.sv"
+`include "uod_tests_cover.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -494,5 +495,8 @@ module tb_top;
   `UOD_TEST(repair_during_ecs)
   `UOD_TEST(repair_soft_twice)
   `UOD_TEST(repair_reg_next_cycle)
+  `UOD_TEST(ecs_read_starved)
+  `UOD_TEST(ecs_bypass_abort)
+  `UOD_TEST(ecs_clear_at_pass_end)
 
 endmodule
