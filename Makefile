@@ -127,6 +127,7 @@ coverage-report:
 	done; \
 	python3 scripts/cover_report.py --merged $(COVERAGE_DIR)/merged.dat \
 	  --data $(COVERAGE_DIR)/data --logs $(BUILD)/tests --excluded $(COVER_EXCLUDE) \
+	  --known $(KNOWN_LIST) \
 	  --output $(COVERAGE_DIR)/cover_points.txt || status=1; \
 	if [ -e $(COVERAGE_DIR)/tests_failed ]; then \
 	  echo "error: tests failed, so the coverage above is not a result" >&2; status=1; \

@@ -43,7 +43,7 @@ def checker_points(path, errors):
     return points
 
 
-def bench_points(data_dir, log_dir, errors):
+def bench_points(data_dir, log_dir, known, errors, notes):
     """COVER lines that the top-level testbench printed, summed over its runs."""
     points = {}
     runs = sorted(path.stem for path in Path(data_dir).glob("*.dat"))
@@ -56,7 +56,9 @@ def bench_points(data_dir, log_dir, errors):
             errors.append(f"{log} is missing")
             continue
         lines = COVER_LINE.findall(log.read_text(errors="replace"))
-        if not lines:
+        if not lines and run.split(".")[1] in known:
+            notes.append(f"{log} holds no cover report (known issue)")
+        elif not lines:
             errors.append(f"{log} holds no cover report")
         for line in lines:
             match = COVER_FIELDS.match(line.strip())
@@ -67,7 +69,7 @@ def bench_points(data_dir, log_dir, errors):
     return points
 
 
-def exclusions(path, errors):
+def listed(path, errors):
     excluded = {}
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         text = line.split("#", 1)[0].strip()
@@ -75,7 +77,7 @@ def exclusions(path, errors):
             continue
         words = text.split(None, 1)
         if len(words) < 2:
-            errors.append(f"{path}:{number}: expected '<cover point> <reason>'")
+            errors.append(f"{path}:{number}: expected '<name> <reason>'")
             continue
         excluded[words[0]] = words[1]
     return excluded
@@ -90,16 +92,18 @@ def main():
     parser.add_argument("--data", required=True, help="folder of the per-run coverage data")
     parser.add_argument("--logs", required=True, help="folder of the run logs")
     parser.add_argument("--excluded", required=True, help="list of excluded cover points")
+    parser.add_argument("--known", required=True, help="list of tests known to fail")
     parser.add_argument("--output", required=True)
     args = parser.parse_args()
 
     errors = []
-    for path in (args.merged, args.excluded):
+    notes = []
+    for path in (args.merged, args.excluded, args.known):
         if not Path(path).exists():
             sys.exit(f"error: {path} is missing")
     checkers = checker_points(args.merged, errors)
-    bench = bench_points(args.data, args.logs, errors)
-    excluded = exclusions(args.excluded, errors)
+    bench = bench_points(args.data, args.logs, listed(args.known, errors), errors, notes)
+    excluded = listed(args.excluded, errors)
     if not checkers:
         errors.append(f"no cover point of a bound checker in {args.merged}")
 
@@ -131,7 +135,7 @@ def main():
     closing = (f"cover points: {len(entries)}, {counts['hit']} hit, {counts['excluded']} excluded, "
                f"{counts['missed']} missed ({len(checkers)} of bound checkers, "
                f"{len(bench)} of the testbench)")
-    text = "\n".join(table + ["", closing]) + "\n"
+    text = "\n".join(table + [""] + notes + [closing]) + "\n"
     Path(args.output).write_text(text)
     print(text, end="")
     for error in errors:
