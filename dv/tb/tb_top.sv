@@ -498,5 +498,6 @@ module tb_top;
   `UOD_TEST(ecs_read_starved)
   `UOD_TEST(ecs_bypass_abort)
   `UOD_TEST(ecs_clear_at_pass_end)
+  `UOD_TEST(repair_commit_act)
 
 endmodule

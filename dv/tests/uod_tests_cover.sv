@@ -1,5 +1,5 @@
 // ============================================================================
-// uod_tests_cover.sv : ECS corner cases of the bound checkers' cover points
+// uod_tests_cover.sv : corner cases of the bound checkers' cover points
 // ============================================================================
 
   // One REFSB slot on the banks of ba with no host traffic, banks reopened
@@ -183,4 +183,48 @@
     if (counted == 0 || cleared == 0) check_fail("the clear did not sweep across the pass end");
     if (ecs_errors != 0) check_fail($sformatf("%0d ECS watch errors", ecs_errors));
     u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Hard repair committed next to a host ACT
+  // --------------------------------------------------------------------------
+  // The row RAM is written in the cycle after the fuse acknowledge and read
+  // by every host ACT. Each trial moves a host ACT to another bank one cycle
+  // later against the program, so that one trial reads the RAM in the cycle
+  // of the write. Every repaired row must then open its spare.
+  task automatic test_repair_commit_act();
+    localparam int ACT_BANK = 3;
+    localparam int TRIALS   = 16;
+    bit [16:0] row;
+    int        bank;
+    longint    requested;
+
+    start_block(2);
+    u_fuse.prog_delay = 20;
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      bank = 8 + trial / 4;
+      row  = 17'h0ABC0 + 17'(trial);
+      u_host.regw(UOD_REG_RPR_BANK, 8'(bank));
+      u_host.regw_n(UOD_REG_HPPR_ROW, 3, {15'd0, row});
+      requested = cycle;
+      while (fuse_prog_req !== 1'b1 && cycle - requested < 200) @(posedge clk);
+      if (fuse_prog_req !== 1'b1) begin
+        check_fail($sformatf("trial %0d: no fuse program request after HPPR_ROW", trial));
+        return;
+      end
+      fork
+        begin
+          while (fuse_prog_ack !== 1'b1 && cycle - requested < 2000) @(posedge clk);
+          if (fuse_prog_ack !== 1'b1) check_fail($sformatf("trial %0d: program never acknowledged", trial));
+        end
+        begin
+          repeat (12 + trial) @(posedge clk);
+          u_host.act(3'(ACT_BANK / 4), 2'(ACT_BANK % 4), 17'd1);
+        end
+      join
+      settle_repair();
+      u_host.pre(3'(ACT_BANK / 4), 2'(ACT_BANK % 4));
+      act_expect(bank, row, spare_row(trial % 4), $sformatf("trial %0d", trial));
+      u_host.pre(3'(bank / 4), 2'(bank % 4));
+    end
   endtask
