@@ -197,7 +197,7 @@ module uod_ref_model;
               "alert_rise", "alert_fall", "alert_two_banks_pending",
               "backoff_limit_reached"};
     for (int gap = 1; gap <= 8; gap++) names.push_back($sformatf("wrm_after_write_gap_%0d", gap));
-    for (int cls = 0; cls < 6; cls++) names.push_back($sformatf("violation_class_%0d", cls));
+    for (int cls = 0; cls < 5; cls++) names.push_back($sformatf("violation_class_%0d", cls));
     for (int op = 3; op <= 6; op++) names.push_back($sformatf("slot_op_%0d", op));
     foreach (names[i]) if (!cover_counts.exists(names[i])) cover_counts[names[i]] = 0;
   end
