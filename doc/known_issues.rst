@@ -30,11 +30,6 @@ which keeps it from failing ``make test``.
      - A pass over all 2^28 codewords has no make target yet. Passes are run
        in the row-limited test mode only, at the top level and in the ECS unit
        testbench.
-   * - Random start in Verilator
-     - A flop whose asynchronous reset is already low at time zero sees no
-       reset edge in Verilator before the first clock, so the bound checkers
-       see random state there. Random-start tests therefore run in the main
-       simulator only (tests marked ``random-state`` in the test list).
    * - Wave-row bound argued, not proved
      - The mitigation unit's limit of 4r wave rows per bank, on which the
        table and list sizes rest, is argued in the mitigation document and
@@ -51,9 +46,13 @@ which keeps it from failing ``make test``.
        scheduler did not reach its first slot in the time allowed.
    * - ECS formal proof bounded
      - The ECS position properties are proved to a depth of 40 cycles only.
-   * - Cover points
-     - Three of the 18 cover points of the bound checkers were not reached by
-       the test list in the run that measured coverage.
+   * - ECS clear in mid-row
+     - ECS_CMD clear does not restart the tally of the row that ECS is in, so
+       the worst row of the next snapshot can count codewords found before
+       the clear. The test ``ecs_clear_at_pass_end`` reads ECS_ROWCNT 1 with
+       ECS_EC 0 in every trial whose clear came before the pass end. The
+       specification does not say whether a clear restarts the row tally, and
+       the test does not check it.
    * - Poison aliasing
      - A single-bit error on a poisoned codeword aliases to a correctable
        syndrome at 128 of 136 positions. This is a limit of the code, stated

@@ -190,6 +190,14 @@ repair_open_row          repair of an open row, commit in the cycle of an ACT
 repair_during_ecs        repairs during an automatic pass
 repair_soft_twice        a row repaired twice opens its newest spare
 repair_reg_next_cycle    repair registers read in the cycle after a write
+ecs_read_starved         ECS reads starved by host reads for a whole REFSB slot,
+                         position kept for the withdrawn reads
+ecs_bypass_abort         bypass set while ECS reads, dropped codewords read again
+                         and counted once in the pass
+ecs_clear_at_pass_end    ECS_CMD clear swept over 64 cycles across a pass end,
+                         the clear wins in the cycle of the pass end
+repair_commit_act        host ACT to another bank swept over 16 cycles across a
+                         hard repair commit, every repaired row opens its spare
 =======================  ========================================================
 
 3 Requirements Mapping
@@ -255,8 +263,9 @@ Victim-refresh activations counted on the victims               alert_rfm_bank5,
 Alerts on two banks with overlapping back-off                   alert_two_banks, hammer_t8
 ECS in a burst of pulled-in refreshes                           ecs_pullin_burst
 Reset in mid-traffic and access in the first cycle after        reset_traffic, reset_init
-Start from random initial state                                 reset_init, random_traffic (the
-                                                                test list's random-state lines)
+Start from random initial state                                 reset_init, random_traffic,
+                                                                reset_traffic (the test list's
+                                                                random-state lines, section 7)
 ==============================================================  ====================================
 
 4 Design Review Findings
@@ -283,9 +292,48 @@ DR-9   ECS pacing accumulator                                  ECS unit testbenc
 5 Cover Points
 ==============
 
-The reference model and the alert monitor count the cover points below, and
-every test prints them. A cover point is met when some test of the list
-prints a count above zero.
+Cover points are of two kinds. The cover properties of the bound checkers
+are counted by Verilator (``--coverage-user``) in the coverage data of every
+run, and the testbench cover points are counted by the reference model and
+the alert monitor and printed at the end of every top-level test.
+``make coverage-report`` lists every cover point of both kinds with its count
+over the Verilator runs of the list, and fails when one is neither hit nor
+named with its reason in ``dv/cover_excluded.list``. The list is written to
+``cover_points.txt`` in the coverage folder.
+
+5.1 Bound checkers
+------------------
+
+The checker cover properties are listed below. Each bound instance counts as
+a cover point of its own, which gives 18: the ECS and transparency checkers
+in the top level and in the ECS unit testbench (which holds two transparency
+units), and the row checker in the top level and in the row unit testbench.
+
+===================  ============  ===============================================
+Cover property       Checker       Event
+===================  ============  ===============================================
+c_manual_job         uod_ecs_sva   ECSM job that reads one codeword
+c_full_row           uod_ecs_sva   job that reads all 64 codewords of a row
+c_read_withdrawn     uod_ecs_sva   read request withdrawn ungranted, no abort
+c_bypass_abort       uod_ecs_sva   ECS result dropped under bypass
+c_pass_end           uod_ecs_sva   end of an ECS pass
+c_clear_meets_end    uod_trn_sva   ECS_CMD clear in the cycle of a pass end
+c_row_taken          uod_trn_sva   row event followed by a live worst row
+c_ram_rd_wr          uod_row_sva   row RAM read and written in one cycle
+===================  ============  ===============================================
+
+In the top level, ``c_bypass_abort``, ``c_clear_meets_end`` and
+``c_ram_rd_wr`` are reached only by the tests ``ecs_bypass_abort``,
+``ecs_clear_at_pass_end`` and ``repair_commit_act``, which were written for
+them. ``c_read_withdrawn`` is reached by ``ecs_refsb_only`` and
+``ecs_read_starved``.
+
+5.2 Testbench
+-------------
+
+The reference model and the alert monitor count the cover points below. The
+model starts every one of them at zero, so every top-level test prints all of
+them.
 
 ==========================================  ==============================================
 Cover point                                 Event
@@ -299,7 +347,7 @@ wrm_poison                                  WRM onto an uncorrectable codeword, 
 wrm_full_mask_onto_uncorrectable            WRM with all-zero mask onto an uncorrectable
 check_override_write                        write with the check-bit override
 inject_one_bit, inject_two_bits             armed injection taken by a write
-violation_class_0 ... _5                    each violation class predicted
+violation_class_0 ... _4                    each violation class predicted
 slot_op_3 ... _6                            REFAB, REFSB, RFM and ECSM slots opened
 prea_open_banks, prea_no_bank_open          PREA with and without open banks
 act_spare_row                               host ACT mapped to a spare row
@@ -310,21 +358,35 @@ alert_two_banks_pending                     MIT_PEND read with two or more banks
 backoff_limit_reached                       a bank reaching MIT_BOLIM ACTs in back-off
 ==========================================  ==============================================
 
+The refresh class (VIOL bit 5) has no cover point, because the model does
+not predict it. The refresh timer sets it, and the tests ``violations`` and
+``refresh_credit`` read it directly with the model's check of that bit
+turned off.
+
 6 Known Issues
 ==============
 
-The tests below fail on the RTL and stay in the suite, listed in
-``dv/tests/known_issues.list``.
+A test that fails on the RTL stays in the suite and is listed with its
+reason in ``dv/tests/known_issues.list``. No test of the list is known to
+fail at present.
 
-=================  ===============================================================
-Test               Reason
-=================  ===============================================================
-reg_access         T_RFCAB, T_RFCSB, T_RFM and T_ECSM keep 12 bits, where the
-                   specification gives 2-byte registers without a narrower field
-alert_rfm_bank5    the alert rises at the 44th activation with T = 48
-=================  ===============================================================
+7 Random Start State
+====================
 
-In the main simulator the test-list lines marked random-state start the
-block from random values, and the testbench gives rst_n a falling edge before
-the first clock so that the asynchronous reset takes hold at once. Verilator
-runs start from its default state.
+A test-list line marked ``random-state=<module>`` runs from random initial
+values in both simulators. The main simulator randomizes the flops of the
+named module only. Verilator has no option for one module, so the whole
+model, testbench variables without an initial value included, starts from
+values drawn from the test seed (built with ``--x-initial unique`` and run
+with ``+verilator+rand+reset+2``). Lines without the mark start from zero in
+Verilator.
+
+The top-level testbench and the unit testbenches with such lines hold rst_n
+high at time zero and pull it low before the first clock edge, so that every
+flop sees the falling edge of the asynchronous reset in both simulators.
+Before that edge each of these testbenches prints the flops behind one
+output as ``start state: <name> <value>`` (host_rdata, and reg_rdata in the
+command unit testbench). In Verilator, two seeds of a random-state line
+print different values and a line without the mark prints zero. In the main
+simulator the value is random only where the printed flops lie in the named
+module, as in the top-level lines, and unknown elsewhere.

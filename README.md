@@ -79,8 +79,8 @@ rows to spares.
 `make test` (every test of `dv/tests/tests.list` in the simulator and in
 Verilator) and `make elab` (the synthesis tool's elaboration check).
 `.ci/run` installs the Python packages that the flow uses and runs it.
-`make ci` also reports line and branch coverage from the Verilator runs of
-`make test` and runs the formal proofs. `make coverage`, `make synth`,
+`make ci` also reports line, branch and cover-point coverage from the
+Verilator runs of `make test` and runs the formal proofs. `make coverage`, `make synth`,
 `make ecs-full` and `make pnr` run outside CI. The tools behind each target
 are listed in `tools/README.rst`. `make pnr` lays out the whole block in one
 piece, not unit by unit, and fails unless every pass criterion of the layout
@@ -103,7 +103,7 @@ and in Verilator.
 | Activations of a row before its victims are refreshed | at most T+8 | at most T+8 (worst `t8_ecs_cursor` at T+8, `alert_two_banks` T+7, `hammer_t8` T+1; unit bench worst T+6) | `make test` |
 | Alert after the host ACT that makes a row hot | within 10 cycles | at most 7 cycles (`uod_mit_tb`) | `make test` |
 | Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 7 minutes of simulation | `make ecs-full` |
-| Line and branch coverage of the RTL | 90 % | 98.3 % lines, 96.7 % branches | `make coverage-report` after `make test` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.4 % lines, 96.8 % branches, 54 of 54 cover points hit (18 of bound checkers, 36 of the testbench) | `make coverage-report` after `make test` |
 | Setup slack at 2.5 ns, slow corner, before layout | not negative | +109.3 ps, 202,280 cells, 32,774 flops, area 30,021 um2 | `make synth` |
 | Layout of the whole block at 2.5 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | all met: setup +610.7 ps (WC), hold +17.7 ps (BC), 0 unrouted nets, 0 DRC violations, 231,924 cells | `make pnr` |
 | Formal proofs | pass | 5 jobs, 21 properties, all pass (4 unbounded, 1 to a depth of 40 cycles) | `make formal` |
