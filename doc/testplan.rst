@@ -256,7 +256,7 @@ Not written back by ECS                                         ecs_auto_example
 Each ECS pass visits every codeword exactly once                ecs_visit_once, repair_during_ecs
 No counter wraps or under-counts                                mit_parity, hammer_t8
 Masked write onto a double error                                wrm_double_poison
-Masked write after an overridden or injected write             wrm_test_modes
+Masked write after an overridden or injected write              wrm_test_modes
 Aggressor repaired to a spare row                               repair_spare_aggressor,
                                                                 repair_soft_example
 Victim-refresh activations counted on the victims               alert_rfm_bank5, hammer_t8
