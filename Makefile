@@ -62,12 +62,15 @@ VERILATOR_SIM := verilator --binary --timing --assert \
                  --x-assign unique --x-initial unique \
                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
                  -Wno-fatal -Wno-lint -Wno-style dv/coverage.vlt
+# Runs with a random start state take random values for every variable that
+# has no initial value, seeded by the test seed.
+VERILATOR_RANDOM := +verilator+rand+reset+2
 RUN_TESTS      = python3 scripts/run_tests.py \
                  --tests $(TESTS_LIST) --known $(KNOWN_LIST) \
                  --build $(BUILD) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
                  --sim-label '$(SIM_LABEL)' --sim-run '$(SIM_RUN)' \
                  --verilator '$(VERILATOR_SIM)' --plusargs '$(ECC_TABLES)' \
-                 --sim-random '$(SIM_RANDOM)'
+                 --sim-random '$(SIM_RANDOM)' --verilator-random '$(VERILATOR_RANDOM)'
 
 define ecc_tables
 	@test -f scripts/ecc_tables.py || { echo "error: scripts/ecc_tables.py is missing" >&2; exit 1; }
@@ -87,6 +90,7 @@ test:
 # ----------------------------------------------------------------------------
 COVERAGE_DIR  := $(BUILD)/coverage
 COVERAGE_MIN  := 90
+COVER_EXCLUDE := dv/cover_excluded.list
 
 # coverage runs the Verilator half of the test list and reports. CI reports
 # instead from the data that make test has just written (coverage-report).
@@ -121,6 +125,10 @@ coverage-report:
 	    echo "error: $$file has no coverage data" >&2; status=1; \
 	  fi; \
 	done; \
+	python3 scripts/cover_report.py --merged $(COVERAGE_DIR)/merged.dat \
+	  --data $(COVERAGE_DIR)/data --logs $(BUILD)/tests --excluded $(COVER_EXCLUDE) \
+	  --known $(KNOWN_LIST) \
+	  --output $(COVERAGE_DIR)/cover_points.txt || status=1; \
 	if [ -e $(COVERAGE_DIR)/tests_failed ]; then \
 	  echo "error: tests failed, so the coverage above is not a result" >&2; status=1; \
 	fi; \

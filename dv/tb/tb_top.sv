@@ -95,6 +95,9 @@ module tb_top;
   logic         reg_rvalid;
   logic [  7:0] reg_rdata;
 
+  // Start state, printed so that runs from a random start can be compared
+  initial #0.25ns $display("start state: host_rdata %h", host_rdata);
+
   uod_top u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -425,6 +428,7 @@ module tb_top;
 `include "uod_tests_mit.sv"
 `include "uod_tests_ecs.sv"
 `include "uod_tests_repair.sv"
+`include "uod_tests_cover.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -491,5 +495,9 @@ module tb_top;
   `UOD_TEST(repair_during_ecs)
   `UOD_TEST(repair_soft_twice)
   `UOD_TEST(repair_reg_next_cycle)
+  `UOD_TEST(ecs_read_starved)
+  `UOD_TEST(ecs_bypass_abort)
+  `UOD_TEST(ecs_clear_at_pass_end)
+  `UOD_TEST(repair_commit_act)
 
 endmodule
