@@ -233,6 +233,23 @@ module tb_top;
       .arr_a_cnt_rdata (arr_a_cnt_rdata)
   );
 
+  uod_known_monitor u_known (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cycle            (cycle),
+      .host_rvalid      (host_rvalid),
+      .arr_a_valid      (arr_a_valid),
+      .arr_a_cnt_wvalid (arr_a_cnt_wvalid),
+      .arr_b_valid      (arr_b_valid),
+      .arr_b_cnt_wvalid (arr_b_cnt_wvalid),
+      .arr_rd_en        (arr_rd_en),
+      .arr_wr_en        (arr_wr_en),
+      .alert            (alert),
+      .fuse_load_req    (fuse_load_req),
+      .fuse_prog_req    (fuse_prog_req),
+      .reg_rvalid       (reg_rvalid)
+  );
+
   uod_ref_model u_ref ();
 
   uod_scoreboard u_sb (
@@ -351,8 +368,8 @@ module tb_top;
   endfunction
 
   function automatic int total_errors();
-    return u_ref.errors + u_sb.errors + u_array.errors + u_fuse.errors + u_alert.errors + reset_errors +
-           check_errors;
+    return u_ref.errors + u_sb.errors + u_array.errors + u_fuse.errors + u_alert.errors + u_known.errors +
+           reset_errors + check_errors;
   endfunction
 
   // Every codeword the model knows must be in the array as the model says
@@ -378,8 +395,10 @@ module tb_top;
     u_host.drain();
     if (array_compare && compare_array() != 0) check_fail("the array differs from the model");
     if (u_sb.pending_reads() != 0) check_fail($sformatf("%0d expected reads never returned", u_sb.pending_reads()));
+    if (u_known.samples == 0) check_fail("the control outputs were never sampled out of reset");
     $display("tb: %0d cycles, %0d reads checked, %0d register reads checked, %0d lane A operations checked",
              cycle, u_sb.reads_checked, u_sb.regs_checked, u_sb.lane_checked);
+    $display("tb: control outputs known in %0d cycles out of reset", u_known.samples);
     $display("tb: array %0d reads %0d writes %0d lane A ACTs %0d lane B ACTs %0d refreshes", u_array.reads,
              u_array.writes, u_array.acts_a, u_array.acts_b, u_array.refs);
     u_ref.cover_report();
