@@ -29,6 +29,26 @@ SYNTH_RUN           = $(SYNTH) $(SYNTH_SCRIPT) $(TOP) $(SYN_LIST) $(SYN_SDC) $(S
                       $(SYNTH_THREADS) "$(SYN_DONT_USE)" $(SYNTH_STAGES) $(SYN_LIBS)
 
 # ----------------------------------------------------------------------------
+# Equivalence check
+# ----------------------------------------------------------------------------
+EQCHECK            := eqcheck
+EQCHECK_SCRIPT     := tools/eqcheck.sh
+EQCHECK_BUDGET_S   ?= 3600
+EQCHECK_THREADS    ?= $(JOBS)
+# Arguments: work folder, netlist
+EQCHECK_RUN         = $(EQCHECK_SCRIPT) $(1) $(2) $(SYNTH_STAGES) $(SYN_LIST) $(TOP) clk rst_n \
+                      $(EQCHECK_BUDGET_S) $(EQCHECK_THREADS) $(SYN_LIBS)
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation
+# ----------------------------------------------------------------------------
+# The netlist carries no time unit, and the cell models run without their
+# specify blocks, so the run is zero-delay.
+GLS_SIM_FLAGS      := -nospecify --timescale 1ns/1ps
+GLS_RUN             = $(SIM) $(SIM_FLAGS) $(GLS_SIM_FLAGS) -f $(GLS_LIST) --top $(GLS_TOP) \
+                      --seed $(GLS_SEED)
+
+# ----------------------------------------------------------------------------
 # Layout
 # ----------------------------------------------------------------------------
 PNR_EXE            := $(shell command -v laypnr)
