@@ -17,7 +17,8 @@ include tools/tools.mk
 
 need_command   = command -v $(1) >/dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
 
-.PHONY: ci lint test elab coverage coverage-report formal mutants ecs-full synth pnr pnr-report clean
+.PHONY: ci lint test elab coverage coverage-report formal mutants ecs-full synth eqcheck gls pnr \
+              pnr-report clean
 
 ci:
 	$(MAKE) lint
@@ -219,6 +220,56 @@ synth:
 	@if grep -E '$(SYN_LATCHES)' $(SYN_DIR)/cells.rpt; then \
 	  echo "error: the netlist contains latches" >&2; exit 1; fi
 	@cat $(SYN_DIR)/results.rpt
+
+# ----------------------------------------------------------------------------
+# Equivalence check (outside CI)
+# ----------------------------------------------------------------------------
+# The routed netlist defaults to the layout of this build folder. Point
+# PNR_NETLIST at another layout run to check that one.
+PNR_NETLIST   ?= $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v
+EQ_DIR        := $(BUILD)/eqcheck
+
+eqcheck: synth
+	@$(call need_command,$(EQCHECK))
+	@test -f $(PNR_NETLIST) || \
+	  { echo "error: routed netlist $(PNR_NETLIST) is missing, run make pnr or set PNR_NETLIST" >&2; exit 1; }
+	@status=0; \
+	$(call EQCHECK_RUN,$(EQ_DIR)/synth,$(SYN_NETLIST)) || status=1; \
+	$(call EQCHECK_RUN,$(EQ_DIR)/route,$(PNR_NETLIST)) || status=1; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation (outside CI)
+# ----------------------------------------------------------------------------
+GLS_DIR       := $(BUILD)/gls
+GLS_LIST      := $(GLS_DIR)/uod_gls.f
+GLS_TOP       := tb_top
+GLS_TEST      ?= wrm_flip_example
+GLS_SEED      ?= 1
+GLS_MODELS    := $(addprefix $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_, \
+                 AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
+                 SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
+GLS_MACROS    := dv/gls/fakeregfile_32x46.v
+GLS_LOG       := $(GLS_DIR)/$(GLS_TEST).$(GLS_SEED).log
+FAIL_LINES    := ^\s*(\[[^]]*\]\s*)?%?(error|fatal)\b|assert\w*\s*fail
+
+# The netlist and the cell models take the place of the RTL list, and the
+# bound assertion checkers stay out because they name RTL internals.
+gls: synth
+	@$(call need_command,$(firstword $(SIM)))
+	$(ecc_tables)
+	@mkdir -p $(GLS_DIR)
+	@grep -qx -- '-f $(RTL_LIST)' dv/tb.f && grep -qx -- '-f dv/sva.f' dv/tb.f || \
+	  { echo "error: dv/tb.f no longer lists $(RTL_LIST) and dv/sva.f" >&2; exit 1; }
+	@for file in $(GLS_MODELS); do \
+	  test -f $$file || { echo "error: cell model $$file is missing" >&2; exit 1; }; done
+	{ echo $(SYN_NETLIST); for file in $(GLS_MODELS); do echo "-v $$file"; done; \
+	  echo $(GLS_MACROS); sed -e '\#^-f $(RTL_LIST)$$#d' -e '\#^-f dv/sva.f$$#d' dv/tb.f; } > $(GLS_LIST)
+	time $(GLS_RUN) +UOD_TEST=$(GLS_TEST) +seed=$(GLS_SEED) $(ECC_TABLES) > $(GLS_LOG) 2>&1 || \
+	  { tail -n 40 $(GLS_LOG); echo "error: the gate-level run of $(GLS_TEST) failed" >&2; exit 1; }
+	@grep -v '^COVER' $(GLS_LOG) | tail -n 8
+	@grep -qx 'TEST PASSED' $(GLS_LOG) && ! grep -qiE '$(FAIL_LINES)' $(GLS_LOG) || \
+	  { echo "error: the gate-level run of $(GLS_TEST) did not pass" >&2; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Layout
