@@ -36,6 +36,8 @@ uod_ref_model          code, expected array contents, bank and slot state,
                        latch, register file, repair mirror, cover points
 uod_scoreboard         every read result, register read and lane A operation
                        compared with the model in its exact cycle
+uod_known_monitor      valid, enable, request and alert outputs never x or z
+                       from the first clock after reset is released
 =====================  ==========================================================
 
 1.2 Checking
