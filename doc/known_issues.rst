@@ -16,11 +16,12 @@ which keeps it from failing ``make test``.
 
    * - Item
      - Reason
-   * - Routed netlist not checked
+   * - Routed netlist not simulated
      - ``make pnr`` places and routes the whole block and meets its pass
        criteria at both corners (Ulysses-ODECC Synthesis Results, section 3).
-       The routed netlist has not been proved equal to the RTL or simulated
-       from unknown values.
+       The routed netlist is proved equal to the RTL by ``make eqcheck``
+       (section 4 of the same document) but has not been simulated from
+       unknown values.
    * - Register-file macros timed at one corner
      - The platform's register-file macros have a single Liberty view, at the
        typical corner (0.7 V, 25 C). Both layout corners time the macro pins
@@ -58,3 +59,13 @@ which keeps it from failing ``make test``.
      - A single-bit error on a poisoned codeword aliases to a correctable
        syndrome at 128 of 136 positions. This is a limit of the code, stated
        in the interface specification.
+   * - Equivalence without the control rule
+     - The equivalence proofs of ``make eqcheck`` run with the checker's rule
+       against pulses on clocks and clears turned off, because with it on the
+       output flop of the reset synchronizer has no partner of its own in the
+       reference and the check ends without an answer. Glitches on ``clk``
+       and on the asynchronous clears are therefore not covered.
+   * - Gate-level simulation of one test
+     - ``make gls`` runs one test at a time on the synthesized netlist,
+       without timing, and only ``wrm_flip_example`` and ``rw_stream`` have
+       been run.

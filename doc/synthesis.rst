@@ -112,15 +112,82 @@ The run took 32 minutes on six threads of a shared machine, with a peak
 memory of 3.6 GB in detailed routing. The netlist is the one of section 1,
 which synthesis wrote in the same ``make pnr`` call.
 
-4 Not Run
-=========
+4 Equivalence
+=============
 
-The checks below are part of the release flow but were not run for the
-figures of this document.
+``make eqcheck`` proves two netlists equal to the RTL: the synthesized
+netlist of ``make synth`` and the routed netlist of a layout run, whose path
+is the make variable ``PNR_NETLIST``. The reference is written from the
+synthesis file list, so the four register-file macros are black boxes on both
+sides and are compared at their pins. Each proof covers the whole block in
+one job, guided by the inner stages that synthesis writes beside the
+netlist. Only a proof passes. A difference, a proof left open and a budget
+that runs out all fail the target.
 
-===============================  ===================================================
-Check                            Status
-===============================  ===================================================
-Equivalence of netlist and RTL   not run
-Gate-level simulation            not run
-===============================  ===================================================
+The proof starts from a reset, with ``rst_n`` held low for four clocks, and
+then compares every output and every macro pin on every later clock.
+Registers are not paired one to one, so registers that synthesis merged or
+removed are allowed for. The results of one run of ``make eqcheck`` are given
+in the table below.
+
+==========================  =======  =============  ==========  ==========
+Netlist                     Cells    Register bits  Result      Proof time
+==========================  =======  =============  ==========  ==========
+Synthesized                 202,280  32,774         equivalent  742 s
+Routed (first layout run)   226,168  32,774         equivalent  510 s
+==========================  =======  =============  ==========  ==========
+
+The reference holds 33,093 register bits and the netlists 32,774. The
+register record of synthesis lists 204 bits merged into equal ones and 116
+removed. Each proof compared 418 output bits and 424 macro pins, had a
+budget of 3,600 s, ran on three threads of a shared machine and took 3.9 GB. The whole target,
+synthesis included, took 24 minutes of wall-clock time. The routed netlist was
+that of the first layout run, which was laid out from a netlist identical
+byte for byte to the one proved above.
+
+The checker's rule against pulses on clocks and clears is turned off. With
+it on, an earlier run of the synthesized netlist ended without an answer,
+because the output flop of the reset synchronizer has no partner of its own
+in the reference. The proofs therefore say nothing about glitches on ``clk``
+or on the asynchronous clears.
+
+5 Gate-Level Simulation
+=======================
+
+``make gls`` runs one top-level test of the test list on the synthesized
+netlist in the simulator. The netlist is compiled with the platform's RVT
+cell models without timing, so the run is zero-delay. Each flop starts at x,
+because no random start state is asked for. The register-file macro is
+replaced by a behavioral testbench model written from its Liberty pins
+(``dv/gls/fakeregfile_32x46.v``), whose read data turns unknown after a clock
+without a read. The bound assertion checkers are left out, as they name RTL
+internals. The testbench and the tests reach into no DUT internals, so they
+run unchanged.
+
+Every control output of the block (``host_rvalid``, ``arr_a_valid``,
+``arr_b_valid``, ``arr_a_cnt_wvalid``, ``arr_b_cnt_wvalid``, ``arr_rd_en``,
+``arr_wr_en``, ``alert``, ``fuse_load_req``, ``fuse_prog_req`` and
+``reg_rvalid``) is sampled on every clock edge from the first one after reset
+is released, and an x or z on any of them fails the test. The check runs in
+every top-level test, on the RTL in ``make test`` and on the netlist here.
+The gate-level runs are given in the table below.
+
+======================  ====  ======  ======  ===============  ==========
+Test                    Seed  Result  Cycles  Gate-level time  RTL time
+======================  ====  ======  ======  ===============  ==========
+``wrm_flip_example``    1     pass    9,202   37 s             15 s
+``rw_stream``           1     pass    12,002  111 s            22 s
+======================  ====  ======  ======  ===============  ==========
+
+The control outputs were known in all 9,193 and 11,993 cycles after reset.
+The times are wall-clock times of the simulator's compile and run on a shared
+machine, whose load varied (20 s of processor time for each gate-level run).
+The RTL times are those of the same tests in the simulator under
+``make test``. ``wrm_flip_example`` is the test of ``make gls``, and
+``rw_stream`` was run with the same file list and command
+(``GLS_TEST=rw_stream``). Synthesis
+before the run took another 4 to 7 minutes on the loaded machine.
+
+To check that the control-output check can fail, a copy of the netlist whose
+``host_rvalid`` flop loads x after reset was run once outside the project. The
+test failed, and the check reported ``host_rvalid`` unknown from cycle 12.

@@ -81,11 +81,11 @@ Verilator) and `make elab` (the synthesis tool's elaboration check).
 `.ci/run` installs the Python packages that the flow uses and runs it.
 `make ci` also reports line and branch coverage from the Verilator runs of
 `make test` and runs the formal proofs. `make coverage`, `make synth`,
-`make ecs-full` and `make pnr` run outside CI. The tools behind each target
-are listed in `tools/README.rst`. `make pnr` lays out the whole block in one
-piece, not unit by unit, and fails unless every pass criterion of the layout
-is met at both corners. `make pnr-report` prints the figures of the last run
-again.
+`make eqcheck`, `make gls`, `make ecs-full` and `make pnr` run outside CI. The
+tools behind each target are listed in `tools/README.rst`. `make pnr` lays out
+the whole block in one piece, not unit by unit, and fails unless every pass
+criterion of the layout is met at both corners. `make pnr-report` prints the
+figures of the last run again.
 
 ## Measured results
 
