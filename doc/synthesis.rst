@@ -127,29 +127,39 @@ that runs out all fail the target.
 The proof starts from a reset, with ``rst_n`` held low for four clocks, and
 then compares every output and every macro pin on every later clock.
 Registers are not paired one to one, so registers that synthesis merged or
-removed are allowed for. The results of one run of ``make eqcheck`` are given
-in the table below.
+removed are allowed for. The results are given in the table below.
 
-==========================  =======  =============  ==========  ==========
-Netlist                     Cells    Register bits  Result      Proof time
-==========================  =======  =============  ==========  ==========
-Synthesized                 202,280  32,774         equivalent  742 s
-Routed (first layout run)   226,168  32,774         equivalent  510 s
-==========================  =======  =============  ==========  ==========
+==============================  =======  =============  ==========  ==========
+Netlist                         Cells    Register bits  Result      Proof time
+==============================  =======  =============  ==========  ==========
+Synthesized                     202,280  32,774         equivalent  742 s
+Routed, layout of section 3     224,835  32,774         equivalent  282 s
+Routed, an earlier layout run   226,168  32,774         equivalent  510 s
+==============================  =======  =============  ==========  ==========
+
+One run of ``make eqcheck`` proved the synthesized netlist and the earlier
+layout run, and took 24 minutes of wall-clock time with synthesis. The
+layout of section 3 finished later and was proved by the same script and job
+with the synthesis stages of that run. Both layouts start from a netlist
+identical byte for byte to the synthesized one. The cell counts of the routed
+netlists leave out the tap cells (7,089 in the layout of section 3), which
+the flow's netlist does not contain.
 
 The reference holds 33,093 register bits and the netlists 32,774. The
 register record of synthesis lists 204 bits merged into equal ones and 116
 removed. Each proof compared 418 output bits and 424 macro pins, had a
-budget of 3,600 s, ran on three threads of a shared machine and took 3.9 GB. The whole target,
-synthesis included, took 24 minutes of wall-clock time. The routed netlist was
-that of the first layout run, which was laid out from a netlist identical
-byte for byte to the one proved above.
+budget of 3,600 s, ran on three threads of a shared machine and took 3.9 GB.
 
 The checker's rule against pulses on clocks and clears is turned off. With
 it on, an earlier run of the synthesized netlist ended without an answer,
 because the output flop of the reset synchronizer has no partner of its own
 in the reference. The proofs therefore say nothing about glitches on ``clk``
 or on the asynchronous clears.
+
+To check that the proof can fail, a copy of the synthesized netlist in which
+the inverter that drives ``host_rvalid`` was swapped for a buffer was run
+once through the same job outside the project. The checker answered not
+equivalent (exit 1) after 408 s.
 
 5 Gate-Level Simulation
 =======================

@@ -112,5 +112,5 @@ and in Verilator.
 ## Known issues
 
 The open items, with their reasons, are listed in the Ulysses-ODECC Known
-Issues document in `doc/`. The routed netlist of `make pnr` has not been
-proved equal to the RTL or simulated.
+Issues document in `doc/`. The routed netlist of `make pnr` is proved equal
+to the RTL by `make eqcheck` but has not been simulated.
