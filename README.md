@@ -80,12 +80,12 @@ rows to spares.
 Verilator) and `make elab` (the synthesis tool's elaboration check).
 `.ci/run` installs the Python packages that the flow uses and runs it.
 `make ci` also reports line, branch and cover-point coverage from the
-Verilator runs of `make test` and runs the formal proofs. `make coverage`, `make synth`,
-`make ecs-full` and `make pnr` run outside CI. The tools behind each target
-are listed in `tools/README.rst`. `make pnr` lays out the whole block in one
-piece, not unit by unit, and fails unless every pass criterion of the layout
-is met at both corners. `make pnr-report` prints the figures of the last run
-again.
+Verilator runs of `make test` and runs the formal proofs. `make coverage`,
+`make synth`, `make eqcheck`, `make gls`, `make ecs-full` and `make pnr` run
+outside CI. The tools behind each target are listed in `tools/README.rst`.
+`make pnr` lays out the whole block in one piece, not unit by unit, and fails
+unless every pass criterion of the layout is met at both corners.
+`make pnr-report` prints the figures of the last run again.
 
 ## Measured results
 
@@ -112,5 +112,5 @@ and in Verilator.
 ## Known issues
 
 The open items, with their reasons, are listed in the Ulysses-ODECC Known
-Issues document in `doc/`. The routed netlist of `make pnr` has not been
-proved equal to the RTL or simulated.
+Issues document in `doc/`. The routed netlist of `make pnr` is proved equal
+to the RTL by `make eqcheck` but has not been simulated.
