@@ -75,17 +75,24 @@ rows to spares.
 
 ## Use
 
-`make ci` is the test command. It runs `make lint` (Verilator and slang),
-`make test` (every test of `dv/tests/tests.list` in the simulator and in
-Verilator) and `make elab` (the synthesis tool's elaboration check).
-`.ci/run` installs the Python packages that the flow uses and runs it.
-`make ci` also reports line, branch and cover-point coverage from the
-Verilator runs of `make test` and runs the formal proofs. `make coverage`,
-`make synth`, `make eqcheck`, `make gls`, `make ecs-full` and `make pnr` run
-outside CI. The tools behind each target are listed in `tools/README.rst`.
-`make pnr` lays out the whole block in one piece, not unit by unit, and fails
-unless every pass criterion of the layout is met at both corners.
-`make pnr-report` prints the figures of the last run again.
+`make ci` is the test command, and `.ci/run` installs the Python packages of
+the flow, checks that the open tools are present and calls it. `make ci` runs
+the following targets in order:
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the shipped file list |
+| `make test` | every line of `dv/tests/tests.list` in the simulator and in Verilator |
+| `make coverage-report` | line, branch and cover-point coverage of the Verilator runs of `make test` |
+| `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
+| `make formal` | the SymbiYosys proofs of `formal/` |
+| `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv` |
+
+`make synth`, `make pnr`, `make eqcheck`, `make gls`, `make coverage` and
+`make ecs-full` run outside CI. `make pnr` lays out the whole block in one
+piece, not unit by unit, and fails unless every pass criterion of the layout
+is met at both corners. `make pnr-report` prints the figures of the last run
+again. The tools behind each target are listed in `tools/README.rst`.
 
 ## Measured results
 
