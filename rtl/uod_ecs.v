@@ -14,6 +14,7 @@ module uod_ecs (
     input wire        reg_ecs_preset,
     input wire [27:0] reg_ecs_preset_pos,
     input wire        reg_ecc_bypass,
+    input wire        reg_trn_clear,
 
     // Jobs from the slot scheduler
     input  wire        ref_ecs_go,
@@ -433,6 +434,7 @@ module uod_ecs (
   wire                    ecs_pass_wrap;
   wire [UOD_ECSPOS_W-1:0] ecs_pos_inc;
   reg  [ UOD_TALLY_W-1:0] ecs_tally;
+  wire [ UOD_TALLY_W-1:0] ecs_tally_base;
   wire [ UOD_TALLY_W-1:0] ecs_tally_inc;
 
   assign ecs_res_mine = dec_res_valid & (dec_res_src == UOD_SRC_ECS);
@@ -441,8 +443,13 @@ module uod_ecs (
   assign ecs_row_end = (ecs_pos_col == LAST_COL);
   assign ecs_pass_wrap = ecs_row_end & (ecs_pos_bank == LAST_BANK) & (ecs_pos_row >= ecs_row_limit);
   assign ecs_pos_inc = ecs_pos_q + 1'b1;
-  assign ecs_tally_inc = ecs_tally + {{(UOD_TALLY_W - 1) {1'b0}}, ecs_res_err};
   assign ecs_consume = ecs_res_keep & ecs_paced;
+
+  // A clear restarts the tally from the result of its own cycle. uod_trn
+  // sees that result as an event one cycle later, after its own clear, so
+  // the tally and the live counts put every codeword on the same side.
+  assign ecs_tally_base = reg_trn_clear ? {UOD_TALLY_W{1'b0}} : ecs_tally;
+  assign ecs_tally_inc = ecs_tally_base + {{(UOD_TALLY_W - 1) {1'b0}}, ecs_res_err};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -469,6 +476,8 @@ module uod_ecs (
       end else if (ecs_res_keep) begin
         ecs_pos_q <= ecs_pass_wrap ? {UOD_ECSPOS_W{1'b0}} : ecs_pos_inc;
         ecs_tally <= ecs_row_end ? {UOD_TALLY_W{1'b0}} : ecs_tally_inc;
+      end else if (reg_trn_clear) begin
+        ecs_tally <= {UOD_TALLY_W{1'b0}};
       end
     end
   end

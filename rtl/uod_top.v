@@ -618,6 +618,7 @@ module uod_top (
       .reg_ecs_preset    (reg_ecs_preset),
       .reg_ecs_preset_pos(reg_ecs_preset_pos),
       .reg_ecc_bypass    (reg_ecc_bypass),
+      .reg_trn_clear     (reg_trn_clear),
       .ref_ecs_go        (ref_ecs_go),
       .ref_ecs_go_manual (ref_ecs_go_manual),
       .ref_ecs_go_budget (ref_ecs_go_budget),

@@ -105,6 +105,7 @@ module uod_ecs_full_tb;
       .reg_ecs_preset    (reg_ecs_preset),
       .reg_ecs_preset_pos(reg_ecs_preset_pos),
       .reg_ecc_bypass    (reg_ecc_bypass),
+      .reg_trn_clear     (reg_trn_clear),
       .ref_ecs_go        (ref_ecs_go),
       .ref_ecs_go_manual (ref_ecs_go_manual),
       .ref_ecs_go_budget (ref_ecs_go_budget),

@@ -123,6 +123,7 @@ module uod_ecs_tb;
       .reg_ecs_preset    (reg_ecs_preset),
       .reg_ecs_preset_pos(reg_ecs_preset_pos),
       .reg_ecc_bypass    (reg_ecc_bypass),
+      .reg_trn_clear     (reg_trn_clear),
       .ref_ecs_go        (ref_ecs_go),
       .ref_ecs_go_manual (ref_ecs_go_manual),
       .ref_ecs_go_budget (ref_ecs_go_budget),
@@ -578,7 +579,9 @@ module uod_ecs_tb;
       ec_upd = (x_cw && x_corr) ? sat_add(m_live_ec, 24) : m_live_ec;
       ue_upd = (x_cw && x_ue) ? sat_add(m_live_ue, 24) : m_live_ue;
       take   = x_row && x_tally >= reg_ecs_rthr && (!m_found || x_tally > m_worst_cnt);
+      // A clear also restarts the row tally, before this cycle's result
       if (reg_trn_clear) begin
+        m_tally = 0;
         m_live_ec = 0;
         m_live_ue = 0;
         m_found = 0;
