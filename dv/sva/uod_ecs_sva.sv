@@ -7,6 +7,7 @@ module uod_ecs_sva (
     input logic        rst_n,
     input logic [ 1:0] reg_ecs_mode,
     input logic        reg_ecc_bypass,
+    input logic        reg_trn_clear,
     input logic        ref_ecs_go,
     input logic        ref_ecs_go_manual,
     input logic [11:0] ref_ecs_go_budget,
@@ -41,6 +42,9 @@ module uod_ecs_sva (
     input logic        ecs_res_mine,
     input logic        ecs_res_keep,
     input logic        ecs_preset_now,
+    input logic        ecs_res_err,
+    input logic        ecs_row_end,
+    input logic [ 6:0] ecs_tally,
     input logic [27:0] ecs_pos_q
 );
 
@@ -251,6 +255,20 @@ module uod_ecs_sva (
   assert property (ecs_ev_row_valid |-> int'(ecs_ev_row_tally) <= UOD_NUM_COLS)
   else $error("row tally above the codewords of a row");
 
+  // A clear keeps only the result of its own cycle in the tally
+  a_clear_tally :
+  assert property (reg_trn_clear |=> ecs_tally == 7'($past(
+      ecs_res_keep && ecs_res_err && !ecs_row_end && !ecs_preset_now
+  )))
+  else $error("row tally kept a result from before a clear");
+
+  a_clear_row_tally :
+  assert property (reg_trn_clear && ecs_res_keep && ecs_row_end && !ecs_preset_now |=>
+      ecs_ev_row_tally == 7'($past(
+      ecs_res_err
+  )))
+  else $error("row event after a clear tallied a result from before it");
+
   // ==========================================================================
   // Cover points
   // ==========================================================================
@@ -265,6 +283,8 @@ module uod_ecs_sva (
   cover property (ecs_res_mine && !ecs_res_keep);
   c_pass_end :
   cover property (ecs_ev_pass_end);
+  c_clear_mid_row :
+  cover property (reg_trn_clear && ecs_tally != '0 && ecs_res_keep && !ecs_row_end);
 
   // The mode is checked by the unit testbench against its own model.
   wire unused_mode = ^reg_ecs_mode;

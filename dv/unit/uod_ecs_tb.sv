@@ -1020,6 +1020,61 @@ module uod_ecs_tb;
     if (trn_passcnt != 1) fail("pass counter is not 1 after clear and one pass");
   endtask
 
+  // Clears in the middle of row 0 of banks 5 to 7, which hold errors at fixed
+  // columns. The clear meets the result of column 40, the result after it,
+  // or the row's last result, and the row event must count only the errors
+  // from the clear's cycle on.
+  task automatic test_clear_mid_row();
+    int clear_col [3] = '{40, 41, 63};
+    int expected  [3] = '{3, 2, 1};
+    int error_cols[7] = '{3, 7, 20, 39, 40, 50, 63};
+    $display("test: clear in the middle of a row");
+    reg_ecs_mode = UOD_ECS_AUTO;
+    reg_ecs_tmode_en = 1'b1;
+    reg_ecs_tmode_k = 5'd0;
+    reg_ecs_rthr = 7'd1;
+    set_environment(0, 0, 2);
+    for (int index = 0; index < 3; index++) begin
+      int bank = 5 + index;
+      int seen = -1;
+      for (int col = 0; col < UOD_NUM_COLS; col++) error_map[{5'(bank), 18'd0, 6'(col)}] = 2'd0;
+      foreach (error_cols[entry]) begin
+        error_map[{5'(bank), 18'd0, 6'(error_cols[entry])}] = (entry == 2) ? 2'd2 : 2'd1;
+      end
+      preset(make_pos(0, bank, 0));
+      fork
+        run_job(1'b0, 200);
+        begin
+          while (!(read_pipe[DEC_LAT-1].valid && read_pipe[DEC_LAT-1].src == UOD_SRC_ECS &&
+                   read_pipe[DEC_LAT-1].col == 6'(clear_col[index]))) begin
+            tick();
+          end
+          if (m_tally == 0) fail("no errors tallied before the mid-row clear");
+          clear_counts();
+        end
+        begin
+          int waited = 0;
+          while (!(ecs_ev_row_valid && ecs_ev_row_bank == 5'(bank))) begin
+            tick();
+            waited++;
+            if (waited > JOB_LIMIT) $fatal(1, "row event watchdog at cycle %0d", cycle);
+          end
+          seen = int'(ecs_ev_row_tally);
+          if (seen != x_tally) fail($sformatf("row tally %0d, model %0d", seen, x_tally));
+        end
+      join
+      if (seen != expected[index])
+        fail($sformatf(
+             "row tally %0d after a clear at column %0d, expected %0d",
+             seen,
+             clear_col[index],
+             expected[index]
+             ));
+    end
+    preset('0);
+    clear_counts();
+  endtask
+
   task automatic test_full_wrap();
     $display("test: full-size wrap in manual mode");
     reg_ecs_tmode_en = 1'b0;
@@ -1360,6 +1415,7 @@ module uod_ecs_tb;
     test_random();
     test_worst_row();
     test_clear();
+    test_clear_mid_row();
     test_full_wrap();
     test_preset_in_job();
     test_reset_in_job();
