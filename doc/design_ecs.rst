@@ -25,8 +25,8 @@ later.
 
 The per-row tally counts the codewords of the current logical row that
 returned corrected or uncorrectable. It is kept across jobs and slots and
-restarts at the start of each row and at a preset. The tally is 7 bits wide
-and reaches at most 64.
+restarts at the start of each row, at a preset and at a transparency clear
+(section 6). The tally is 7 bits wide and reaches at most 64.
 
 2 Jobs
 ======
@@ -166,7 +166,8 @@ bypass set                            no new job, running job stops reading
                                       (section 5), ``ecs_want`` low
 preset                                position loaded, tally restarts, credit
                                       kept, pass end is still the wrap to 0
-transparency clear                    sequencer unaffected
+transparency clear                    sequencer and position unaffected,
+                                      tally restarts (section 6)
 reset                                 position 0, tally, credit and fraction
                                       cleared, any job abandoned
 ====================================  ==========================================
@@ -225,6 +226,14 @@ itself, which only a clear resets.
 A clear wins over every event in its cycle, including a pass end, so every
 value reads 0 afterwards and that pass is not counted.
 
+``uod_ecs`` also takes ``reg_trn_clear`` and restarts the tally, keeping
+only the result of the clear's own cycle. That result reaches ``uod_trn`` as
+an event one cycle later and is counted after the clear there too, while the
+result of the cycle before arrives as an event in the clear's cycle and is
+dropped. A row event in the clear's cycle is therefore dropped with its
+whole tally, and a row whose last result comes in the clear's cycle reports
+a tally of 0 or 1.
+
 7 Verification
 ==============
 
@@ -236,12 +245,12 @@ listed below, from the simulator on seed 1, as make test runs it.
 ====================================================  =========================
 Check                                                 Result
 ====================================================  =========================
-Codewords checked against the model                   33,060
+Codewords checked against the model                   33,253
 Passes, of which whole passes checked for exactly     16, 12
 once per codeword
-Results dropped under bypass                          32
-Jobs mapped to a spare row after a repair             125
-Pacing credits, full-size rate, checked every cycle   15 in 966,537 cycles
+Results dropped under bypass                          39
+Jobs mapped to a spare row after a repair             141
+Pacing credits, full-size rate, checked every cycle   15 in 966,536 cycles
 Pacing credits, scaled copy (step 64, modulus         165
 5,625), checked every cycle
 ====================================================  =========================
@@ -252,8 +261,10 @@ the exact cycle of every mapping request, ACT request, PRE request and
 ``ecs_done``, the number of codewords of every job without host traffic, the
 budget of every job, the worst row with its tie rule and threshold, the
 snapshot and pass counter over three passes and a clear, a clear in the cycle
-of a pass end, saturation on a narrow copy of ``uod_trn`` (4-bit counts,
-3-bit pass counter), and a reset in the middle of a job. The 24-bit counts
+of a pass end, clears in the middle of a row (in the cycle of a result, in
+the cycle after it and in the cycle of the row's last result), saturation on
+a narrow copy of ``uod_trn`` (4-bit counts, 3-bit pass counter), and a reset
+in the middle of a job. The 24-bit counts
 and the 1,023 credit limit of the full-size design are not reached in
 simulation. Their logic is the same as in the narrow copies, which do
 saturate.

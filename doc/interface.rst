@@ -666,7 +666,11 @@ scan order on a tie, and zero when there is none. At the end of a pass the
 pass counter increments and every value moves to the snapshot registers in
 the same cycle, after which the live values restart from zero. The pass
 counter is cleared only by ECS_CMD bit 0, which clears every live and
-snapshot value.
+snapshot value and restarts the tally of the row in progress. The clear
+reaches ECS in the cycle after the write (section 8.1). A codeword whose
+decoder result ECS receives in that cycle or later is counted after the
+clear, in the error counts and in the row tally alike, and one received
+earlier is not counted at all.
 
 13 Repair
 =========
@@ -709,6 +713,9 @@ Read of a latched register's low byte and a      the latch takes the value from
 hardware update in one cycle                     before the update
 ECS pass end and ECS_CMD clear in one cycle      the clear wins, the snapshot
                                                  and pass counter read 0
+ECS codeword result and ECS_CMD clear in one     the codeword is counted after
+cycle                                            the clear, also in its row
+                                                 tally (12.2)
 Repair commit and a host ACT to the same bank    the ACT in the cycle of the
                                                  register write or earlier uses
                                                  the old mapping
