@@ -210,13 +210,15 @@
     return expected;
   endfunction
 
-  // Result that the watched reads of the pass give
-  function automatic ecs_result_t ecs_observed(int threshold);
+  // Result that the watched reads of the pass give. Reads before index first
+  // were made before an ECS_CMD clear, which drops them from the counts and
+  // from the tally of their row alike.
+  function automatic ecs_result_t ecs_observed(int threshold, int first = 0);
     ecs_result_t seen;
     int          tally [bit [21:0]];
     seen.ec = 0;
     seen.ue = 0;
-    for (int i = 0; i < ecs_pass_reads(); i++) begin
+    for (int i = first; i < ecs_pass_reads(); i++) begin
       if (ecs_flags[i][0]) seen.ec++;
       if (ecs_flags[i][1]) seen.ue++;
       if (ecs_flags[i] != 0) begin
@@ -447,8 +449,13 @@
       end
   endtask
 
+  function automatic bit ecs_result_same(ecs_result_t seen, ecs_result_t expected);
+    return seen.ec == expected.ec && seen.ue == expected.ue && seen.row == expected.row &&
+           seen.count == expected.count;
+  endfunction
+
   function automatic void ecs_result_check(ecs_result_t seen, ecs_result_t expected, string where);
-    if (seen.ec != expected.ec || seen.ue != expected.ue || seen.row != expected.row || seen.count != expected.count)
+    if (!ecs_result_same(seen, expected))
       check_fail($sformatf("%s: %0d corrected, %0d uncorrectable, worst bank %0d row %0d tally %0d; expected %0d %0d bank %0d row %0d tally %0d",
              where, seen.ec, seen.ue, seen.row[21:17], seen.row[16:0], seen.count, expected.ec, expected.ue,
              expected.row[21:17], expected.row[16:0], expected.count));
