@@ -194,8 +194,9 @@ ecs_read_starved         ECS reads starved by host reads for a whole REFSB slot,
                          position kept for the withdrawn reads
 ecs_bypass_abort         bypass set while ECS reads, dropped codewords read again
                          and counted once in the pass
-ecs_clear_at_pass_end    ECS_CMD clear swept over 64 cycles across a pass end,
-                         the clear wins in the cycle of the pass end
+ecs_clear_at_pass_end    ECS_CMD clear in mid-row, and swept over 64 cycles
+                         across a pass end, the clear wins in the cycle of the
+                         pass end and restarts the tally of the row in progress
 repair_commit_act        host ACT to another bank swept over 16 cycles across a
                          hard repair commit, every repaired row opens its spare
 =======================  ========================================================

@@ -130,34 +130,58 @@
   endtask
 
   // --------------------------------------------------------------------------
-  // ECS_CMD clear swept across the cycle of a pass end
+  // ECS_CMD clear in mid-row and swept across the cycle of a pass end
   // --------------------------------------------------------------------------
-  // Each trial checks column 62 of the last row (one corrected error) and
-  // then column 63, whose check ends the pass, with a clear written a given
-  // number of cycles after that ECSM. A clear before the pass end leaves a
-  // counted pass with no error counted, and a clear in the same cycle or
-  // later leaves everything at zero. A counted pass that holds the error
-  // shows a pass end that won over the clear. The worst row of a counted
-  // pass is not checked, because the row's tally started before the clear
-  // and the specification does not say whether a clear restarts it.
+  // A clear zeroes the live counts and the tally of the row in progress, so
+  // the snapshot of the next pass counts only codewords checked after it.
+  // The first part clears the last row between two errors checked before and
+  // two after. Each trial of the sweep then checks column 62 of that row (one
+  // corrected error) and column 63, whose check ends the pass, with a clear
+  // written a given number of cycles after that ECSM. A clear before the pass
+  // end leaves a counted pass with nothing in it, and a clear in the same
+  // cycle or later leaves everything at zero. A counted pass that holds the
+  // error shows a pass end that won over the clear.
   task automatic test_ecs_clear_at_pass_end();
     localparam int TRIALS = 64;
+    localparam int RTHR   = 1;
     ecs_result_t seen;
+    ecs_result_t expected;
+    ecs_result_t zero;
+    ecs_result_t by_hand;
     bit [27:0]   last_key;
     bit [27:0]   key;
     int          passes;
     int          counted;
     int          cleared;
-    int          row_kept;
+    int          mark;
 
     start_block(2);
+    zero     = '{0, 0, '0, 0};
+    by_hand  = '{1, 1, {5'd31, 17'd0}, 2};
     last_key = ecs_key(0, 31, 63);
-    u_host.regw(UOD_REG_ECS_RTHR, 8'd1);
+    u_host.regw(UOD_REG_ECS_RTHR, 8'(RTHR));
     u_host.regw(UOD_REG_ECS_TMODE, 8'h80);
     u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_MANUAL});
-    counted  = 0;
-    cleared  = 0;
-    row_kept = 0;
+
+    // Clear between columns 61 and 62 of the last row
+    plant_corrected(31, 0, 60);
+    plant_corrected(31, 0, 61);
+    plant_uncorrectable(31, 0, 62);
+    plant_corrected(31, 0, 63);
+    ecs_preset(last_key - 3);
+    ecs_watch_clear(1'b0);
+    ecs_manual_range(last_key - 3, last_key - 2);
+    mark = ecs_order.size();
+    u_host.regw(UOD_REG_ECS_CMD, 8'(1 << UOD_ECS_CMD_CLEAR));
+    repeat (4) @(posedge clk);
+    ecs_manual_range(last_key - 1, last_key);
+    expected = ecs_observed(RTHR, mark);
+    ecs_result_check(expected, by_hand, "model of the clear in mid-row");
+    ecs_check_snapshot(expected, 1, "pass with a clear in mid-row");
+
+    // Clear swept across the pass end
+    counted = 0;
+    cleared = 0;
     for (int delay = 0; delay < TRIALS; delay++) begin
       u_host.regw(UOD_REG_ECS_CMD, 8'(1 << UOD_ECS_CMD_CLEAR));
       plant_corrected(31, 0, 62);
@@ -166,20 +190,20 @@
       ecs_manual_one(last_key - 1, key);
       u_host.ecs_manual();
       repeat (delay) @(posedge clk);
+      mark = ecs_order.size();
       u_host.regw(UOD_REG_ECS_CMD, 8'(1 << UOD_ECS_CMD_CLEAR));
       ecs_wait_slots();
       if (!ecs_was_read(last_key)) check_fail($sformatf("trial %0d: the ECSM did not check the last codeword", delay));
+      expected = ecs_observed(RTHR, mark);
       ecs_read_snapshot(seen, passes);
-      if (passes == 1 && seen.ec == 0 && seen.ue == 0) begin
-        counted++;
-        if (seen.count != 0) row_kept++;
-      end else if (passes == 0 && seen.ec == 0 && seen.ue == 0 && seen.count == 0 && seen.row == 0) cleared++;
+      if (passes == 1 && ecs_result_same(seen, expected)) counted++;
+      else if (passes == 0 && ecs_result_same(seen, zero)) cleared++;
       else
-        check_fail($sformatf("trial %0d: ECS_PASSCNT %0d ECS_EC %0d ECS_UE %0d ECS_ROWCNT %0d after a clear %0d cycles after the ECSM",
-                             delay, passes, seen.ec, seen.ue, seen.count, delay));
+        check_fail($sformatf("trial %0d: ECS_PASSCNT %0d ECS_EC %0d ECS_UE %0d ECS_ROW bank %0d row %0d ECS_ROWCNT %0d after a clear %0d cycles after the ECSM, expected a counted pass of %0d %0d bank %0d row %0d %0d or all zero",
+                             delay, passes, seen.ec, seen.ue, seen.row[21:17], seen.row[16:0], seen.count, delay,
+                             expected.ec, expected.ue, expected.row[21:17], expected.row[16:0], expected.count));
     end
-    $display("tb: %0d trials counted the pass after the clear, %0d of them with a worst row, %0d ended cleared",
-             counted, row_kept, cleared);
+    $display("tb: %0d trials counted the pass after the clear, %0d ended cleared", counted, cleared);
     if (counted == 0 || cleared == 0) check_fail("the clear did not sweep across the pass end");
     if (ecs_errors != 0) check_fail($sformatf("%0d ECS watch errors", ecs_errors));
     u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
