@@ -56,10 +56,10 @@ which keeps it from failing ``make test``.
    * - ECS clear in mid-row
      - ECS_CMD clear does not restart the tally of the row that ECS is in, so
        the worst row of the next snapshot can count codewords found before
-       the clear. The test ``ecs_clear_at_pass_end`` reads ECS_ROWCNT 1 with
-       ECS_EC 0 in every trial whose clear came before the pass end. The
-       specification does not say whether a clear restarts the row tally, and
-       the test does not check it.
+       the clear. A clear zeroes every live value (section 12.2 of the
+       interface specification), the row tally included. The test
+       ``ecs_clear_at_pass_end`` checks the worst row against the model and
+       fails. It is listed as a known issue.
    * - Poison aliasing
      - A single-bit error on a poisoned codeword aliases to a correctable
        syndrome at 128 of 136 positions. This is a limit of the code, stated
