@@ -53,13 +53,6 @@ which keeps it from failing ``make test``.
        runs in section 3.6.
    * - ECS formal proof bounded
      - The ECS position properties are proved to a depth of 40 cycles only.
-   * - ECS clear in mid-row
-     - ECS_CMD clear does not restart the tally of the row that ECS is in, so
-       the worst row of the next snapshot can count codewords found before
-       the clear. A clear zeroes every live value (section 12.2 of the
-       interface specification), the row tally included. The test
-       ``ecs_clear_at_pass_end`` checks the worst row against the model and
-       fails. It is listed as a known issue.
    * - Poison aliasing
      - A single-bit error on a poisoned codeword aliases to a correctable
        syndrome at 128 of 136 positions. This is a limit of the code, stated
