@@ -54,13 +54,6 @@ which keeps it from failing ``make test``.
        runs in section 3.6.
    * - ECS formal proof bounded
      - The ECS position properties are proved to a depth of 40 cycles only.
-   * - ECS clear in mid-row
-     - ECS_CMD clear does not restart the tally of the row that ECS is in, so
-       the worst row of the next snapshot can count codewords found before
-       the clear. The test ``ecs_clear_at_pass_end`` reads ECS_ROWCNT 1 with
-       ECS_EC 0 in every trial whose clear came before the pass end. The
-       specification does not say whether a clear restarts the row tally, and
-       the test does not check it.
    * - Poison aliasing
      - A single-bit error on a poisoned codeword aliases to a correctable
        syndrome at 128 of 136 positions. This is a limit of the code, stated
