@@ -68,3 +68,20 @@ which keeps it from failing ``make test``.
      - ``make gls`` runs one test at a time on the synthesized netlist,
        without timing, and only ``wrm_flip_example`` and ``rw_stream`` have
        been run.
+   * - ECS counts predicted by the ECS tests
+     - The expected ECS counts, worst row and tally of a pass are computed by
+       helper functions of the ECS tests from the array model's record of the
+       codewords that ECS read and their contents, not by the
+       transaction-level reference model, which has no model of the ECS
+       counts.
+   * - Row-tally rule of a clear proved in simulation only
+     - That a transparency clear restarts the row tally is checked by the
+       ECS bound checker and the ECS tests. The ECS formal harness leaves the
+       clear free, so the position properties hold with clears at any time,
+       but the tally rule itself is not proved.
+   * - Mutant proofs without eqy
+     - The equivalent mutant rows are proved with one SAT call on a miter in
+       which every register is cut into ports (Mutation Tests, section 3.1),
+       because the partitioned eqy proof of one row ran past the time limit.
+       This method cannot prove a fault that changes a register's reset value
+       even where no port shows it, so row M14 stays waived by reasoning.
