@@ -12,19 +12,19 @@ against a 2,500 ps clock (400 MHz). The table below gives the figures that
 =================================  ========================
 Figure                             Value
 =================================  ========================
-Cells                              202,280
+Cells                              202,554
 Registers                          32,774
-Area                               30,020.8 um\ :sup:`2`
-Worst setup slack, clock ``clk``   +109.3 ps
+Area                               30,019.1 um\ :sup:`2`
+Worst setup slack, clock ``clk``   +106.2 ps
 Total negative setup slack         0 ps
 =================================  ========================
 
 The constraints (``syn/uod_top.sdc``) define one clock, so every timed path
 falls in the single path group of ``clk``. This covers register to register
 paths as well as paths from the inputs and to the outputs, whose external
-delays are 30 % of the period. In the run before the last change of the
-refresh engine the worst path ran from a bank's step state through the choice
-of the next lane B request into ``mit_lb_prow``, at +67.6 ps.
+delays are 30 % of the period. The worst path runs from a bank's step state
+in the mitigation unit (``mit_step_state``) through the choice of the next
+lane B request into ``mit_round_robin_mask``.
 
 2 Conditions
 ============
@@ -61,14 +61,14 @@ parasitics extracted from the routing. The table below gives the figures that
 =============================  ==============  ==============
 Figure                         WC              BC
 =============================  ==============  ==============
-Cells, without fillers         231,924         231,924
-Area                           32,189.2 um2    32,189.2 um2
-Setup WNS                      +610.7 ps       +1,239.0 ps
+Cells, without fillers         232,031         232,031
+Area                           32,203.1 um2    32,203.1 um2
+Setup WNS                      +551.7 ps       +1,211.8 ps
 Setup TNS                      0 ps            0 ps
-Hold WNS                       +36.7 ps        +17.7 ps
+Hold WNS                       +52.1 ps        +15.3 ps
 Hold TNS                       0 ps            0 ps
-Recovery WNS                   +1,165.4 ps     +1,830.1 ps
-Removal WNS                    +226.9 ps       +108.7 ps
+Recovery WNS                   +1,161.6 ps     +1,798.3 ps
+Removal WNS                    +180.8 ps       +86.8 ps
 Unrouted nets                  0               0
 Router DRC violations          0               0
 =============================  ==============  ==============
@@ -104,12 +104,14 @@ floorplan takes the cut back before it writes its constraints.
 
 The core is sized for 40 % utilization and placed at a density of 0.60. The
 register-file macros have one Liberty view only, at the typical corner, so
-they are timed with the same figures at both corners. The fast corner's XOR2 and XNOR2 cells carry an
-extra timing arc that the slow corner's cells lack, and the flow skips it with
-a warning. The conditional arcs of both corners are timed as usual.
+they are timed with the same figures at both corners. The fast corner's XOR2
+and XNOR2 cells carry an extra timing arc that the slow corner's cells lack,
+and the flow skips it with a warning. The conditional arcs of both corners
+are timed as usual.
 
-The run took 32 minutes on six threads of a shared machine, with a peak
-memory of 3.6 GB in detailed routing. The netlist is the one of section 1,
+The run took 17 minutes with synthesis on six threads of a shared machine,
+of which the flow's own stages took 886 s, with a peak memory of 3.5 GB in
+detailed routing. The netlist is the one of section 1,
 which synthesis wrote in the same ``make pnr`` call.
 
 4 Equivalence
