@@ -134,18 +134,17 @@ removed are allowed for. The results are given in the table below.
 ==============================  =======  =============  ==========  ==========
 Netlist                         Cells    Register bits  Result      Proof time
 ==============================  =======  =============  ==========  ==========
-Synthesized                     202,280  32,774         equivalent  742 s
-Routed, layout of section 3     224,835  32,774         equivalent  282 s
-Routed, an earlier layout run   226,168  32,774         equivalent  510 s
+Synthesized                     202,554  32,774         equivalent  136 s
+Routed, layout of section 3     224,942  32,774         equivalent  149 s
 ==============================  =======  =============  ==========  ==========
 
-One run of ``make eqcheck`` proved the synthesized netlist and the earlier
-layout run, and took 24 minutes of wall-clock time with synthesis. The
-layout of section 3 finished later and was proved by the same script and job
-with the synthesis stages of that run. Both layouts start from a netlist
-identical byte for byte to the synthesized one. The cell counts of the routed
-netlists leave out the tap cells (7,089 in the layout of section 3), which
-the flow's netlist does not contain.
+One run of ``make eqcheck``, with ``PNR_NETLIST`` set to the routed netlist
+of section 3, proved both netlists and took 390 s of wall-clock time with
+synthesis, which wrote a netlist identical to the one that was laid out. The
+cell counts of the routed netlist leave out the tap cells, which the flow's
+netlist does not contain, and include the four macros. On an earlier RTL,
+before the last change of the ECS unit, the same proofs took 742 s and 282 s
+on a heavily loaded machine.
 
 The reference holds 33,093 register bits and the netlists 32,774. The
 register record of synthesis lists 204 bits merged into equal ones and 116
@@ -187,18 +186,18 @@ The gate-level runs are given in the table below.
 ======================  ====  ======  ======  ===============  ==========
 Test                    Seed  Result  Cycles  Gate-level time  RTL time
 ======================  ====  ======  ======  ===============  ==========
-``wrm_flip_example``    1     pass    9,202   37 s             15 s
-``rw_stream``           1     pass    12,002  111 s            22 s
+``wrm_flip_example``    1     pass    9,202   7.7 s            15 s
+``rw_stream``           1     pass    12,002  8.3 s            22 s
 ======================  ====  ======  ======  ===============  ==========
 
-The control outputs were known in all 9,193 and 11,993 cycles after reset.
-The times are wall-clock times of the simulator's compile and run on a shared
-machine, whose load varied (20 s of processor time for each gate-level run).
-The RTL times are those of the same tests in the simulator under
-``make test``. ``wrm_flip_example`` is the test of ``make gls``, and
-``rw_stream`` was run with the same file list and command
-(``GLS_TEST=rw_stream``). Synthesis
-before the run took another 4 to 7 minutes on the loaded machine.
+The control outputs were known in all 9,193 and 11,993 cycles after reset,
+and ``rw_stream`` measured 1.000 codewords per cycle on the netlist. The
+gate-level times are wall-clock times of the simulator's compile and run on
+an idle machine. The RTL times are those of the same tests in the simulator
+under ``make test`` on a shared machine. ``wrm_flip_example`` is the test of
+``make gls``, and ``rw_stream`` was run by the same target with
+``GLS_TEST=rw_stream``. Each ``make gls`` call, synthesis included, took
+about 65 s.
 
 To check that the control-output check can fail, a copy of the netlist whose
 ``host_rvalid`` flop loads x after reset was run once outside the project. The
