@@ -264,12 +264,9 @@ write-backs against them, and the command checker keeps the open and
 busy state of all 32 banks. The ECS checker also asserts that a kept result
 has a read grant three cycles earlier, which the harness assumes.
 
-The top-level tests random_traffic, wrm_gap_sweep, wrm_double_poison,
-rw_stream, violations, alert_two_banks, ecs_visit_once, ecs_auto_example,
-ecs_manual, ecs_wrm_example and t8_ecs_cursor and the unit benches of the
-command front end, the datapath, ECS and the refresh scheduler ran with seed
-1 and the checkers bound, and raised no assertion. reg_access fails on its listed known issue and on no
-checker.
+Every top-level test of the test list is compiled with ``dv/sva.f``, which
+binds these checkers, so ``make test`` runs them in both simulators on every
+top-level run, and a failed property fails the run.
 
 6 Planted Faults
 ================

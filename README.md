@@ -111,13 +111,38 @@ and in Verilator.
 | Alert after the host ACT that makes a row hot | within 10 cycles | at most 7 cycles (`uod_mit_tb`) | `make test` |
 | Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 7 minutes of simulation | `make ecs-full` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.4 % lines, 96.8 % branches, 54 of 54 cover points hit (18 of bound checkers, 36 of the testbench) | `make coverage-report` after `make test` |
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +109.3 ps, 202,280 cells, 32,774 flops, area 30,021 um2 | `make synth` |
-| Layout of the whole block at 2.5 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | all met: setup +610.7 ps (WC), hold +17.7 ps (BC), 0 unrouted nets, 0 DRC violations, 231,924 cells | `make pnr` |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +106.2 ps, 202,554 cells, 32,774 flops, area 30,019 um2 | `make synth` |
+| Layout of the whole block at 2.5 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | all met, see the release table below | `make pnr` |
 | Formal proofs | pass | 5 jobs, 21 properties, all pass (4 unbounded, 1 to a depth of 40 cycles) | `make formal` |
 | One-line RTL mutants | at most 2 waived | 30 drawn: 25 killed, 4 proved equivalent, 1 waived with its reason | `make mutants` |
+
+## Release 1.0
+
+Release 1.0 holds every feature listed above. The release sign-off runs
+outside CI, on the RTL of this tree, and gave the figures below. The
+Ulysses-ODECC Synthesis Results document gives the conditions of each run.
+
+| Check | Requirement | WC (slow) | BC (fast) | Target that measured it |
+|---|---|---|---|---|
+| Setup slack at 2.5 ns after layout | not negative | +551.7 ps, TNS 0 | +1,211.8 ps, TNS 0 | `make pnr` |
+| Hold slack after layout | not negative | +52.1 ps, TNS 0 | +15.3 ps, TNS 0 | `make pnr` |
+| Recovery and removal of the synchronized reset | not negative | +1,161.6 ps and +180.8 ps | +1,798.3 ps and +86.8 ps | `make pnr` |
+| Unrouted nets and router DRC violations | none | 0 and 0 | 0 and 0 | `make pnr` |
+| Cells without fillers, and area | | 232,031 cells, 32,203 um2 | same layout | `make pnr` |
+
+| Check | Requirement | Result | Target that measured it |
+|---|---|---|---|
+| Synthesized netlist against the RTL | proved equal | equivalent, 136 s | `make eqcheck` |
+| Routed netlist against the RTL | proved equal | equivalent, 149 s | `make eqcheck` |
+| Synthesized netlist under one top-level test | passes its checks | `wrm_flip_example` passes, and `rw_stream` passes at 1.000 codeword per cycle | `make gls` |
+| Control outputs of the netlist started from unknown values | known from the first cycle after reset | known in every cycle of both runs | `make gls` |
+
+The layout is of the whole block in one piece. The equivalence proofs run
+with the checker's rule against glitches on clocks and clears turned off, and
+the routed netlist has not been simulated. Both are listed in the known
+issues.
 
 ## Known issues
 
 The open items, with their reasons, are listed in the Ulysses-ODECC Known
-Issues document in `doc/`. The routed netlist of `make pnr` is proved equal
-to the RTL by `make eqcheck` but has not been simulated.
+Issues document in `doc/`. No known data corruption or hang is among them.
