@@ -199,6 +199,9 @@ ecs_bypass_abort         bypass set while ECS reads, dropped codewords read agai
 ecs_clear_at_pass_end    ECS_CMD clear in mid-row, and swept over 64 cycles
                          across a pass end, the clear wins in the cycle of the
                          pass end and restarts the tally of the row in progress
+ecs_clear_mid_chunk      ECS_CMD clear swept over 16 steps of 3 cycles across an
+                         automatic REFAB chunk, the clear restarts the row tally
+                         in mid-row
 repair_commit_act        host ACT to another bank swept over 16 cycles across a
                          hard repair commit, every repaired row opens its spare
 =======================  ========================================================

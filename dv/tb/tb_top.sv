@@ -517,6 +517,7 @@ module tb_top;
   `UOD_TEST(ecs_read_starved)
   `UOD_TEST(ecs_bypass_abort)
   `UOD_TEST(ecs_clear_at_pass_end)
+  `UOD_TEST(ecs_clear_mid_chunk)
   `UOD_TEST(repair_commit_act)
 
 endmodule

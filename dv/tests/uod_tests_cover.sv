@@ -210,6 +210,80 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // ECS_CMD clear swept across an automatic chunk in mid-row
+  // --------------------------------------------------------------------------
+  // Each trial plants corrected errors in the first columns of bank 0 row 0
+  // and one in column 20, runs the first REFAB chunk of a fresh pass there,
+  // and writes the clear a given number of cycles after its first read. The decoder
+  // latency from the array read to the ECS result is not an interface figure,
+  // so the trial accepts the first counted codeword anywhere from the first
+  // read seen at or after the write less RESULT_LAG up to the first read after
+  // the write, and the sweep must show a clear that split the row's errors.
+  task automatic test_ecs_clear_mid_chunk();
+    localparam int TRIALS     = 16;
+    localparam int STEP       = 3;
+    localparam int RTHR       = 1;
+    localparam int RESULT_LAG = 8;
+    localparam int MAX_SLOTS  = 8 * 32;
+    ecs_result_t seen;
+    ecs_result_t expected;
+    longint      write_start;
+    longint      write_end;
+    int          passes;
+    int          slots;
+    int          first;
+    int          last;
+    int          found;
+    int          split;
+
+    start_block(2);
+    ecs_auto_setup(0, RTHR);
+    split = 0;
+    for (int delay = 0; delay < TRIALS; delay++) begin
+      // Errors at the start of the pass
+      for (int c = 0; c < 4; c++) plant_corrected(0, 0, c);
+      plant_corrected(0, 0, 20);
+      ecs_watch_clear(1'b0);
+
+      // Clear during the first chunk
+      if (u_ref.open_map() != 0) u_host.prea();
+      u_host.ref_ab();
+      while (ecs_order.size() == 0) @(posedge clk);
+      repeat (STEP * delay) @(posedge clk);
+      write_start = cycle;
+      u_host.regw(UOD_REG_ECS_CMD, 8'(1 << UOD_ECS_CMD_CLEAR));
+      write_end = cycle;
+      ecs_wait_slots();
+      if (!ecs_was_read(ecs_key(0, 0, 0))) check_fail($sformatf("trial %0d: the first chunk did not start at bank 0 row 0", delay));
+
+      // Rest of the pass, then the snapshot against every allowed split
+      ecs_refab_pass(MAX_SLOTS, slots);
+      ecs_read_snapshot(seen, passes);
+      first = 0;
+      while (first < ecs_pass_reads() && ecs_when[first] < write_start - RESULT_LAG) first++;
+      last = first;
+      while (last < ecs_pass_reads() && ecs_when[last] <= write_end) last++;
+      found = -1;
+      for (int mark = first; mark <= last && found < 0; mark++)
+        if (ecs_result_same(seen, ecs_observed(RTHR, mark))) found = mark;
+      expected = ecs_observed(RTHR, first);
+      if (passes != 1 || found < 0)
+        check_fail($sformatf("trial %0d: ECS_PASSCNT %0d ECS_EC %0d ECS_UE %0d ECS_ROW bank %0d row %0d ECS_ROWCNT %0d, expected a pass counted from read %0d to %0d, from read %0d %0d %0d bank %0d row %0d %0d",
+                             delay, passes, seen.ec, seen.ue, seen.row[21:17], seen.row[16:0], seen.count, first, last,
+                             first, expected.ec, expected.ue, expected.row[21:17], expected.row[16:0], expected.count));
+      else begin
+        $display("tb: trial %0d: counted from read %0d (bank %0d row %0d col %0d), ECS_EC %0d ECS_ROWCNT %0d",
+                 delay, found, ecs_order[found][10:6], ecs_order[found][27:11], ecs_order[found][5:0], seen.ec, seen.count);
+        if (seen.ec > 0 && seen.ec < 5) split++;
+      end
+    end
+    $display("tb: %0d trials split the row's errors at the clear", split);
+    if (split == 0) check_fail("no clear fell between the errors of the row");
+    if (ecs_errors != 0) check_fail($sformatf("%0d ECS watch errors", ecs_errors));
+    u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
+  endtask
+
+  // --------------------------------------------------------------------------
   // Hard repair committed next to a host ACT
   // --------------------------------------------------------------------------
   // The row RAM is written in the cycle after the fuse acknowledge and read
