@@ -31,7 +31,7 @@ which keeps it from failing ``make test``.
      - ``make ecs-full`` runs one pass over all 2^28 codewords through the ECS
        and transparency units, with stand-ins for the refresh scheduler, the
        row mapping and the datapath that grant ECS whenever it asks. It runs
-       outside CI because it takes about 7 minutes of simulation. At the top
+       outside CI because it takes about 11 minutes of simulation. At the top
        level and in CI, passes run in the row-limited test mode only.
    * - Wave-row bound argued, not proved
      - The mitigation unit's limit of 4r wave rows per bank, on which the
@@ -85,3 +85,11 @@ which keeps it from failing ``make test``.
        because the partitioned eqy proof of one row ran past the time limit.
        This method cannot prove a fault that changes a register's reset value
        even where no port shows it, so row M14 stays waived by reasoning.
+   * - Same-cycle rule of a clear checked within a window
+     - The interface specification does not give the latency from an ECS
+       array read to its result, so ``ecs_clear_mid_chunk`` cannot place the
+       first codeword counted after a clear exactly. Each trial passes when
+       the snapshot matches the count from some codeword within a window of
+       8 cycles before the clear up to the first read after it. The exact
+       cycle rule is checked in the ECS unit testbench and by its bound
+       checker.
