@@ -311,7 +311,7 @@ named with its reason in ``dv/cover_excluded.list``. The list is written to
 ------------------
 
 The checker cover properties are listed below. Each bound instance counts as
-a cover point of its own, which gives 18: the ECS and transparency checkers
+a cover point of its own, which gives 20: the ECS and transparency checkers
 in the top level and in the ECS unit testbench (which holds two transparency
 units), and the row checker in the top level and in the row unit testbench.
 
@@ -323,6 +323,7 @@ c_full_row           uod_ecs_sva   job that reads all 64 codewords of a row
 c_read_withdrawn     uod_ecs_sva   read request withdrawn ungranted, no abort
 c_bypass_abort       uod_ecs_sva   ECS result dropped under bypass
 c_pass_end           uod_ecs_sva   end of an ECS pass
+c_clear_mid_row      uod_ecs_sva   ECS_CMD clear on a result in mid-row, tally set
 c_clear_meets_end    uod_trn_sva   ECS_CMD clear in the cycle of a pass end
 c_row_taken          uod_trn_sva   row event followed by a live worst row
 c_ram_rd_wr          uod_row_sva   row RAM read and written in one cycle
@@ -332,7 +333,8 @@ In the top level, ``c_bypass_abort``, ``c_clear_meets_end`` and
 ``c_ram_rd_wr`` are reached only by the tests ``ecs_bypass_abort``,
 ``ecs_clear_at_pass_end`` and ``repair_commit_act``, which were written for
 them. ``c_read_withdrawn`` is reached by ``ecs_refsb_only`` and
-``ecs_read_starved``.
+``ecs_read_starved``, and ``c_clear_mid_row`` by ``ecs_clear_mid_chunk`` and
+the ECS unit testbench.
 
 5.2 Testbench
 -------------
