@@ -259,7 +259,11 @@ GLS_MODELS    := $(addprefix $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_, \
                  SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
 GLS_MACROS    := dv/gls/fakeregfile_32x46.v
 GLS_LOG       := $(GLS_DIR)/$(GLS_TEST).$(GLS_SEED).log
-FAIL_LINES    := ^\s*(\[[^]]*\]\s*)?%?(error|fatal)\b|assert\w*\s*fail
+GLS_COMMAND    = $(GLS_RUN) +UOD_TEST=$(GLS_TEST) +seed=$(GLS_SEED) $(ECC_TABLES)
+# The log starts with the command, as the test runner writes it, so that the
+# runner's own judge decides the run.
+GLS_JUDGE     := import sys; sys.path.insert(0, "scripts"); import run_tests; \
+                 sys.exit(run_tests.judge(0, sys.argv[1])[0] != "PASS")
 
 # The netlist and the cell models take the place of the RTL list, and the
 # bound assertion checkers stay out because they name RTL internals.
@@ -273,10 +277,11 @@ gls: synth
 	  test -f $$file || { echo "error: cell model $$file is missing" >&2; exit 1; }; done
 	{ echo $(SYN_NETLIST); for file in $(GLS_MODELS); do echo "-v $$file"; done; \
 	  echo $(GLS_MACROS); sed -e '\#^-f $(RTL_LIST)$$#d' -e '\#^-f dv/sva.f$$#d' dv/tb.f; } > $(GLS_LIST)
-	time $(GLS_RUN) +UOD_TEST=$(GLS_TEST) +seed=$(GLS_SEED) $(ECC_TABLES) > $(GLS_LOG) 2>&1 || \
+	echo '$(GLS_COMMAND)' > $(GLS_LOG)
+	time $(GLS_COMMAND) >> $(GLS_LOG) 2>&1 || \
 	  { tail -n 40 $(GLS_LOG); echo "error: the gate-level run of $(GLS_TEST) failed" >&2; exit 1; }
 	@grep -v '^COVER' $(GLS_LOG) | tail -n 8
-	@grep -qx 'TEST PASSED' $(GLS_LOG) && ! grep -qiE '$(FAIL_LINES)' $(GLS_LOG) || \
+	@python3 -c '$(GLS_JUDGE)' $(GLS_LOG) || \
 	  { echo "error: the gate-level run of $(GLS_TEST) did not pass" >&2; exit 1; }
 
 # ----------------------------------------------------------------------------
@@ -284,6 +289,8 @@ gls: synth
 # ----------------------------------------------------------------------------
 PNR_DIR       := $(BUILD)/pnr
 PNR_CORNERS   := WC BC
+PNR_REPORT     = python3 scripts/pnr_report.py --flow-dir $(PNR_DIR) --design $(TOP) \
+                 --corners $(PNR_CORNERS) --sdc $(SYN_SDC)
 
 pnr: synth
 	@mkdir -p $(PNR_DIR)
@@ -291,12 +298,10 @@ pnr: synth
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  SYNTH_NETLIST_FILES=$(abspath $(SYN_NETLIST)) \
 	  NUM_CORES=$(JOBS) $(PNR_FLOW_VARS)
-	python3 scripts/pnr_report.py --flow-dir $(PNR_DIR) --design $(TOP) \
-	  --corners $(PNR_CORNERS) --sdc $(SYN_SDC) | tee $(PNR_DIR)/pnr_report.txt
+	$(PNR_REPORT) | tee $(PNR_DIR)/pnr_report.txt
 
 pnr-report:
-	python3 scripts/pnr_report.py --flow-dir $(PNR_DIR) --design $(TOP) \
-	  --corners $(PNR_CORNERS) --sdc $(SYN_SDC)
+	$(PNR_REPORT)
 
 clean:
 	rm -rf $(BUILD)
