@@ -31,6 +31,7 @@
 #define UOD_STATUS_ALERT          1
 #define UOD_STATUS_ECS_BEHIND     2
 #define UOD_STATUS_RPR_BUSY       3
+#define UOD_STATUS_ORG_X4         4
 
 #define UOD_VIOL_SPACING          0
 #define UOD_VIOL_STATE            1

@@ -24,6 +24,10 @@ localparam integer UOD_SOFT_W      = 2;
 localparam integer UOD_COL_W       = 6;
 localparam integer UOD_NUM_COLS    = 64;
 
+// Host column field: codeword in [5:0] for x8, in [6:1] for x4 with the
+// half in [0]
+localparam integer UOD_HOST_COL_W  = 7;
+
 // Refresh groups: 8,192 groups of 16 normal rows, then one spare group
 localparam integer UOD_GROUP_W     = 14;
 localparam integer UOD_NUM_GROUPS  = 8193;
@@ -35,6 +39,12 @@ localparam integer UOD_CHK_W       = 8;
 localparam integer UOD_CW_W        = 136;
 localparam integer UOD_CWPOS_W     = 8;
 localparam integer UOD_MASK_W      = 16;
+
+// x4 half of a codeword and per-half poison mark (bit 0 low, bit 1 high)
+localparam integer UOD_HALF_W      = 64;
+localparam integer UOD_HALF_MASK_W = 8;
+localparam integer UOD_NUM_HALVES  = 2;
+localparam integer UOD_MARK_W      = 2;
 
 // Per-row activation counter field: count in [10:0], even parity in [11]
 localparam integer UOD_CNT_W       = 11;

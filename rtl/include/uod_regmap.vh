@@ -19,6 +19,7 @@ localparam integer UOD_STATUS_INIT_DONE = 0;
 localparam integer UOD_STATUS_ALERT     = 1;
 localparam integer UOD_STATUS_ECS_BEHIND = 2;
 localparam integer UOD_STATUS_RPR_BUSY  = 3;
+localparam integer UOD_STATUS_ORG_X4   = 4;
 
 // Host timing minima, one byte each
 localparam [7:0] UOD_REG_T_RCD       = 8'h10;
