@@ -20,14 +20,19 @@ module tb_top;
   // ==========================================================================
   logic   clk;
   logic   rst_n;
+  logic   org_x4;
   longint cycle;
 
   // rst_n falls before the first clock edge, so the asynchronous reset
-  // clears the flops at once whatever their starting value
+  // clears the flops at once whatever their starting value. The strap takes
+  // +org_x4=1 for the first reset.
   initial begin
+    int strap;
     clk   = 1'b0;
     rst_n = 1'b1;
     cycle = 0;
+    if (!$value$plusargs("org_x4=%d", strap)) strap = 0;
+    org_x4 = 1'(strap);
     #0.5ns;
     rst_n = 1'b0;
   end
@@ -48,7 +53,7 @@ module tb_top;
   logic [  1:0] host_col_op;
   logic [  2:0] host_col_bg;
   logic [  1:0] host_col_ba;
-  logic [  5:0] host_col_col;
+  logic [  6:0] host_col_col;
   logic [127:0] host_wdata;
   logic [ 15:0] host_wmask;
   logic         host_rvalid;
@@ -110,7 +115,7 @@ module tb_top;
       .host_col_op      (host_col_op),
       .host_col_bg      (host_col_bg),
       .host_col_ba      (host_col_ba),
-      .host_col_col     (host_col_col),
+      .host_col_col     (host_col_col[5:0]),
       .host_wdata       (host_wdata),
       .host_wmask       (host_wmask),
       .host_rvalid      (host_rvalid),
@@ -316,6 +321,12 @@ module tb_top;
   // Reset for the given cycles. rst_n rises in the middle of cycle R, and the
   // block accepts accesses from cycle R+2 (two-stage synchronizer).
   task automatic apply_reset(int cycles);
+    enter_reset();
+    repeat (cycles) @(negedge clk);
+    leave_reset();
+  endtask
+
+  task automatic enter_reset();
     @(negedge clk);
     if (u_sb.pending_reads() != 0) u_ref.cover_hit("reset_with_reads_in_flight");
     rst_n          = 1'b0;
@@ -324,12 +335,47 @@ module tb_top;
     u_array.block_reset();
     u_sb.flush();
     u_host.write_data.delete();
-    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic leave_reset();
     rst_n             = 1'b1;
     u_ref.reset_state();
     u_ref.accept_from = cycle + 2;
     u_ref.in_reset    = 0;
     u_ref.init_unknown = 1;
+  endtask
+
+  // ==========================================================================
+  // Organization strap
+  // ==========================================================================
+  // set_strap(x4) drives the pin at the next falling edge and nothing else,
+  // so the block keeps the organization it captured at its last reset.
+  //
+  // reset_org(x4, cycles) ends the host traffic in flight (lane valids low,
+  // queued requests dropped), holds the block in reset for the given cycles
+  // with the strap at x4, and releases it. The block then needs
+  // init_block(k) or wait_init().
+  //
+  // start_block_org(x4, k) is start_block(k) with the strap set first.
+  task automatic set_strap(bit x4);
+    @(negedge clk);
+    org_x4 = x4;
+  endtask
+
+  task automatic reset_org(bit x4, int cycles);
+    u_host.flush();
+    u_host.host_row_valid = 1'b0;
+    u_host.host_col_valid = 1'b0;
+    u_host.reg_req        = 1'b0;
+    enter_reset();
+    org_x4 = x4;
+    repeat (cycles) @(negedge clk);
+    leave_reset();
+  endtask
+
+  task automatic start_block_org(bit x4, int k);
+    set_strap(x4);
+    start_block(k);
   endtask
 
   // Wait for init done, polling STATUS
@@ -352,6 +398,11 @@ module tb_top;
   // Reset, short counter sweep over groups 0 to 2^k-1, wait for init done
   task automatic start_block(int k);
     apply_reset(8);
+    init_block(k);
+  endtask
+
+  // Short counter sweep and wait for init done, after any reset
+  task automatic init_block(int k);
     @(negedge clk);
     u_host.regw(UOD_REG_REF_INIT, 8'h80 | 8'(k));
     // The longest refresh interval keeps the refresh flag clear in tests

@@ -20,7 +20,7 @@ module uod_host_bfm (
     output logic [  1:0] host_col_op,
     output logic [  2:0] host_col_bg,
     output logic [  1:0] host_col_ba,
-    output logic [  5:0] host_col_col,
+    output logic [  6:0] host_col_col,
 
     output logic [127:0] host_wdata,
     output logic [ 15:0] host_wmask,
@@ -172,7 +172,7 @@ module uod_host_bfm (
     bit [1:0]   op;
     bit [2:0]   bg;
     bit [1:0]   ba;
-    bit [5:0]   col;
+    bit [6:0]   col;
     bit [127:0] data;
     bit [15:0]  mask;
     bit         check;
@@ -194,6 +194,7 @@ module uod_host_bfm (
   longint     reg_asked;
   longint     reg_done;
   bit [7:0]   reg_result [longint];
+  int         flushes;
 
   initial begin
     row_asked = 0;
@@ -202,6 +203,7 @@ module uod_host_bfm (
     col_done  = 0;
     reg_asked = 0;
     reg_done  = 0;
+    flushes   = 0;
   end
 
   task automatic row_issue(bit [2:0] op, bit [2:0] bg, bit [1:0] ba, bit [16:0] row);
@@ -217,7 +219,7 @@ module uod_host_bfm (
     wait (row_done >= ticket);
   endtask
 
-  task automatic col_issue(bit [1:0] op, bit [2:0] bg, bit [1:0] ba, bit [5:0] col, bit [127:0] data,
+  task automatic col_issue(bit [1:0] op, bit [2:0] bg, bit [1:0] ba, bit [6:0] col, bit [127:0] data,
                            bit [15:0] mask, bit check);
     col_req_t request;
     longint   ticket;
@@ -244,7 +246,7 @@ module uod_host_bfm (
     reg_asked++;
     ticket = reg_asked;
     wait (reg_done >= ticket);
-    rdata = reg_result[ticket];
+    rdata = reg_result.exists(ticket) ? reg_result[ticket] : '0;
     reg_result.delete(ticket);
   endtask
 
@@ -258,13 +260,21 @@ module uod_host_bfm (
     bit [17:0] lane_prow;
     string     note;
     bit        executed;
+    int        epoch;
 
     forever begin
       wait (row_queue.size() != 0);
-      r = row_queue.pop_front();
+      r     = row_queue.pop_front();
+      epoch = flushes;
       @(negedge clk);
-      while (row_cycle == cycle || (rst_n !== 1'b1 && !drive_in_reset) || (!inject && !row_legal(r.op, r.bg, r.ba)))
+      while (row_cycle == cycle || (rst_n !== 1'b1 && !drive_in_reset) || (!inject && !row_legal(r.op, r.bg, r.ba))) begin
+        if (flushes != epoch) break;
         @(negedge clk);
+      end
+      if (flushes != epoch) begin
+        row_done++;
+        continue;
+      end
       row_cycle      = cycle;
       host_row_valid = 1'b1;
       host_row_op    = r.op;
@@ -300,13 +310,19 @@ module uod_host_bfm (
     string    note;
     bit       executed;
     bit       skipped;
+    int       epoch;
 
     forever begin
       wait (col_queue.size() != 0);
-      c = col_queue.pop_front();
+      c       = col_queue.pop_front();
+      epoch   = flushes;
       skipped = 0;
       @(negedge clk);
       while (col_cycle == cycle || (rst_n !== 1'b1 && !drive_in_reset) || (!inject && !col_legal(c.op, c.bg, c.ba))) begin
+        if (flushes != epoch) begin
+          skipped = 1;
+          break;
+        end
         if (!quiet && !inject)
           $display("host: cycle %0d col op %0d bank %0d waits: %s", cycle, c.op, {c.bg, c.ba},
                    tb_top.u_ref.col_spacing(cycle, c.op, {c.bg, c.ba}));
@@ -343,7 +359,7 @@ module uod_host_bfm (
         #RELEASE_DELAY;
         host_col_valid = 1'b0;
         host_col_op    = 2'($urandom);
-        host_col_col   = 6'($urandom);
+        host_col_col   = 7'($urandom);
       end
       col_done++;
     end
@@ -357,13 +373,20 @@ module uod_host_bfm (
     bit [7:0] expected;
     bit [7:0] care;
     longint   ticket;
+    int       epoch;
 
     forever begin
       wait (reg_queue.size() != 0);
       q      = reg_queue.pop_front();
       ticket = reg_done + 1;
+      epoch  = flushes;
       @(negedge clk);
-      while (reg_cycle == cycle || (rst_n !== 1'b1 && !drive_in_reset)) @(negedge clk);
+      while ((reg_cycle == cycle || (rst_n !== 1'b1 && !drive_in_reset)) && flushes == epoch) @(negedge clk);
+      if (flushes != epoch) begin
+        reg_result[ticket] = '0;
+        reg_done++;
+        continue;
+      end
       reg_cycle = cycle;
       reg_req   = 1'b1;
       reg_wr    = q.write;
@@ -446,20 +469,29 @@ module uod_host_bfm (
     row_issue(UOD_ROP_ECSM, 3'd0, 2'd0, 17'd0);
   endtask
 
-  task automatic rd(bit [2:0] bg, bit [1:0] ba, bit [5:0] col);
+  // --------------------------------------------------------------------------
+  // Column tasks of both organizations
+  // --------------------------------------------------------------------------
+  // col is the 7-bit host column field. In x8 col[5:0] is the codeword and
+  // col[6] is ignored. In x4 col[6:1] is the codeword and col[0] the half.
+  // The x4 burst is data[63:0] and its byte mask mask[7:0]. The upper bits
+  // are driven on the port as given, so a 64-bit argument leaves them zero
+  // and a test can still put noise there on purpose. An x4 read returns its
+  // half in data[63:0].
+  task automatic rd(bit [2:0] bg, bit [1:0] ba, bit [6:0] col);
     col_issue(UOD_COP_RD, bg, ba, col, '0, '0, 1'b1);
   endtask
 
-  task automatic wr(bit [2:0] bg, bit [1:0] ba, bit [5:0] col, bit [127:0] data);
+  task automatic wr(bit [2:0] bg, bit [1:0] ba, bit [6:0] col, bit [127:0] data);
     col_issue(UOD_COP_WR, bg, ba, col, data, 16'($urandom), 1'b1);
   endtask
 
-  task automatic wrm(bit [2:0] bg, bit [1:0] ba, bit [5:0] col, bit [127:0] data, bit [15:0] mask);
+  task automatic wrm(bit [2:0] bg, bit [1:0] ba, bit [6:0] col, bit [127:0] data, bit [15:0] mask);
     col_issue(UOD_COP_WRM, bg, ba, col, data, mask, 1'b1);
   endtask
 
   // Read and wait for its data
-  task automatic rd_wait(bit [2:0] bg, bit [1:0] ba, bit [5:0] col, output bit [127:0] data, output bit corr,
+  task automatic rd_wait(bit [2:0] bg, bit [1:0] ba, bit [6:0] col, output bit [127:0] data, output bit corr,
                          output bit ue);
     longint issued;
     rd(bg, ba, col);
@@ -470,6 +502,21 @@ module uod_host_bfm (
     corr = tb_top.u_sb.last_rcorr;
     ue   = tb_top.u_sb.last_rue;
   endtask
+
+  // Drop the requests still queued on every lane, and any that a driver is
+  // holding back for spacing or reset, for a reset in mid-traffic. Each
+  // dropped request counts as done, so that a caller left waiting on it
+  // returns and later tickets stay in step.
+  function automatic void flush();
+    flushes++;
+    row_done += row_queue.size();
+    col_done += col_queue.size();
+    reg_done += reg_queue.size();
+    row_queue.delete();
+    col_queue.delete();
+    reg_queue.delete();
+    write_data.delete();
+  endfunction
 
   // Wait until every row and column command so far has completed
   task automatic drain();

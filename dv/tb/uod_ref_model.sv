@@ -718,7 +718,7 @@ module uod_ref_model;
   bit         exp_ue;
 
   function automatic bit col_cmd(input longint t, input bit [1:0] op, input bit [2:0] bg, input bit [1:0] ba,
-                                 input bit [5:0] col, input bit [127:0] data, input bit [15:0] mask,
+                                 input bit [6:0] col, input bit [127:0] data, input bit [15:0] mask,
                                  output string note);
     int         bank;
     bit [28:0]  key;
