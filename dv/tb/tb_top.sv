@@ -450,8 +450,8 @@ module tb_top;
     if (array_compare && compare_array() != 0) check_fail("the array differs from the model");
     if (u_sb.pending_reads() != 0) check_fail($sformatf("%0d expected reads never returned", u_sb.pending_reads()));
     if (u_known.samples == 0) check_fail("the control outputs were never sampled out of reset");
-    $display("tb: %0d cycles, %0d reads checked, %0d register reads checked, %0d lane A operations checked",
-             cycle, u_sb.reads_checked, u_sb.regs_checked, u_sb.lane_checked);
+    $display("tb: %0d cycles, %0d reads checked (%0d x4), %0d register reads checked, %0d lane A operations checked",
+             cycle, u_sb.reads_checked, u_sb.reads_checked_x4, u_sb.regs_checked, u_sb.lane_checked);
     $display("tb: control outputs known in %0d cycles out of reset", u_known.samples);
     $display("tb: array %0d reads %0d writes %0d lane A ACTs %0d lane B ACTs %0d refreshes", u_array.reads,
              u_array.writes, u_array.acts_a, u_array.acts_b, u_array.refs);

@@ -347,7 +347,8 @@ module uod_host_bfm (
         executed = tb_top.u_ref.col_cmd(cycle, c.op, c.bg, c.ba, c.col, c.data, c.mask, note);
         if (executed && c.op == UOD_COP_RD)
           tb_top.u_sb.expect_read(cycle, tb_top.u_ref.exp_data, tb_top.u_ref.exp_corr, tb_top.u_ref.exp_ue, c.check,
-                                  $sformatf("cycle %0d bank %0d col %0d", cycle, {c.bg, c.ba}, c.col));
+                                  $sformatf("cycle %0d bank %0d col %0d%s", cycle, {c.bg, c.ba}, c.col,
+                                            tb_top.u_ref.org_x4 ? " x4" : ""), tb_top.u_ref.org_x4);
         last_executed = executed;
         last_note     = note;
         last_cycle    = cycle;

@@ -24,12 +24,20 @@ module uod_ref_model;
 
   localparam int VIOL_SETTLE = 6;
 
+  // Mark syndromes of the specification, by unknown halves (bit 0 low half,
+  // bit 1 high half)
+  localparam bit [7:0] MARK_LO_SYN   = 8'hFA;
+  localparam bit [7:0] MARK_HI_SYN   = 8'hAF;
+  localparam bit [7:0] MARK_BOTH_SYN = 8'hFF;
+
   typedef struct {
     longint     cycle;
     bit [28:0]  key;
     bit [135:0] previous;
     bit [127:0] merged;
-    bit         poison;
+    bit [1:0]   mark;
+    bit         x4;
+    bit         half;
   } write_t;
 
   // ==========================================================================
@@ -72,6 +80,36 @@ module uod_ref_model;
     end
   endfunction
 
+  function automatic bit [7:0] mark_syndrome(bit [1:0] mark);
+    case (mark)
+      2'b01:   return MARK_LO_SYN;
+      2'b10:   return MARK_HI_SYN;
+      2'b11:   return MARK_BOTH_SYN;
+      default: return 8'h00;
+    endcase
+  endfunction
+
+  // Halves of a codeword whose data is not known, from its syndrome: none
+  // for a clean or correctable word, the marked halves for a mark, and both
+  // for any other uncorrectable syndrome
+  function automatic bit [1:0] unknown_halves(bit [135:0] word);
+    bit [7:0] s;
+    s = syndrome(word);
+    if (s == 0 || syn_to_pos[s] >= 0) return 2'b00;
+    if (s == MARK_LO_SYN) return 2'b01;
+    if (s == MARK_HI_SYN) return 2'b10;
+    return 2'b11;
+  endfunction
+
+  function automatic string mark_name(bit [1:0] mark);
+    case (mark)
+      2'b01:   return "lo";
+      2'b10:   return "hi";
+      2'b11:   return "both";
+      default: return "none";
+    endcase
+  endfunction
+
   // ==========================================================================
   // Expected array contents, by physical address
   // ==========================================================================
@@ -96,13 +134,16 @@ module uod_ref_model;
     return value;
   endfunction
 
-  function automatic void mem_write(bit [28:0] key, bit [135:0] value, bit [127:0] merged, bit poison, longint t);
+  function automatic void mem_write(bit [28:0] key, bit [135:0] value, bit [127:0] merged, bit [1:0] mark, bit x4,
+                                   bit half, longint t);
     write_t entry;
     entry.cycle    = t;
     entry.key      = key;
     entry.previous = mem_get(key);
     entry.merged   = merged;
-    entry.poison   = poison;
+    entry.mark     = mark;
+    entry.x4       = x4;
+    entry.half     = half;
     recent.push_back(entry);
     while (recent.size() > 16) void'(recent.pop_front());
     mem[key] = value;
@@ -148,6 +189,8 @@ module uod_ref_model;
   bit         init_unknown;
   bit         in_reset;
   longint     accept_from;
+  bit         org_x4;
+  bit         strap_differs;
 
   // Repair mirror
   bit         hard_valid [32][8];
@@ -197,6 +240,13 @@ module uod_ref_model;
               "alert_rise", "alert_fall", "alert_two_banks_pending",
               "backoff_limit_reached"};
     for (int gap = 1; gap <= 8; gap++) names.push_back($sformatf("wrm_after_write_gap_%0d", gap));
+    for (int gap = 1; gap <= 8; gap++) names.push_back($sformatf("x4_other_half_gap_%0d", gap));
+    for (int old = 0; old < 4; old++)
+      for (int mark = 0; mark < 4; mark++)
+        if ((mark & ~old) == 0) names.push_back({"mark_", mark_name(2'(old)), "_to_", mark_name(2'(mark))});
+    names.push_back("x4_read_unmarked_half");
+    names.push_back("write_forwarded_mark");
+    names.push_back("strap_change_after_capture");
     for (int cls = 0; cls < 5; cls++) names.push_back($sformatf("violation_class_%0d", cls));
     for (int op = 3; op <= 6; op++) names.push_back($sformatf("slot_op_%0d", op));
     foreach (names[i]) if (!cover_counts.exists(names[i])) cover_counts[names[i]] = 0;
@@ -246,7 +296,7 @@ module uod_ref_model;
     end
     define_reg(UOD_REG_ID,          1, KIND_RO,    UOD_ID_VALUE,     32'hFF,       0);
     define_reg(UOD_REG_REV,         1, KIND_RO,    UOD_REV_VALUE,    32'hFF,       0);
-    define_reg(UOD_REG_STATUS,      1, KIND_RO,    0,                32'h0F,       1);
+    define_reg(UOD_REG_STATUS,      1, KIND_RO,    0,                32'h1F,       1);
     define_reg(UOD_REG_OPEN0,       4, KIND_RO,    0,                32'hFFFFFFFF, 1);
     define_reg(UOD_REG_VIOL,        1, KIND_W1C,   0,                32'h3F,       1);
     define_reg(UOD_REG_VIOL_FCLASS, 1, KIND_RO,    0,                32'h87,       1);
@@ -363,7 +413,21 @@ module uod_ref_model;
     viol_at_cycle_start = '0;
     viol_cand_valid     = 0;
     capture_cycle       = -1000;
+    org_x4              = 0;
+    strap_differs       = 0;
   endfunction
+
+  // The organization is taken from the strap at the end of the first cycle
+  // after reset ends (accept_from), and is x8 until then
+  always @(posedge tb_top.clk) begin
+    if (!in_reset && tb_top.rst_n === 1'b1) begin
+      if (tb_top.cycle == accept_from) org_x4 = tb_top.org_x4;
+      else if (tb_top.cycle > accept_from) begin
+        if (tb_top.org_x4 !== org_x4 && !strap_differs) cover_hit("strap_change_after_capture");
+        strap_differs = (tb_top.org_x4 !== org_x4);
+      end
+    end
+  end
 
   // The fuse image becomes the hard table when the load ends
   function automatic void load_fuses();
@@ -395,10 +459,32 @@ module uod_ref_model;
     for (int i = 0; i < 8; i++) rows_given[128*i +: 128] = UOD_H_ROWS[128*i +: 128];
     for (int i = 0; i < 8; i++)
       if (rows_given[128*i +: 128] != h_row[i]) fail($sformatf("H row %0d disagrees with the columns", i));
-    if (syn_to_pos[UOD_POISON_SYN] >= 0) fail("poison syndrome is a column");
+    check_marks();
     define_map();
     reset_state();
   end
+
+  // The mark syndromes are even, no column, no XOR of two even columns, and
+  // no two of them differ by an even column. P must match the include.
+  function automatic void check_marks();
+    bit [7:0] marks [3];
+    bit [7:0] evens [$];
+    marks = '{MARK_LO_SYN, MARK_HI_SYN, MARK_BOTH_SYN};
+    if (UOD_POISON_SYN != MARK_BOTH_SYN) fail($sformatf("poison syndrome %h, expected %h", UOD_POISON_SYN, MARK_BOTH_SYN));
+    for (int p = 0; p < UOD_CW_W; p++) if (!(^h_col[p])) evens.push_back(h_col[p]);
+    foreach (marks[m]) begin
+      if (^marks[m]) fail($sformatf("mark syndrome %h has odd weight", marks[m]));
+      if (syn_to_pos[marks[m]] >= 0) fail($sformatf("mark syndrome %h is a column", marks[m]));
+      foreach (evens[i])
+        foreach (evens[j])
+          if (i < j && (evens[i] ^ evens[j]) == marks[m])
+            fail($sformatf("mark syndrome %h is the XOR of two even columns", marks[m]));
+      foreach (marks[n])
+        foreach (evens[i])
+          if (m < n && (marks[m] ^ marks[n]) == evens[i])
+            fail($sformatf("mark syndromes %h and %h differ by an even column", marks[m], marks[n]));
+    end
+  endfunction
 
   // ==========================================================================
   // Violations
@@ -722,19 +808,12 @@ module uod_ref_model;
                                  output string note);
     int         bank;
     bit [28:0]  key;
-    bit [135:0] old_word;
-    bit [135:0] new_word;
-    bit [127:0] old_data;
-    bit [127:0] merged;
-    bit         corr;
-    bit         ue;
-    bit         bypass;
-    bit         poison;
+    bit [5:0]   index;
+    bit         half;
     string      broken;
 
-    bank   = bank_of(bg, ba);
-    note   = "";
-    bypass = value[UOD_REG_ECC_CTL][UOD_ECC_CTL_BYPASS];
+    bank = bank_of(bg, ba);
+    note = "";
     if (op == 2'd3) return 0;
     if (in_reset || t < accept_from) return 0;
 
@@ -754,52 +833,117 @@ module uod_ref_model;
       note = {"spacing ", broken};
     end
 
-    key = cell_key(5'(bank), bank_prow[bank], col);
+    // Codeword and half
+    index = org_x4 ? col[6:1] : col[5:0];
+    half  = org_x4 ? col[0] : 1'b0;
+    key   = cell_key(5'(bank), bank_prow[bank], index);
     if (bank_change[bank] == t) cover_hit("row_and_column_same_bank_same_cycle");
-    if (op == UOD_COP_WRM)
-      for (int i = 0; i < recent.size(); i++)
-        if (recent[i].key == key && t - recent[i].cycle >= 1 && t - recent[i].cycle <= 8)
-          cover_hit($sformatf("wrm_after_write_gap_%0d", t - recent[i].cycle));
 
     if (op == UOD_COP_RD) begin
-      old_word = mem_seen_by_read(key, t);
-      decode(old_word, bypass, exp_data, exp_corr, exp_ue);
-      cover_hit(exp_ue ? "read_uncorrectable" : (exp_corr ? "read_corrected" : "read_clean"));
-      if (bypass) cover_hit("read_bypass");
+      read_cmd(key, half, t);
       last_rd[bank] = t;
       reads_predicted++;
-      value[UOD_REG_ECC_SYN]    = syndrome(old_word);
-      value[UOD_REG_ECC_LCHK]   = old_word[135:128];
-      value[UOD_REG_ECC_LFLAGS] = {exp_ue, exp_corr};
-      capture_cycle             = t;
-      return 1;
+    end else begin
+      write_cmd(key, op, half, data, mask, t);
+      last_wr[bank] = t;
+      writes_predicted++;
+    end
+    return 1;
+  endfunction
+
+  // A read decodes the array as it stands at its array read. In x4 it returns
+  // the addressed half in bits 63:0, with rue of that half only.
+  function automatic void read_cmd(bit [28:0] key, bit half, longint t);
+    bit [135:0] word;
+    bit [127:0] data;
+    bit [1:0]   unknown;
+    bit         bypass;
+    bit         ue;
+
+    bypass  = value[UOD_REG_ECC_CTL][UOD_ECC_CTL_BYPASS];
+    word    = mem_seen_by_read(key, t);
+    unknown = unknown_halves(word);
+    decode(word, bypass, data, exp_corr, ue);
+    if (org_x4) begin
+      exp_data = {64'd0, half ? data[127:64] : data[63:0]};
+      exp_ue   = unknown[half];
+      if (unknown != 0 && !unknown[half]) cover_hit("x4_read_unmarked_half");
+    end else begin
+      exp_data = data;
+      exp_ue   = ue;
     end
 
-    poison = 0;
-    if (op == UOD_COP_WR) begin
-      merged   = data;
-      new_word = encode(data);
+    cover_hit(ue ? "read_uncorrectable" : (exp_corr ? "read_corrected" : "read_clean"));
+    if (bypass) cover_hit("read_bypass");
+    value[UOD_REG_ECC_SYN]    = syndrome(word);
+    value[UOD_REG_ECC_LCHK]   = word[135:128];
+    value[UOD_REG_ECC_LFLAGS] = {exp_ue, exp_corr};
+    capture_cycle             = t;
+  endfunction
+
+  // An x8 WR writes its data whole. Every other write merges its new bytes
+  // into the corrected old codeword under a keep mask, whatever the bypass
+  // bit, and marks each unknown half that still holds an old byte.
+  function automatic void write_cmd(bit [28:0] key, bit [1:0] op, bit half, bit [127:0] data, bit [15:0] mask,
+                                    longint t);
+    bit [135:0] new_word;
+    bit [127:0] old_data;
+    bit [127:0] new_data;
+    bit [127:0] merged;
+    bit [ 15:0] keep;
+    bit [  1:0] unknown;
+    bit [  1:0] mark;
+    bit         corr;
+    bit         ue;
+    bit         forwarded;
+
+    // Cover points of writes to one codeword
+    for (int i = 0; i < recent.size(); i++) begin
+      if (recent[i].key != key || t - recent[i].cycle < 1 || t - recent[i].cycle > 8) continue;
+      if (op == UOD_COP_WRM && !org_x4) cover_hit($sformatf("wrm_after_write_gap_%0d", t - recent[i].cycle));
+      if (org_x4 && recent[i].x4 && recent[i].half != half)
+        cover_hit($sformatf("x4_other_half_gap_%0d", t - recent[i].cycle));
+    end
+
+    if (op == UOD_COP_WR && !org_x4) begin
+      merged = data;
+      mark   = 2'b00;
     end else begin
-      old_word = mem_get(key);
-      decode(old_word, bypass, old_data, corr, ue);
-      // A write whose array write lands after this read is forwarded with
-      // its merged data and poison, before any check-bit override or
-      // injection
+      // Old codeword: the array, or the youngest write that lands after
+      // this write's array read, with its merged data and mark
+      decode(mem_get(key), 1'b0, old_data, corr, ue);
+      unknown   = unknown_halves(mem_get(key));
+      forwarded = 0;
       for (int i = 0; i < recent.size(); i++)
         if (recent[i].key == key && recent[i].cycle + UOD_COL_WR_OFS >= t + UOD_COL_RD_OFS) begin
-          old_data = recent[i].merged;
-          ue       = recent[i].poison;
-          corr     = 0;
+          old_data  = recent[i].merged;
+          unknown   = recent[i].mark;
+          corr      = 0;
+          forwarded = 1;
         end
-      for (int i = 0; i < UOD_MASK_W; i++)
-        merged[8*i +: 8] = mask[i] ? old_data[8*i +: 8] : data[8*i +: 8];
-      poison   = ue && mask != 0;
-      new_word = encode(merged);
-      if (poison) new_word[135:128] = new_word[135:128] ^ UOD_POISON_SYN;
-      if (ue) cover_hit(mask != 0 ? "wrm_poison" : "wrm_full_mask_onto_uncorrectable");
+
+      // Keep mask and new bytes
+      if (org_x4) begin
+        keep     = half ? {(op == UOD_COP_WRM) ? mask[7:0] : 8'h00, 8'hFF}
+                        : {8'hFF, (op == UOD_COP_WRM) ? mask[7:0] : 8'h00};
+        new_data = half ? {data[63:0], 64'd0} : {64'd0, data[63:0]};
+      end else begin
+        keep     = mask;
+        new_data = data;
+      end
+      for (int i = 0; i < UOD_MASK_W; i++) merged[8*i +: 8] = keep[i] ? old_data[8*i +: 8] : new_data[8*i +: 8];
+      mark[0] = unknown[0] && (keep[7:0] != 0);
+      mark[1] = unknown[1] && (keep[15:8] != 0);
+
+      cover_hit({"mark_", mark_name(unknown), "_to_", mark_name(mark)});
+      if (forwarded && mark != 0) cover_hit("write_forwarded_mark");
+      if (!org_x4 && unknown != 0) cover_hit(mask != 0 ? "wrm_poison" : "wrm_full_mask_onto_uncorrectable");
       if (corr) cover_hit("wrm_onto_corrected");
     end
+    new_word = encode(merged);
+    new_word[135:128] ^= mark_syndrome(mark);
 
+    // Test modes act on the codeword sent to the array, after the mark
     if (value[UOD_REG_ECC_CTL][UOD_ECC_CTL_CHK_OVR]) begin
       new_word[135:128] = value[UOD_REG_ECC_CHK][7:0];
       cover_hit("check_override_write");
@@ -812,10 +956,7 @@ module uod_ref_model;
       cover_hit(value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_TWO] ? "inject_two_bits" : "inject_one_bit");
     end
 
-    mem_write(key, new_word, merged, poison, t);
-    last_wr[bank] = t;
-    writes_predicted++;
-    return 1;
+    mem_write(key, new_word, merged, mark, org_x4, half, t);
   endfunction
 
   // ==========================================================================
@@ -829,8 +970,8 @@ module uod_ref_model;
     care = '1;
     case (base)
       UOD_REG_STATUS: begin
-        v    = {30'd0, tb_top.alert, init_done};
-        care = init_unknown ? 32'h2 : 32'h3;
+        v    = {27'd0, org_x4, 2'b00, tb_top.alert, init_done};
+        care = init_unknown ? 32'h12 : 32'h13;
       end
       UOD_REG_OPEN0: begin
         v    = open_map();

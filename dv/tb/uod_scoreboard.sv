@@ -31,6 +31,7 @@ module uod_scoreboard (
     bit         corr;
     bit         ue;
     bit         check;
+    bit         x4;
     string      where;
   } read_t;
 
@@ -60,6 +61,7 @@ module uod_scoreboard (
 
   int     errors;
   longint reads_checked;
+  longint reads_checked_x4;
   longint reads_seen;
   longint regs_checked;
   longint lane_checked;
@@ -70,6 +72,7 @@ module uod_scoreboard (
   initial begin
     errors              = 0;
     reads_checked       = 0;
+    reads_checked_x4    = 0;
     reads_seen          = 0;
     regs_checked        = 0;
     lane_checked        = 0;
@@ -91,12 +94,15 @@ module uod_scoreboard (
   // --------------------------------------------------------------------------
   // Expectations, entered by the host driver at command time
   // --------------------------------------------------------------------------
-  function automatic void expect_read(longint t, bit [127:0] data, bit corr, bit ue, bit check, string where);
+  // An x4 read expects its half in data[63:0] and zero above
+  function automatic void expect_read(longint t, bit [127:0] data, bit corr, bit ue, bit check, string where,
+                                      bit x4 = 1'b0);
     read_t r;
     r.data  = data;
     r.corr  = corr;
     r.ue    = ue;
     r.check = check;
+    r.x4    = x4;
     r.where = where;
     if (reads.exists(t + UOD_RL)) fail("two reads expected in one cycle");
     reads[t + UOD_RL] = r;
@@ -149,6 +155,7 @@ module uod_scoreboard (
         else begin
           if (reads[cycle].check) begin
             reads_checked++;
+            if (reads[cycle].x4) reads_checked_x4++;
             if (host_rdata !== reads[cycle].data || host_rcorr !== reads[cycle].corr || host_rue !== reads[cycle].ue)
               fail($sformatf("read %s: got data %h corr %b ue %b, expected data %h corr %b ue %b",
                              reads[cycle].where, host_rdata, host_rcorr, host_rue,
