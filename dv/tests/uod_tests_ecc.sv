@@ -43,9 +43,14 @@
     u_host.pre(3'd4, 2'd2);
   endtask
 
+  // Halves of a codeword that still hold a kept byte
+  function automatic bit [1:0] kept_halves(bit [15:0] mask);
+    return {mask[15:8] != 0, mask[7:0] != 0};
+  endfunction
+
   // --------------------------------------------------------------------------
-  // Masked write onto a double error: poisoned write-back, later reads flag
-  // it and never alter it
+  // Masked write onto a double error: the unknown halves that keep an old
+  // byte are marked, later reads flag the codeword and never alter it
   // --------------------------------------------------------------------------
   task automatic test_wrm_double_poison();
     bit [127:0] base;
@@ -54,6 +59,8 @@
     bit [127:0] first_value;
     bit [135:0] stored;
     bit [15:0]  mask;
+    bit [1:0]   unknown;
+    bit [1:0]   mark;
     bit         corr;
     bit         ue;
     int         a;
@@ -73,34 +80,51 @@
       fresh = random_data();
       // Only flagged pairs: a miscorrected pair is a single error to the block
       if (u_ref.syn_to_pos[u_ref.h_col[a] ^ u_ref.h_col[b]] >= 0) continue;
-      mask = (done % 4 == 0) ? 16'h0000 : ((done % 4 == 1) ? 16'hFFFF : 16'($urandom | 1));
+      // Masks that replace every byte, keep every byte, keep bytes of both
+      // halves, and keep bytes of the low or the high half only
+      case (done % 8)
+        0, 4:    mask = 16'h0000;
+        1, 5:    mask = 16'hFFFF;
+        2, 6:    mask = 16'($urandom | 16'h0101);
+        3:       mask = 16'($urandom | 1) & 16'h00FF;
+        default: mask = 16'($urandom | 16'h0100) & 16'hFF00;
+      endcase
       u_host.wr(3'd1, 2'd3, col, base);
       u_host.drain();
       plant_flip(5'd7, 18'd512, col, a);
       plant_flip(5'd7, 18'd512, col, b);
+      unknown = u_ref.unknown_halves(u_array.peek(5'd7, 18'd512, col));
+      mark    = unknown & kept_halves(mask);
       u_host.wrm(3'd1, 2'd3, col, fresh, mask);
       u_host.drain();
       stored = u_array.peek(5'd7, 18'd512, col);
       u_host.rd_wait(3'd1, 2'd3, col, first_value, corr, ue);
       if (mask == 0) begin
         if (ue || corr || first_value != fresh) check_fail("all-zero mask onto a double error was poisoned");
-      end else begin
-        if (!ue || corr) check_fail($sformatf("masked write onto a double error not flagged on read (mask %h)", mask));
-        if (u_ref.syndrome(stored) != UOD_POISON_SYN)
-          check_fail($sformatf("poisoned codeword has syndrome %h, expected the poison syndrome", u_ref.syndrome(stored)));
-      end
+      end else if (ue != (mark != 0) || corr)
+        check_fail($sformatf("masked write %h onto a double error with unknown halves %b: read corr %b ue %b", mask,
+               unknown, corr, ue));
+      if (u_ref.syndrome(stored) != u_ref.mark_syndrome(mark))
+        check_fail($sformatf("masked write %h onto unknown halves %b: syndrome %h, expected %h", mask, unknown,
+               u_ref.syndrome(stored), u_ref.mark_syndrome(mark)));
       // Reads never alter a flagged codeword
       for (int i = 0; i < 3; i++) begin
         u_host.rd_wait(3'd1, 2'd3, col, value, corr, ue);
         if (value != first_value) check_fail("repeated read of a flagged codeword changed its data");
       end
       if (u_array.peek(5'd7, 18'd512, col) != stored) check_fail("a read altered the stored codeword");
-      // A masked write onto a poisoned codeword stays poisoned
-      if (mask != 0) begin
+      // A masked write that replaces the whole high half keeps only the
+      // mark of the low half
+      if (mark != 0) begin
         u_host.wrm(3'd1, 2'd3, col, ~fresh, 16'h00FF);
         u_host.drain();
         u_host.rd_wait(3'd1, 2'd3, col, value, corr, ue);
-        if (!ue) check_fail("masked write onto a poisoned codeword cleared the poison");
+        if (ue != mark[0] || corr)
+          check_fail($sformatf("masked write 00ff onto mark %b: read corr %b ue %b, expected ue %b", mark, corr, ue,
+                 mark[0]));
+        if (u_ref.syndrome(u_array.peek(5'd7, 18'd512, col)) != u_ref.mark_syndrome(mark & 2'b01))
+          check_fail($sformatf("masked write 00ff onto mark %b: syndrome %h, expected %h", mark,
+                 u_ref.syndrome(u_array.peek(5'd7, 18'd512, col)), u_ref.mark_syndrome(mark & 2'b01)));
       end
       done++;
     end
@@ -311,7 +335,8 @@
     start_block(6);
     u_host.act(3'd6, 2'd1, 17'd900);
 
-    // Bypass: no correction, flags still reported, WRM merges raw data
+    // Bypass: no correction on reads, flags still reported, and the WRM
+    // merges corrected data into the byte that holds the flip
     base = random_data();
     u_host.wr(3'd6, 2'd1, 6'd0, base);
     u_host.wr(3'd6, 2'd1, 6'd1, base);
@@ -321,14 +346,17 @@
     u_host.regw(UOD_REG_ECC_CTL, 8'h01);
     u_host.rd_wait(3'd6, 2'd1, 6'd0, value, corr, ue);
     if (value != (base ^ (128'(1) << 17)) || !corr || ue) check_fail("bypass read corrected the data or lost the flag");
-    u_host.wrm(3'd6, 2'd1, 6'd1, ~base, 16'h000F);
+    u_host.wrm(3'd6, 2'd1, 6'd1, ~base, 16'h100F);
     u_host.drain();
     u_host.regr(UOD_REG_ECC_SYN, data);
     u_host.regr(UOD_REG_ECC_LCHK, data);
     u_host.regr(UOD_REG_ECC_LFLAGS, data);
     if (data != 8'h01) check_fail($sformatf("ECC_LFLAGS %h after a corrected read, expected 01", data));
     u_host.regw(UOD_REG_ECC_CTL, 8'h00);
-    u_host.rd(3'd6, 2'd1, 6'd1);
+    u_host.rd_wait(3'd6, 2'd1, 6'd1, value, corr, ue);
+    if (value != merge(base, ~base, 16'h100F) || corr || ue)
+      check_fail($sformatf("WRM under bypass: read %h corr %b ue %b, expected %h clean", value, corr, ue,
+             merge(base, ~base, 16'h100F)));
     u_host.rd(3'd6, 2'd1, 6'd0);
     u_host.drain();
 
