@@ -5,8 +5,8 @@ Ulysses-ODECC Interface Specification
 1 Overview
 ==========
 
-Ulysses-ODECC is the on-die ECC and reliability block of a 32 Gb x8 DDR5
-die. It sits between the die's command decoder and I/O deserializer on one
+Ulysses-ODECC is the on-die ECC and reliability block of a 32 Gb DDR5 die.
+It sits between the die's command decoder and I/O deserializer on one
 side and the cell array on the other. Every column access passes through a
 128+8 single-error-correcting Hamming code. In the background the block
 scrubs the array (ECS), counts activations per row, refreshes the victims of
@@ -15,6 +15,13 @@ heavily activated rows and maps failed rows to spare rows.
 The die has 8 bank groups of 4 banks, 131,072 rows per bank and 64 codewords
 of 128 data bits per row. The bank index is ``bg*4+ba``. A codeword carries
 128 data bits in bits 127:0 and 8 check bits in bits 135:128.
+
+The die can be bonded x8 or x4, and the strap input ``org_x4`` selects the
+organization (section 2). In x8 a column command moves one 128-bit codeword.
+In x4 it moves a 64-bit burst, which is one half of a codeword, and every
+write is a read-modify-write of its codeword inside the block. The code, ECS,
+transparency, refresh, activation counting, mitigation and repair work on
+codewords and rows, and they are the same in both organizations.
 
 The datapath has fixed latency and no backpressure. Every accepted host
 command is executed at a fixed offset from the cycle in which it arrives.
@@ -40,6 +47,18 @@ refused with the init violation (section 9) until the fuse load and the
 counter initialization sweep (section 10.4) have ended, and STATUS bit 0
 shows when they have.
 
+The organization is captured from ``org_x4`` (0 x8, 1 x4) at the end of the
+first cycle after reset ends, so the value that the pin has in that cycle is
+the one captured. The captured organization is x8 during reset and holds
+until the next reset. A change of the pin in any other cycle has no effect.
+STATUS bit 4 shows the captured organization. A read of STATUS in the first
+cycle after reset ends returns bit 4 as 0, because a read returns the state
+at the start of its cycle (section 8.1), and a read in any later cycle returns
+the captured value. A column command needs an open bank and so cannot be
+executed before init done, which is many cycles after the capture. The array
+contents mean the same in both organizations, so a reset that changes the
+organization leaves every codeword and its mark (section 5.3) as they were.
+
 3 Ports
 =======
 
@@ -51,6 +70,7 @@ Port                   Dir   Width  Description
 =====================  ====  =====  ===========================================
 clk                    in    1      400 MHz clock
 rst_n                  in    1      reset, active low
+org_x4                 in    1      organization strap, 0 x8, 1 x4
 host_row_valid         in    1      row lane command valid
 host_row_op            in    3      row lane opcode (table 4.1)
 host_row_bg            in    3      bank group
@@ -60,11 +80,13 @@ host_col_valid         in    1      column lane command valid
 host_col_op            in    2      column lane opcode (table 4.2)
 host_col_bg            in    3      bank group
 host_col_ba            in    2      bank
-host_col_col           in    6      column (codeword index in the page)
+host_col_col           in    7      column address (section 4.4)
 host_wdata             in    128    write data, WL cycles after WR or WRM
-host_wmask             in    16     byte mask, bit i = 1 keeps old byte i
+                                    (section 4.4)
+host_wmask             in    16     byte mask, 1 keeps the old byte
+                                    (section 4.4)
 host_rvalid            out   1      read data valid, RL cycles after RD
-host_rdata             out   128    read data
+host_rdata             out   128    read data (section 4.4)
 host_rcorr             out   1      a single-bit error was corrected
 host_rue               out   1      uncorrectable, data passed unchanged
 arr_a_valid            out   1      array row lane A valid (host)
@@ -85,11 +107,11 @@ arr_b_cnt_wbank        out   5      bank of the counter write
 arr_b_cnt_wdata        out   12     counter field value
 arr_rd_en              out   1      array codeword read
 arr_rd_bank            out   5      bank
-arr_rd_col             out   6      column
+arr_rd_col             out   6      codeword index in the page
 arr_rd_data            in    136    codeword, one cycle after arr_rd_en
 arr_wr_en              out   1      array codeword write
 arr_wr_bank            out   5      bank
-arr_wr_col             out   6      column
+arr_wr_col             out   6      codeword index in the page
 arr_wr_data            out   136    codeword
 alert                  out   1      alert to the host, active high
 fuse_load_req          out   1      fuse image load request
@@ -145,8 +167,9 @@ The column lane carries the following operations.
 ======  =====  ==============================================================
 Code    Name   Action
 ======  =====  ==============================================================
-0       RD     read codeword ``col`` of the open row of bank (bg, ba)
-1       WR     write a full codeword
+0       RD     read the addressed codeword (x8) or half (x4) of the open row
+               of bank (bg, ba)
+1       WR     write a whole codeword (x8) or half (x4)
 2       WRM    masked write (read-modify-write)
 3       none   reserved, ignored
 ======  =====  ==============================================================
@@ -162,17 +185,58 @@ Event                                      Cycle    Name
 =========================================  =======  ===========================
 Write data and mask on host_wdata/wmask    4        WL
 Read data on host_rdata with host_rvalid   5        RL
-Array read of an RD or WRM                 2
+Array read of a RD, a WRM or an x4 WR      2
 Array read data                            3
 Array write of a WR or WRM                 6
 ACT, PRE or PREA on lane A                 4
 Counter field write-back of a lane A ACT   6
 =========================================  =======  ===========================
 
-A read and full writes run at one codeword per cycle across banks and bank
-groups, as far as the programmed minima allow. A masked write holds its
-codeword in the block for four cycles, from its array read in cycle 2 to its
-write-back in cycle 6.
+The latencies are the same in both organizations. In x4 every write, WR
+included, reads its codeword from the array in cycle 2 and writes it in
+cycle 6.
+
+In x8, reads and full writes run at one codeword per cycle across banks and
+bank groups, as far as the programmed minima allow. In x4, reads, writes and
+masked writes run at one 64-bit burst per cycle in the same way. The two
+halves of one codeword can be written in consecutive cycles when the minimum
+that applies to the second write (T_CCD_L_WR for a WR, T_CCD_M for a WRM) is
+programmed to 1. A write that reads the array (an x8 WRM or any x4 write)
+holds its codeword in the block for four cycles, from its array read in
+cycle 2 to its write-back in cycle 6.
+
+4.4 Organization and column address
+-----------------------------------
+
+The column address and the data buses are used as below, where h is the
+addressed half in x4. Byte i of a codeword is data bits 8i+7 to 8i. Half 0
+of a codeword is data bits 63:0 (bytes 0 to 7) and half 1 is bits 127:64
+(bytes 8 to 15).
+
+==================  ===============================  ===============================
+Item                x8                               x4
+==================  ===============================  ===============================
+Codeword index      ``col[5:0]``, ``col[6]``         ``col[6:1]``
+                    ignored
+Half                whole codeword                   h = ``col[0]``
+Write data at WL    ``host_wdata[127:0]``, byte i    ``host_wdata[63:0]``, byte i
+                    to codeword byte i               to codeword byte 8h+i, bits
+                                                     127:64 ignored
+WRM mask at WL      ``host_wmask[15:0]``, bit i      ``host_wmask[7:0]``, bit i
+                    keeps codeword byte i            keeps codeword byte 8h+i,
+                                                     bits 15:8 ignored
+Read data at RL     decoded codeword on              decoded half h on
+                    ``host_rdata[127:0]``            ``host_rdata[63:0]``, bits
+                                                     127:64 zero
+``host_rcorr``      the codeword's                   the codeword's
+``host_rue``        the codeword's                   high when half h is unknown
+                                                     (section 5.1)
+==================  ===============================  ===============================
+
+The two halves of a codeword have consecutive column addresses, so a
+sequential x4 stream addresses both halves of one codeword in consecutive
+commands. The array lanes always carry the 6-bit codeword index. Bank state,
+drops and violations follow the same rules in both organizations.
 
 5 Column Datapath
 =================
@@ -182,81 +246,166 @@ write-back in cycle 6.
 
 The code is a (136,128) Hamming code. Its H matrix holds all 128 odd-weight
 8-bit columns and 8 even-weight columns, no even column being the XOR of two
-other even columns. The check bits take the 8 unit columns. The matrix and
-the poison syndrome P are listed in the generated include ``uod_hmatrix.vh``.
-The syndrome is the check byte recomputed from the received data, XORed with
-the received check byte.
+other even columns. The check bits take the 8 unit columns. The syndrome is
+the check byte recomputed from the received data, XORed with the received
+check byte.
 
-The decoder outcome is as follows.
+Three reserved syndromes mark a codeword whose halves are not known to hold
+correct data (poison). They are listed below. Each has even weight and is no
+column, none is the XOR of two even columns, and no two of them differ by an
+even column. P is the poison syndrome of release 1.0. The matrix and the
+three syndromes are listed in the generated include ``uod_hmatrix.vh``.
 
-=============================  ===========  =====  ======  =====================
-Syndrome                       Data         rcorr  rue     Remark
-=============================  ===========  =====  ======  =====================
-zero                           unchanged    0      0
-equal to a data column         bit flipped  1      0       single error
-equal to a check-bit column    unchanged    1      0       check bit in error
-any other value (P included)   unchanged    0      1       never altered
-=============================  ===========  =====  ======  =====================
+========  ===============================  ========
+Mark      Unknown halves                   Syndrome
+========  ===============================  ========
+P_lo      low (data bits 63:0)             0xFA
+P_hi      high (data bits 127:64)          0xAF
+P         both                             0xFF
+========  ===============================  ========
+
+The decoder outcome is as follows. The unknown halves are used by writes
+(section 5.3) and give ``host_rue`` of an x4 read of half h.
+
+=========================  ===========  =====  ========  ======  ==============
+Syndrome                   Data         rcorr  Unknown   rue x8  rue x4, half h
+=========================  ===========  =====  ========  ======  ==============
+zero                       unchanged    0      none      0       0
+equal to a data column     bit flipped  1      none      0       0
+equal to a check column    unchanged    1      none      0       0
+P_lo                       unchanged    0      low       1       1 if h = 0
+P_hi                       unchanged    0      high      1       1 if h = 1
+P                          unchanged    0      both      1       1
+any other value            unchanged    0      both      1       1
+=========================  ===========  =====  ========  ======  ==============
 
 Every single-bit error is corrected. Of the 9,180 double-bit patterns, 1,536
 are miscorrected (1,024 odd and even column pairs, whose sum is an odd column,
 and 512 odd pairs whose sum is an even column) and the others are flagged
-uncorrectable. A further single-bit error on a poisoned codeword can produce
-a syndrome of a column and be miscorrected, which is a limit of the code.
+uncorrectable.
+
+A further single-bit error on a marked codeword changes its syndrome to the
+mark XOR the column of the failing bit. On the 128 odd columns the result is
+odd and so a column, and the codeword is miscorrected and treated as
+corrected by reads, writes and ECS, which is a limit of the code. On the 8
+even columns the result is even, no column and no mark, so the codeword
+reads uncorrectable with both halves unknown.
 
 5.2 Reads
 ---------
 
 An accepted RD returns the decoded data of the open row's codeword in cycle 5
-with ``host_rvalid`` high for exactly one cycle. ``host_rdata``,
-``host_rcorr`` and ``host_rue`` are zero whenever ``host_rvalid`` is low. A
-dropped RD returns nothing. The corrected data is not written back by a read.
+with ``host_rvalid`` high for exactly one cycle. In x8 it returns the whole
+codeword. In x4 it returns the addressed half on ``host_rdata[63:0]`` with
+bits 127:64 zero. ``host_rcorr`` is the codeword's flag in both
+organizations, so an x4 read also reports a correction made in the other
+half. ``host_rue`` is the codeword's flag in x8, and in x4 it is high only
+when the addressed half is unknown (section 5.1). An x4 read of a half
+outside the mark of a marked codeword therefore returns the data of that half
+unchanged with both flags low.
+
+``host_rdata``, ``host_rcorr`` and ``host_rue`` are zero whenever
+``host_rvalid`` is low. A dropped RD returns nothing. The corrected data is
+not written back by a read.
 
 5.3 Writes
 ----------
 
-A WR writes ``host_wdata`` of cycle 4 with its computed check bits in cycle 6.
-The mask is ignored.
+An x8 WR writes ``host_wdata`` of cycle 4 with its computed check bits in
+cycle 6. It does not read the array, and the mask is ignored.
 
-A WRM reads the old codeword in cycle 2, corrects it, merges the bytes of
-``host_wdata`` whose mask bit is 0 into it, and writes the result with new
-check bits in cycle 6. A mask bit of 1 keeps the old byte. If the old codeword
-is uncorrectable and at least one old byte is kept, the merged data is
-written with its check bits XORed with P (poison), so later reads flag it
-uncorrectable. An all-zero mask replaces every byte and is never poisoned.
+Every other write takes the masked-write path. These are the x8 WRM and
+every x4 write, WR and WRM. Such a write reads the old codeword in cycle 2,
+decodes and corrects it, merges the new bytes of cycle 4 into the corrected
+old data under a keep mask, and writes the result with new check bits in
+cycle 6. The merge takes the corrected old data whatever the bypass bit
+(section 5.4). The keep mask has one bit per codeword byte, and a 1 keeps
+the old byte. It is formed as below, where h is the addressed half.
 
-A WRM to a codeword that an earlier WR or WRM writes after the WRM's own array
-read takes the earlier write's merged data and poison state instead of the
-array data. This holds for every gap of 1 to 4 cycles, so back-to-back writes
-to one codeword at any legal spacing lose no byte. A RD sees the array, so a
-RD after a write to the same codeword must keep tWTR_L, whose floor of 5
-cycles places its array read after the write.
+=========  ======================================================================
+Write      Keep mask
+=========  ======================================================================
+x8 WRM     ``host_wmask[15:0]``
+x4 WR      every byte of the other half, no byte of half h
+x4 WRM     every byte of the other half, and byte 8h+i of half h where
+           ``host_wmask[i]`` is 1
+=========  ======================================================================
+
+Marks. Half g of the written codeword is marked when half g of the old
+codeword is unknown (section 5.1) and at least one byte of half g is kept.
+An empty mark writes the computed check bits. A mark of the low half, the
+high half or both writes them XORed with P_lo, P_hi or P, so later reads
+decode to that mark. An x8 WR always writes an empty mark. The same rule
+holds in both organizations, with these consequences:
+
+* An x4 WR never marks its own half, and it marks the other half when that
+  half was unknown. An x4 WR onto a codeword with both halves unknown
+  therefore marks the other half only. An x4 WRM marks its own half as
+  well when that half was unknown and it keeps a byte of it.
+* A WR of each half, in either order and at any gap, leaves a codeword
+  clean whatever it held before, random contents after power-up included.
+* An x8 WRM onto a codeword with both halves unknown whose kept bytes all
+  lie in one half marks that half only. An x8 WRM that replaces every byte of a marked
+  half clears the mark of that half, and one with an all-zero mask writes an
+  empty mark.
+
+Forwarding. A write on the masked-write path reads the array in its cycle 2
+and so misses any write to its codeword that reaches the array write lane in
+its cycles 2 to 5, which is a write that arrived 1 to 4 cycles earlier. It
+takes the youngest such write's merged data and mark as its old data and
+unknown halves, in place of the decoded array data. The earlier write can be
+any host write, on either half in x4, or an ECS write-back, whose mark is
+empty. At a gap of 5 cycles or more the write reads the array, which already
+holds the earlier write. Back-to-back writes to one codeword therefore lose
+no byte at any spacing. A RD sees the array only, so a RD after a write to
+the same codeword must keep tWTR_L, whose floor of 5 cycles places its array
+read after the write.
 
 5.4 ECC test modes
 ------------------
 
 Test modes are set in ECC_CTL (section 8).
 
-* Bypass. The decoder does not correct, and the flags are still reported. A
-  WRM then merges into uncorrected data. ECS stands still while bypass is
-  set.
-* Check-bit override. While set, every host write (WR or WRM) is written with
-  ECC_CHK as its check byte instead of the computed one.
+* Bypass. A host read returns the array data uncorrected, with its flags
+  reported as in section 5.2, and loads the capture registers as usual.
+  Bypass changes nothing else on the column path. Every write, in both
+  organizations, merges corrected old data and takes its unknown halves
+  from the syndrome. ECS stands still while bypass is set.
+* Check-bit override. While set, every host write (x8 WR or WRM, x4 WR or
+  WRM) is written with ECC_CHK as its whole check byte, in place of the
+  computed check bits and any mark.
 * Injection. Setting the arm bit makes the next host write flip codeword bit
   ECC_POS0, and also ECC_POS1 when the two-bit bit is set, after the check
-  bits are computed. A position above 135 flips nothing. The arm bit clears
+  bits and the mark. The positions count over the 136-bit codeword in both
+  organizations. A position above 135 flips nothing. The arm bit clears
   when the injected write is issued, and exactly one write is injected per
   arming.
-* Capture. ECC_SYN, ECC_LCHK and ECC_LFLAGS hold the syndrome, the received
-  check byte and the flags of the last host read.
+* Capture. Every host read loads ECC_SYN and ECC_LCHK with the syndrome and
+  the received check byte of its codeword, whichever half it returned, and
+  ECC_LFLAGS with the flags as returned on the port (in x4, ``host_rue`` of
+  the addressed half).
 
 Override and injection act on the codeword as it goes to the array, after the
-merge and the check bits. A WRM that takes an earlier write's data by the
-forwarding of section 5.3 therefore takes that write's merged data and poison
-state as they were before the override or the injection. The overridden or
-flipped bits of the earlier write are not seen by the WRM, and its own check
-bits are computed from the merged data (and overridden or flipped again only if
-the mode still applies to the WRM).
+merge, the check bits and the mark. A write that takes an earlier write's
+data by the forwarding of section 5.3, at a gap of 1 to 4 cycles, therefore
+takes that write's merged data and mark as they were before the override or
+the injection. It does not see the overridden or flipped bits, and its own
+check bits are computed from its merged data (and overridden or flipped again
+only if the mode still applies to it). A write at a gap of 5 cycles or more
+reads the earlier write from the array, planted error included, and decodes
+it by section 5.1. The same window holds in both organizations, so in x4 it
+decides whether a write of the other half keeps the planted error.
+
+5.5 Changes from release 1.0
+----------------------------
+
+Two x8 behaviours differ from release 1.0:
+
+* A WRM onto an uncorrectable codeword whose kept bytes all lie in one half
+  marks at most that half (section 5.3). Release 1.0 wrote P whenever an
+  old byte was kept.
+* A WRM under bypass merges corrected data (section 5.4). Release 1.0 merged
+  uncorrected data.
 
 6 Array Port
 ============
@@ -314,7 +463,8 @@ open row of ``cnt_wbank`` and commits it at the row's PRE.
 row of that bank, and the array returns it on ``arr_rd_data`` in cycle c+1.
 ``arr_wr_en`` writes ``arr_wr_data`` into the open row of ``arr_wr_bank``. A
 read and a write of the same codeword in one cycle return the old data. The
-block issues column operations only to open rows.
+block issues column operations only to open rows. The column of both lanes
+is the codeword index in both organizations.
 
 7 Fuse Port
 ===========
@@ -376,7 +526,7 @@ Addr     Name          Bytes   Type   Reset        Fields
 0x00     ID            1       RO     0xEC         identification
 0x01     REV           1       RO     0x01         revision
 0x02     STATUS        1       RO     0            0 init done, 1 alert, 2 ECS behind,
-                                                   3 repair busy
+                                                   3 repair busy, 4 x4 (section 2)
 0x03     OPEN          4       RO     0            open-bank bit map
 0x08     VIOL          1       W1C    0            0 spacing, 1 state, 2 slot, 3 init,
                                                    4 back-off, 5 refresh
@@ -484,6 +634,9 @@ tRTW           RD                                  WR or WRM
 tWR            WR or WRM to b                      PRE to b, PREA while b is open
 tRTP           RD to b                             PRE to b, PREA while b is open
 =============  ==================================  ==================================
+
+The minima apply by host opcode in both organizations. An x4 WR counts as a
+WR and an x4 WRM as a WRM for every minimum, although both read the array.
 
 9.2 Dropped commands
 --------------------
@@ -646,9 +799,18 @@ holds under many-sided hammering on all 32 banks.
 ECS walks every codeword, column first, then bank, then row. For each
 codeword it reads, decodes and writes back only a corrected codeword. An
 uncorrectable codeword is counted and never written. A codeword whose
-syndrome matches no column is never altered by ECS. The position advances
-only when a codeword is finished, so every pass visits every logical codeword
-exactly once, whatever slots, preemption or repairs occur.
+syndrome matches no column is never altered by ECS, so every marked
+codeword (section 5.1) counts as uncorrectable and is never written, in both
+organizations. The position advances only when a codeword is finished, so
+every pass visits every logical codeword exactly once, whatever slots,
+preemption or repairs occur.
+
+An ECS write-back is issued on the array write lane four cycles after its
+ECS read. It is dropped when a host write to the same codeword is on the
+write lane in the cycle of the ECS read or in one of the three cycles after
+it, because that write holds newer data. A host write that reads the array
+in one of the four cycles after the ECS read takes an issued write-back by
+forwarding (section 5.3). The bytes of a host write are never lost to ECS.
 
 In automatic mode ECS earns credit at exactly 2^28 codewords per ECS_HOURS
 hours and runs chunks in REFAB slots and in REFSB slots that cover the ECS
@@ -701,10 +863,31 @@ Case                                             Outcome
 ===============================================  ================================
 Row and column command to one bank, one cycle    column command sees the state
                                                  before the row command (9.3)
-Two writes to one codeword 1 to 4 cycles apart   the later WRM merges into the
-                                                 earlier write's data (5.3)
-RD and write to one codeword                     RD sees the write only from a
-                                                 gap of 5 (tWTR_L floor)
+Two writes to one codeword 1 to 4 cycles apart   a later write on the
+                                                 masked-write path merges into
+                                                 the earlier write's data and
+                                                 mark, a later x8 WR replaces
+                                                 the codeword (5.3)
+Both halves of one codeword written in x4        no byte lost at any gap, by
+                                                 forwarding at gaps 1 to 4 and
+                                                 through the array at 5 or
+                                                 more, mark by the rule of 5.3
+Write A with override or injection, then a       B takes A's data before the
+write B to the same codeword                     planted error at gaps 1 to 4
+                                                 and reads it from the array at
+                                                 5 or more (5.4)
+RD and write to one codeword (in x4, the same    RD sees the write only from a
+or the other half)                               gap of 5 (tWTR_L floor). At
+                                                 gaps 1 to 4 it decodes the
+                                                 codeword as the array held it
+                                                 before the write
+ECS write-back and a host write to one           host write kept, write-back
+codeword                                         dropped or forwarded (12.1)
+Strap pin change and its capture                 only the value in the first
+                                                 cycle after reset ends is
+                                                 captured (2)
+STATUS read in the first cycle after reset ends  bit 4 reads 0, the captured
+                                                 value from the next cycle (2)
 Host command to a bank whose slot starts         slot command first, host
                                                  command in the slot dropped
 Register write and a hardware update of a        W1C: the set wins. RW: the
