@@ -20,6 +20,14 @@ row address has 18 bits. Bit 17 selects the spare region, whose row index
 bits 10:0 and even parity over all 12 bits in bit 11, so an all-zero field
 is valid.
 
+The block serves an x8 or an x4 die, selected by the strap ``org_x4``.
+``uod_cmd`` loads the pin into a flop on the first clock edge after
+``rst_sync_n`` rises and holds it until the next reset, and the flop resets
+to x8. Its output ``cmd_org_x4`` is a level for the rest of the block. No
+column command can reach a unit before init done, so no unit sees the
+organization change under a command. Section 4 lists what the x4
+organization changed.
+
 2 Pipeline offsets
 ==================
 
@@ -33,7 +41,7 @@ Host command on its lane                    0
 Command checked in ``uod_cmd``              1
 Dispatch to ``uod_row``, ``uod_rmw``,       2       (``_p2`` signals)
 ``uod_ref``
-Array read issued (RD, WRM)                 2       ``UOD_COL_RD_OFS``
+Array read issued (RD, WRM, x4 WR)          2       ``UOD_COL_RD_OFS``
 Array read data                             3       ``UOD_ARL``
 Write data and mask at the port             4       ``UOD_WL``
 Read data at the port                       5       ``UOD_RL``
@@ -74,7 +82,12 @@ cmd_col_valid_p2       uod_rmw     RD, WR or WRM accepted
 cmd_col_op_p2          uod_rmw     ``UOD_COP_*``
 cmd_col_bank_p2        uod_rmw     bank index
 cmd_col_row_p2         uod_rmw     open logical row of that bank (codeword tag)
-cmd_col_col_p2         uod_rmw     column
+cmd_col_col_p2         uod_rmw     codeword index (``col[5:0]`` in x8,
+                                   ``col[6:1]`` in x4)
+cmd_col_half_p2        uod_rmw     addressed half (``col[0]`` in x4, 0 in x8)
+cmd_org_x4             uod_rmw,    captured organization (level)
+                       uod_dec,
+                       uod_reg
 cmd_open_banks         uod_reg     open-bank bit map
 cmd_viol_*             uod_reg     sticky flags by class, first violation latch
 =====================  ==========  ==================================================
@@ -146,7 +159,31 @@ command uses the read lane in its cycle 2 or the write lane in its cycle 6.
 cycles after the read. The row must stay open for at least five cycles after
 the last granted read. ECS may withdraw a read request that has not been
 granted when its budget runs out, but never changes the address of a waiting
-request.
+request. The grant rule is the same in x4, where every host column command
+uses the read lane in its cycle 2.
+
+A host command needs an array read when its opcode is not WR or
+``cmd_org_x4`` is set, so in x4 a WR takes the masked-write path with a keep
+mask that holds the other half. The nets added for the x4 organization are
+listed below.
+
+=====================  ==========  ==================================================
+Net                    To          Meaning
+=====================  ==========  ==================================================
+rmw_rd_half            uod_dec     half of a host read, with ``rmw_rd_valid``
+dec_res_unk            uod_rmw     unknown halves of the result (bit 0 low, bit 1
+                                   high), with ``dec_res_valid``
+rmw_wr_mark            uod_enc     mark of the written codeword, replaces
+                                   ``rmw_wr_poison``
+=====================  ==========  ==================================================
+
+``dec_res_data`` always carries corrected data, because bypass acts only on
+the host read port, so every merge takes corrected old data. ``uod_dec``
+places the addressed half of an x4 read on ``host_rdata[63:0]`` and drives
+``host_rue`` from the unknown halves, and the capture outputs
+(``dec_last_*``) take the flags as driven on the port. The write history
+carries the 2-bit mark in place of the poison bit, and ``uod_enc`` XORs the
+check bits with the syndrome of a nonempty mark.
 
 3.4 Slots, jobs and lane B (uod_ref)
 ------------------------------------
@@ -243,9 +280,39 @@ position (column in 5:0, bank in 10:6, row in 27:11).
 value of each timing minimum, which is the larger of the programmed value and
 its floor. Command pulses (``reg_*_req``, ``reg_*_clr``, ``reg_ecs_preset``,
 ``reg_trn_clear``) last one cycle, in the cycle after the register write that
-caused them.
+caused them. STATUS bit 4 shows ``cmd_org_x4``.
 
-4 Unit Documents
+4 x4 Organization
+=================
+
+The x4 organization is part of release 1.1. It changed the units and files
+below. ``uod_row``, ``uod_ecs``, ``uod_trn``, ``uod_ref``, ``uod_act`` and
+``uod_mit`` are unchanged, because they work on rows and whole codewords.
+
+=========================  =========================================================
+Unit or file               Change
+=========================  =========================================================
+uod_top                    port ``org_x4``, ``host_col_col`` widened to 7 bits
+uod_cmd                    strap capture, column decode into codeword index and
+                           half, ``cmd_org_x4`` and ``cmd_col_half_p2``
+uod_rmw                    array read for every x4 write, keep mask of the other
+                           half, write data placed in the addressed half, 2-bit
+                           mark from the unknown halves, mark in the write history
+uod_dec                    the three mark syndromes, unknown halves, ``host_rue``
+                           per half and half placement in x4, bypass on the host
+                           read port only
+uod_enc                    check bits XORed with the syndrome of the mark
+uod_reg                    STATUS bit 4
+``uod_hmatrix.vh``         mark syndromes ``UOD_MARK_LO_SYN`` (0xFA) and
+                           ``UOD_MARK_HI_SYN`` (0xAF) beside ``UOD_POISON_SYN``
+                           (0xFF), written by the generator and checked for their
+                           pairwise rule by the table script
+``uod_geom.vh``,           host column width, half and mark widths, STATUS bit
+``uod_regmap.vh``,
+register header
+=========================  =========================================================
+
+5 Unit Documents
 ================
 
 Each unit's behaviour is described in a document of its own, listed below
