@@ -12,6 +12,13 @@ operation, limits, errors and mode changes, and budgets. A second reading of
 the plan against the requirements added the cases of table 2. Only faults
 shown by a failing case are listed.
 
+The x4 organization of release 1.1 changed the plan and was reviewed in the
+same way before its design work, by one reviewer who had no part in it and
+was given the requirements and the whole plan. The reviewer worked cases of
+the x4 addition through the plan in ordinary operation, at limits and mode
+changes, and against its budgets. Its findings are in section 3. No finding
+eased a requirement.
+
 2 Findings
 ==========
 
@@ -126,3 +133,55 @@ under ``make test``.
        wave is served one layer at a time, which bounds the hot rows of a
        bank to 17 of its 18 entries.
      - ``uod_mit_tb case5_list_overflow``
+
+3 x4 Organization
+=================
+
+The table below lists the findings of the x4 review in the same form. Each
+covering test is planned in the x4 section of the Ulysses-ODECC Top-Level
+Test Plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - X4-1
+     - An x4 write onto an uncorrectable codeword keeps the other half, so it
+       was poisoned whole, and the write of the other half, forwarded or
+       through the array, poisoned it again. A poisoned codeword could never
+       be cleared by x4 writes, and after power-up over random contents about
+       46 % of codewords read uncorrectable once the host had written both
+       halves.
+     - high
+     - Poison is a mark per half, with three reserved syndromes (P_lo, P_hi,
+       P) of which no two differ by an even column. A half stays marked only
+       while it was unknown and still holds an old byte, and an empty mark
+       writes normal check bits. The write history carries the 2-bit mark,
+       and an x4 read of an unmarked half has rue low. The rule holds in x8
+       too.
+     - top ``x4_double_gap_sweep`` (gaps 1 to 8), ``x4_random_init``,
+       ``x8_wrm_clear_half``, ``uod_datapath_tb``, ``scripts/ecc_tables.py``
+       (mark syndromes and their pairwise rule)
+   * - X4-2
+     - Override or injection on write A, then a write B to the same codeword.
+       At gaps 1 to 4 B forwards A's data from before the planted error and
+       the array ends clean. At 5 or more B reads the error and is marked or
+       miscorrected, so the outcome depends on the gap.
+     - low
+     - None. Kept as released, with the window stated in the specification
+       (1 to 4 forwarded, 5 or more through the array).
+     - top ``x4_test_modes`` (gaps 1 to 8)
+   * - X4-3
+     - Bypass set, a single-bit error in the high half, then an x4 write of
+       the low half. The merge took the uncorrected data and re-encoded it,
+       so the error became a valid codeword with wrong data, silent once
+       bypass is cleared.
+     - medium
+     - Bypass acts on the host read port and the capture registers only.
+       Every write merges corrected old data, in both organizations.
+     - top ``x4_bypass_merge``, ``x8_wrm_bypass_merge``
