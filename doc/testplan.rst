@@ -398,3 +398,118 @@ command unit testbench). In Verilator, two seeds of a random-state line
 print different values and a line without the mark prints zero. In the main
 simulator the value is random only where the printed flops lie in the named
 module, as in the top-level lines, and unknown elsewhere.
+
+8 x4 Organization
+=================
+
+8.1 Testbench
+-------------
+
+The x4 tests use the testbench of section 1 with ``org_x4`` driven by the
+test. The strap is set before reset and the test checks STATUS bit 4 after
+init done. The host BFM moves 64-bit bursts for x4 reads, writes and masked
+writes, and the reference model predicts half placement, the keep mask, the
+marks, forwarding with the mark and ``host_rue`` per half from the
+Ulysses-ODECC Interface Specification, sections 4.4 and 5. Every test of
+section 2 runs with the strap low, and its expected values follow the rules
+of release 1.1. Two of them reach the x8 behaviours that changed (interface
+specification, section 5.5): ``wrm_double_poison``, where a mask can keep
+bytes of one half only or replace every byte of a marked half, and
+``ecc_test_modes``, whose masked write under bypass merges corrected data.
+
+8.2 Tests
+---------
+
+The x4 tests are listed below. The tests whose names start with ``x8_`` run
+with the strap low and cover the x8 side of the review findings.
+
+=======================  ========================================================
+Test                     Checks
+=======================  ========================================================
+x4_rw_stream             phases of x4 reads, writes and masked writes at one
+                         burst a cycle across bank groups, with sequential
+                         streams that write both halves of a codeword in
+                         consecutive cycles (T_CCD_L_WR and T_CCD_M at 1)
+x4_wrm_flip_example      single flip planted in either half, x4 WR or WRM of
+                         one half, both halves read back merged and corrected,
+                         written-back codeword clean
+x4_ignored_bits          random ``host_wdata[127:64]`` and ``host_wmask[15:8]``
+                         ignored in x4, ``host_rdata[127:64]`` zero, and
+                         ``col[6]`` ignored with the strap low
+x4_double_gap_sweep      x4 write of one half onto a double error, then of the
+                         other half at gaps 1 to 8: mark and ``host_rue`` of
+                         each half in between, codeword clean after both
+x4_random_init           random array contents, a sequential x4 write pass over
+                         both halves of every codeword in the tested rows, every
+                         read clean and an ECS pass with ECS_UE 0
+x8_wrm_clear_half        x8 WRM onto a double error keeping bytes of one half
+                         only (that half's mark), then a WRM that replaces
+                         every byte of a marked half (mark cleared)
+x4_test_modes            check-bit override and one- and two-bit injection on
+                         an x4 write, then a write of the other half at gaps 1
+                         to 8, and the capture registers after reads of either
+                         half
+x4_bypass_merge          bypass set, single-bit error planted in the other half,
+                         x4 write, bypass cleared, both halves read back
+                         correct
+x8_wrm_bypass_merge      bypass set, single-bit error planted, x8 WRM, bypass
+                         cleared, merged data read back correct
+x4_random_traffic        random row operations with x4 reads, writes and masked
+                         writes on all banks, random legal minima, one or two
+                         bit flips planted, no violation expected
+x4_reset_traffic         reset in mid x4 traffic, commands during reset ignored,
+                         strap captured again, first accepted cycle, array
+                         contents kept
+x4_strap                 pin changed before, in and after the capture cycle,
+                         STATUS bit 4 read in the first and second cycle after
+                         reset, organization switched by a reset, codewords and
+                         marks written in one organization read in the other
+x4_ecs_refsb             ECS pass with REFSB slots only under x4 write traffic,
+                         marked codewords counted uncorrectable and never
+                         written
+=======================  ========================================================
+
+8.3 Mapping
+-----------
+
+The x4 targets and the findings of the x4 review map to the tests below.
+
+=====================================================  =========================  ===============================
+Target or finding                                      Test                       Check
+=====================================================  =========================  ===============================
+One 64-bit burst per cycle, both halves of a           x4_rw_stream               metric bursts_per_cycle
+codeword in consecutive cycles
+RL 5 and WL 4 in x4                                    x4_rw_stream               read data checked in cycle 5
+x4 write holds its codeword at most 8 cycles           x4_double_gap_sweep        data checked at gaps 1-8
+Every x8 target and test with the strap low            tests of section 2         as in section 3
+X4-1 per-half marks                                    x4_double_gap_sweep,       marks, rue per half, clean
+                                                       x4_random_init,            codewords, ECS_UE 0
+                                                       x8_wrm_clear_half,
+                                                       datapath unit testbench
+X4-1 mark syndromes and their pairwise rule            table script               run by ``make test``
+X4-2 override and injection window                     x4_test_modes              gaps 1-8
+X4-3 bypass merges corrected data                      x4_bypass_merge,           data after bypass is cleared
+                                                       x8_wrm_bypass_merge
+=====================================================  =========================  ===============================
+
+8.4 Cover points
+----------------
+
+The reference model counts the x4 cover points below in the same way as
+those of section 5.2, so every top-level test prints them.
+
+======================================  ===================================================
+Cover point                             Event
+======================================  ===================================================
+mark_<old>_to_<new>                     write whose old codeword had the unknown halves
+                                        <old> and whose written mark is <new> (none, lo,
+                                        hi or both), for each of the 9 pairs that the mark
+                                        rule allows
+x4_other_half_gap_1 ... _8              x4 write of one half, then of the other half of
+                                        the same codeword 1 to 8 cycles later
+x4_read_unmarked_half                   x4 read of a half outside the mark of a marked
+                                        codeword
+write_forwarded_mark                    write that takes a nonempty mark by forwarding
+strap_change_after_capture              ``org_x4`` differing from the captured value after
+                                        the capture cycle
+======================================  ===================================================
