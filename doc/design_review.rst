@@ -138,7 +138,7 @@ under ``make test``.
 =================
 
 The table below lists the findings of the x4 review in the same form. Each
-covering test is planned in the x4 section of the Ulysses-ODECC Top-Level
+covering test is planned in section 8 of the Ulysses-ODECC Top-Level
 Test Plan.
 
 .. list-table::
