@@ -89,6 +89,7 @@ host_rvalid            out   1      read data valid, RL cycles after RD
 host_rdata             out   128    read data (section 4.4)
 host_rcorr             out   1      a single-bit error was corrected
 host_rue               out   1      uncorrectable, data passed unchanged
+                                    (section 4.4)
 arr_a_valid            out   1      array row lane A valid (host)
 arr_a_op               out   3      ACT, PRE or PREA (table 6.1)
 arr_a_bank             out   5      bank
@@ -326,7 +327,7 @@ the old byte. It is formed as below, where h is the addressed half.
 Write      Keep mask
 =========  ======================================================================
 x8 WRM     ``host_wmask[15:0]``
-x4 WR      every byte of the other half, no byte of half h
+x4 WR      every byte of the other half, no byte of half h (mask ignored)
 x4 WRM     every byte of the other half, and byte 8h+i of half h where
            ``host_wmask[i]`` is 1
 =========  ======================================================================
@@ -799,9 +800,9 @@ holds under many-sided hammering on all 32 banks.
 ECS walks every codeword, column first, then bank, then row. For each
 codeword it reads, decodes and writes back only a corrected codeword. An
 uncorrectable codeword is counted and never written. A codeword whose
-syndrome matches no column is never altered by ECS, so every marked
-codeword (section 5.1) counts as uncorrectable and is never written, in both
-organizations. The position advances only when a codeword is finished, so
+syndrome matches no column is never altered by ECS. Every marked codeword
+(section 5.1) is uncorrectable to ECS in both organizations, so it is
+counted as uncorrectable and never written. The position advances only when a codeword is finished, so
 every pass visits every logical codeword exactly once, whatever slots,
 preemption or repairs occur.
 
