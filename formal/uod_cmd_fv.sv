@@ -5,6 +5,7 @@
 module uod_cmd_fv (
     input logic        clk,
     input logic        rst_n,
+    input logic        org_x4,
     input logic        host_row_valid,
     input logic [ 2:0] host_row_op,
     input logic [ 2:0] host_row_bg,
@@ -14,7 +15,7 @@ module uod_cmd_fv (
     input logic [ 1:0] host_col_op,
     input logic [ 2:0] host_col_bg,
     input logic [ 1:0] host_col_ba,
-    input logic [ 5:0] host_col_col,
+    input logic [ 6:0] host_col_col,
     input logic [ 7:0] reg_t_rcd,
     input logic [ 7:0] reg_t_rp,
     input logic [ 7:0] reg_t_ras,
@@ -56,6 +57,8 @@ module uod_cmd_fv (
   wire [ 4:0] cmd_col_bank_p2;
   wire [16:0] cmd_col_row_p2;
   wire [ 5:0] cmd_col_col_p2;
+  wire        cmd_col_half_p2;
+  wire        cmd_org_x4;
   wire [ 5:0] cmd_viol_flags;
   wire        cmd_viol_first_valid;
   wire [ 2:0] cmd_viol_first_class;
@@ -65,6 +68,7 @@ module uod_cmd_fv (
   uod_cmd dut (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .org_x4              (org_x4),
       .host_row_valid      (host_row_valid),
       .host_row_op         (host_row_op),
       .host_row_bg         (host_row_bg),
@@ -111,6 +115,8 @@ module uod_cmd_fv (
       .cmd_col_bank_p2     (cmd_col_bank_p2),
       .cmd_col_row_p2      (cmd_col_row_p2),
       .cmd_col_col_p2      (cmd_col_col_p2),
+      .cmd_col_half_p2     (cmd_col_half_p2),
+      .cmd_org_x4          (cmd_org_x4),
       .cmd_viol_flags      (cmd_viol_flags),
       .cmd_viol_first_valid(cmd_viol_first_valid),
       .cmd_viol_first_class(cmd_viol_first_class),
@@ -164,6 +170,19 @@ module uod_cmd_fv (
     else if (slot_hits) slot_seen <= 1'b1;
   end
 
+  // Strap level of the first cycle after reset
+  reg org_seen;
+  reg org_first;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      org_seen  <= 1'b0;
+      org_first <= 1'b0;
+    end else if (!org_seen) begin
+      org_seen  <= 1'b1;
+      org_first <= org_x4;
+    end
+  end
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -175,6 +194,8 @@ module uod_cmd_fv (
       cmd_no_act_open : assert property (!(row_hits && cmd_row_op_p2 == UOD_AOP_ACT) || !bank_open);
       cmd_slot_closed : assert property (!slot_hits || !bank_open);
       cmd_one_row_dispatch : assert property (!(cmd_row_valid_p2 && cmd_slot_valid_p2));
+      cmd_org_captured : assert property (cmd_org_x4 == org_first);
+      cmd_half_x8 : assert property (cmd_org_x4 || !cmd_col_half_p2);
     end
   end
 

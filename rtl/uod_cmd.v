@@ -6,6 +6,9 @@ module uod_cmd (
     input wire clk,
     input wire rst_n,
 
+    // Organization strap
+    input wire org_x4,
+
     // Host row lane (cycle 0)
     input wire        host_row_valid,
     input wire [ 2:0] host_row_op,
@@ -18,7 +21,7 @@ module uod_cmd (
     input wire [1:0] host_col_op,
     input wire [2:0] host_col_bg,
     input wire [1:0] host_col_ba,
-    input wire [5:0] host_col_col,
+    input wire [6:0] host_col_col,
 
     // Effective minima
     input wire [7:0] reg_t_rcd,
@@ -67,6 +70,10 @@ module uod_cmd (
     output reg [ 4:0] cmd_col_bank_p2,
     output reg [16:0] cmd_col_row_p2,
     output reg [ 5:0] cmd_col_col_p2,
+    output reg        cmd_col_half_p2,
+
+    // Captured organization
+    output reg cmd_org_x4,
 
     // Violations and bank state
     output reg  [ 5:0] cmd_viol_flags,
@@ -83,6 +90,7 @@ module uod_cmd (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer CLASS_W = 3;
+  localparam integer HALF_BIT = 0;
   localparam [UOD_NUM_BANKS-1:0] ALL_BANKS = {UOD_NUM_BANKS{1'b1}};
   localparam [UOD_NUM_BANKS-1:0] NO_BANKS = {UOD_NUM_BANKS{1'b0}};
 
@@ -102,17 +110,35 @@ module uod_cmd (
   endfunction
 
   // ==========================================================================
+  // Organization strap
+  // ==========================================================================
+
+  reg cmd_org_taken_q;
+
+  // The strap is sampled at the first edge after reset and ignored from then
+  // on, so a pin that moves later cannot change the column decode.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_org_x4      <= 1'b0;
+      cmd_org_taken_q <= 1'b0;
+    end else if (!cmd_org_taken_q) begin
+      cmd_org_x4      <= org_x4;
+      cmd_org_taken_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Lane registers (cycle 0 to 1)
   // ==========================================================================
 
-  reg                  cmd_row_valid_p1;
-  reg [           2:0] cmd_row_op_p1;
-  reg [UOD_BANK_W-1:0] cmd_row_bank_p1;
-  reg [ UOD_ROW_W-1:0] cmd_row_row_p1;
-  reg                  cmd_col_valid_p1;
-  reg [           1:0] cmd_col_op_p1;
-  reg [UOD_BANK_W-1:0] cmd_col_bank_p1;
-  reg [ UOD_COL_W-1:0] cmd_col_col_p1;
+  reg                      cmd_row_valid_p1;
+  reg [               2:0] cmd_row_op_p1;
+  reg [    UOD_BANK_W-1:0] cmd_row_bank_p1;
+  reg [     UOD_ROW_W-1:0] cmd_row_row_p1;
+  reg                      cmd_col_valid_p1;
+  reg [               1:0] cmd_col_op_p1;
+  reg [    UOD_BANK_W-1:0] cmd_col_bank_p1;
+  reg [UOD_HOST_COL_W-1:0] cmd_col_col_p1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,7 +149,7 @@ module uod_cmd (
       cmd_col_valid_p1 <= 1'b0;
       cmd_col_op_p1    <= UOD_COP_RD;
       cmd_col_bank_p1  <= {UOD_BANK_W{1'b0}};
-      cmd_col_col_p1   <= {UOD_COL_W{1'b0}};
+      cmd_col_col_p1   <= {UOD_HOST_COL_W{1'b0}};
     end else begin
       cmd_row_valid_p1 <= host_row_valid;
       cmd_row_op_p1    <= host_row_op;
@@ -311,6 +337,17 @@ module uod_cmd (
   end
 
   // ==========================================================================
+  // Column decode
+  // ==========================================================================
+
+  wire [UOD_COL_W-1:0] cmd_col_cw_p1;
+  wire                 cmd_col_half_p1;
+
+  assign cmd_col_cw_p1 = cmd_org_x4 ? cmd_col_col_p1[UOD_HOST_COL_W-1:HALF_BIT+1] :
+      cmd_col_col_p1[UOD_COL_W-1:0];
+  assign cmd_col_half_p1 = cmd_org_x4 & cmd_col_col_p1[HALF_BIT];
+
+  // ==========================================================================
   // Dispatch (cycle 1 to 2)
   // ==========================================================================
 
@@ -353,6 +390,7 @@ module uod_cmd (
       cmd_col_bank_p2   <= {UOD_BANK_W{1'b0}};
       cmd_col_row_p2    <= {UOD_ROW_W{1'b0}};
       cmd_col_col_p2    <= {UOD_COL_W{1'b0}};
+      cmd_col_half_p2   <= 1'b0;
     end else begin
       cmd_row_valid_p2  <= cmd_row_accept_p1 & ~cmd_row_slot_p1;
       cmd_row_op_p2     <= cmd_row_aop_p1;
@@ -366,7 +404,8 @@ module uod_cmd (
       cmd_col_op_p2     <= cmd_col_op_p1;
       cmd_col_bank_p2   <= cmd_col_bank_p1;
       cmd_col_row_p2    <= cmd_open_row_q[cmd_col_bank_p1];
-      cmd_col_col_p2    <= cmd_col_col_p1;
+      cmd_col_col_p2    <= cmd_col_cw_p1;
+      cmd_col_half_p2   <= cmd_col_half_p1;
     end
   end
 

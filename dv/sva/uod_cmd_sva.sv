@@ -5,8 +5,10 @@
 module uod_cmd_sva (
     input logic        clk,
     input logic        rst_n,
+    input logic        org_x4,
     input logic        host_row_valid,
     input logic        host_col_valid,
+    input logic [ 6:0] host_col_col,
     input logic [ 5:0] reg_viol_clr,
     input logic [31:0] ref_busy,
     input logic        mit_bo_viol_valid,
@@ -21,6 +23,9 @@ module uod_cmd_sva (
     input logic        cmd_col_valid_p2,
     input logic [ 4:0] cmd_col_bank_p2,
     input logic [16:0] cmd_col_row_p2,
+    input logic [ 5:0] cmd_col_col_p2,
+    input logic        cmd_col_half_p2,
+    input logic        cmd_org_x4,
     input logic [ 5:0] cmd_viol_flags,
     input logic        cmd_viol_first_valid,
     input logic [31:0] cmd_open_banks
@@ -141,6 +146,57 @@ module uod_cmd_sva (
   a_slot_closed :
   assert property ((slot_cover & open_shadow) == '0)
   else $error("slot command dispatched over an open bank");
+
+  // ==========================================================================
+  // Organization strap and column decode
+  // ==========================================================================
+
+  logic                      started;
+  logic                      org_prev;
+  logic [UOD_HOST_COL_W-1:0] col_prev;
+  logic [UOD_HOST_COL_W-1:0] col_prev2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started   <= 1'b0;
+      org_prev  <= 1'b0;
+      col_prev  <= '0;
+      col_prev2 <= '0;
+    end else begin
+      started   <= 1'b1;
+      org_prev  <= cmd_org_x4;
+      col_prev  <= host_col_col;
+      col_prev2 <= col_prev;
+    end
+  end
+
+  a_org_reset_value :
+  assert property (!started |-> !cmd_org_x4)
+  else $error("captured organization not x8 in the first cycle after reset");
+
+  a_org_capture :
+  assert property (!started |=> cmd_org_x4 == $past(org_x4))
+  else $error("captured organization differs from the strap of the first cycle after reset");
+
+  a_org_hold :
+  assert property (started |=> $stable(cmd_org_x4))
+  else $error("captured organization changed without a reset");
+
+  a_half_x8 :
+  assert property (!cmd_org_x4 |-> !cmd_col_half_p2)
+  else $error("half bit set in the x8 organization");
+
+  a_col_codeword :
+  assert property (cmd_col_valid_p2 |-> cmd_col_col_p2 == (org_prev ?
+      col_prev2[UOD_HOST_COL_W-1:1] : col_prev2[UOD_COL_W-1:0]))
+  else $error("codeword index taken from the wrong column bits");
+
+  a_col_half :
+  assert property (cmd_col_valid_p2 |-> cmd_col_half_p2 == (org_prev && col_prev2[0]))
+  else $error("half bit differs from the host column");
+
+  c_org_pin_moved :
+  cover property (started && org_x4 != cmd_org_x4);
 
   // ==========================================================================
   // Violation flags
