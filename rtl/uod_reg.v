@@ -81,6 +81,7 @@ module uod_reg (
     output reg        reg_rpr_err_clr,
 
     // Status from the units
+    input wire        cmd_org_x4,
     input wire [ 5:0] cmd_viol_flags,
     input wire        cmd_viol_first_valid,
     input wire [ 2:0] cmd_viol_first_class,
@@ -612,6 +613,7 @@ module uod_reg (
         reg_read_data[UOD_STATUS_ALERT]      = alert;
         reg_read_data[UOD_STATUS_ECS_BEHIND] = ecs_behind;
         reg_read_data[UOD_STATUS_RPR_BUSY]   = row_rpr_busy;
+        reg_read_data[UOD_STATUS_ORG_X4]     = cmd_org_x4;
       end
       UOD_REG_OPEN0:         reg_read_data = cmd_open_banks[0+:BYTE_W];
       UOD_REG_OPEN0 + BYTE1: reg_read_data = reg_open_latch[0+:BYTE_W];

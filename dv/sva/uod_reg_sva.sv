@@ -27,7 +27,8 @@ module uod_reg_sva (
     input logic        reg_trn_clear,
     input logic        reg_ecs_preset,
     input logic        reg_sppr_req,
-    input logic        reg_hppr_req
+    input logic        reg_hppr_req,
+    input logic        cmd_org_x4
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -44,6 +45,7 @@ module uod_reg_sva (
   logic write_prev;
   logic [7:0] addr_prev;
   logic [7:0] wdata_prev;
+  logic org_prev;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -51,11 +53,13 @@ module uod_reg_sva (
       write_prev <= 1'b0;
       addr_prev  <= '0;
       wdata_prev <= '0;
+      org_prev   <= 1'b0;
     end else begin
       read_prev  <= reg_req && !reg_wr;
       write_prev <= reg_req && reg_wr;
       addr_prev  <= reg_addr;
       wdata_prev <= reg_wdata;
+      org_prev   <= cmd_org_x4;
     end
   end
 
@@ -74,6 +78,11 @@ module uod_reg_sva (
   a_fixed_id :
   assert property (reg_rvalid && addr_prev == UOD_REG_ID |-> reg_rdata == UOD_ID_VALUE)
   else $error("ID register read a wrong value");
+
+  a_status_org :
+  assert property (reg_rvalid && addr_prev == UOD_REG_STATUS |->
+      reg_rdata[UOD_STATUS_ORG_X4] == org_prev)
+  else $error("STATUS organization bit differs from the captured organization");
 
   // ==========================================================================
   // Command pulses, one cycle after their write
