@@ -51,6 +51,7 @@ module uod_cmd_tb;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  logic org_x4 = 1'b0;
   longint cycle = 0;
   int errors = 0;
   int checks = 0;
@@ -66,7 +67,7 @@ module uod_cmd_tb;
   logic [ 1:0] host_col_op = '0;
   logic [ 2:0] host_col_bg = '0;
   logic [ 1:0] host_col_ba = '0;
-  logic [ 5:0] host_col_col = '0;
+  logic [ 6:0] host_col_col = '0;
 
   logic        reg_req = 1'b0;
   logic        reg_wr = 1'b0;
@@ -164,6 +165,8 @@ module uod_cmd_tb;
   logic [ 4:0] cmd_col_bank_p2;
   logic [16:0] cmd_col_row_p2;
   logic [ 5:0] cmd_col_col_p2;
+  logic        cmd_col_half_p2;
+  logic        cmd_org_x4;
   logic [ 5:0] cmd_viol_flags;
   logic        cmd_viol_first_valid;
   logic [ 2:0] cmd_viol_first_class;
@@ -177,6 +180,7 @@ module uod_cmd_tb;
   uod_cmd u_cmd (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .org_x4              (org_x4),
       .host_row_valid      (host_row_valid),
       .host_row_op         (host_row_op),
       .host_row_bg         (host_row_bg),
@@ -223,6 +227,8 @@ module uod_cmd_tb;
       .cmd_col_bank_p2     (cmd_col_bank_p2),
       .cmd_col_row_p2      (cmd_col_row_p2),
       .cmd_col_col_p2      (cmd_col_col_p2),
+      .cmd_col_half_p2     (cmd_col_half_p2),
+      .cmd_org_x4          (cmd_org_x4),
       .cmd_viol_flags      (cmd_viol_flags),
       .cmd_viol_first_valid(cmd_viol_first_valid),
       .cmd_viol_first_class(cmd_viol_first_class),
@@ -293,6 +299,7 @@ module uod_cmd_tb;
       .reg_hppr_row        (reg_hppr_row),
       .reg_sppr_clr        (reg_sppr_clr),
       .reg_rpr_err_clr     (reg_rpr_err_clr),
+      .cmd_org_x4          (cmd_org_x4),
       .cmd_viol_flags      (cmd_viol_flags),
       .cmd_viol_first_valid(cmd_viol_first_valid),
       .cmd_viol_first_class(cmd_viol_first_class),
@@ -420,7 +427,7 @@ module uod_cmd_tb;
     end
     define_reg('h00, 1, KIND_RO, 'hEC, 'hFF);
     define_reg('h01, 1, KIND_RO, 'h01, 'hFF);
-    define_reg('h02, 1, KIND_RO, 0, 'h0F);
+    define_reg('h02, 1, KIND_RO, 0, 'h1F);
     define_reg('h03, 4, KIND_RO, 0, 'hFFFF_FFFF);
     define_reg('h08, 1, KIND_W1C, 0, 'h3F);
     define_reg('h09, 1, KIND_RO, 0, 'h87);
@@ -490,6 +497,8 @@ module uod_cmd_tb;
   bit            m_first_valid;
   logic   [ 2:0] m_first_class;
   logic   [ 4:0] m_first_bank;
+  bit            m_org_x4;
+  bit            m_org_taken;
 
   // Arrivals waiting for their check cycle
   bit            p_row_valid;
@@ -499,7 +508,7 @@ module uod_cmd_tb;
   bit            p_col_valid;
   logic   [ 1:0] p_col_op;
   logic   [ 4:0] p_col_bank;
-  logic   [ 5:0] p_col_col;
+  logic   [ 6:0] p_col_col;
   longint        p_arrival;
 
   // Expected dispatch in the current cycle
@@ -515,11 +524,14 @@ module uod_cmd_tb;
   logic   [ 4:0] e_col_bank;
   logic   [16:0] e_col_row;
   logic   [ 5:0] e_col_col;
+  bit            e_col_half;
 
-  // Event counts for the directed checks
+  // Event counts and the last column dispatch, for the directed checks
   int            n_row_dispatch;
   int            n_slot_dispatch;
   int            n_col_dispatch;
+  logic   [ 5:0] last_col_col;
+  logic          last_col_half;
 
   function automatic int effective_min(input int index);
     int programmed = int'(m_val['h10+index]);
@@ -557,6 +569,8 @@ module uod_cmd_tb;
     m_first_valid = 0;
     m_first_class = '0;
     m_first_bank = '0;
+    m_org_x4 = 0;
+    m_org_taken = 0;
     p_row_valid = 0;
     p_col_valid = 0;
     {e_row_valid, e_slot_valid, e_col_valid} = '0;
@@ -622,7 +636,8 @@ module uod_cmd_tb;
         e_col_op = p_col_op;
         e_col_bank = p_col_bank;
         e_col_row = m_row[bank];
-        e_col_col = p_col_col;
+        e_col_col = m_org_x4 ? p_col_col[6:1] : p_col_col[5:0];
+        e_col_half = m_org_x4 && p_col_col[0];
         if (p_col_op == UOD_COP_RD) m_rd_t[bank] = a;
         else m_wr_t[bank] = a;
       end
@@ -774,7 +789,7 @@ module uod_cmd_tb;
     case (base)
       'h00: return 32'hEC;
       'h01: return 32'h01;
-      'h02: return {row_rpr_busy, ecs_behind, alert, row_init_done & ref_init_done};
+      'h02: return {m_org_x4, row_rpr_busy, ecs_behind, alert, row_init_done & ref_init_done};
       'h03: return open;
       'h08: return m_flags;
       'h09: return {m_first_valid, 4'b0000, m_first_class};
@@ -898,8 +913,12 @@ module uod_cmd_tb;
       expect_equal("cmd_col_bank_p2", cmd_col_bank_p2, e_col_bank);
       expect_equal("cmd_col_row_p2", cmd_col_row_p2, e_col_row);
       expect_equal("cmd_col_col_p2", cmd_col_col_p2, e_col_col);
+      expect_equal("cmd_col_half_p2", cmd_col_half_p2, e_col_half);
+      last_col_col  = cmd_col_col_p2;
+      last_col_half = cmd_col_half_p2;
       n_col_dispatch++;
     end
+    expect_equal("cmd_org_x4", cmd_org_x4, m_org_x4);
     expect_equal("cmd_open_banks", cmd_open_banks, open);
     expect_equal("cmd_viol_flags", cmd_viol_flags, m_flags);
     expect_equal("cmd_viol_first_valid", cmd_viol_first_valid, m_first_valid);
@@ -966,6 +985,12 @@ module uod_cmd_tb;
       model_read();
       model_check();
       model_write();
+
+      // The strap is taken at the end of the first cycle after reset
+      if (!m_org_taken) begin
+        m_org_x4 = org_x4;
+        m_org_taken = 1;
+      end
       p_row_valid = host_row_valid;
       p_row_op = host_row_op;
       p_row_bank = {host_row_bg, host_row_ba};
@@ -1003,7 +1028,7 @@ module uod_cmd_tb;
     host_row_row = row;
   endtask
 
-  task automatic set_col(input logic [1:0] op, input int bank, input logic [5:0] col = '0);
+  task automatic set_col(input logic [1:0] op, input int bank, input logic [6:0] col = '0);
     host_col_valid = 1'b1;
     host_col_op = op;
     host_col_bg = bank[4:2];
@@ -1016,7 +1041,7 @@ module uod_cmd_tb;
     tick();
   endtask
 
-  task automatic col_cmd(input logic [1:0] op, input int bank, input logic [5:0] col = '0);
+  task automatic col_cmd(input logic [1:0] op, input int bank, input logic [6:0] col = '0);
     set_col(op, bank, col);
     tick();
   endtask
@@ -1713,8 +1738,10 @@ module uod_cmd_tb;
       @(negedge clk);
       @(negedge clk);
 
-      // First cycle after reset: a register access and a command on each lane
+      // First cycle after reset: a register access and a command on each lane,
+      // and a strap level that alternates from round to round
       rst_n = 1'b1;
+      org_x4 = round[0];
       reg_req = 1'b1;
       reg_wr = round[0];
       reg_addr = round[0] ? UOD_REG_T_RCD : UOD_REG_T_RAS;
@@ -1726,6 +1753,7 @@ module uod_cmd_tb;
       expect_flag("RD in the first cycle after reset", UOD_VIOL_STATE, 1);
       regr(UOD_REG_T_RCD, data);
       regr(UOD_REG_STATUS, data);
+      expect_bit("STATUS organization after reset", data[UOD_STATUS_ORG_X4], round[0]);
       tick(INIT_DELAY);
       init_done_now();
       clear_flags();
@@ -1738,6 +1766,89 @@ module uod_cmd_tb;
       expect_count("ACT after init done", n_row_dispatch - row_before, 1);
       expect_count("RD after init done", n_col_dispatch - col_before, 1);
     end
+  endtask
+
+  // ==========================================================================
+  // Organization strap and column decode
+  // ==========================================================================
+
+  task automatic expect_bit(input string what, input logic actual, input logic expected);
+    checks++;
+    if (actual !== expected) begin
+      errors++;
+      $error("%s: %0b, test expects %0b", what, actual, expected);
+    end
+  endtask
+
+  // Reset with the strap at the other level until the first cycle after
+  // reset, and move the pin again as soon as it has been taken
+  task automatic reset_org(input bit org);
+    org_x4 = ~org;
+    reset_dut();
+    org_x4 = org;
+    tick();
+    org_x4 = ~org;
+    tick(INIT_DELAY);
+    init_done_now();
+    tick(4);
+    expect_bit("captured organization", cmd_org_x4, org);
+  endtask
+
+  task automatic test_strap();
+    logic [7:0] data;
+    logic [1:0] ops[3] = '{UOD_COP_RD, UOD_COP_WR, UOD_COP_WRM};
+    logic [6:0] cols[5] = '{7'h01, 7'h40, 7'h55, 7'h2A, 7'h7F};
+    logic [5:0] x8_codeword[5] = '{6'h01, 6'h00, 6'h15, 6'h2A, 6'h3F};
+    logic [5:0] x4_codeword[5] = '{6'h00, 6'h20, 6'h2A, 6'h15, 6'h3F};
+    bit x4_half[5] = '{1, 0, 1, 0, 1};
+    $display("test: strap");
+
+    // Levels 0, 1, 1, 0: a new value across a reset and the same value twice
+    for (int round = 0; round < 4; round++) begin
+      bit org = round[0] ^ round[1];
+      org_x4 = ~org;
+      reset_dut();
+      org_x4 = org;
+      regr(UOD_REG_STATUS, data);
+      expect_bit("STATUS organization in the first cycle after reset", data[UOD_STATUS_ORG_X4], 0);
+      org_x4 = ~org;
+      regr(UOD_REG_STATUS, data);
+      expect_bit("STATUS organization after the pin moved", data[UOD_STATUS_ORG_X4], org);
+      tick(INIT_DELAY);
+      init_done_now();
+
+      // The pin moves before every column command and the decode ignores it
+      row_cmd(UOD_ROP_ACT, 6, 17'd3);
+      tick(30);
+      foreach (cols[index]) begin
+        int count_before = n_col_dispatch;
+        org_x4 = ~org_x4;
+        col_cmd(ops[index%3], 6, cols[index]);
+        tick(12);
+        expect_count($sformatf("column 0x%02h", cols[index]), n_col_dispatch - count_before, 1);
+        expect_equal($sformatf("codeword of column 0x%02h, x4 %0b", cols[index], org), last_col_col,
+                     org ? x4_codeword[index] : x8_codeword[index]);
+        expect_bit($sformatf("half of column 0x%02h, x4 %0b", cols[index], org), last_col_half,
+                   org ? x4_half[index] : 1'b0);
+      end
+      regr(UOD_REG_STATUS, data);
+      expect_bit("STATUS organization after traffic", data[UOD_STATUS_ORG_X4], org);
+      expect_bit("captured organization after traffic", cmd_org_x4, org);
+    end
+
+    // An x4 WR is spaced as a WR, not as the masked write it becomes
+    reset_org(1);
+    set_min(MIN_CCD_L_WR, 5);
+    set_min(MIN_CCD_M, 8);
+    spacing_case("x4 tCCD_L_WR", MIN_CCD_L_WR, 5);
+    spacing_case("x4 tCCD_L_WR", MIN_CCD_L_WR, 4);
+    spacing_case("x4 tCCD_M", MIN_CCD_M, 8);
+    spacing_case("x4 tCCD_M", MIN_CCD_M, 7);
+    restore_minima();
+
+    random_traffic(RANDOM_CYCLES / 4);
+    tick(20);
+    reset_org(0);
   endtask
 
   // ==========================================================================
@@ -1766,7 +1877,7 @@ module uod_cmd_tb;
             0, 5
         )];
         set_col($urandom_range(0, 19) == 0 ? 2'd3 : 2'($urandom_range(0, 2)), col_bank,
-                6'($urandom));
+                7'($urandom));
       end
       pick = $urandom_range(0, 99);
       if (pick < 10) begin
@@ -1794,6 +1905,7 @@ module uod_cmd_tb;
       if ($urandom_range(0, 999) == 0) row_init_done = ~row_init_done;
       if (!row_init_done && $urandom_range(0, 19) == 0) row_init_done = 1'b1;
       if ($urandom_range(0, 63) == 0) randomize_standins();
+      if ($urandom_range(0, 99) == 0) org_x4 = ~org_x4;
       tick();
     end
     extra_busy = '0;
@@ -1834,12 +1946,14 @@ module uod_cmd_tb;
     init_done_now();
     tick(4);
 
-    if (!(test inside {"registers", "spacing", "drops", "flags", "reset", "random"})) test = "all";
+    if (!(test inside {"registers", "spacing", "drops", "flags", "reset", "strap", "random"}))
+      test = "all";
     if (test == "all" || test == "registers") test_registers();
     if (test == "all" || test == "spacing") test_spacing();
     if (test == "all" || test == "drops") test_drops();
     if (test == "all" || test == "flags") test_flags();
     if (test == "all" || test == "reset") test_reset();
+    if (test == "all" || test == "strap") test_strap();
     if (test == "all" || test == "random") test_random();
     tick(10);
 
