@@ -6,6 +6,9 @@ module uod_top (
     input  wire         clk,
     input  wire         rst_n,
 
+    // Organization strap
+    input  wire         org_x4,
+
     // Host row lane
     input  wire         host_row_valid,
     input  wire [  2:0] host_row_op,
@@ -18,7 +21,7 @@ module uod_top (
     input  wire [  1:0] host_col_op,
     input  wire [  2:0] host_col_bg,
     input  wire [  1:0] host_col_ba,
-    input  wire [  5:0] host_col_col,
+    input  wire [  6:0] host_col_col,
 
     // Write and read data
     input  wire [127:0] host_wdata,
@@ -99,6 +102,8 @@ module uod_top (
   wire [  4:0] cmd_col_bank_p2;
   wire [ 16:0] cmd_col_row_p2;
   wire [  5:0] cmd_col_col_p2;
+  wire         cmd_col_half_p2;
+  wire         cmd_org_x4;
   wire [  5:0] cmd_viol_flags;
   wire         cmd_viol_first_valid;
   wire [  2:0] cmd_viol_first_class;
@@ -184,11 +189,12 @@ module uod_top (
   // Column datapath
   wire         rmw_rd_valid;
   wire [  1:0] rmw_rd_src;
+  wire         rmw_rd_half;
   wire         rmw_wr_valid;
   wire [  4:0] rmw_wr_bank;
   wire [  5:0] rmw_wr_col;
   wire [127:0] rmw_wr_data;
-  wire         rmw_wr_poison;
+  wire [  1:0] rmw_wr_mark;
   wire         rmw_wr_host;
   wire         rmw_ecs_col_gnt;
   wire         enc_inj_done;
@@ -197,6 +203,7 @@ module uod_top (
   wire [127:0] dec_res_data;
   wire         dec_res_corr;
   wire         dec_res_ue;
+  wire [  1:0] dec_res_unk;
   wire [  7:0] dec_last_syn;
   wire [  7:0] dec_last_chk;
   wire         dec_last_corr;
@@ -318,6 +325,7 @@ module uod_top (
   uod_cmd u_cmd (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
+      .org_x4              (org_x4),
       .host_row_valid      (host_row_valid),
       .host_row_op         (host_row_op),
       .host_row_bg         (host_row_bg),
@@ -364,6 +372,8 @@ module uod_top (
       .cmd_col_bank_p2     (cmd_col_bank_p2),
       .cmd_col_row_p2      (cmd_col_row_p2),
       .cmd_col_col_p2      (cmd_col_col_p2),
+      .cmd_col_half_p2     (cmd_col_half_p2),
+      .cmd_org_x4          (cmd_org_x4),
       .cmd_viol_flags      (cmd_viol_flags),
       .cmd_viol_first_valid(cmd_viol_first_valid),
       .cmd_viol_first_class(cmd_viol_first_class),
@@ -434,6 +444,7 @@ module uod_top (
       .reg_hppr_row        (reg_hppr_row),
       .reg_sppr_clr        (reg_sppr_clr),
       .reg_rpr_err_clr     (reg_rpr_err_clr),
+      .cmd_org_x4          (cmd_org_x4),
       .cmd_viol_flags      (cmd_viol_flags),
       .cmd_viol_first_valid(cmd_viol_first_valid),
       .cmd_viol_first_class(cmd_viol_first_class),
@@ -529,11 +540,13 @@ module uod_top (
   uod_rmw u_rmw (
       .clk             (clk),
       .rst_n           (rst_sync_n),
+      .cmd_org_x4      (cmd_org_x4),
       .cmd_col_valid_p2(cmd_col_valid_p2),
       .cmd_col_op_p2   (cmd_col_op_p2),
       .cmd_col_bank_p2 (cmd_col_bank_p2),
       .cmd_col_row_p2  (cmd_col_row_p2),
       .cmd_col_col_p2  (cmd_col_col_p2),
+      .cmd_col_half_p2 (cmd_col_half_p2),
       .host_wdata      (host_wdata),
       .host_wmask      (host_wmask),
       .dec_res_valid   (dec_res_valid),
@@ -541,6 +554,7 @@ module uod_top (
       .dec_res_data    (dec_res_data),
       .dec_res_corr    (dec_res_corr),
       .dec_res_ue      (dec_res_ue),
+      .dec_res_unk     (dec_res_unk),
       .ecs_col_req     (ecs_col_req),
       .ecs_col_bank    (ecs_col_bank),
       .ecs_col_row     (ecs_col_row),
@@ -552,11 +566,12 @@ module uod_top (
       .arr_rd_col      (arr_rd_col),
       .rmw_rd_valid    (rmw_rd_valid),
       .rmw_rd_src      (rmw_rd_src),
+      .rmw_rd_half     (rmw_rd_half),
       .rmw_wr_valid    (rmw_wr_valid),
       .rmw_wr_bank     (rmw_wr_bank),
       .rmw_wr_col      (rmw_wr_col),
       .rmw_wr_data     (rmw_wr_data),
-      .rmw_wr_poison   (rmw_wr_poison),
+      .rmw_wr_mark     (rmw_wr_mark),
       .rmw_wr_host     (rmw_wr_host)
   );
 
@@ -567,7 +582,7 @@ module uod_top (
       .rmw_wr_bank    (rmw_wr_bank),
       .rmw_wr_col     (rmw_wr_col),
       .rmw_wr_data    (rmw_wr_data),
-      .rmw_wr_poison  (rmw_wr_poison),
+      .rmw_wr_mark    (rmw_wr_mark),
       .rmw_wr_host    (rmw_wr_host),
       .reg_chk_ovr_en (reg_chk_ovr_en),
       .reg_chk_ovr_val(reg_chk_ovr_val),
@@ -585,8 +600,10 @@ module uod_top (
   uod_dec u_dec (
       .clk           (clk),
       .rst_n         (rst_sync_n),
+      .cmd_org_x4    (cmd_org_x4),
       .rmw_rd_valid  (rmw_rd_valid),
       .rmw_rd_src    (rmw_rd_src),
+      .rmw_rd_half   (rmw_rd_half),
       .arr_rd_data   (arr_rd_data),
       .reg_ecc_bypass(reg_ecc_bypass),
       .host_rvalid   (host_rvalid),
@@ -598,6 +615,7 @@ module uod_top (
       .dec_res_data  (dec_res_data),
       .dec_res_corr  (dec_res_corr),
       .dec_res_ue    (dec_res_ue),
+      .dec_res_unk   (dec_res_unk),
       .dec_last_syn  (dec_last_syn),
       .dec_last_chk  (dec_last_chk),
       .dec_last_corr (dec_last_corr),
