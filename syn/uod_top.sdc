@@ -14,6 +14,10 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
+
+# The strap org_x4 is timed with the other inputs, not cut. It is sampled at
+# the first edge after the synchronized reset release, and nothing bounds how
+# close to that edge the pin may settle.
 set data_inputs [all_inputs -no_clocks]
 
 set_input_delay  -clock clk -max $io_delay_max $data_inputs
