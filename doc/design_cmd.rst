@@ -8,7 +8,9 @@ Ulysses-ODECC Command Front End and Registers
 ``uod_cmd`` registers both host lanes in cycle 0, checks them in cycle 1 and
 drives the accepted commands on the dispatch buses in cycle 2. Each lane can
 carry one command per cycle, so the block takes one row command and one
-column command in the same cycle. The bank index is bg*4+ba.
+column command in the same cycle. The bank index is bg*4+ba. The unit also
+captures the organization strap and decodes the host column into a codeword
+index and a half (section 1.7).
 
 1.1 Dispatch
 ------------
@@ -22,14 +24,16 @@ Bus                 Commands                       Fields
 ==================  =============================  ===================================
 ``cmd_row_*_p2``    ACT, PRE, PREA                 ``UOD_AOP_*`` opcode, bank, row
 ``cmd_slot_*_p2``   REFAB, REFSB, RFM, ECSM        ``UOD_SLOT_*`` opcode, bank
-``cmd_col_*_p2``    RD, WR, WRM                    opcode, bank, open row, column
+``cmd_col_*_p2``    RD, WR, WRM                    opcode, bank, open row, codeword,
+                                                   half
 ==================  =============================  ===================================
 
-The slot bank is the command's bank for RFM, ba for REFSB and 0 for REFAB and
-ECSM. The bank of a PREA and the row of a PRE or PREA carry the host's fields
-and have no meaning. The row on the column bus is the logical row that the
-bank had open when the column command was checked. The reserved opcodes (row
-lane 7, column lane 3) are ignored and set no flag.
+The column bus carries the host opcode in both organizations. The slot bank is
+the command's bank for RFM, ba for REFSB and 0 for REFAB and ECSM. The bank of
+a PREA and the row of a PRE or PREA carry the host's fields and have no
+meaning. The row on the column bus is the logical row that the bank had open
+when the column command was checked. The reserved opcodes (row lane 7, column
+lane 3) are ignored and set no flag.
 
 1.2 Bank state
 --------------
@@ -148,6 +152,35 @@ PREA, REFAB, REFSB, ECSM    lowest busy bank (slot), lowest open covered bank
 back-off, refresh event     bank of the event
 ==========================  ====================================================
 
+1.7 Organization and column decode
+----------------------------------
+
+The strap ``org_x4`` selects the x8 (low) or x4 (high) organization. The
+unit samples it at the first rising clock edge at which its reset input is
+high, which ends the first cycle after reset, and holds the sampled value on
+``cmd_org_x4`` until the next reset. A change of the pin at any other time has
+no effect. ``cmd_org_x4`` is 0 (x8) during reset and in the first cycle after
+it. At the top level the reset input is the synchronized reset, and column
+commands reach an open bank only after initialization, many cycles later, so
+every column command is decoded with the captured value.
+
+The host column field ``host_col_col`` has 7 bits. In cycle 1 it is split
+into the codeword index ``cmd_col_col_p2`` and the half ``cmd_col_half_p2``
+as the table below shows.
+
+============  ========================  =================================
+Organization  ``cmd_col_col_p2``        ``cmd_col_half_p2``
+============  ========================  =================================
+x8            ``host_col_col[5:0]``     0
+x4            ``host_col_col[6:1]``     ``host_col_col[0]`` (0 for data
+                                        bits 63:0, 1 for bits 127:64)
+============  ========================  =================================
+
+Bit 6 is ignored in x8. The opcode is not changed by the organization, so
+the spacing rules of section 1.3 and the drop rules of section 1.4 apply to
+the host opcode in both organizations. An x4 WR is spaced as a WR, although
+the datapath runs it as a masked write.
+
 2 Register File
 ===============
 
@@ -200,7 +233,15 @@ RPR_STAT are held in their units, which apply the clear pulse at the end of
 the cycle after the write. A bit that is set in the cycle of its clear pulse
 must stay set.
 
-2.5 Command pulses
+2.5 Status
+----------
+
+STATUS bit 4 shows ``cmd_org_x4`` and ignores writes. Because a read returns
+the state at the start of its cycle, a read in the first cycle after reset
+returns 0 in this bit, and a read from the second cycle on returns the
+captured organization.
+
+2.6 Command pulses
 ------------------
 
 The writes below produce a one-cycle pulse in the cycle after the write.
@@ -227,10 +268,21 @@ The unit testbench ``uod_cmd_tb`` (file list ``dv/unit/uod_cmd_tb.f``) drives
 both lanes and the register port of ``uod_cmd`` and ``uod_reg`` together, with
 stand-ins for the slot busy vector, the initialization levels, the violation
 events and every status input. A bench model written from this document
-predicts every dispatch, flag, latch, configuration output, pulse and read
-value, and the bench compares them in every cycle. The test names below can
-be passed with ``+UOD_TEST``, and the default runs all of them. The bound
-checkers ``uod_cmd_sva`` and ``uod_reg_sva`` run in the same simulation.
+predicts every dispatch, flag, latch, configuration output, pulse, read value
+and the captured organization, and the bench compares them in every cycle. The
+random traffic also moves the strap pin, which must have no effect. The test
+names below can be passed with ``+UOD_TEST``, and the default runs all of
+them. The bound checkers ``uod_cmd_sva`` and ``uod_reg_sva`` run in the same
+simulation.
+
+Besides the dispatch rules, ``uod_cmd_sva`` asserts that the captured
+organization is x8 in the first cycle after reset, equals the pin of that
+cycle from the next cycle on and then holds until the next reset, that the
+half is 0 in x8, and that the codeword index and half of every column
+dispatch come from the column bits of the table in section 1.7. Its cover
+point ``c_org_pin_moved`` counts cycles in which the pin differs from the
+captured value. ``uod_reg_sva`` asserts that STATUS bit 4 returns the
+captured organization of the read cycle.
 
 =============  ==============================================================
 Test           Content
@@ -244,6 +296,12 @@ drops          every drop rule, slot cover at s+1, s+L-1 and s+L, busy
                banks, initialization, reserved opcodes
 flags          first-violation order, clear against set, re-arming
 reset          reset in mid-traffic, then a register access and a command on
-               each lane in the first cycle after reset
+               each lane in the first cycle after reset, with the strap
+               alternating between resets
+strap          STATUS bit 4 in the first cycle after reset and later, a strap
+               level that differs during reset and moves after the capture,
+               the codeword and half of chosen columns in both organizations,
+               tCCD_L_WR and tCCD_M for x4 writes, 10,000 cycles of random
+               traffic in x4
 random         40,000 cycles of random traffic on both lanes and the port
 =============  ==============================================================
