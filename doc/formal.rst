@@ -43,11 +43,13 @@ laneb_ecs_gnt_requested     ``uod_ref_laneb``   abc pdr               unbounded 
 laneb_mit_served            ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_ecs_served            ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_no_idle               ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
-cmd_no_busy_dispatch        ``uod_cmd``         abc pdr               unbounded        PASS    4 s
-cmd_no_col_closed           ``uod_cmd``         abc pdr               unbounded        PASS    4 s
-cmd_no_act_open             ``uod_cmd``         abc pdr               unbounded        PASS    4 s
-cmd_slot_closed             ``uod_cmd``         abc pdr               unbounded        PASS    4 s
-cmd_one_row_dispatch        ``uod_cmd``         abc pdr               unbounded        PASS    4 s
+cmd_no_busy_dispatch        ``uod_cmd``         abc pdr               unbounded        PASS    10 s
+cmd_no_col_closed           ``uod_cmd``         abc pdr               unbounded        PASS    10 s
+cmd_no_act_open             ``uod_cmd``         abc pdr               unbounded        PASS    10 s
+cmd_slot_closed             ``uod_cmd``         abc pdr               unbounded        PASS    10 s
+cmd_one_row_dispatch        ``uod_cmd``         abc pdr               unbounded        PASS    10 s
+cmd_org_captured            ``uod_cmd``         abc pdr               unbounded        PASS    10 s
+cmd_half_x8                 ``uod_cmd``         abc pdr               unbounded        PASS    10 s
 reg_rvalid_latency          ``uod_reg``         abc pdr               unbounded        PASS    2 s
 reg_rdata_idle              ``uod_reg``         abc pdr               unbounded        PASS    2 s
 reg_ec_low_now              ``uod_reg``         abc pdr               unbounded        PASS    2 s
@@ -113,6 +115,11 @@ column command is dispatched only to an open bank, that an ACT or a slot is
 never dispatched to an open bank, and that the row lane dispatches at most
 one row command or slot per cycle. The column
 lane has one valid bit, so it cannot dispatch twice in a cycle.
+
+The strap ``org_x4`` is a free input. The harness records its level in the
+first cycle after reset and checks that the captured organization equals
+that level from the next cycle on and is x8 before, and that the half bit
+of the column bus is 0 whenever the captured organization is x8.
 
 Busy is the bank's bit of ``ref_busy`` in the cycle in which the command was
 checked, or a slot covering the bank dispatched in that cycle. With the busy
@@ -251,7 +258,8 @@ bound checker ``uod_ref_sva`` asserts the slot window as ``a_op_in_window``,
 with the same windows as the harness of section 3.6. The bound checker
 ``uod_reg_sva`` already asserts the conditions of
 ``reg_rvalid_latency``, ``reg_rdata_idle`` and ``reg_floors``, the last as
-two assertions. The other
+two assertions, and ``uod_cmd_sva`` those of ``cmd_org_captured``, as three
+assertions, and ``cmd_half_x8``. The other
 properties are in ``dv/sva/uod_formal_props_sva.sv``, which binds one checker
 into each of ``uod_rmw``, ``uod_ref_laneb``, ``uod_cmd``, ``uod_reg`` and
 ``uod_ecs``.
@@ -284,6 +292,8 @@ Unit               Fault                                                   Faile
 ``uod_ref_laneb``  engine before ECS after a mitigation grant              laneb_ecs_served
 ``uod_cmd``        slot dispatched last cycle left out of the busy check   cmd_no_busy_dispatch
 ``uod_cmd``        column command accepted without the open-bank check     cmd_no_col_closed
+``uod_cmd``        strap capture never marked done, so the pin is sampled  cmd_org_captured,
+                   in every cycle                                          cmd_half_x8
 ``uod_reg``        ECS_EC latched on a read of byte 1                      reg_ec_high_latched
 ``uod_ecs``        position advances by two                                ecs_pos_step
 ``uod_ecs``        results kept after an abort                             ecs_checked_at_position
