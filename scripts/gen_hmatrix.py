@@ -15,9 +15,12 @@ assigned to codeword positions as follows:
   65 data bits;
 * check bits 128 to 135 take the unit values 1 << i.
 
-The poison syndrome is 0xFF. It has even weight, is no column and is not the
-XOR of two even columns, so a single-bit error on one of the even-column data
-bits of a poisoned codeword is still flagged.
+Three reserved syndromes mark poisoned halves of a codeword: 0xFA the low
+half (data bits 63:0), 0xAF the high half and 0xFF both. Each has even weight,
+is no column and is not the XOR of two even columns, so a single-bit error on
+one of the even-column data bits of a marked codeword is still flagged. No two
+of them differ by an even column, so that such an error never turns one mark
+into another.
 
 Usage: gen_hmatrix.py [OUTPUT]   (default rtl/include/uod_hmatrix.vh)
 """
@@ -28,7 +31,12 @@ import sys
 DATA_W = 128
 CHK_W = 8
 CW_W = DATA_W + CHK_W
+MARK_LO = 0xFA
+MARK_HI = 0xAF
 POISON = 0xFF
+MARKS = (("UOD_MARK_LO_SYN", MARK_LO, "low half"),
+         ("UOD_MARK_HI_SYN", MARK_HI, "high half"),
+         ("UOD_POISON_SYN", POISON, "both halves"))
 
 
 def weight(value):
@@ -42,6 +50,27 @@ def build_columns():
     columns = odd + even + unit
     assert len(columns) == CW_W and len(set(columns)) == CW_W
     return columns
+
+
+def mark_faults(columns):
+    even = [c for c in columns if weight(c) % 2 == 0]
+    even_sums = {a ^ b for a in even for b in even if a != b}
+    values = [value for _, value, _ in MARKS]
+    faults = []
+    for value in values:
+        if weight(value) % 2:
+            faults.append("mark %02x has odd weight" % value)
+        if value in columns:
+            faults.append("mark %02x is a column" % value)
+        if value in even_sums:
+            faults.append("mark %02x is the XOR of two even columns" % value)
+    for index, first in enumerate(values):
+        for second in values[index + 1:]:
+            if first == second:
+                faults.append("mark %02x is reserved twice" % first)
+            elif first ^ second in even:
+                faults.append("marks %02x and %02x differ by an even column" % (first, second))
+    return faults
 
 
 def row_masks(columns):
@@ -77,11 +106,11 @@ def render(columns, masks):
         "    %d'h%0*x;" % (DATA_W * CHK_W, DATA_W * CHK_W // 4, packed_rows),
         "",
     ]
-    lines += [
-        "// Poison syndrome",
-        "localparam [%d:0] UOD_POISON_SYN = %d'h%02x;" % (CHK_W - 1, CHK_W, POISON),
-        "",
-    ]
+    lines.append("// Poison mark syndromes, by halves marked")
+    for name, value, halves in MARKS:
+        lines.append("localparam [%d:0] %-15s = %d'h%02x;  // %s" % (CHK_W - 1, name, CHK_W, value,
+                                                                  halves))
+    lines.append("")
     return "\n".join(lines)
 
 
@@ -90,6 +119,11 @@ def main():
     default = os.path.join(root, "rtl", "include", "uod_hmatrix.vh")
     output = sys.argv[1] if len(sys.argv) > 1 else default
     columns = build_columns()
+    faults = mark_faults(columns)
+    for fault in faults:
+        print("error: " + fault, file=sys.stderr)
+    if faults:
+        return 1
     with open(output, "w", encoding="ascii") as handle:
         handle.write(render(columns, row_masks(columns)))
     return 0
