@@ -4,8 +4,9 @@
 # ============================================================================
 """Recompute the single- and double-error outcomes of the 128+8 SEC code.
 
-The H matrix is read from rtl/include/uod_hmatrix.vh (UOD_H_COLS, UOD_H_ROWS,
-UOD_POISON_SYN) and handled as a GF(2) array. The script exits with status 1
+The H matrix is read from rtl/include/uod_hmatrix.vh (UOD_H_COLS, UOD_H_ROWS
+and the mark syndromes UOD_MARK_LO_SYN, UOD_MARK_HI_SYN, UOD_POISON_SYN) and
+handled as a GF(2) array. The script exits with status 1
 when a rule of the code is broken or when more double-bit patterns are
 miscorrected than the specification's limit of 1,536. The rules are:
 
@@ -13,8 +14,9 @@ miscorrected than the specification's limit of 1,536. The rules are:
 * check bit i (codeword bit 128+i) on the unit column with bit i set;
 * exactly 8 even columns, none the XOR of two other even columns;
 * the row masks agree with the columns over the 128 data bits;
-* the poison syndrome has even weight, is no column and is not the XOR of
-  two even columns.
+* each mark syndrome has even weight, is no column and is not the XOR of
+  two even columns;
+* the three mark syndromes are distinct and no two differ by an even column.
 
 Codeword bit positions run from 0 to 135, data in 0 to 127 and check bits in
 128 to 135. Both tables hold one pattern per line as space-separated hex
@@ -45,6 +47,7 @@ MISCORRECT_LIMIT = 1536
 FLAGGED = 0
 MISCORRECTED = 1
 NO_POS = 0xFF
+MARK_NAMES = ("UOD_MARK_LO_SYN", "UOD_MARK_HI_SYN", "UOD_POISON_SYN")
 
 GF2 = galois.GF(2)
 
@@ -57,12 +60,12 @@ def parse_include(path):
         if int(msb) + 1 != int(width):
             raise ValueError("%s: range and literal width differ" % name)
         values[name] = int(digits.replace("_", ""), 16)
-    for name in ("UOD_H_COLS", "UOD_H_ROWS", "UOD_POISON_SYN"):
+    for name in ("UOD_H_COLS", "UOD_H_ROWS") + MARK_NAMES:
         if name not in values:
             raise ValueError("%s missing from %s" % (name, path))
     columns = [(values["UOD_H_COLS"] >> (CHK_W * p)) & 0xFF for p in range(CW_W)]
     rows = [(values["UOD_H_ROWS"] >> (DATA_W * i)) & ((1 << DATA_W) - 1) for i in range(CHK_W)]
-    return columns, rows, values["UOD_POISON_SYN"]
+    return columns, rows, {name: values[name] for name in MARK_NAMES}
 
 
 def to_matrix(columns):
@@ -74,7 +77,7 @@ def weight(value):
     return bin(value).count("1")
 
 
-def check_rules(columns, rows, poison, matrix):
+def check_rules(columns, rows, marks, matrix):
     faults = []
     if len(set(columns)) != CW_W or 0 in columns:
         faults.append("columns are not 136 distinct nonzero values")
@@ -97,10 +100,17 @@ def check_rules(columns, rows, poison, matrix):
         expected = sum(1 << p for p in range(DATA_W) if (columns[p] >> i) & 1)
         if rows[i] != expected:
             faults.append("row mask %d disagrees with the columns" % i)
-    if poison == 0 or weight(poison) % 2 or poison in columns:
-        faults.append("poison syndrome %02x is zero, odd or a column" % poison)
-    if poison in even_sums:
-        faults.append("poison syndrome %02x is the XOR of two even columns" % poison)
+    for name, mark in marks.items():
+        if mark == 0 or weight(mark) % 2 or mark in columns:
+            faults.append("%s %02x is zero, odd or a column" % (name, mark))
+        if mark in even_sums:
+            faults.append("%s %02x is the XOR of two even columns" % (name, mark))
+    names = list(marks)
+    for index, first in enumerate(names):
+        for second in names[index + 1:]:
+            difference = marks[first] ^ marks[second]
+            if difference == 0 or difference in even:
+                faults.append("%s and %s differ by %02x" % (first, second, difference))
     return faults
 
 
@@ -138,9 +148,9 @@ def main():
     parser.add_argument("--single", help="write the single-error table here")
     args = parser.parse_args()
 
-    columns, rows, poison = parse_include(args.vh)
+    columns, rows, marks = parse_include(args.vh)
     matrix = to_matrix(columns)
-    faults = check_rules(columns, rows, poison, matrix)
+    faults = check_rules(columns, rows, marks, matrix)
 
     # Singles
     single_flips = single_table(matrix, columns)
@@ -164,14 +174,23 @@ def main():
     if miscorrected > MISCORRECT_LIMIT:
         faults.append("%d double-bit patterns miscorrected, limit %d" % (miscorrected, MISCORRECT_LIMIT))
 
-    # Poisoned codeword with one more error
-    alias = sum(1 for c in columns if (poison ^ c) in columns)
+    # Marked codeword with one more error
+    alias = {name: sum(1 for c in columns if (mark ^ c) in columns) for name, mark in marks.items()}
+    crossed = sum(1 for mark in marks.values() for c in columns
+                  if mark ^ c in marks.values())
 
     print("single-bit errors: %d corrected of %d" % (corrected, CW_W))
     print("double-bit patterns: %d, miscorrected %d, flagged %d" % (len(pairs), miscorrected, flagged))
     for name, count in kinds.items():
         print("  miscorrected %-9s %d" % (name, count))
-    print("poisoned codeword, single-bit errors that alias to a column: %d of %d" % (alias, CW_W))
+    print("poisoned codeword, single-bit errors that alias to a column: %d of %d"
+          % (alias["UOD_POISON_SYN"], CW_W))
+    for name in MARK_NAMES[:2]:
+        print("%s codeword, single-bit errors that alias to a column: %d of %d"
+              % (name, alias[name], CW_W))
+    print("marked codeword, single-bit errors that turn one mark into another: %d" % crossed)
+    if crossed:
+        faults.append("a single-bit error turns one mark into another")
 
     if args.single:
         with open(args.single, "w", encoding="ascii") as handle:
