@@ -9,7 +9,9 @@ module uod_dec (
     // Read lane
     input wire         rmw_rd_valid,
     input wire [  1:0] rmw_rd_src,
+    input wire         rmw_rd_half,
     input wire [135:0] arr_rd_data,
+    input wire         cmd_org_x4,
     input wire         reg_ecc_bypass,
 
     // Host read port
@@ -24,6 +26,7 @@ module uod_dec (
     output reg [127:0] dec_res_data,
     output reg         dec_res_corr,
     output reg         dec_res_ue,
+    output reg [  1:0] dec_res_unk,
 
     // Last host read
     output reg [7:0] dec_last_syn,
@@ -41,21 +44,26 @@ module uod_dec (
 
   localparam integer SRC_W = 2;
 
+  localparam [UOD_MARK_W-1:0] UNK_NONE = {UOD_MARK_W{1'b0}};
+
   // ==========================================================================
   // Syndrome stage (cycle 3)
   // ==========================================================================
 
   reg                  dec_valid_p3;
   reg  [    SRC_W-1:0] dec_src_p3;
+  reg                  dec_half_p3;
   wire [UOD_CHK_W-1:0] dec_syn_p3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_valid_p3 <= 1'b0;
       dec_src_p3   <= UOD_SRC_HOST;
+      dec_half_p3  <= 1'b0;
     end else begin
       dec_valid_p3 <= rmw_rd_valid;
       dec_src_p3   <= rmw_rd_src;
+      dec_half_p3  <= rmw_rd_half;
     end
   end
 
@@ -69,6 +77,7 @@ module uod_dec (
 
   reg                 dec_valid_p4;
   reg [    SRC_W-1:0] dec_src_p4;
+  reg                 dec_half_p4;
   reg [UOD_CHK_W-1:0] dec_syn_p4;
   reg [ UOD_CW_W-1:0] dec_cw_p4;
 
@@ -76,10 +85,12 @@ module uod_dec (
     if (!rst_n) begin
       dec_valid_p4 <= 1'b0;
       dec_src_p4   <= UOD_SRC_HOST;
+      dec_half_p4  <= 1'b0;
       dec_syn_p4   <= {UOD_CHK_W{1'b0}};
     end else begin
       dec_valid_p4 <= dec_valid_p3;
       dec_src_p4   <= dec_src_p3;
+      dec_half_p4  <= dec_half_p3;
       dec_syn_p4   <= dec_syn_p3;
     end
   end
@@ -98,6 +109,7 @@ module uod_dec (
   wire [UOD_DATA_W-1:0] dec_data_p4;
   wire                  dec_corr_p4;
   wire                  dec_ue_p4;
+  wire [UOD_MARK_W-1:0] dec_unk_p4;
   wire                  dec_host_p4;
 
   genvar pos;
@@ -109,9 +121,32 @@ module uod_dec (
 
   assign dec_corr_p4 = |dec_match_p4;
   assign dec_ue_p4 = (|dec_syn_p4) & ~dec_corr_p4;
-  assign dec_data_p4 = reg_ecc_bypass ? dec_cw_p4[UOD_DATA_W-1:0]
-                                      : dec_cw_p4[UOD_DATA_W-1:0] ^ dec_match_p4[UOD_DATA_W-1:0];
+  assign dec_data_p4 = dec_cw_p4[UOD_DATA_W-1:0] ^ dec_match_p4[UOD_DATA_W-1:0];
   assign dec_host_p4 = dec_valid_p4 & (dec_src_p4 == UOD_SRC_HOST);
+
+  // Unknown halves. A mark syndrome is never a column, so an uncorrectable
+  // codeword leaves a half known only when it carries the other half's mark.
+  assign dec_unk_p4[0] = dec_ue_p4 & (dec_syn_p4 != UOD_MARK_HI_SYN);
+  assign dec_unk_p4[1] = dec_ue_p4 & (dec_syn_p4 != UOD_MARK_LO_SYN);
+
+  // ==========================================================================
+  // Host read port
+  // ==========================================================================
+
+  // Bypass acts on the port only. The result bus stays corrected because a
+  // write-back of uncorrected data would make a correctable error permanent.
+  wire [UOD_DATA_W-1:0] dec_port_data_p4;
+  wire [UOD_HALF_W-1:0] dec_port_low_p4;
+  wire [UOD_HALF_W-1:0] dec_port_high_p4;
+  wire [UOD_DATA_W-1:0] dec_rdata_p4;
+  wire                  dec_rue_p4;
+
+  assign dec_port_data_p4 = reg_ecc_bypass ? dec_cw_p4[UOD_DATA_W-1:0] : dec_data_p4;
+  assign dec_port_low_p4 = dec_port_data_p4[UOD_HALF_W-1:0];
+  assign dec_port_high_p4 = dec_port_data_p4[UOD_DATA_W-1:UOD_HALF_W];
+  assign dec_rdata_p4 = !cmd_org_x4 ? dec_port_data_p4
+                      : {{UOD_HALF_W{1'b0}}, dec_half_p4 ? dec_port_high_p4 : dec_port_low_p4};
+  assign dec_rue_p4 = cmd_org_x4 ? dec_unk_p4[dec_half_p4] : dec_ue_p4;
 
   // ==========================================================================
   // Output registers (cycle 5)
@@ -123,11 +158,13 @@ module uod_dec (
       dec_res_src   <= UOD_SRC_HOST;
       dec_res_corr  <= 1'b0;
       dec_res_ue    <= 1'b0;
+      dec_res_unk   <= UNK_NONE;
     end else begin
       dec_res_valid <= dec_valid_p4;
       dec_res_src   <= dec_src_p4;
       dec_res_corr  <= dec_valid_p4 & dec_corr_p4;
       dec_res_ue    <= dec_valid_p4 & dec_ue_p4;
+      dec_res_unk   <= {UOD_MARK_W{dec_valid_p4}} & dec_unk_p4;
     end
   end
 
@@ -145,9 +182,9 @@ module uod_dec (
       host_rue    <= 1'b0;
     end else begin
       host_rvalid <= dec_host_p4;
-      host_rdata  <= dec_host_p4 ? dec_data_p4 : {UOD_DATA_W{1'b0}};
+      host_rdata  <= dec_host_p4 ? dec_rdata_p4 : {UOD_DATA_W{1'b0}};
       host_rcorr  <= dec_host_p4 & dec_corr_p4;
-      host_rue    <= dec_host_p4 & dec_ue_p4;
+      host_rue    <= dec_host_p4 & dec_rue_p4;
     end
   end
 
@@ -162,7 +199,7 @@ module uod_dec (
       dec_last_syn  <= dec_syn_p4;
       dec_last_chk  <= dec_cw_p4[UOD_CW_W-1:UOD_DATA_W];
       dec_last_corr <= dec_corr_p4;
-      dec_last_ue   <= dec_ue_p4;
+      dec_last_ue   <= dec_rue_p4;
     end
   end
 

@@ -7,7 +7,9 @@ module uod_dec_sva (
     input logic         rst_n,
     input logic         rmw_rd_valid,
     input logic [  1:0] rmw_rd_src,
+    input logic         rmw_rd_half,
     input logic [135:0] arr_rd_data,
+    input logic         cmd_org_x4,
     input logic         reg_ecc_bypass,
     input logic         host_rvalid,
     input logic [127:0] host_rdata,
@@ -17,7 +19,12 @@ module uod_dec_sva (
     input logic [  1:0] dec_res_src,
     input logic [127:0] dec_res_data,
     input logic         dec_res_corr,
-    input logic         dec_res_ue
+    input logic         dec_res_ue,
+    input logic [  1:0] dec_res_unk,
+    input logic [  7:0] dec_last_syn,
+    input logic [  7:0] dec_last_chk,
+    input logic         dec_last_corr,
+    input logic         dec_last_ue
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -35,13 +42,54 @@ module uod_dec_sva (
     return result;
   endfunction
 
+  // Data with the bit of a matching column flipped
+  function automatic logic [UOD_DATA_W-1:0] corrected(input logic [UOD_CW_W-1:0] codeword);
+    logic [UOD_DATA_W-1:0] result;
+    logic [ UOD_CHK_W-1:0] syn;
+    result = codeword[UOD_DATA_W-1:0];
+    syn    = syndrome(codeword);
+    for (int pos = 0; pos < UOD_DATA_W; pos++) begin
+      if (syn != '0 && syn == UOD_H_COLS[pos*UOD_CHK_W+:UOD_CHK_W]) result[pos] = ~result[pos];
+    end
+    return result;
+  endfunction
+
+  // Halves left unknown by an uncorrectable syndrome
+  function automatic logic [UOD_MARK_W-1:0] unknown(input logic [UOD_CHK_W-1:0] syn,
+                                                    input logic ue);
+    if (!ue) return 2'b00;
+    case (syn)
+      UOD_MARK_LO_SYN: return 2'b01;
+      UOD_MARK_HI_SYN: return 2'b10;
+      default: return 2'b11;
+    endcase
+  endfunction
+
   // Received codeword of the result now at the outputs
   logic [UOD_CW_W-1:0] received_p4;
   logic [UOD_CW_W-1:0] received;
+  logic                half_p3;
+  logic                half_p4;
+  logic                half;
+  logic                bypass;
   always_ff @(posedge clk) begin
+    bypass      <= reg_ecc_bypass;
     received_p4 <= arr_rd_data;
     received    <= received_p4;
+    half_p3     <= rmw_rd_half;
+    half_p4     <= half_p3;
+    half        <= half_p4;
   end
+
+  // Host read port as the organization places it
+  logic [UOD_DATA_W-1:0] port_data;
+  logic [UOD_DATA_W-1:0] placed;
+  logic                  port_ue;
+  assign port_data = bypass ? received[UOD_DATA_W-1:0] : dec_res_data;
+  assign placed = !cmd_org_x4 ? port_data
+                : {{UOD_HALF_W{1'b0}}, half ? port_data[UOD_DATA_W-1:UOD_HALF_W]
+                                            : port_data[UOD_HALF_W-1:0]};
+  assign port_ue = cmd_org_x4 ? dec_res_unk[half] : dec_res_ue;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -59,9 +107,21 @@ module uod_dec_sva (
   a_host_idle_zero : assert property (!host_rvalid |-> host_rdata == '0 && !host_rcorr && !host_rue)
   else $error("host read port not zero while idle");
 
-  a_host_same : assert property (host_rvalid |->
-      host_rdata == dec_res_data && host_rcorr == dec_res_corr && host_rue == dec_res_ue)
-  else $error("host read port and result bus differ");
+  a_host_placed : assert property (host_rvalid |->
+      host_rdata == placed && host_rcorr == dec_res_corr && host_rue == port_ue)
+  else $error("host read port differs from the placed result");
+
+  a_capture : assert property (host_rvalid |->
+      dec_last_syn == syndrome(received) && dec_last_chk == received[UOD_CW_W-1:UOD_DATA_W] &&
+      dec_last_corr == host_rcorr && dec_last_ue == host_rue)
+  else $error("capture registers differ from the read returned on the port");
+
+  a_unknown : assert property (dec_res_valid |->
+      dec_res_unk == unknown(syndrome(received), dec_res_ue))
+  else $error("unknown halves %b for syndrome %02x", dec_res_unk, syndrome(received));
+
+  a_corrected : assert property (dec_res_valid |-> dec_res_data == corrected(received))
+  else $error("result data is not the corrected codeword");
 
   a_flags_exclusive : assert property (!(dec_res_corr && dec_res_ue))
   else $error("corrected and uncorrectable both set");
@@ -73,9 +133,11 @@ module uod_dec_sva (
   a_ue_unchanged : assert property (dec_res_ue |-> dec_res_data == received[UOD_DATA_W-1:0])
   else $error("uncorrectable codeword altered");
 
-  a_bypass_unchanged : assert property (dec_res_valid && $past(reg_ecc_bypass) |->
-      dec_res_data == received[UOD_DATA_W-1:0])
-  else $error("codeword altered under bypass");
+  a_bypass_unchanged : assert property (host_rvalid && !cmd_org_x4 && bypass |->
+      host_rdata == received[UOD_DATA_W-1:0])
+  else $error("codeword altered on the read port under bypass");
+
+  c_x4_half_outside_mark : cover property (host_rvalid && cmd_org_x4 && dec_res_ue && !host_rue);
 
 endmodule
 
