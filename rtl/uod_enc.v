@@ -11,7 +11,7 @@ module uod_enc (
     input wire [  4:0] rmw_wr_bank,
     input wire [  5:0] rmw_wr_col,
     input wire [127:0] rmw_wr_data,
-    input wire         rmw_wr_poison,
+    input wire [  1:0] rmw_wr_mark,
     input wire         rmw_wr_host,
 
     // Test modes
@@ -36,11 +36,17 @@ module uod_enc (
   `include "uod_hmatrix.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Halves marked, bit 0 low and bit 1 high
+  localparam [UOD_MARK_W-1:0] MARK_LO = 2'b01;
+  localparam [UOD_MARK_W-1:0] MARK_HI = 2'b10;
+  localparam [UOD_MARK_W-1:0] MARK_BOTH = 2'b11;
+
   // ==========================================================================
   // Check bits
   // ==========================================================================
 
   wire [UOD_CHK_W-1:0] enc_calc_chk_p5;
+  reg  [UOD_CHK_W-1:0] enc_mark_syn_p5;
   wire [UOD_CHK_W-1:0] enc_chk_p5;
   wire                 enc_ovr_p5;
 
@@ -51,9 +57,18 @@ module uod_enc (
     end
   endgenerate
 
+  // Mark syndrome
+  always @(*) begin
+    case (rmw_wr_mark)
+      MARK_LO:   enc_mark_syn_p5 = UOD_MARK_LO_SYN;
+      MARK_HI:   enc_mark_syn_p5 = UOD_MARK_HI_SYN;
+      MARK_BOTH: enc_mark_syn_p5 = UOD_POISON_SYN;
+      default:   enc_mark_syn_p5 = {UOD_CHK_W{1'b0}};
+    endcase
+  end
+
   assign enc_ovr_p5 = rmw_wr_host & reg_chk_ovr_en;
-  assign enc_chk_p5 = enc_ovr_p5 ? reg_chk_ovr_val
-                                 : enc_calc_chk_p5 ^ ({UOD_CHK_W{rmw_wr_poison}} & UOD_POISON_SYN);
+  assign enc_chk_p5 = enc_ovr_p5 ? reg_chk_ovr_val : enc_calc_chk_p5 ^ enc_mark_syn_p5;
 
   // ==========================================================================
   // Error injection

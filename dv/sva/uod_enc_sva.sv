@@ -7,9 +7,10 @@ module uod_enc_sva (
     input logic         rst_n,
     input logic         rmw_wr_valid,
     input logic [127:0] rmw_wr_data,
-    input logic         rmw_wr_poison,
+    input logic [  1:0] rmw_wr_mark,
     input logic         rmw_wr_host,
     input logic         reg_chk_ovr_en,
+    input logic [  7:0] reg_chk_ovr_val,
     input logic         reg_inj_arm,
     input logic         enc_inj_done,
     input logic         arr_wr_en,
@@ -31,6 +32,15 @@ module uod_enc_sva (
     return result;
   endfunction
 
+  function automatic logic [UOD_CHK_W-1:0] mark_syndrome(input logic [UOD_MARK_W-1:0] mark);
+    case (mark)
+      2'b01:   return UOD_MARK_LO_SYN;
+      2'b10:   return UOD_MARK_HI_SYN;
+      2'b11:   return UOD_POISON_SYN;
+      default: return '0;
+    endcase
+  endfunction
+
   // Injection bookkeeping
   logic inj_blocked;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -45,6 +55,10 @@ module uod_enc_sva (
   a_wr_lane_follows : assert property (arr_wr_en == $past(rmw_wr_valid))
   else $error("write lane enable is not the registered merge-stage request");
 
+  a_ovr_whole_byte : assert property (arr_wr_en && $past(rmw_wr_host) && $past(reg_chk_ovr_en) &&
+      !enc_inj_done |-> arr_wr_data[UOD_CW_W-1:UOD_DATA_W] == $past(reg_chk_ovr_val))
+  else $error("override did not replace the whole check byte");
+
   a_inj_with_write : assert property (enc_inj_done |-> arr_wr_en && $past(rmw_wr_host))
   else $error("injection reported without a host write");
 
@@ -57,11 +71,11 @@ module uod_enc_sva (
 
   a_check_bits : assert property (arr_wr_en && !enc_inj_done &&
       !($past(rmw_wr_host) && $past(reg_chk_ovr_en)) |->
-      syndrome(arr_wr_data) == ($past(rmw_wr_poison) ? UOD_POISON_SYN : '0))
+      syndrome(arr_wr_data) == mark_syndrome($past(rmw_wr_mark)))
   else $error("written codeword has syndrome %02x", syndrome(arr_wr_data));
 
   a_ecs_wb_clean : assert property (arr_wr_en && !$past(rmw_wr_host) |->
-      !enc_inj_done && !$past(rmw_wr_poison) && syndrome(arr_wr_data) == '0)
+      !enc_inj_done && $past(rmw_wr_mark) == '0 && syndrome(arr_wr_data) == '0)
   else $error("ECS write-back is not a clean codeword");
 
 endmodule
