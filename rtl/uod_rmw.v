@@ -12,6 +12,8 @@ module uod_rmw (
     input wire [ 4:0] cmd_col_bank_p2,
     input wire [16:0] cmd_col_row_p2,
     input wire [ 5:0] cmd_col_col_p2,
+    input wire        cmd_col_half_p2,
+    input wire        cmd_org_x4,
 
     // Write data port (cycle 4)
     input wire [127:0] host_wdata,
@@ -23,6 +25,7 @@ module uod_rmw (
     input wire [127:0] dec_res_data,
     input wire         dec_res_corr,
     input wire         dec_res_ue,
+    input wire [  1:0] dec_res_unk,
 
     // ECS codeword reads
     input  wire        ecs_col_req,
@@ -39,13 +42,14 @@ module uod_rmw (
     output wire [5:0] arr_rd_col,
     output wire       rmw_rd_valid,
     output wire [1:0] rmw_rd_src,
+    output wire       rmw_rd_half,
 
     // Merge stage to the encoder (cycle 5)
     output wire         rmw_wr_valid,
     output wire [  4:0] rmw_wr_bank,
     output wire [  5:0] rmw_wr_col,
     output wire [127:0] rmw_wr_data,
-    output wire         rmw_wr_poison,
+    output wire [  1:0] rmw_wr_mark,
     output wire         rmw_wr_host
 );
 
@@ -68,6 +72,8 @@ module uod_rmw (
   localparam integer BYTE_W = 8;
   localparam integer HIST_W = UOD_HIST_DEPTH;
 
+  localparam [UOD_HALF_MASK_W-1:0] KEEP_HALF = {UOD_HALF_MASK_W{1'b1}};
+
   integer              i;
 
   // ==========================================================================
@@ -79,7 +85,7 @@ module uod_rmw (
   wire    [KIND_W-1:0] rmw_kind_p2;
 
   assign rmw_ecs_col_gnt = ecs_col_req & ~cmd_col_valid_p2;
-  assign rmw_host_rd_p2 = cmd_col_valid_p2 & (cmd_col_op_p2 != UOD_COP_WR);
+  assign rmw_host_rd_p2 = cmd_col_valid_p2 & ((cmd_col_op_p2 != UOD_COP_WR) | cmd_org_x4);
   assign rmw_slot_valid_p2 = cmd_col_valid_p2 | rmw_ecs_col_gnt;
   assign rmw_kind_p2 = cmd_col_valid_p2 ? cmd_col_op_p2 : KIND_ECS;
 
@@ -89,6 +95,7 @@ module uod_rmw (
   assign rmw_rd_valid = arr_rd_en;
   assign rmw_rd_src   = !cmd_col_valid_p2 ? UOD_SRC_ECS
                       : (cmd_col_op_p2 == UOD_COP_RD) ? UOD_SRC_HOST : UOD_SRC_RMW;
+  assign rmw_rd_half = cmd_col_valid_p2 & cmd_col_half_p2;
 
   // ==========================================================================
   // Slot pipeline (cycles 3 to 5)
@@ -109,10 +116,8 @@ module uod_rmw (
   reg [UOD_COL_W-1:0] rmw_col_p3;
   reg [UOD_COL_W-1:0] rmw_col_p4;
   reg [UOD_COL_W-1:0] rmw_col_p5;
-  reg [UOD_DATA_W-1:0] rmw_wdata_p5;
-  reg [UOD_MASK_W-1:0] rmw_wmask_p5;
-
-  wire rmw_host_wr_p4 = rmw_valid_p4 & ((rmw_kind_p4 == KIND_WR) | (rmw_kind_p4 == KIND_WRM));
+  reg rmw_half_p3;
+  reg rmw_half_p4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,6 +136,8 @@ module uod_rmw (
       rmw_col_p3   <= {UOD_COL_W{1'b0}};
       rmw_col_p4   <= {UOD_COL_W{1'b0}};
       rmw_col_p5   <= {UOD_COL_W{1'b0}};
+      rmw_half_p3  <= 1'b0;
+      rmw_half_p4  <= 1'b0;
     end else begin
       rmw_valid_p3 <= rmw_slot_valid_p2;
       rmw_valid_p4 <= rmw_valid_p3;
@@ -147,13 +154,43 @@ module uod_rmw (
       rmw_col_p3   <= arr_rd_col;
       rmw_col_p4   <= rmw_col_p3;
       rmw_col_p5   <= rmw_col_p4;
+      rmw_half_p3  <= rmw_rd_half;
+      rmw_half_p4  <= rmw_half_p3;
     end
   end
 
+  // ==========================================================================
+  // Write data and keep mask (cycle 4)
+  // ==========================================================================
+
+  // In x4 the burst is copied into both halves and the mask keeps every byte
+  // of the other half, so the merge below serves both organizations.
+  wire                       rmw_host_wr_p4;
+  wire                       rmw_wrm_p4;
+  wire [UOD_HALF_MASK_W-1:0] rmw_half_keep_p4;
+  wire [     UOD_MASK_W-1:0] rmw_keep_p4;
+  wire [     UOD_MARK_W-1:0] rmw_kept_p4;
+  wire [     UOD_DATA_W-1:0] rmw_wdata_p4;
+
+  assign rmw_host_wr_p4 = rmw_valid_p4 & ((rmw_kind_p4 == KIND_WR) | (rmw_kind_p4 == KIND_WRM));
+  assign rmw_wrm_p4 = rmw_kind_p4 == KIND_WRM;
+  assign rmw_half_keep_p4 = rmw_wrm_p4 ? host_wmask[UOD_HALF_MASK_W-1:0] : {UOD_HALF_MASK_W{1'b0}};
+  assign rmw_keep_p4 = !cmd_org_x4 ? (rmw_wrm_p4 ? host_wmask : {UOD_MASK_W{1'b0}})
+                     : rmw_half_p4 ? {rmw_half_keep_p4, KEEP_HALF}
+                                   : {KEEP_HALF, rmw_half_keep_p4};
+  assign rmw_kept_p4[0] = |rmw_keep_p4[UOD_HALF_MASK_W-1:0];
+  assign rmw_kept_p4[1] = |rmw_keep_p4[UOD_MASK_W-1:UOD_HALF_MASK_W];
+  assign rmw_wdata_p4 = cmd_org_x4 ? {UOD_NUM_HALVES{host_wdata[UOD_HALF_W-1:0]}} : host_wdata;
+
+  reg [UOD_DATA_W-1:0] rmw_wdata_p5;
+  reg [UOD_MASK_W-1:0] rmw_keep_p5;
+  reg [UOD_MARK_W-1:0] rmw_kept_p5;
+
   always @(posedge clk) begin
     if (rmw_host_wr_p4) begin
-      rmw_wdata_p5 <= host_wdata;
-      rmw_wmask_p5 <= host_wmask;
+      rmw_wdata_p5 <= rmw_wdata_p4;
+      rmw_keep_p5  <= rmw_keep_p4;
+      rmw_kept_p5  <= rmw_kept_p4;
     end
   end
 
@@ -169,7 +206,7 @@ module uod_rmw (
   reg  [ UOD_ROW_W-1:0] hist_row    [0:HIST_W-1];
   reg  [ UOD_COL_W-1:0] hist_col    [0:HIST_W-1];
   reg  [UOD_DATA_W-1:0] hist_data   [0:HIST_W-1];
-  reg  [    HIST_W-1:0] hist_poison;
+  reg  [UOD_MARK_W-1:0] hist_mark   [0:HIST_W-1];
 
   wire [    HIST_W-1:0] hist_hit_p5;
 
@@ -194,17 +231,17 @@ module uod_rmw (
   end
 
   always @(posedge clk) begin
-    hist_bank[0]   <= rmw_wr_bank;
-    hist_row[0]    <= rmw_row_p5;
-    hist_col[0]    <= rmw_wr_col;
-    hist_data[0]   <= rmw_wr_data;
-    hist_poison[0] <= rmw_wr_poison;
+    hist_bank[0] <= rmw_wr_bank;
+    hist_row[0]  <= rmw_row_p5;
+    hist_col[0]  <= rmw_wr_col;
+    hist_data[0] <= rmw_wr_data;
+    hist_mark[0] <= rmw_wr_mark;
     for (i = 1; i < HIST_W; i = i + 1) begin
-      hist_bank[i]   <= hist_bank[i-1];
-      hist_row[i]    <= hist_row[i-1];
-      hist_col[i]    <= hist_col[i-1];
-      hist_data[i]   <= hist_data[i-1];
-      hist_poison[i] <= hist_poison[i-1];
+      hist_bank[i] <= hist_bank[i-1];
+      hist_row[i]  <= hist_row[i-1];
+      hist_col[i]  <= hist_col[i-1];
+      hist_data[i] <= hist_data[i-1];
+      hist_mark[i] <= hist_mark[i-1];
     end
   end
 
@@ -213,13 +250,11 @@ module uod_rmw (
   // ==========================================================================
 
   reg  [UOD_DATA_W-1:0] rmw_old_data_p5;
-  reg                   rmw_old_bad_p5;
+  reg  [UOD_MARK_W-1:0] rmw_old_unk_p5;
   wire                  rmw_fwd_p5;
-  wire                  rmw_is_wrm_p5;
   wire                  rmw_is_ecs_p5;
   wire                  rmw_host_wr_p5;
   wire                  rmw_ecs_wb_p5;
-  wire [UOD_MASK_W-1:0] rmw_keep_p5;
   wire [UOD_DATA_W-1:0] rmw_merged_p5;
 
   assign rmw_fwd_p5 = |hist_hit_p5;
@@ -227,19 +262,17 @@ module uod_rmw (
   // Youngest match first
   always @(*) begin
     rmw_old_data_p5 = dec_res_data;
-    rmw_old_bad_p5  = dec_res_ue;
+    rmw_old_unk_p5  = dec_res_unk;
     for (i = HIST_W - 1; i >= 0; i = i - 1) begin
       if (hist_hit_p5[i]) begin
         rmw_old_data_p5 = hist_data[i];
-        rmw_old_bad_p5  = hist_poison[i];
+        rmw_old_unk_p5  = hist_mark[i];
       end
     end
   end
 
-  assign rmw_is_wrm_p5  = rmw_valid_p5 & (rmw_kind_p5 == KIND_WRM);
   assign rmw_is_ecs_p5  = rmw_valid_p5 & (rmw_kind_p5 == KIND_ECS);
-  assign rmw_host_wr_p5 = rmw_is_wrm_p5 | (rmw_valid_p5 & (rmw_kind_p5 == KIND_WR));
-  assign rmw_keep_p5    = rmw_is_wrm_p5 ? rmw_wmask_p5 : {UOD_MASK_W{1'b0}};
+  assign rmw_host_wr_p5 = rmw_valid_p5 & ((rmw_kind_p5 == KIND_WR) | (rmw_kind_p5 == KIND_WRM));
 
   genvar byte_index;
   generate
@@ -251,9 +284,9 @@ module uod_rmw (
   endgenerate
 
   // An ECS write-back is dropped when a host write to the codeword was issued
-  // after the ECS read, because that write holds newer data. Bypass is taken
-  // from the decoder's correction cycle as well as this one, so a bypass that
-  // ends between the two never writes uncorrected data with fresh check bits.
+  // after the ECS read, because that write holds newer data. Bypass in the
+  // decoder's correction cycle or in this one drops it too, as ECS then
+  // drops the result.
   assign rmw_ecs_wb_p5 = rmw_is_ecs_p5 & dec_res_corr & ~dec_res_ue & ~reg_ecc_bypass
       & ~rmw_bypass_p5 & ~rmw_fwd_p5;
 
@@ -261,7 +294,7 @@ module uod_rmw (
   assign rmw_wr_bank = rmw_bank_p5;
   assign rmw_wr_col = rmw_col_p5;
   assign rmw_wr_data = rmw_is_ecs_p5 ? dec_res_data : rmw_merged_p5;
-  assign rmw_wr_poison = rmw_is_wrm_p5 & rmw_old_bad_p5 & (|rmw_keep_p5);
+  assign rmw_wr_mark = {UOD_MARK_W{rmw_host_wr_p5}} & rmw_old_unk_p5 & rmw_kept_p5;
   assign rmw_wr_host = rmw_host_wr_p5;
 
   // Flags and source are checked by the bound assertions only.

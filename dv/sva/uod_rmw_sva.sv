@@ -1,5 +1,5 @@
 // ============================================================================
-// uod_rmw_sva.sv : lane scheduling and history checker, bound into uod_rmw
+// uod_rmw_sva.sv : lane scheduling, merge and history checker, bound into uod_rmw
 // ============================================================================
 
 module uod_rmw_sva (
@@ -7,18 +7,29 @@ module uod_rmw_sva (
     input logic         rst_n,
     input logic         cmd_col_valid_p2,
     input logic [  1:0] cmd_col_op_p2,
+    input logic [  4:0] cmd_col_bank_p2,
+    input logic [ 16:0] cmd_col_row_p2,
+    input logic [  5:0] cmd_col_col_p2,
+    input logic         cmd_col_half_p2,
+    input logic         cmd_org_x4,
+    input logic [127:0] host_wdata,
+    input logic [ 15:0] host_wmask,
     input logic         dec_res_valid,
     input logic [  1:0] dec_res_src,
     input logic         dec_res_corr,
     input logic         dec_res_ue,
+    input logic [  1:0] dec_res_unk,
     input logic         ecs_col_req,
     input logic [  4:0] ecs_col_bank,
     input logic [ 16:0] ecs_col_row,
     input logic [  5:0] ecs_col_col,
     input logic         rmw_ecs_col_gnt,
     input logic         reg_ecc_bypass,
+    input logic         arr_rd_en,
+    input logic         rmw_rd_half,
     input logic         rmw_wr_valid,
-    input logic         rmw_wr_poison,
+    input logic [127:0] rmw_wr_data,
+    input logic [  1:0] rmw_wr_mark,
     input logic         rmw_wr_host,
     input logic         rmw_valid_p5,
     input logic [  1:0] rmw_kind_p5,
@@ -27,17 +38,135 @@ module uod_rmw_sva (
 );
 
   /* verilator lint_off UNUSEDPARAM */
+  `include "uod_geom.vh"
   `include "uod_ops.vh"
   `include "uod_pipe.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam logic [1:0] KIND_ECS = 2'd3;
+  localparam int TAG_W = UOD_BANK_W + UOD_ROW_W + UOD_COL_W;
+  localparam int AGE_N = UOD_HIST_DEPTH;
+
+  localparam logic [UOD_MARK_W-1:0] MARK_NONE = 2'b00;
+  localparam logic [UOD_MARK_W-1:0] MARK_LO = 2'b01;
+  localparam logic [UOD_MARK_W-1:0] MARK_HI = 2'b10;
+  localparam logic [UOD_MARK_W-1:0] MARK_BOTH = 2'b11;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
+  // ==========================================================================
+  // Slot pipeline of the checker
+  // ==========================================================================
+
+  logic [TAG_W-1:0] tag_p2;
+  logic             host_wr_p2;
+  assign tag_p2 = cmd_col_valid_p2 ? {cmd_col_bank_p2, cmd_col_row_p2, cmd_col_col_p2}
+                                   : {ecs_col_bank, ecs_col_row, ecs_col_col};
+  assign host_wr_p2 = cmd_col_valid_p2 && cmd_col_op_p2 != UOD_COP_RD;
+
+  logic [TAG_W-1:0] tag_p3, tag_p4, tag_p5;
+  logic wrm_p3, wrm_p4;
+  logic half_p3, half_p4;
+  logic [UOD_MASK_W-1:0] keep_p5;
+  logic [UOD_DATA_W-1:0] placed_p5;
+
+  // Previous host command on the lane
+  logic             prev_x4_wr;
+  logic [TAG_W-1:0] prev_tag;
+  logic             prev_half;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_p3     <= '0;
+      tag_p4     <= '0;
+      tag_p5     <= '0;
+      wrm_p3     <= 1'b0;
+      wrm_p4     <= 1'b0;
+      half_p3    <= 1'b0;
+      half_p4    <= 1'b0;
+      keep_p5    <= '0;
+      placed_p5  <= '0;
+      prev_x4_wr <= 1'b0;
+      prev_tag   <= '0;
+      prev_half  <= 1'b0;
+    end else begin
+      tag_p3     <= tag_p2;
+      tag_p4     <= tag_p3;
+      tag_p5     <= tag_p4;
+      wrm_p3     <= cmd_col_valid_p2 && cmd_col_op_p2 == UOD_COP_WRM;
+      wrm_p4     <= wrm_p3;
+      half_p3    <= cmd_col_half_p2;
+      half_p4    <= half_p3;
+      prev_x4_wr <= cmd_org_x4 && host_wr_p2;
+      prev_tag   <= tag_p2;
+      prev_half  <= cmd_col_half_p2;
+      if (!cmd_org_x4) begin
+        keep_p5   <= wrm_p4 ? host_wmask : '0;
+        placed_p5 <= host_wdata;
+      end else begin
+        for (int b = 0; b < UOD_MASK_W; b++) begin
+          keep_p5[b] <= (b >= UOD_HALF_MASK_W) != half_p4 ||
+              (wrm_p4 && host_wmask[b%UOD_HALF_MASK_W]);
+        end
+        placed_p5 <= {UOD_NUM_HALVES{host_wdata[UOD_HALF_W-1:0]}};
+      end
+    end
+  end
+
+  // Writes that left the merge stage 1 to 4 cycles ago, with their marks
+  logic                  past_write[1:AGE_N];
+  logic [     TAG_W-1:0] past_tag  [1:AGE_N];
+  logic [UOD_MARK_W-1:0] past_mark [1:AGE_N];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int age = 1; age <= AGE_N; age++) begin
+        past_write[age] <= 1'b0;
+        past_tag[age]   <= '0;
+        past_mark[age]  <= '0;
+      end
+    end else begin
+      past_write[1] <= rmw_wr_valid;
+      past_tag[1]   <= tag_p5;
+      past_mark[1]  <= rmw_wr_mark;
+      for (int age = 2; age <= AGE_N; age++) begin
+        past_write[age] <= past_write[age-1];
+        past_tag[age]   <= past_tag[age-1];
+        past_mark[age]  <= past_mark[age-1];
+      end
+    end
+  end
+
+  // Unknown halves of the old codeword, the youngest earlier write first
+  logic                  forwarded;
+  logic [UOD_MARK_W-1:0] old_unk;
+  logic [UOD_MARK_W-1:0] kept;
+  logic [UOD_DATA_W-1:0] keep_bits;
+  logic                  host_wr_p5;
+  logic                  read_wr_p5;
+
+  always_comb begin
+    forwarded = 1'b0;
+    old_unk   = dec_res_unk;
+    for (int age = AGE_N; age >= 1; age--) begin
+      if (past_write[age] && past_tag[age] == tag_p5) begin
+        forwarded = 1'b1;
+        old_unk   = past_mark[age];
+      end
+    end
+    kept = {|keep_p5[UOD_MASK_W-1:UOD_HALF_MASK_W], |keep_p5[UOD_HALF_MASK_W-1:0]};
+    for (int b = 0; b < UOD_DATA_W; b++) keep_bits[b] = keep_p5[b/8];
+  end
+
+  assign host_wr_p5 = rmw_wr_valid && rmw_wr_host;
+  assign read_wr_p5 = host_wr_p5 && (cmd_org_x4 || rmw_kind_p5 == UOD_COP_WRM);
+
+  // ==========================================================================
   // Lanes
+  // ==========================================================================
+
   a_op_legal : assert property (cmd_col_valid_p2 |-> cmd_col_op_p2 != KIND_ECS)
   else $error("illegal column opcode");
 
@@ -57,28 +186,77 @@ module uod_rmw_sva (
       $stable(ecs_col_bank) && $stable(ecs_col_row) && $stable(ecs_col_col))
   else $error("ECS request changed before its grant");
 
-  // Write-back and poison rules
+  a_host_read : assert property (cmd_col_valid_p2 |->
+      arr_rd_en == (cmd_col_op_p2 != UOD_COP_WR || cmd_org_x4))
+  else $error("host command read the array against its organization and opcode");
+
+  a_read_half : assert property (arr_rd_en |-> rmw_rd_half == (cmd_col_valid_p2 && cmd_col_half_p2))
+  else $error("read-lane half is not the addressed half");
+
+  // ==========================================================================
+  // Merge and marks
+  // ==========================================================================
+
   a_ecs_wb_rule : assert property (rmw_wr_valid && !rmw_wr_host |->
-      dec_res_corr && !dec_res_ue && !reg_ecc_bypass && !rmw_wr_poison)
+      dec_res_corr && !dec_res_ue && !reg_ecc_bypass && rmw_wr_mark == MARK_NONE)
   else $error("ECS write-back of a codeword that was not corrected");
 
-  a_poison_needs_keep : assert property (rmw_wr_poison |->
-      rmw_wr_host && rmw_kind_p5 == UOD_COP_WRM && rmw_keep_p5 != '0)
-  else $error("poison on a write that keeps no old byte");
+  a_keep_mask : assert property (host_wr_p5 |-> rmw_keep_p5 == keep_p5)
+  else $error("keep mask %h, expected %h", rmw_keep_p5, keep_p5);
 
-  // History
+  a_new_bytes : assert property (host_wr_p5 |->
+      (rmw_wr_data & ~keep_bits) == (placed_p5 & ~keep_bits))
+  else $error("a byte that is not kept differs from the write data");
+
+  a_mark_rule : assert property (host_wr_p5 |-> rmw_wr_mark == (old_unk & kept))
+  else $error("mark %b, expected unknown %b and kept halves %b", rmw_wr_mark, old_unk, kept);
+
+  a_mark_host_only : assert property (rmw_wr_mark != MARK_NONE |-> host_wr_p5)
+  else $error("mark outside a host write");
+
+  // ==========================================================================
+  // History and results
+  // ==========================================================================
+
   a_hist_age : assert property (hist_valid == {$past(hist_valid[UOD_HIST_DEPTH-2:0]), $past(rmw_wr_valid)})
   else $error("write history entries out of age order");
 
   // Every result has a pending read of the same source
   a_result_pending : assert property (dec_res_valid |->
-      rmw_valid_p5 && rmw_kind_p5 != UOD_COP_WR &&
+      rmw_valid_p5 && (rmw_kind_p5 != UOD_COP_WR || cmd_org_x4) &&
       dec_res_src == (rmw_kind_p5 == UOD_COP_RD  ? UOD_SRC_HOST :
-                      rmw_kind_p5 == UOD_COP_WRM ? UOD_SRC_RMW : UOD_SRC_ECS))
+                      rmw_kind_p5 == KIND_ECS    ? UOD_SRC_ECS : UOD_SRC_RMW))
   else $error("decoder result without a pending read of its source");
 
-  a_read_answered : assert property (rmw_valid_p5 && rmw_kind_p5 != UOD_COP_WR |-> dec_res_valid)
+  a_read_answered : assert property (rmw_valid_p5 && (rmw_kind_p5 != UOD_COP_WR || cmd_org_x4)
+      |-> dec_res_valid)
   else $error("pending read got no decoder result");
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_mark_both_to_lo :
+  cover property (read_wr_p5 && old_unk == MARK_BOTH && rmw_wr_mark == MARK_LO);
+  c_mark_both_to_hi :
+  cover property (read_wr_p5 && old_unk == MARK_BOTH && rmw_wr_mark == MARK_HI);
+  c_mark_both_to_both :
+  cover property (read_wr_p5 && old_unk == MARK_BOTH && rmw_wr_mark == MARK_BOTH);
+  c_mark_both_to_none :
+  cover property (read_wr_p5 && old_unk == MARK_BOTH && rmw_wr_mark == MARK_NONE);
+  c_mark_lo_to_lo :
+  cover property (read_wr_p5 && old_unk == MARK_LO && rmw_wr_mark == MARK_LO);
+  c_mark_lo_to_none :
+  cover property (read_wr_p5 && old_unk == MARK_LO && rmw_wr_mark == MARK_NONE);
+  c_mark_hi_to_hi :
+  cover property (read_wr_p5 && old_unk == MARK_HI && rmw_wr_mark == MARK_HI);
+  c_mark_hi_to_none :
+  cover property (read_wr_p5 && old_unk == MARK_HI && rmw_wr_mark == MARK_NONE);
+  c_mark_forwarded :
+  cover property (read_wr_p5 && forwarded && old_unk != MARK_NONE);
+  c_x4_halves_gap1 :
+  cover property (cmd_org_x4 && host_wr_p2 && prev_x4_wr && tag_p2 == prev_tag &&
+                  cmd_col_half_p2 != prev_half);
 
 endmodule
 
