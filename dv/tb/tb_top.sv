@@ -106,6 +106,7 @@ module tb_top;
   uod_top u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
+      .org_x4           (org_x4),
       .host_row_valid   (host_row_valid),
       .host_row_op      (host_row_op),
       .host_row_bg      (host_row_bg),
@@ -115,7 +116,7 @@ module tb_top;
       .host_col_op      (host_col_op),
       .host_col_bg      (host_col_bg),
       .host_col_ba      (host_col_ba),
-      .host_col_col     (host_col_col[5:0]),
+      .host_col_col     (host_col_col),
       .host_wdata       (host_wdata),
       .host_wmask       (host_wmask),
       .host_rvalid      (host_rvalid),

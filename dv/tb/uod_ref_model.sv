@@ -465,12 +465,15 @@ module uod_ref_model;
   end
 
   // The mark syndromes are even, no column, no XOR of two even columns, and
-  // no two of them differ by an even column. P must match the include.
+  // no two of them differ by an even column. The include must agree.
   function automatic void check_marks();
     bit [7:0] marks [3];
+    bit [7:0] given [3];
     bit [7:0] evens [$];
     marks = '{MARK_LO_SYN, MARK_HI_SYN, MARK_BOTH_SYN};
-    if (UOD_POISON_SYN != MARK_BOTH_SYN) fail($sformatf("poison syndrome %h, expected %h", UOD_POISON_SYN, MARK_BOTH_SYN));
+    given = '{UOD_MARK_LO_SYN, UOD_MARK_HI_SYN, UOD_POISON_SYN};
+    foreach (marks[m])
+      if (given[m] != marks[m]) fail($sformatf("include gives mark syndrome %h, expected %h", given[m], marks[m]));
     for (int p = 0; p < UOD_CW_W; p++) if (!(^h_col[p])) evens.push_back(h_col[p]);
     foreach (marks[m]) begin
       if (^marks[m]) fail($sformatf("mark syndrome %h has odd weight", marks[m]));
