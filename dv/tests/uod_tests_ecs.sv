@@ -15,6 +15,7 @@
     bit [127:0] data;
     bit         corr;
     bit         ue;
+    longint     cycle;
   } ecs_read_t;
 
   bit          ecs_lb_open    [32];
@@ -45,6 +46,16 @@
     end
   end
 
+  // A host write to the codeword reached the array at or after the given
+  // cycle, so an ECS write-back of a read made then would lose it
+  function automatic bit host_write_since(bit [28:0] place, longint since);
+    foreach (u_ref.recent[i])
+      if (u_ref.recent[i].key == place && u_ref.recent[i].cycle + UOD_COL_WR_OFS >= since &&
+          u_ref.recent[i].cycle + UOD_COL_WR_OFS < cycle)
+        return 1;
+    return 0;
+  endfunction
+
   function automatic void ecs_fail(string text);
     ecs_errors++;
     check_fail(text);
@@ -71,7 +82,8 @@
     end else begin
       // Data of last cycle's ECS read
       if (ecs_rd_pending) begin
-        result.word = arr_rd_data;
+        result.word  = arr_rd_data;
+        result.cycle = cycle - UOD_ARL;
         u_ref.decode(arr_rd_data, 1'b0, result.data, result.corr, result.ue);
         ecs_last[ecs_rd_place] = result;
         if (result.corr) ecs_owed[ecs_rd_place] = 1;
@@ -113,6 +125,9 @@
         else if (arr_wr_data !== u_ref.encode(ecs_last[place].data))
           ecs_fail($sformatf("ECS wrote %h to bank %0d row %h col %0d, expected %h", arr_wr_data, bank,
                              ecs_lb_row[bank], arr_wr_col, u_ref.encode(ecs_last[place].data)));
+        else if (host_write_since(place, ecs_last[place].cycle))
+          ecs_fail($sformatf("ECS wrote back bank %0d row %h col %0d over a host write made after its read", bank,
+                             ecs_lb_row[bank], arr_wr_col));
         else u_ref.poke(bank, ecs_lb_row[bank], arr_wr_col, arr_wr_data);
         if (ecs_owed.exists(place)) ecs_owed.delete(place);
       end
