@@ -118,7 +118,7 @@ module uod_dec_sva (
 
   a_unknown : assert property (dec_res_valid |->
       dec_res_unk == unknown(syndrome(received), dec_res_ue))
-  else $error("unknown halves %b for syndrome %02x", dec_res_unk, syndrome(received));
+  else $error("unknown halves %b for syndrome %02x", $sampled(dec_res_unk), syndrome($sampled(received)));
 
   a_corrected : assert property (dec_res_valid |-> dec_res_data == corrected(received))
   else $error("result data is not the corrected codeword");

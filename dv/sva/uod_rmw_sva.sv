@@ -202,14 +202,20 @@ module uod_rmw_sva (
   else $error("ECS write-back of a codeword that was not corrected");
 
   a_keep_mask : assert property (host_wr_p5 |-> rmw_keep_p5 == keep_p5)
-  else $error("keep mask %h, expected %h", rmw_keep_p5, keep_p5);
+  else $error("keep mask %h, expected %h", $sampled(rmw_keep_p5), $sampled(keep_p5));
 
   a_new_bytes : assert property (host_wr_p5 |->
       (rmw_wr_data & ~keep_bits) == (placed_p5 & ~keep_bits))
   else $error("a byte that is not kept differs from the write data");
 
   a_mark_rule : assert property (host_wr_p5 |-> rmw_wr_mark == (old_unk & kept))
-  else $error("mark %b, expected unknown %b and kept halves %b", rmw_wr_mark, old_unk, kept);
+  else
+    $error(
+        "mark %b, expected unknown %b and kept halves %b",
+        $sampled(rmw_wr_mark),
+        $sampled(old_unk),
+        $sampled(kept)
+    );
 
   a_mark_host_only : assert property (rmw_wr_mark != MARK_NONE |-> host_wr_p5)
   else $error("mark outside a host write");

@@ -18,9 +18,19 @@ module uod_datapath_tb;
   localparam longint WDATA_DUE = UOD_WL - UOD_COL_RD_OFS;
   localparam longint WRITE_DUE = UOD_COL_WR_OFS - UOD_COL_RD_OFS;
 
+  localparam int FWD_WINDOW = UOD_HIST_DEPTH;
+
   typedef logic [UOD_BANK_W+UOD_ROW_W+UOD_COL_W-1:0] key_t;
   typedef logic [UOD_CW_W-1:0] cw_t;
   typedef logic [UOD_DATA_W-1:0] data_t;
+  typedef logic [UOD_HALF_W-1:0] half_t;
+  typedef logic [UOD_MARK_W-1:0] mark_t;
+
+  // Halves marked or unknown, bit 0 low and bit 1 high
+  localparam mark_t MARK_NONE = 2'b00;
+  localparam mark_t MARK_LO = 2'b01;
+  localparam mark_t MARK_HI = 2'b10;
+  localparam mark_t MARK_BOTH = 2'b11;
 
   // ==========================================================================
   // Clock, reset and DUT nets
@@ -36,6 +46,8 @@ module uod_datapath_tb;
   logic  [UOD_BANK_W-1:0] cmd_col_bank_p2 = '0;
   logic  [ UOD_ROW_W-1:0] cmd_col_row_p2 = '0;
   logic  [ UOD_COL_W-1:0] cmd_col_col_p2 = '0;
+  logic                   cmd_col_half_p2 = 1'b0;
+  logic                   cmd_org_x4 = 1'b0;
   data_t                  host_wdata = '0;
   logic  [UOD_MASK_W-1:0] host_wmask = '0;
 
@@ -65,11 +77,12 @@ module uod_datapath_tb;
 
   logic                   rmw_rd_valid;
   logic  [           1:0] rmw_rd_src;
+  logic                   rmw_rd_half;
   logic                   rmw_wr_valid;
   logic  [UOD_BANK_W-1:0] rmw_wr_bank;
   logic  [ UOD_COL_W-1:0] rmw_wr_col;
   data_t                  rmw_wr_data;
-  logic                   rmw_wr_poison;
+  mark_t                  rmw_wr_mark;
   logic                   rmw_wr_host;
 
   logic                   dec_res_valid;
@@ -77,6 +90,7 @@ module uod_datapath_tb;
   data_t                  dec_res_data;
   logic                   dec_res_corr;
   logic                   dec_res_ue;
+  mark_t                  dec_res_unk;
   logic                   host_rvalid;
   data_t                  host_rdata;
   logic                   host_rcorr;
@@ -94,6 +108,8 @@ module uod_datapath_tb;
       .cmd_col_bank_p2 (cmd_col_bank_p2),
       .cmd_col_row_p2  (cmd_col_row_p2),
       .cmd_col_col_p2  (cmd_col_col_p2),
+      .cmd_col_half_p2 (cmd_col_half_p2),
+      .cmd_org_x4      (cmd_org_x4),
       .host_wdata      (host_wdata),
       .host_wmask      (host_wmask),
       .dec_res_valid   (dec_res_valid),
@@ -101,6 +117,7 @@ module uod_datapath_tb;
       .dec_res_data    (dec_res_data),
       .dec_res_corr    (dec_res_corr),
       .dec_res_ue      (dec_res_ue),
+      .dec_res_unk     (dec_res_unk),
       .ecs_col_req     (ecs_col_req),
       .ecs_col_bank    (ecs_col_bank),
       .ecs_col_row     (ecs_col_row),
@@ -112,11 +129,12 @@ module uod_datapath_tb;
       .arr_rd_col      (arr_rd_col),
       .rmw_rd_valid    (rmw_rd_valid),
       .rmw_rd_src      (rmw_rd_src),
+      .rmw_rd_half     (rmw_rd_half),
       .rmw_wr_valid    (rmw_wr_valid),
       .rmw_wr_bank     (rmw_wr_bank),
       .rmw_wr_col      (rmw_wr_col),
       .rmw_wr_data     (rmw_wr_data),
-      .rmw_wr_poison   (rmw_wr_poison),
+      .rmw_wr_mark     (rmw_wr_mark),
       .rmw_wr_host     (rmw_wr_host)
   );
 
@@ -125,7 +143,9 @@ module uod_datapath_tb;
       .rst_n         (rst_n),
       .rmw_rd_valid  (rmw_rd_valid),
       .rmw_rd_src    (rmw_rd_src),
+      .rmw_rd_half   (rmw_rd_half),
       .arr_rd_data   (arr_rd_data),
+      .cmd_org_x4    (cmd_org_x4),
       .reg_ecc_bypass(reg_ecc_bypass),
       .host_rvalid   (host_rvalid),
       .host_rdata    (host_rdata),
@@ -136,6 +156,7 @@ module uod_datapath_tb;
       .dec_res_data  (dec_res_data),
       .dec_res_corr  (dec_res_corr),
       .dec_res_ue    (dec_res_ue),
+      .dec_res_unk   (dec_res_unk),
       .dec_last_syn  (dec_last_syn),
       .dec_last_chk  (dec_last_chk),
       .dec_last_corr (dec_last_corr),
@@ -149,7 +170,7 @@ module uod_datapath_tb;
       .rmw_wr_bank    (rmw_wr_bank),
       .rmw_wr_col     (rmw_wr_col),
       .rmw_wr_data    (rmw_wr_data),
-      .rmw_wr_poison  (rmw_wr_poison),
+      .rmw_wr_mark    (rmw_wr_mark),
       .rmw_wr_host    (rmw_wr_host),
       .reg_chk_ovr_en (reg_chk_ovr_en),
       .reg_chk_ovr_val(reg_chk_ovr_val),
@@ -203,9 +224,18 @@ module uod_datapath_tb;
     return result;
   endfunction
 
-  function automatic cw_t model_encode(input data_t data, input logic poison);
+  function automatic logic [UOD_CHK_W-1:0] mark_syndrome(input mark_t mark);
+    case (mark)
+      MARK_LO:   return UOD_MARK_LO_SYN;
+      MARK_HI:   return UOD_MARK_HI_SYN;
+      MARK_BOTH: return UOD_POISON_SYN;
+      default:   return '0;
+    endcase
+  endfunction
+
+  function automatic cw_t model_encode(input data_t data, input mark_t mark);
     cw_t codeword = {{UOD_CHK_W{1'b0}}, data};
-    codeword[UOD_CW_W-1:UOD_DATA_W] = model_syndrome(codeword) ^ (poison ? UOD_POISON_SYN : '0);
+    codeword[UOD_CW_W-1:UOD_DATA_W] = model_syndrome(codeword) ^ mark_syndrome(mark);
     return codeword;
   endfunction
 
@@ -223,6 +253,7 @@ module uod_datapath_tb;
     data_t                raw;
     logic                 corr;
     logic                 ue;
+    mark_t                unk;
     logic [UOD_CHK_W-1:0] syn;
   } decoded_t;
 
@@ -236,6 +267,10 @@ module uod_datapath_tb;
     result.corr      = flip >= 0;
     result.ue        = (result.syn != '0) && flip < 0;
     if (flip >= 0 && flip < UOD_DATA_W) result.corrected[flip] = ~result.corrected[flip];
+    if (!result.ue) result.unk = MARK_NONE;
+    else if (result.syn == UOD_MARK_LO_SYN) result.unk = MARK_LO;
+    else if (result.syn == UOD_MARK_HI_SYN) result.unk = MARK_HI;
+    else result.unk = MARK_BOTH;
     return result;
   endfunction
 
@@ -265,20 +300,32 @@ module uod_datapath_tb;
     cw_t read_cw;
   } ecs_req_t;
 
-  cw_t                                    ref_cw              [key_t];
-  longint                                 last_write          [key_t];
-  read_exp_t                              read_q              [    $];
-  write_exp_t                             write_q             [    $];
-  read_exp_t                              ecs_res_q           [    $];
-  ecs_req_t                               ecs_q               [    $];
-  logic       [UOD_DATA_W+UOD_MASK_W-1:0] wdata_sched         [longint];
-  longint                                 inj_done_due        [    $];
+  // Merged data and mark of a write before test modes, as a later write to
+  // the codeword within the forwarding window takes them
+  typedef struct {
+    longint cycle;
+    data_t  data;
+    mark_t  mark;
+  } fwd_t;
+
+  cw_t                                    ref_cw                [key_t];
+  longint                                 last_write            [key_t];
+  fwd_t                                   fwd_last              [key_t];
+  read_exp_t                              read_q                [    $];
+  write_exp_t                             write_q               [    $];
+  read_exp_t                              ecs_res_q             [    $];
+  ecs_req_t                               ecs_q                 [    $];
+  logic       [UOD_DATA_W+UOD_MASK_W-1:0] wdata_sched           [longint];
+  longint                                 inj_done_due          [    $];
 
   longint                                 cycle = 0;
   int                                     errors = 0;
   int                                     checks = 0;
   bit                                     model_bypass = 1'b0;
   bit                                     model_ovr = 1'b0;
+  bit                                     model_ovr_once = 1'b0;
+  longint                                 ovr_clear_at = -1;
+  bit                                     model_x4 = 1'b0;
   bit                                     model_inj = 1'b0;
   longint                                 inj_clear_delay = 0;
   longint                                 inj_clear_at = -1;
@@ -410,6 +457,7 @@ module uod_datapath_tb;
         void'(inj_done_due.pop_front());
       end
       if (cycle == inj_clear_at) reg_inj_arm <= 1'b0;
+      if (cycle == ovr_clear_at) reg_chk_ovr_en <= 1'b0;
 
       // ECS grants
       if (rmw_ecs_col_gnt && cmd_col_valid_p2) fail("ECS granted in a host slot");
@@ -440,7 +488,7 @@ module uod_datapath_tb;
     read_exp_t result;
     ecs_grants++;
     result.due  = cycle + 3;
-    result.data = model_bypass ? decoded.raw : decoded.corrected;
+    result.data = decoded.corrected;
     result.corr = decoded.corr;
     result.ue   = decoded.ue;
     result.syn  = decoded.syn;
@@ -450,9 +498,10 @@ module uod_datapath_tb;
       write_exp_t write;
       write.due      = cycle + 4;
       write.key      = key;
-      write.codeword = model_encode(decoded.corrected, 1'b0);
+      write.codeword = model_encode(decoded.corrected, MARK_NONE);
       write_q.push_back(write);
-      ref_cw[key] = write.codeword;
+      ref_cw[key]   = write.codeword;
+      fwd_last[key] = '{cycle: cycle, data: decoded.corrected, mark: MARK_NONE};
       ecs_writebacks++;
     end
   endfunction
@@ -505,9 +554,38 @@ module uod_datapath_tb;
     return !last_write.exists(key) || cycle - last_write[key] > WRITE_DUE;
   endfunction
 
-  // Host column command in this cycle, with its expected outcome
+  // Keep mask of a host write, 1 keeps the old byte
+  function automatic logic [UOD_MASK_W-1:0] keep_of(input logic [1:0] op, input bit half,
+                                                    input logic [UOD_MASK_W-1:0] mask);
+    logic [UOD_HALF_MASK_W-1:0] own;
+    if (!model_x4) return op == UOD_COP_WRM ? mask : '0;
+    own = op == UOD_COP_WRM ? mask[UOD_HALF_MASK_W-1:0] : '0;
+    return half ? {own, {UOD_HALF_MASK_W{1'b1}}} : {{UOD_HALF_MASK_W{1'b1}}, own};
+  endfunction
+
+  // New bytes at their place in the codeword
+  function automatic data_t placed_of(input bit half, input data_t data);
+    if (!model_x4) return data;
+    return half ? {data[UOD_HALF_W-1:0], half_t'(0)} : {half_t'(0), data[UOD_HALF_W-1:0]};
+  endfunction
+
+  // Old data and unknown halves that a write issued now merges with
+  function automatic void old_of(input key_t key, output data_t data, output mark_t unk);
+    decoded_t old;
+    if (fwd_last.exists(key) && cycle - fwd_last[key].cycle <= FWD_WINDOW) begin
+      data = fwd_last[key].data;
+      unk  = fwd_last[key].mark;
+    end else begin
+      old  = model_decode(ref_get(key));
+      data = old.corrected;
+      unk  = old.unk;
+    end
+  endfunction
+
+  // Host column command in this cycle, with its expected outcome. half is the
+  // addressed half in x4, and in x8 it only drives the unused half bit.
   task automatic issue(input logic [1:0] op, input int bank, input int col, input data_t data,
-                       input logic [UOD_MASK_W-1:0] mask);
+                       input logic [UOD_MASK_W-1:0] mask, input bit half = 1'b0);
     key_t     key;
     cw_t      codeword;
     decoded_t old;
@@ -517,34 +595,45 @@ module uod_datapath_tb;
     cmd_col_bank_p2  = bank[UOD_BANK_W-1:0];
     cmd_col_row_p2   = open_row[bank];
     cmd_col_col_p2   = col[UOD_COL_W-1:0];
+    cmd_col_half_p2  = half;
     codeword         = ref_get(key);
     old              = model_decode(codeword);
     if (op == UOD_COP_RD) begin
       read_exp_t expected;
+      data_t     port;
       if (!can_read(key)) fail("testbench issued a read inside the write-to-read window");
-      expected.due  = cycle + READ_DUE;
-      expected.data = model_bypass ? old.raw : old.corrected;
+      port = model_bypass ? old.raw : old.corrected;
+      expected.due = cycle + READ_DUE;
+      expected.data = !model_x4 ? port
+                    : {half_t'(0), half ? port[UOD_DATA_W-1:UOD_HALF_W] : port[UOD_HALF_W-1:0]};
       expected.corr = old.corr;
-      expected.ue   = old.ue;
-      expected.syn  = old.syn;
-      expected.chk  = codeword[UOD_CW_W-1:UOD_DATA_W];
+      expected.ue = model_x4 ? old.unk[half] : old.ue;
+      expected.syn = old.syn;
+      expected.chk = codeword[UOD_CW_W-1:UOD_DATA_W];
       read_q.push_back(expected);
     end else begin
-      write_exp_t write;
-      data_t      merged;
-      logic       poison;
-      wdata_sched[cycle+WDATA_DUE] = {mask, data};
-      if (op == UOD_COP_WR) begin
-        merged = data;
-        poison = 1'b0;
-      end else begin
-        merged = merge(model_bypass ? old.raw : old.corrected, data, mask);
-        poison = old.ue && mask != '0;
+      write_exp_t                  write;
+      data_t                       old_data;
+      mark_t                       old_unk;
+      data_t                       merged;
+      mark_t                       mark;
+      logic       [UOD_MASK_W-1:0] keep;
+      data_t                       bus_data = data;
+      logic       [UOD_MASK_W-1:0] bus_mask = mask;
+      if (model_x4) begin
+        bus_data[UOD_DATA_W-1:UOD_HALF_W] = half_t'({$urandom, $urandom});
+        bus_mask[UOD_MASK_W-1:UOD_HALF_MASK_W] = UOD_HALF_MASK_W'($urandom);
       end
+      wdata_sched[cycle+WDATA_DUE] = {bus_mask, bus_data};
+      keep = keep_of(op, half, mask);
+      old_of(key, old_data, old_unk);
+      merged         = merge(old_data, placed_of(half, data), keep);
+      mark           = old_unk & {|keep[UOD_MASK_W-1:UOD_HALF_MASK_W], |keep[UOD_HALF_MASK_W-1:0]};
       write.due      = cycle + WRITE_DUE;
       write.key      = key;
-      write.codeword = model_encode(merged, poison);
-      if (model_ovr) write.codeword[UOD_CW_W-1:UOD_DATA_W] = reg_chk_ovr_val;
+      write.codeword = model_encode(merged, mark);
+      if (model_ovr || model_ovr_once) write.codeword[UOD_CW_W-1:UOD_DATA_W] = reg_chk_ovr_val;
+      model_ovr_once = 1'b0;
       if (model_inj) begin
         if (int'(reg_inj_pos0) < UOD_CW_W)
           write.codeword[reg_inj_pos0] = ~write.codeword[reg_inj_pos0];
@@ -557,13 +646,14 @@ module uod_datapath_tb;
       write_q.push_back(write);
       ref_cw[key]     = write.codeword;
       last_write[key] = cycle;
+      fwd_last[key]   = '{cycle: cycle, data: merged, mark: mark};
     end
   endtask
 
   task automatic host_cmd(input logic [1:0] op, input int bank, input int col, input data_t data,
-                          input logic [UOD_MASK_W-1:0] mask);
+                          input logic [UOD_MASK_W-1:0] mask, input bit half = 1'b0);
     @(negedge clk);
-    issue(op, bank, col, data, mask);
+    issue(op, bank, col, data, mask, half);
   endtask
 
   // Host read in this cycle whose outcome is given by the caller
@@ -633,7 +723,7 @@ module uod_datapath_tb;
       int    bank = pos % UOD_NUM_BANKS;
       int    col = pos / UOD_NUM_BANKS;
       data_t data = random_data();
-      cw_t   codeword = model_encode(data, 1'b0);
+      cw_t   codeword = model_encode(data, MARK_NONE);
       if (single_table[2*pos] != pos || single_table[2*pos+1] != pos) begin
         fail($sformatf(
              "single table line %0d is %h %h", pos, single_table[2*pos], single_table[2*pos+1]));
@@ -660,7 +750,7 @@ module uod_datapath_tb;
         int    bank = index % UOD_NUM_BANKS;
         int    col = (index / UOD_NUM_BANKS) % UOD_NUM_COLS;
         data_t data = random_data();
-        cw_t   codeword = model_encode(data, 1'b0);
+        cw_t   codeword = model_encode(data, MARK_NONE);
         int    outcome = double_table[4*index+2];
         int    pos = double_table[4*index+3];
         data_t expected;
@@ -701,7 +791,7 @@ module uod_datapath_tb;
       int                    bank = trial;
       int                    col = 3;
       logic [UOD_MASK_W-1:0] keep = trial < 4 ? 16'h0000 : 16'($urandom) | 16'h0001;
-      cw_t                   codeword = model_encode(random_data(), 1'b0);
+      cw_t                   codeword = model_encode(random_data(), MARK_NONE);
       void'(pick_flagged_pair(a, b));
       codeword[a] = ~codeword[a];
       codeword[b] = ~codeword[b];
@@ -741,9 +831,9 @@ module uod_datapath_tb;
           second_keep = first_wrm ? ~first_keep | 16'h0001 : 16'h5555 << (variant % 2);
           if (second_keep == 16'hFFFF) second_keep = 16'h7FFF;
           idle();
-          plant(bank, col, model_encode(random_data(), 1'b0));
+          plant(bank, col, model_encode(random_data(), MARK_NONE));
           if (variant == 3) begin
-            cw_t codeword = model_encode(random_data(), 1'b0);
+            cw_t codeword = model_encode(random_data(), MARK_NONE);
             codeword[variant*17] = ~codeword[variant*17];
             plant(bank, col, codeword);
           end
@@ -762,13 +852,15 @@ module uod_datapath_tb;
     $display("forwarding: sweep of gaps 1 to 8 done, %0d reads", host_reads);
   endtask
 
-  // Random same-codeword writes at one command per cycle
+  // Random same-codeword writes at one command per cycle. The half bit is
+  // driven at random, and x8 must ignore it.
   task automatic test_random_stream(input int length);
     int banks[3] = '{0, 5, 0};
     int cols [3] = '{20, 20, 21};
     start_phase("random");
     for (int step = 0; step < length; step++) begin
       int                    target = $urandom_range(2);
+      bit                    half = $urandom_range(1);
       key_t                  key = key_of(banks[target], cols[target]);
       int                    choice = $urandom_range(99);
       logic [UOD_MASK_W-1:0] keep;
@@ -780,12 +872,15 @@ module uod_datapath_tb;
         default: keep = 16'($urandom);
       endcase
       if (choice < 3) begin
-        // Quiet spell with a planted error on a settled codeword
+        // Quiet spell with a planted error or mark on a settled codeword
         idle(6);
         if (can_read(key)) begin
           cw_t codeword = ref_get(key);
           if (model_syndrome(codeword) == '0) begin
-            if ($urandom_range(3) == 0) begin
+            int plant_kind = $urandom_range(5);
+            if (plant_kind == 5) begin
+              codeword = model_encode(codeword[UOD_DATA_W-1:0], mark_t'($urandom_range(3, 1)));
+            end else if (plant_kind == 0) begin
               int a, b;
               void'(pick_flagged_pair(a, b));
               codeword[a] = ~codeword[a];
@@ -798,11 +893,11 @@ module uod_datapath_tb;
           end
         end
       end else if (choice < 20 && can_read(key)) begin
-        host_cmd(UOD_COP_RD, banks[target], cols[target], '0, '0);
+        host_cmd(UOD_COP_RD, banks[target], cols[target], '0, '0, half);
       end else if (choice < 45) begin
-        host_cmd(UOD_COP_WR, banks[target], cols[target], random_data(), keep);
+        host_cmd(UOD_COP_WR, banks[target], cols[target], random_data(), keep, half);
       end else begin
-        host_cmd(UOD_COP_WRM, banks[target], cols[target], random_data(), keep);
+        host_cmd(UOD_COP_WRM, banks[target], cols[target], random_data(), keep, half);
       end
     end
     idle(6);
@@ -838,7 +933,7 @@ module uod_datapath_tb;
     end
     // ECS write-back during the override keeps its computed check bits
     begin
-      cw_t codeword = model_encode(random_data(), 1'b0);
+      cw_t codeword = model_encode(random_data(), MARK_NONE);
       codeword[77] = ~codeword[77];
       idle();
       plant(20, 40, codeword);
@@ -881,7 +976,7 @@ module uod_datapath_tb;
       arm_injection(cases[trial][0], cases[trial][1], cases[trial][2], trial % 4);
       if (trial == 2) begin
         // An ECS write-back while armed is not injected
-        cw_t codeword = model_encode(random_data(), 1'b0);
+        cw_t codeword = model_encode(random_data(), MARK_NONE);
         codeword[9] = ~codeword[9];
         plant(21, 50, codeword);
         ecs_q.push_back('{bank: 21, col: 50, stale: 1'b0, read_cw: '0});
@@ -907,7 +1002,7 @@ module uod_datapath_tb;
     reg_ecc_bypass = 1'b1;
     model_bypass   = 1'b1;
     for (int trial = 0; trial < 8; trial++) begin
-      cw_t codeword = model_encode(random_data(), 1'b0);
+      cw_t codeword = model_encode(random_data(), MARK_NONE);
       if (trial % 2 == 0) begin
         codeword[trial*15] = ~codeword[trial*15];
       end else begin
@@ -944,7 +1039,7 @@ module uod_datapath_tb;
     for (int index = 0; index < count; index++) begin
       int  bank = 16 + index % 16;
       int  col = index / 16;
-      cw_t codeword = model_encode(random_data(), 1'b0);
+      cw_t codeword = model_encode(random_data(), MARK_NONE);
       case (index % 6)
         1, 2: begin
           int pos = $urandom_range(UOD_CW_W - 1);
@@ -961,7 +1056,7 @@ module uod_datapath_tb;
           codeword[0]   = ~codeword[0];
           codeword[120] = ~codeword[120];
         end
-        5: codeword = model_encode(random_data(), 1'b1);
+        5: codeword = model_encode(random_data(), MARK_BOTH);
         default: ;
       endcase
       plant(bank, col, codeword);
@@ -980,23 +1075,538 @@ module uod_datapath_tb;
     drain();
     $display("ecs: %0d grants, %0d write-backs, %0d codewords with one flipped bit",
              ecs_grants - grants_before, ecs_writebacks - writebacks_before, planted_single);
+  endtask
 
-    // Host write to the codeword issued before the ECS read but landing after it
+  // Host write to the codeword issued before the ECS read but landing after it
+  task automatic test_ecs_landing();
+    start_phase(model_x4 ? "x4 ecs landing" : "ecs landing");
     for (int landing = -1; landing <= 3; landing++) begin
       int  bank = 30;
       int  col = 60 + (landing + 1) % 4;
-      cw_t codeword = model_encode(random_data(), 1'b0);
+      bit  half = landing % 2 != 0;
+      cw_t codeword = model_encode(random_data(), MARK_NONE);
       codeword[33] = ~codeword[33];
       idle(6);
       plant(bank, col, codeword);
-      host_cmd(UOD_COP_WR, bank, col, random_data(), '0);
+      host_cmd(UOD_COP_WR, bank, col, random_data(), '0, half);
       idle(3 - landing);
       ecs_q.push_back('{bank: bank, col: col, stale: landing >= 0, read_cw: codeword});
       idle(8);
-      host_cmd(UOD_COP_RD, bank, col, '0, '0);
+      host_cmd(UOD_COP_RD, bank, col, '0, '0, half);
+      if (model_x4) host_cmd(UOD_COP_RD, bank, col, '0, '0, !half);
       drain();
     end
-    $display("ecs: host writes landing after the ECS read win");
+    $display("%s: host writes landing after the ECS read win", phase);
+  endtask
+
+  // ==========================================================================
+  // x4 organization and half marks
+  // ==========================================================================
+
+  typedef enum int {
+    CW_CLEAN,
+    CW_SINGLE_LO,
+    CW_SINGLE_HI,
+    CW_SINGLE_CHK,
+    CW_DOUBLE,
+    CW_MISCORRECTED,
+    CW_MARK_LO,
+    CW_MARK_HI,
+    CW_MARK_BOTH,
+    CW_MARK_LO_EVEN,
+    CW_MARK_HI_EVEN
+  } cw_kind_t;
+
+  localparam int NUM_KINDS = CW_MARK_HI_EVEN + 1;
+
+  // Organization, changed only while the datapath is idle
+  task automatic set_org(input bit x4);
+    drain();
+    cmd_org_x4 = x4;
+    model_x4   = x4;
+  endtask
+
+  function automatic mark_t mark_of(input cw_t codeword);
+    decoded_t decoded = model_decode(codeword);
+    return decoded.unk;
+  endfunction
+
+  // Codeword of a given kind with random data
+  function automatic cw_t make_codeword(input cw_kind_t kind);
+    cw_t codeword;
+    int a, b;
+    case (kind)
+      CW_MARK_LO, CW_MARK_LO_EVEN: codeword = model_encode(random_data(), MARK_LO);
+      CW_MARK_HI, CW_MARK_HI_EVEN: codeword = model_encode(random_data(), MARK_HI);
+      CW_MARK_BOTH: codeword = model_encode(random_data(), MARK_BOTH);
+      default: codeword = model_encode(random_data(), MARK_NONE);
+    endcase
+    case (kind)
+      CW_SINGLE_LO: a = $urandom_range(UOD_HALF_W - 1);
+      CW_SINGLE_HI: a = $urandom_range(UOD_DATA_W - 1, UOD_HALF_W);
+      CW_SINGLE_CHK: a = $urandom_range(UOD_CW_W - 1, UOD_DATA_W);
+      CW_MARK_LO_EVEN, CW_MARK_HI_EVEN: a = $urandom_range(UOD_DATA_W - 1, UOD_DATA_W - 8);
+      default: a = -1;
+    endcase
+    if (a >= 0) codeword[a] = ~codeword[a];
+    // A double error can land on a mark syndrome, and then reads as that mark
+    if (kind == CW_DOUBLE) begin
+      do void'(pick_flagged_pair(a, b));
+          while (mark_of((cw_t'(1) << a) ^ (cw_t'(1) << b)) != MARK_BOTH);
+    end
+    if (kind == CW_MISCORRECTED) begin
+      a = $urandom_range(UOD_DATA_W - 9);
+      b = $urandom_range(UOD_DATA_W - 1, UOD_DATA_W - 8);
+    end
+    if (kind == CW_DOUBLE || kind == CW_MISCORRECTED) begin
+      codeword[a] = ~codeword[a];
+      codeword[b] = ~codeword[b];
+    end
+    return codeword;
+  endfunction
+
+  // Halves that an x4 read flags, as the interface rules give them
+  function automatic mark_t kind_unknown(input cw_kind_t kind);
+    case (kind)
+      CW_DOUBLE, CW_MARK_BOTH, CW_MARK_LO_EVEN, CW_MARK_HI_EVEN: return MARK_BOTH;
+      CW_MARK_LO: return MARK_LO;
+      CW_MARK_HI: return MARK_HI;
+      default: return MARK_NONE;
+    endcase
+  endfunction
+
+  // Reads of both halves of every kind of codeword, back to back
+  task automatic test_x4_reads();
+    start_phase("x4 reads");
+    set_org(1'b1);
+    for (int trial = 0; trial < 4 * NUM_KINDS; trial++) begin
+      cw_kind_t kind = cw_kind_t'(trial % NUM_KINDS);
+      int       bank = trial % UOD_NUM_BANKS;
+      int       col = 2 + trial / UOD_NUM_BANKS;
+      bit       first = trial % 3 == 0;
+      mark_t    unknown = kind_unknown(kind);
+      idle();
+      plant(bank, col, make_codeword(kind));
+      if (mark_of(ref_get(key_of(bank, col))) != unknown) fail("codeword kind model");
+      host_cmd(UOD_COP_RD, bank, col, '0, '0, first);
+      if (read_q[$].ue !== unknown[first]) fail($sformatf("rue model of kind %s", kind.name()));
+      host_cmd(UOD_COP_RD, bank, col, '0, '0, !first);
+      if (read_q[$].ue !== unknown[!first]) fail($sformatf("rue model of kind %s", kind.name()));
+    end
+    drain();
+    $display("x4 reads: %0d reads, %0d corrected, %0d flagged", host_reads, host_corr, host_ue);
+    if (host_reads != 8 * NUM_KINDS) fail("x4 read count");
+  endtask
+
+  // Two writes to one codeword at gaps 1 to 8, both opcodes, same and other half
+  task automatic test_x4_gap_sweep();
+    cw_kind_t olds      [3] = '{CW_CLEAN, CW_SINGLE_HI, CW_DOUBLE};
+    int       trial = 0;
+    start_phase("x4 gaps");
+    set_org(1'b1);
+    for (int first_wrm = 0; first_wrm < 2; first_wrm++) begin
+      for (int second_wrm = 0; second_wrm < 2; second_wrm++) begin
+        for (int same = 0; same < 2; same++) begin
+          for (int gap = 1; gap <= 8; gap++) begin
+            foreach (olds[index]) begin
+              int         bank = trial % UOD_NUM_BANKS;
+              int         col = 8 + trial / UOD_NUM_BANKS;
+              int         other = (bank + 11) % UOD_NUM_BANKS;
+              bit         first_half = $urandom_range(1);
+              bit         second_half = same ? first_half : !first_half;
+              logic [1:0] first_op = first_wrm ? UOD_COP_WRM : UOD_COP_WR;
+              logic [1:0] second_op = second_wrm ? UOD_COP_WRM : UOD_COP_WR;
+              trial++;
+              idle();
+              plant(bank, col, make_codeword(olds[index]));
+              host_cmd(first_op, bank, col, random_data(), 16'($urandom), first_half);
+              for (int filler = 1; filler < gap; filler++) begin
+                if (filler % 2)
+                  host_cmd(UOD_COP_RD, other, 60 + filler % 3, '0, '0, filler % 4 > 1);
+                else host_cmd(UOD_COP_WR, other, 63, random_data(), '0, filler % 4 > 1);
+              end
+              host_cmd(second_op, bank, col, random_data(), 16'($urandom), second_half);
+              if (olds[index] == CW_DOUBLE && !first_wrm && !second_wrm && !same && model_syndrome(
+                      write_q[$].codeword
+                  ) != '0) begin
+                fail("both halves written over a double error did not leave a clean codeword");
+              end
+              idle(5);
+              host_cmd(UOD_COP_RD, bank, col, '0, '0, 1'b0);
+              host_cmd(UOD_COP_RD, bank, col, '0, '0, 1'b1);
+            end
+          end
+        end
+      end
+    end
+    drain();
+    $display("x4 gaps: %0d write pairs, %0d reads, %0d flagged", trial, host_reads, host_ue);
+  endtask
+
+  // One write onto a codeword of a given kind, with the mark that the rule gives
+  task automatic mark_step(input int bank, input int col, input logic [1:0] op, input bit half,
+                           input logic [UOD_MASK_W-1:0] keep, input mark_t expected,
+                           input string label);
+    host_cmd(op, bank, col, random_data(), keep, half);
+    if (mark_of(write_q[$].codeword) !== expected) begin
+      fail($sformatf(
+           "%s: model wrote mark %b, rule gives %b", label, mark_of(write_q[$].codeword), expected
+           ));
+    end
+  endtask
+
+  typedef struct {
+    string                 label;
+    bit                    x4;
+    cw_kind_t              old;
+    logic [1:0]            first_op;
+    bit                    first_half;
+    logic [UOD_MASK_W-1:0] first_keep;
+    mark_t                 first_mark;
+    logic [1:0]            second_op;
+    bit                    second_half;
+    logic [UOD_MASK_W-1:0] second_keep;
+    mark_t                 second_mark;
+  } mark_case_t;
+
+  // Every transition of the mark, each second write at gaps 1 to 8
+  task automatic test_mark_transitions();
+    mark_case_t cases[] = '{
+        '{
+            "both to low, low to none",
+            1,
+            CW_DOUBLE,
+            UOD_COP_WR,
+            1,
+            0,
+            MARK_LO,
+            UOD_COP_WR,
+            0,
+            0,
+            MARK_NONE
+        },
+        '{
+            "both to high, high to none",
+            1,
+            CW_DOUBLE,
+            UOD_COP_WR,
+            0,
+            0,
+            MARK_HI,
+            UOD_COP_WR,
+            1,
+            0,
+            MARK_NONE
+        },
+        '{
+            "both to high, high kept",
+            1,
+            CW_MARK_BOTH,
+            UOD_COP_WR,
+            0,
+            0,
+            MARK_HI,
+            UOD_COP_WRM,
+            0,
+            16'h0080,
+            MARK_HI
+        },
+        '{
+            "low kept, low to none",
+            1,
+            CW_MARK_LO,
+            UOD_COP_WR,
+            1,
+            0,
+            MARK_LO,
+            UOD_COP_WRM,
+            0,
+            16'h0000,
+            MARK_NONE
+        },
+        '{
+            "low kept by a masked write",
+            1,
+            CW_MARK_LO,
+            UOD_COP_WRM,
+            0,
+            16'h0001,
+            MARK_LO,
+            UOD_COP_WRM,
+            1,
+            16'h00FF,
+            MARK_LO
+        },
+        '{
+            "high kept, high to none",
+            1,
+            CW_MARK_HI,
+            UOD_COP_WR,
+            0,
+            0,
+            MARK_HI,
+            UOD_COP_WR,
+            1,
+            0,
+            MARK_NONE
+        },
+        '{
+            "high kept by a masked write",
+            1,
+            CW_MARK_HI,
+            UOD_COP_WRM,
+            1,
+            16'h0010,
+            MARK_HI,
+            UOD_COP_WRM,
+            1,
+            16'h0000,
+            MARK_NONE
+        },
+        '{
+            "even error on a low mark",
+            1,
+            CW_MARK_LO_EVEN,
+            UOD_COP_WR,
+            0,
+            0,
+            MARK_HI,
+            UOD_COP_WR,
+            1,
+            0,
+            MARK_NONE
+        },
+        '{
+            "x8 both to low, low to none",
+            0,
+            CW_MARK_BOTH,
+            UOD_COP_WRM,
+            0,
+            16'h00F0,
+            MARK_LO,
+            UOD_COP_WRM,
+            0,
+            16'hFF00,
+            MARK_NONE
+        },
+        '{
+            "x8 both to high, high kept",
+            0,
+            CW_DOUBLE,
+            UOD_COP_WRM,
+            0,
+            16'h0F00,
+            MARK_HI,
+            UOD_COP_WRM,
+            0,
+            16'h8001,
+            MARK_HI
+        },
+        '{
+            "x8 both kept, both to none",
+            0,
+            CW_MARK_BOTH,
+            UOD_COP_WRM,
+            0,
+            16'h0101,
+            MARK_BOTH,
+            UOD_COP_WRM,
+            0,
+            16'h0000,
+            MARK_NONE
+        },
+        '{
+            "x8 low kept, low to none",
+            0,
+            CW_MARK_LO,
+            UOD_COP_WRM,
+            0,
+            16'h0001,
+            MARK_LO,
+            UOD_COP_WRM,
+            0,
+            16'hFF00,
+            MARK_NONE
+        },
+        '{
+            "x8 high kept, full write",
+            0,
+            CW_MARK_HI,
+            UOD_COP_WRM,
+            0,
+            16'h8000,
+            MARK_HI,
+            UOD_COP_WR,
+            0,
+            16'hFFFF,
+            MARK_NONE
+        },
+        '{
+            "x8 high to none, none kept",
+            0,
+            CW_MARK_HI,
+            UOD_COP_WRM,
+            0,
+            16'h00FF,
+            MARK_NONE,
+            UOD_COP_WRM,
+            0,
+            16'hFFFF,
+            MARK_NONE
+        }
+    };
+    int trial = 0;
+    start_phase("marks");
+    foreach (cases[index]) begin
+      mark_case_t step = cases[index];
+      set_org(step.x4);
+      for (int gap = 1; gap <= 8; gap++) begin
+        int bank = trial % UOD_NUM_BANKS;
+        int col = 24 + trial / UOD_NUM_BANKS;
+        int other = (bank + 5) % UOD_NUM_BANKS;
+        trial++;
+        idle();
+        plant(bank, col, make_codeword(step.old));
+        mark_step(bank, col, step.first_op, step.first_half, step.first_keep, step.first_mark,
+                  step.label);
+        for (int filler = 1; filler < gap; filler++) host_cmd(UOD_COP_RD, other, 40, '0, '0);
+        mark_step(bank, col, step.second_op, step.second_half, step.second_keep, step.second_mark,
+                  step.label);
+        idle(5);
+        host_cmd(UOD_COP_RD, bank, col, '0, '0, 1'b0);
+        if (step.x4) host_cmd(UOD_COP_RD, bank, col, '0, '0, 1'b1);
+      end
+    end
+    drain();
+    $display("marks: %0d write pairs, %0d reads, %0d flagged", trial, host_reads, host_ue);
+  endtask
+
+  // Bypass on the read port only, writes merge corrected data
+  task automatic test_bypass_merge();
+    start_phase("bypass merge");
+    for (int x4 = 1; x4 >= 0; x4--) begin
+      set_org(x4);
+      reg_ecc_bypass = 1'b1;
+      model_bypass   = 1'b1;
+      for (int trial = 0; trial < 16; trial++) begin
+        int       bank = trial;
+        bit       half = trial % 2;
+        cw_kind_t kind = trial % 4 == 3 ? CW_DOUBLE : half ? CW_SINGLE_LO : CW_SINGLE_HI;
+        cw_t      codeword = make_codeword(kind);
+        idle();
+        plant(bank, 44, codeword);
+        plant(bank, 45, codeword);
+        host_cmd(UOD_COP_RD, bank, 44, '0, '0, half);
+        host_cmd(UOD_COP_RD, bank, 44, '0, '0, !half);
+        host_cmd(x4 ? UOD_COP_WR : UOD_COP_WRM, bank, 45, random_data(), half ? 16'h00FF : 16'hFF00,
+                 half);
+      end
+      drain();
+      reg_ecc_bypass = 1'b0;
+      model_bypass   = 1'b0;
+      for (int trial = 0; trial < 16; trial++) begin
+        host_cmd(UOD_COP_RD, trial, 45, '0, '0, 1'b0);
+        if (trial % 4 != 3 && (read_q[$].corr || read_q[$].ue)) fail("bypass merge model");
+        if (x4) host_cmd(UOD_COP_RD, trial, 45, '0, '0, 1'b1);
+      end
+      drain();
+    end
+    $display("bypass merge: %0d reads, %0d corrected, %0d flagged", host_reads, host_corr, host_ue);
+  endtask
+
+  // Override or injection on a write, then a write of the other half at
+  // gaps 1 to 8. Up to gap 4 the second write takes the data from before the
+  // test mode, from gap 5 it reads the planted error.
+  task automatic test_mode_window();
+    int trial = 0;
+    start_phase("test mode window");
+    for (int x4 = 1; x4 >= 0; x4--) begin
+      set_org(x4);
+      for (int mode = 0; mode < 3; mode++) begin
+        for (int gap = 1; gap <= 8; gap++) begin
+          int    bank = trial % UOD_NUM_BANKS;
+          int    col = 48 + trial / UOD_NUM_BANKS;
+          int    other = (bank + 3) % UOD_NUM_BANKS;
+          data_t old_data = random_data();
+          data_t new_data = random_data();
+          data_t merged = {old_data[UOD_DATA_W-1:UOD_HALF_W], new_data[UOD_HALF_W-1:0]};
+          mark_t expected;
+          int a, b;
+          trial++;
+          idle(6);
+          plant(bank, col, model_encode(old_data, MARK_NONE));
+          case (mode)
+            0: begin
+              // Check byte that makes the codeword read as poisoned
+              cw_t poisoned = model_encode(merged, MARK_BOTH);
+              reg_chk_ovr_val = poisoned[UOD_CW_W-1:UOD_DATA_W];
+              reg_chk_ovr_en  = 1'b1;
+              model_ovr_once  = 1'b1;
+              expected        = gap <= FWD_WINDOW ? MARK_NONE : MARK_LO;
+            end
+            1: begin
+              arm_injection($urandom_range(UOD_HALF_W - 1), 0, 1'b0, gap % 3);
+              expected = MARK_NONE;
+            end
+            default: begin
+              do void'(pick_flagged_pair(a, b)); while (a >= UOD_HALF_W || b >= UOD_HALF_W);
+              arm_injection(a, b, 1'b1, gap % 3);
+              expected = gap <= FWD_WINDOW ? MARK_NONE : MARK_LO;
+            end
+          endcase
+          host_cmd(x4 ? UOD_COP_WR : UOD_COP_WRM, bank, col, new_data, 16'hFF00, 1'b0);
+          if (mode == 0) ovr_clear_at = cycle + UOD_COL_WR_OFS - UOD_COL_RD_OFS - 1;
+          for (int filler = 1; filler < gap; filler++) host_cmd(UOD_COP_RD, other, 50, '0, '0);
+          mark_step(bank, col, x4 ? UOD_COP_WR : UOD_COP_WRM, 1'b1, 16'h00FF, expected, $sformatf(
+                    "test mode %0d at gap %0d", mode, gap));
+          idle(8);
+          if (reg_chk_ovr_en || reg_inj_arm) fail("test mode still set");
+          host_cmd(UOD_COP_RD, bank, col, '0, '0, 1'b0);
+          if (x4) host_cmd(UOD_COP_RD, bank, col, '0, '0, 1'b1);
+        end
+      end
+    end
+    drain();
+    if (inj_done_due.size() != 0) fail("injection pulses missing at the end");
+    $display("test mode window: %0d write pairs, %0d reads, %0d flagged", trial, host_reads,
+             host_ue);
+  endtask
+
+  // Random x4 commands on a few codewords at one command per cycle
+  task automatic test_random_x4(input int length);
+    int banks[3] = '{0, 7, 0};
+    int cols [3] = '{33, 33, 34};
+    start_phase("x4 random");
+    set_org(1'b1);
+    for (int step = 0; step < length; step++) begin
+      int   target = $urandom_range(2);
+      bit   half = $urandom_range(1);
+      key_t key = key_of(banks[target], cols[target]);
+      int   choice = $urandom_range(99);
+      if (choice < 4) begin
+        // Quiet spell with an error or a mark planted on a settled codeword
+        idle(6);
+        if (can_read(key)) begin
+          cw_kind_t kind = cw_kind_t'($urandom_range(NUM_KINDS - 1));
+          plant(banks[target], cols[target], make_codeword(kind));
+        end
+      end else if (choice < 30 && can_read(key)) begin
+        host_cmd(UOD_COP_RD, banks[target], cols[target], '0, '0, half);
+      end else if (choice < 60) begin
+        host_cmd(UOD_COP_WR, banks[target], cols[target], random_data(), 16'($urandom), half);
+      end else begin
+        logic [UOD_MASK_W-1:0] keep = $urandom_range(3) == 0 ? 16'h00FF : 16'($urandom);
+        host_cmd(UOD_COP_WRM, banks[target], cols[target], random_data(), keep, half);
+      end
+    end
+    idle(6);
+    for (int target = 0; target < 3; target++) begin
+      host_cmd(UOD_COP_RD, banks[target], cols[target], '0, '0, 1'b0);
+      host_cmd(UOD_COP_RD, banks[target], cols[target], '0, '0, 1'b1);
+    end
+    drain();
+    $display("x4 random: %0d commands, %0d reads, %0d corrected, %0d flagged", length, host_reads,
+             host_corr, host_ue);
   endtask
 
   // Reset in mid-traffic, then a read in the first cycle after it ends
@@ -1016,6 +1626,7 @@ module uod_datapath_tb;
     // Writes that were in flight are lost, so the model takes the array
     foreach (ref_cw[key]) ref_cw[key] = array_get(key);
     last_write.delete();
+    fwd_last.delete();
     @(negedge clk);
     rst_n = 1'b1;
     issue(UOD_COP_RD, 1, 62, '0, '0);
@@ -1067,6 +1678,15 @@ module uod_datapath_tb;
     test_injection();
     test_bypass();
     test_ecs(240);
+    test_ecs_landing();
+    test_mark_transitions();
+    test_bypass_merge();
+    test_mode_window();
+    test_x4_reads();
+    test_x4_gap_sweep();
+    test_random_x4(4000);
+    test_ecs_landing();
+    set_org(1'b0);
     test_reset();
     drain();
     check_array();
