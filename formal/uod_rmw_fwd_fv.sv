@@ -10,6 +10,8 @@ module uod_rmw_fwd_fv (
     input logic [  4:0] cmd_col_bank_p2,
     input logic [ 16:0] cmd_col_row_p2,
     input logic [  5:0] cmd_col_col_p2,
+    input logic         cmd_col_half_p2,
+    input logic         cmd_org_x4,
     input logic [127:0] host_wdata,
     input logic [ 15:0] host_wmask,
     input logic         dec_res_valid,
@@ -17,6 +19,7 @@ module uod_rmw_fwd_fv (
     input logic [127:0] dec_res_data,
     input logic         dec_res_corr,
     input logic         dec_res_ue,
+    input logic [  1:0] dec_res_unk,
     input logic         ecs_col_req,
     input logic [  4:0] ecs_col_bank,
     input logic [ 16:0] ecs_col_row,
@@ -38,11 +41,12 @@ module uod_rmw_fwd_fv (
   wire [  5:0] arr_rd_col;
   wire         rmw_rd_valid;
   wire [  1:0] rmw_rd_src;
+  wire         rmw_rd_half;
   wire         rmw_wr_valid;
   wire [  4:0] rmw_wr_bank;
   wire [  5:0] rmw_wr_col;
   wire [127:0] rmw_wr_data;
-  wire         rmw_wr_poison;
+  wire [  1:0] rmw_wr_mark;
   wire         rmw_wr_host;
 
   uod_rmw dut (
@@ -53,6 +57,8 @@ module uod_rmw_fwd_fv (
       .cmd_col_bank_p2 (cmd_col_bank_p2),
       .cmd_col_row_p2  (cmd_col_row_p2),
       .cmd_col_col_p2  (cmd_col_col_p2),
+      .cmd_col_half_p2 (cmd_col_half_p2),
+      .cmd_org_x4      (cmd_org_x4),
       .host_wdata      (host_wdata),
       .host_wmask      (host_wmask),
       .dec_res_valid   (dec_res_valid),
@@ -60,6 +66,7 @@ module uod_rmw_fwd_fv (
       .dec_res_data    (dec_res_data),
       .dec_res_corr    (dec_res_corr),
       .dec_res_ue      (dec_res_ue),
+      .dec_res_unk     (dec_res_unk),
       .ecs_col_req     (ecs_col_req),
       .ecs_col_bank    (ecs_col_bank),
       .ecs_col_row     (ecs_col_row),
@@ -71,11 +78,12 @@ module uod_rmw_fwd_fv (
       .arr_rd_col      (arr_rd_col),
       .rmw_rd_valid    (rmw_rd_valid),
       .rmw_rd_src      (rmw_rd_src),
+      .rmw_rd_half     (rmw_rd_half),
       .rmw_wr_valid    (rmw_wr_valid),
       .rmw_wr_bank     (rmw_wr_bank),
       .rmw_wr_col      (rmw_wr_col),
       .rmw_wr_data     (rmw_wr_data),
-      .rmw_wr_poison   (rmw_wr_poison),
+      .rmw_wr_mark     (rmw_wr_mark),
       .rmw_wr_host     (rmw_wr_host)
   );
 
@@ -95,10 +103,10 @@ module uod_rmw_fwd_fv (
   // Symbolic codeword
   // ==========================================================================
 
-  // The tag is a free input held constant over the trace
+  // The tag and the organization are free inputs held constant over the trace
   always @(posedge clk) begin
     if (started) assume (tag_bank == $past(tag_bank) && tag_row == $past(tag_row) &&
-                         tag_col == $past(tag_col));
+                         tag_col == $past(tag_col) && cmd_org_x4 == $past(cmd_org_x4));
   end
 
   wire tag_write_p2 = cmd_col_valid_p2 && cmd_col_op_p2 != UOD_COP_RD &&
@@ -112,13 +120,19 @@ module uod_rmw_fwd_fv (
     else if (since_write != GAP_FAR) since_write <= since_write + 3'd1;
   end
 
-  // Writes to the codeword in cycles 3 to 5, with their gap
+  // Writes to the codeword in cycles 3 to 5, with their gap. Every x4 write
+  // and every x8 WRM merges with the old codeword.
   reg             write_p3;
   reg             write_p4;
   reg             write_p5;
   reg             wrm_p3;
   reg             wrm_p4;
-  reg             wrm_p5;
+  reg             merge_p3;
+  reg             merge_p4;
+  reg             merge_p5;
+  reg             half_p3;
+  reg             half_p4;
+  reg             half_p5;
   reg [GAP_W-1:0] gap_p3;
   reg [GAP_W-1:0] gap_p4;
   reg [GAP_W-1:0] gap_p5;
@@ -132,7 +146,12 @@ module uod_rmw_fwd_fv (
       write_p5 <= 1'b0;
       wrm_p3   <= 1'b0;
       wrm_p4   <= 1'b0;
-      wrm_p5   <= 1'b0;
+      merge_p3 <= 1'b0;
+      merge_p4 <= 1'b0;
+      merge_p5 <= 1'b0;
+      half_p3  <= 1'b0;
+      half_p4  <= 1'b0;
+      half_p5  <= 1'b0;
       gap_p3   <= GAP_FAR;
       gap_p4   <= GAP_FAR;
       gap_p5   <= GAP_FAR;
@@ -144,31 +163,54 @@ module uod_rmw_fwd_fv (
       write_p5 <= write_p4;
       wrm_p3   <= tag_write_p2 && cmd_col_op_p2 == UOD_COP_WRM;
       wrm_p4   <= wrm_p3;
-      wrm_p5   <= wrm_p4;
+      merge_p3 <= tag_write_p2 && (cmd_col_op_p2 == UOD_COP_WRM || cmd_org_x4);
+      merge_p4 <= merge_p3;
+      merge_p5 <= merge_p4;
+      half_p3  <= cmd_col_half_p2;
+      half_p4  <= half_p3;
+      half_p5  <= half_p4;
       gap_p3   <= since_write;
       gap_p4   <= gap_p3;
       gap_p5   <= gap_p4;
-      wdata_p5 <= host_wdata;
-      wmask_p5 <= host_wmask;
+      if (!cmd_org_x4) begin
+        wdata_p5 <= host_wdata;
+        wmask_p5 <= wrm_p4 ? host_wmask : 16'h0000;
+      end else begin
+        wdata_p5 <= half_p4 ? {host_wdata[63:0], 64'd0} : {64'd0, host_wdata[63:0]};
+        wmask_p5 <= half_p4 ? {wrm_p4 ? host_wmask[7:0] : 8'h00, 8'hff}
+                            : {8'hff, wrm_p4 ? host_wmask[7:0] : 8'h00};
+      end
     end
   end
 
-  // Merged data of the latest host write to the codeword, from the encoder port
+  // Merged data, mark and half of the latest host write to the codeword
   reg [127:0] last_merged;
+  reg [  1:0] last_mark;
+  reg         last_half;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) last_merged <= '0;
-    else if (write_p5) last_merged <= rmw_wr_data;
+    if (!rst_n) begin
+      last_merged <= '0;
+      last_mark   <= 2'b00;
+      last_half   <= 1'b0;
+    end else if (write_p5) begin
+      last_merged <= rmw_wr_data;
+      last_mark   <= rmw_wr_mark;
+      last_half   <= half_p5;
+    end
   end
 
-  // Masked bytes come from the previous write, the rest from the new data
+  // Kept bytes come from the previous write, the rest from the new data, and
+  // the previous mark survives in the halves that keep a byte
   logic [127:0] expected;
+  logic [  1:0] expected_mark;
   always @(*) begin
     for (int b = 0; b < 16; b++) begin
       expected[b*8+:8] = wmask_p5[b] ? last_merged[b*8+:8] : wdata_p5[b*8+:8];
     end
+    expected_mark = last_mark & {|wmask_p5[15:8], |wmask_p5[7:0]};
   end
 
-  wire checked = wrm_p5 && gap_p5 >= 3'd1 && gap_p5 <= 3'd4;
+  wire checked = merge_p5 && gap_p5 >= 3'd1 && gap_p5 <= 3'd4;
 
   // ECS reads of the codeword, and host writes to it that left the merge
   // stage in the last four cycles
@@ -203,6 +245,7 @@ module uod_rmw_fwd_fv (
   always @(posedge clk) begin
     if (rst_n) begin
       fwd_no_byte_lost : assert property (!checked || (rmw_wr_valid && rmw_wr_data == expected));
+      fwd_mark_kept : assert property (!checked || rmw_wr_mark == expected_mark);
       ecs_wb_not_stale : assert property (!ecs_writeback || recent_write == 4'd0);
     end
   end
@@ -212,6 +255,9 @@ module uod_rmw_fwd_fv (
     if (rst_n) begin
       cover_gap_1 : cover property (checked && gap_p5 == 3'd1);
       cover_gap_4 : cover property (checked && gap_p5 == 3'd4 && wmask_p5 == 16'h5555);
+      cover_x4_halves_gap_1 : cover property (checked && cmd_org_x4 && gap_p5 == 3'd1 &&
+                                              half_p5 != last_half);
+      cover_mark_forwarded : cover property (checked && gap_p5 == 3'd3 && rmw_wr_mark == 2'b10);
       cover_ecs_writeback : cover property (ecs_writeback);
     end
   end

@@ -14,6 +14,8 @@ module uod_rmw_fwd_sva (
     input logic [  4:0] cmd_col_bank_p2,
     input logic [ 16:0] cmd_col_row_p2,
     input logic [  5:0] cmd_col_col_p2,
+    input logic         cmd_col_half_p2,
+    input logic         cmd_org_x4,
     input logic [127:0] host_wdata,
     input logic [ 15:0] host_wmask,
     input logic         rmw_ecs_col_gnt,
@@ -22,7 +24,8 @@ module uod_rmw_fwd_sva (
     input logic [  5:0] ecs_col_col,
     input logic         rmw_wr_valid,
     input logic         rmw_wr_host,
-    input logic [127:0] rmw_wr_data
+    input logic [127:0] rmw_wr_data,
+    input logic [  1:0] rmw_wr_mark
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -37,13 +40,18 @@ module uod_rmw_fwd_sva (
   endclocking
   default disable iff (!rst_n);
 
-  // Host columns in cycles 3 to 5
+  // Host columns in cycles 3 to 5. Every x4 write and every x8 WRM reads
+  // the old codeword and merges with it.
   logic             write_p3;
   logic             write_p4;
   logic             write_p5;
   logic             wrm_p3;
   logic             wrm_p4;
-  logic             wrm_p5;
+  logic             merge_p3;
+  logic             merge_p4;
+  logic             merge_p5;
+  logic             half_p3;
+  logic             half_p4;
   logic [TAG_W-1:0] tag_p3;
   logic [TAG_W-1:0] tag_p4;
   logic [TAG_W-1:0] tag_p5;
@@ -57,7 +65,11 @@ module uod_rmw_fwd_sva (
       write_p5 <= 1'b0;
       wrm_p3   <= 1'b0;
       wrm_p4   <= 1'b0;
-      wrm_p5   <= 1'b0;
+      merge_p3 <= 1'b0;
+      merge_p4 <= 1'b0;
+      merge_p5 <= 1'b0;
+      half_p3  <= 1'b0;
+      half_p4  <= 1'b0;
       tag_p3   <= '0;
       tag_p4   <= '0;
       tag_p5   <= '0;
@@ -67,21 +79,35 @@ module uod_rmw_fwd_sva (
       write_p3 <= cmd_col_valid_p2 && cmd_col_op_p2 != UOD_COP_RD;
       write_p4 <= write_p3;
       write_p5 <= write_p4;
-      wrm_p3   <= cmd_col_valid_p2 && cmd_col_op_p2 == UOD_COP_WRM;
-      wrm_p4   <= wrm_p3;
-      wrm_p5   <= wrm_p4;
-      tag_p3   <= {cmd_col_bank_p2, cmd_col_row_p2, cmd_col_col_p2};
-      tag_p4   <= tag_p3;
-      tag_p5   <= tag_p4;
-      wdata_p5 <= host_wdata;
-      wmask_p5 <= host_wmask;
+      wrm_p3 <= cmd_col_valid_p2 && cmd_col_op_p2 == UOD_COP_WRM;
+      wrm_p4 <= wrm_p3;
+      merge_p3 <= cmd_col_valid_p2 && (cmd_col_op_p2 == UOD_COP_WRM ||
+                                       (cmd_org_x4 && cmd_col_op_p2 == UOD_COP_WR));
+      merge_p4 <= merge_p3;
+      merge_p5 <= merge_p4;
+      half_p3 <= cmd_col_half_p2;
+      half_p4 <= half_p3;
+      tag_p3 <= {cmd_col_bank_p2, cmd_col_row_p2, cmd_col_col_p2};
+      tag_p4 <= tag_p3;
+      tag_p5 <= tag_p4;
+      if (!cmd_org_x4) begin
+        wdata_p5 <= host_wdata;
+        wmask_p5 <= wrm_p4 ? host_wmask : '0;
+      end else begin
+        // The burst goes to the addressed half, the other half is kept
+        wdata_p5 <= half_p4 ? {host_wdata[63:0], 64'd0} : {64'd0, host_wdata[63:0]};
+        wmask_p5 <= half_p4 ? {wrm_p4 ? host_wmask[7:0] : 8'h00, 8'hff}
+                            : {8'hff, wrm_p4 ? host_wmask[7:0] : 8'h00};
+      end
     end
   end
 
   // Host writes that left the merge stage 1 to 4 cycles ago, with their data
+  // and marks
   logic             past_write[1:AGE_N];
   logic [TAG_W-1:0] past_tag  [1:AGE_N];
   logic [    127:0] past_data [1:AGE_N];
+  logic [      1:0] past_mark [1:AGE_N];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,15 +115,18 @@ module uod_rmw_fwd_sva (
         past_write[age] <= 1'b0;
         past_tag[age]   <= '0;
         past_data[age]  <= '0;
+        past_mark[age]  <= '0;
       end
     end else begin
       past_write[1] <= write_p5;
       past_tag[1]   <= tag_p5;
       past_data[1]  <= rmw_wr_data;
+      past_mark[1]  <= rmw_wr_mark;
       for (int age = 2; age <= AGE_N; age++) begin
         past_write[age] <= past_write[age-1];
         past_tag[age]   <= past_tag[age-1];
         past_data[age]  <= past_data[age-1];
+        past_mark[age]  <= past_mark[age-1];
       end
     end
   end
@@ -105,25 +134,34 @@ module uod_rmw_fwd_sva (
   // Youngest earlier write to the same codeword
   logic         checked;
   logic [127:0] last_merged;
+  logic [  1:0] last_mark;
   logic [127:0] expected;
+  logic [  1:0] expected_mark;
 
   always_comb begin
     checked     = 1'b0;
     last_merged = '0;
+    last_mark   = '0;
     for (int age = AGE_N; age >= 1; age--) begin
-      if (wrm_p5 && past_write[age] && past_tag[age] == tag_p5) begin
+      if (merge_p5 && past_write[age] && past_tag[age] == tag_p5) begin
         checked     = 1'b1;
         last_merged = past_data[age];
+        last_mark   = past_mark[age];
       end
     end
     for (int b = 0; b < 16; b++) begin
       expected[b*8+:8] = wmask_p5[b] ? last_merged[b*8+:8] : wdata_p5[b*8+:8];
     end
+    expected_mark = last_mark & {|wmask_p5[15:8], |wmask_p5[7:0]};
   end
 
   fwd_no_byte_lost :
   assert property (!checked || (rmw_wr_valid && rmw_wr_data == expected))
   else $error("masked write lost a byte of the previous write to its codeword");
+
+  fwd_mark_kept :
+  assert property (!checked || rmw_wr_mark == expected_mark)
+  else $error("forwarded write did not keep the mark of its kept halves");
 
   // ECS reads in cycles 3 to 5
   logic             ecs_p3;
