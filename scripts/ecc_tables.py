@@ -174,6 +174,16 @@ def main():
     if miscorrected > MISCORRECT_LIMIT:
         faults.append("%d double-bit patterns miscorrected, limit %d" % (miscorrected, MISCORRECT_LIMIT))
 
+    # Double errors that land on a half mark with a flipped bit in the half
+    # the mark leaves known
+    known_half = {marks["UOD_MARK_LO_SYN"]: range(DATA_W // 2, DATA_W),
+                  marks["UOD_MARK_HI_SYN"]: range(DATA_W // 2)}
+    half_aliases = 0
+    for a, b in pairs:
+        syndrome = columns[a] ^ columns[b]
+        if syndrome in known_half and (a in known_half[syndrome] or b in known_half[syndrome]):
+            half_aliases += 1
+
     # Marked codeword with one more error
     alias = {name: sum(1 for c in columns if (mark ^ c) in columns) for name, mark in marks.items()}
     crossed = sum(1 for mark in marks.values() for c in columns
@@ -189,6 +199,8 @@ def main():
         print("%s codeword, single-bit errors that alias to a column: %d of %d"
               % (name, alias[name], CW_W))
     print("marked codeword, single-bit errors that turn one mark into another: %d" % crossed)
+    print("double-bit patterns read as a half mark with a flipped bit in the other half: %d"
+          % half_aliases)
     if crossed:
         faults.append("a single-bit error turns one mark into another")
 
