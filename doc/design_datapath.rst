@@ -3,42 +3,70 @@ Ulysses-ODECC Column Datapath and ECC Code
 ==========================================
 
 The column datapath is made of three units. ``uod_rmw`` schedules the array
-read lane and the array write lane, merges masked writes and keeps the write
-history. ``uod_dec`` computes the syndrome and corrects the codeword in two
-stages. ``uod_enc`` computes the check bits and registers the array write
-lane. Every access, host or ECS, takes the same fixed path and there is no
-backpressure.
+read lane and the array write lane, merges writes with the old codeword and
+keeps the write history. ``uod_dec`` computes the syndrome and corrects the
+codeword in two stages. ``uod_enc`` computes the check bits and registers the
+array write lane. Every access, host or ECS, takes the same fixed path and
+there is no backpressure. The same logic serves both organizations of the
+die. In x8 a column command moves a whole codeword, and in x4 it moves one
+64-bit half of it, so that every x4 write is a read-modify-write of its
+136-bit codeword.
 
 1 Pipeline
 ----------
 
 The table below gives the cycle of each step. Cycles count from the host
 command on its lane (cycle 0). An ECS codeword read is numbered as if it were
-a host command whose cycle 2 is the cycle of its grant.
+a host command whose cycle 2 is the cycle of its grant. A masked write is an
+x8 WRM or any x4 write (WR or WRM).
 
 =====  ==========================  ======================  ============================  ==========================
-Cycle  RD                          WR                      WRM                           ECS read
+Cycle  RD                          x8 WR                   Masked write                  ECS read
 =====  ==========================  ======================  ============================  ==========================
 2      array read issued                                   array read issued             grant and array read
 3      syndrome stage                                      syndrome stage                syndrome stage
 4      correction stage            write data and mask     correction stage, write data  correction stage
-5      read data at the port       check bits              merge and check bits          write-back decision
+5      read data at the port       check bits              merge, mark and check bits    write-back decision
 6                                  array write             array write                   array write if corrected
 =====  ==========================  ======================  ============================  ==========================
 
 Read data leaves two cycles after the array returns it. A masked write holds
 its codeword for four cycles, from its read in cycle 2 to its write in
-cycle 6.
+cycle 6. The offsets are the same in both organizations.
 
-2 Lane scheduling
+2 Ports
+-------
+
+The organization and the half reach the datapath from ``uod_cmd``, which
+holds the captured strap. The ports below carry the x4 organization. Every
+other port of the three units is the same as in x8.
+
+===================  ====  =====  ============  ==============================================
+Port                 Dir   Width  Unit          Meaning
+===================  ====  =====  ============  ==============================================
+cmd_org_x4           in    1      rmw, dec      captured organization, 1 for x4
+cmd_col_half_p2      in    1      rmw           addressed half in x4 (0 low, 1 high), 0 in x8
+rmw_rd_half          out   1      rmw to dec    half of the host read, with ``rmw_rd_valid``
+dec_res_unk          out   2      dec to rmw    unknown halves of the result, with
+                                                ``dec_res_valid``
+rmw_wr_mark          out   2      rmw to enc    halves marked in the written codeword
+===================  ====  =====  ============  ==============================================
+
+Bit 0 of a 2-bit half set stands for the low half (data bits 63:0) and bit 1
+for the high half. ``cmd_col_col_p2`` is the codeword index in both
+organizations. ``rmw_rd_half`` is 0 for ECS reads and masked-write reads.
+
+3 Lane scheduling
 -----------------
 
-The read lane carries a host RD or WRM in its cycle 2 and otherwise an ECS
-read. ``rmw_ecs_col_gnt`` is asserted in every cycle in which ECS requests
-and ``cmd_col_valid_p2`` is low. Because every host command uses the read
-lane in its cycle 2 or the write lane in its cycle 6, such a cycle also has a
-free write-lane slot four cycles later, which the ECS write-back uses. The
-request must be held with its address until the grant.
+The read lane carries a host RD or masked write in its cycle 2 and otherwise
+an ECS read. ``rmw_ecs_col_gnt`` is asserted in every cycle in which ECS
+requests and ``cmd_col_valid_p2`` is low. Because every host command uses the
+read lane in its cycle 2 or the write lane in its cycle 6, such a cycle also
+has a free write-lane slot four cycles later, which the ECS write-back uses.
+The request must be held with its address until the grant. In x4 every host
+command reads, so ECS finds a free read-lane cycle only where the host lane
+is idle.
 
 The read lane carries a source tag (``UOD_SRC_HOST``, ``UOD_SRC_RMW`` or
 ``UOD_SRC_ECS``), and ``uod_dec`` returns every result with it in cycle 5.
@@ -50,36 +78,103 @@ uncorrectable and bypass was off. The write-back is also dropped when the
 write history holds a host write to the same codeword issued after the ECS
 read, because that write carries newer data than the corrected codeword.
 
-3 Masked write and poison
--------------------------
+4 Read port
+-----------
 
-A WRM merges the new bytes into the corrected old data. Mask bit i set keeps
-old byte i (data bits 8i+7 to 8i). The merged codeword is poisoned when the
-old codeword was uncorrectable and at least one old byte is kept. A poisoned
-codeword is written with its check bits XORed with the poison syndrome, so
-every later read decodes to that syndrome and is flagged uncorrectable with
-the merged data unchanged. A WRM with an all-zero mask is a full write and is
-never poisoned, and a WR never reads and is never poisoned.
+The decoder drives one result bus for the merge stage and ECS, which always
+carries the corrected data, and the host read port. In x8 the port carries
+the decoded codeword. In x4 it carries the addressed half on data bits 63:0
+with bits 127:64 zero. The flags on the port are given in the table below.
 
-4 Forwarding
+================  ==========================================  ==========================================
+Flag              x8                                          x4
+================  ==========================================  ==========================================
+host_rcorr        syndrome equals a column                    syndrome equals a column
+host_rue          syndrome nonzero and equal to no column     addressed half in the unknown set
+================  ==========================================  ==========================================
+
+While bypass is set the port carries the received data uncorrected, with the
+flags still reported, and the result bus stays corrected. The capture
+registers hold the syndrome and the received check byte of the codeword of
+the last host read, whichever half it returned, and its flags as they left
+on the port.
+
+5 Masked write and marks
+------------------------
+
+5.1 Keep mask and new bytes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The merge takes a 16-bit keep mask over the codeword, in which bit i set
+keeps old byte i (data bits 8i+7 to 8i). The mask is formed in cycle 4 from
+the write data port as shown below.
+
+=============  ===========================================================
+Command        Keep mask
+=============  ===========================================================
+x8 WR          none (no array read)
+x8 WRM         ``host_wmask[15:0]``
+x4 WR          every byte of the other half
+x4 WRM         every byte of the other half, and byte i of the addressed
+               half where ``host_wmask[i]`` is set (i = 0 to 7)
+=============  ===========================================================
+
+In x4 the 64 bits of ``host_wdata[63:0]`` are copied into both halves, so
+the byte merge is the same in both organizations. Bits 127:64 of the write
+data and bits 15:8 of the mask are not used in x4. The old data is always
+the corrected old codeword, whatever the bypass setting, so that a
+correctable error in the kept bytes is corrected by the write-back.
+
+5.2 Unknown halves and the new mark
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Poison is kept per half. The decoder turns the syndrome of every codeword it
+reads into a set of unknown halves as given below.
+
+=======================================  ===============
+Syndrome                                 Unknown halves
+=======================================  ===============
+zero or equal to a column                none (00)
+``UOD_MARK_LO_SYN`` (0xFA)               low (01)
+``UOD_MARK_HI_SYN`` (0xAF)               high (10)
+``UOD_POISON_SYN`` (0xFF)                both (11)
+any other                                both (11)
+=======================================  ===============
+
+A half of the written codeword is marked when it was unknown in the old
+codeword and keeps at least one old byte. An empty mark writes normal check
+bits, and ``uod_enc`` XORs the check bits of any other mark with the
+syndrome of that mark. The rule is the same in both organizations, so an x4
+write onto an uncorrectable codeword marks the other half only, and a write
+of that half afterwards leaves the codeword clean. An x8 WRM whose kept bytes
+lie in one half writes that half's mark, and an x8 WRM that replaces every
+byte of a marked half clears that half. An x8 WR never reads and is never
+marked.
+
+6 Forwarding
 ------------
 
-A WRM reads the array in cycle 2 and so misses the writes issued in cycles 2
-to 5. ``uod_rmw`` keeps these four writes in a history whose entry 0 is the
-write on the array port in the current cycle. Each entry holds bank, logical
-row, column, merged data and poison. At its merge stage a WRM compares its
-tag with all four entries, and the youngest match replaces the decoded old
-data and its uncorrectable flag. ECS write-backs enter the history too.
+A masked write reads the array in cycle 2 and so misses the writes issued in
+cycles 2 to 5. ``uod_rmw`` keeps these four writes in a history whose entry
+0 is the write on the array port in the current cycle. Each entry holds bank,
+logical row, codeword index, merged data and the 2-bit mark. At its merge
+stage a masked write compares its tag with all four entries, and the
+youngest match replaces the decoded old data and its unknown halves. ECS
+write-backs enter the history too. Both halves of one codeword share the
+tag, so an x4 write of one half takes the other half as written one to four
+cycles earlier, and a sequential x4 stream that writes both halves in
+consecutive cycles loses no byte.
 
-The history holds the merged data before check-bit override and error
-injection. A WRM that follows an overridden or injected write to the same
-codeword within four cycles therefore merges the data as written by the host
-and does not see the test-mode corruption.
+The history holds the merged data and mark before check-bit override and
+error injection. A masked write that follows an overridden or injected write
+to the same codeword within four cycles therefore merges the data as written
+by the host and does not see the test-mode corruption. From a gap of five
+cycles it reads the corrupted codeword from the array.
 
 A host RD sees a write to the same codeword only when it arrives at least
 five cycles after that write, which the tWTR floor guarantees.
 
-5 ECC code
+7 ECC code
 ----------
 
 The code is a 128+8 single-error-correcting Hamming code. Every one of the
@@ -98,15 +193,16 @@ Codeword bits              Columns
 
 The weight-2 columns form a ring over the eight check bits, so no even column
 is the XOR of two others and every check bit covers exactly 65 data bits.
-``scripts/gen_hmatrix.py`` writes the columns, the row masks and the poison
-syndrome into the include file ``uod_hmatrix.vh``.
+``scripts/gen_hmatrix.py`` writes the columns, the row masks and the three
+mark syndromes into the include file ``uod_hmatrix.vh``, and refuses to write
+it when a mark syndrome breaks a rule of section 8.
 
 The decoder sets the corrected flag when the syndrome equals a column and
 flips the matching data bit. A check-bit column leaves the data unchanged.
 It sets the uncorrectable flag when the syndrome is nonzero and equals no
 column, and the data then passes unchanged. The two flags are never set
-together. While bypass is set the data always passes unchanged and both
-flags are still reported.
+together. While bypass is set the read port passes the data unchanged and
+both flags are still reported.
 
 The single- and double-error outcomes of the code are listed below. They are
 recomputed from the include file by ``scripts/ecc_tables.py``, which fails on
@@ -123,35 +219,47 @@ double, two odd columns         512     miscorrected (syndrome is an even column
 double, all other pairs         7,644   flagged uncorrectable
 ==============================  ======  ==========================================
 
-6 Poison syndrome and its limit
--------------------------------
+8 Mark syndromes and their limits
+---------------------------------
 
-The poison syndrome is 0xFF, so a poisoned codeword has every check bit
-inverted. It has even weight, equals no column and is not the XOR of two
-even columns.
+The three mark syndromes are 0xFA (low half), 0xAF (high half) and 0xFF
+(both halves, the poison syndrome of x8). Each has even weight, equals no
+column and is not the XOR of two even columns. No two of them are equal or
+differ by an even column, so a further error on an even-column bit never
+turns one mark into another.
 
-A further single-bit error on a poisoned codeword changes its syndrome to
-0xFF XOR the column of the failing bit. For the 128 bits on odd columns
+A further single-bit error on a marked codeword changes its syndrome to the
+mark XOR the column of the failing bit. For the 128 bits on odd columns
 (data bits 0 to 119 and the eight check bits) the result is an odd value,
 which is always a column, so the read is miscorrected and reported as
 corrected. For the 8 data bits on even columns (120 to 127) the result is
-even and matches no column, so the read stays flagged. A poisoned codeword is
-therefore protected against being read as clean only while it takes no
-further error.
+even and matches no column or mark, so the read stays flagged with both
+halves unknown. A marked codeword is therefore protected against being read
+as clean only while it takes no further error.
 
-7 Test modes
+Any even syndrome that is not a column is also the XOR of 64 pairs of odd
+columns, so 64 double-bit patterns of a clean codeword decode to each mark.
+For 0xFF this is harmless, because both halves are flagged. For 0xFA and
+0xAF the decoder names one half unknown, and 114 of these 128 patterns have
+a flipped data bit in the half that it reports as known. An x4 read of that
+half returns the error with ``host_rue`` low, and a write that replaces the
+marked half writes normal check bits over it. x8 reads of such a codeword
+are still flagged. ``scripts/ecc_tables.py`` checks the mark rules and
+prints this count, and ``make test`` runs it.
+
+9 Test modes
 ------------
 
-The test modes act on host writes only. ECS write-backs always carry
-computed check bits.
+The test modes act on host writes only, in both organizations, after the
+merge and the mark. ECS write-backs always carry computed check bits.
 
 ======================  ==========================================================================
 Mode                    Effect
 ======================  ==========================================================================
-Check-bit override      every host write carries ``reg_chk_ovr_val`` as its check byte
+Check-bit override      every host write carries ``reg_chk_ovr_val`` as its whole check byte
 Injection               the next host write gets bit ``reg_inj_pos0`` flipped after encoding, and
                         bit ``reg_inj_pos1`` as well when two-bit injection is set
-Bypass                  no correction, flags reported, no ECS write-back
+Bypass                  no correction on the read port, flags reported, no ECS write-back
 ======================  ==========================================================================
 
 Exactly one host write is injected per arming. ``enc_inj_done`` pulses in the
@@ -160,8 +268,8 @@ the arm bit on it. ``uod_enc`` injects nothing more until it has seen the arm
 bit low. A position above 135 flips nothing, but the write still counts as
 the injected one.
 
-8 Assertions
-------------
+10 Assertions
+-------------
 
 The bound checkers listed below run in every simulation of the units.
 
@@ -169,13 +277,41 @@ The bound checkers listed below run in every simulation of the units.
 Checker          Properties
 ===============  ======================================================================
 uod_rmw_sva      ECS never granted in a host slot, ECS write slot free of host writes,
-                 ECS request held until granted, write-back only of corrected
-                 codewords, poison only on a WRM that keeps old bytes, history entries
-                 in age order, every decoder result matched by a pending read
+                 ECS request held until granted, array read by every host command
+                 but an x8 WR, read half equal to the addressed half, write-back
+                 only of corrected codewords, keep mask and new bytes as in
+                 section 5.1, mark equal to the unknown halves that keep a byte
+                 (with the unknown halves taken from the checker's own copy of the
+                 history), marks on host writes only, history entries in age
+                 order, every decoder result matched by a pending read
 uod_dec_sva      result three cycles after the read with its tag, flags exclusive,
-                 clean and uncorrectable codewords unchanged, no change under bypass,
-                 host port zero while idle
-uod_enc_sva      write lane follows the merge stage, written codeword has syndrome zero
-                 (or the poison syndrome), one injection per arming, ECS write-backs
-                 clean
+                 result data always corrected, clean and uncorrectable codewords
+                 unchanged, unknown halves as in section 5.2, read port placed and
+                 flagged as in section 4, no correction on the x8 port under
+                 bypass, capture registers equal to the returned read, host port
+                 zero while idle
+uod_enc_sva      write lane follows the merge stage, written codeword has syndrome
+                 zero or the syndrome of its mark, override replaces the whole
+                 check byte, one injection per arming, ECS write-backs clean
 ===============  ======================================================================
+
+The checkers also hold the cover points below. The datapath unit testbench
+reaches every one of them.
+
+=======================  =============  ====================================================
+Cover point              Checker        Event
+=======================  =============  ====================================================
+c_mark_both_to_lo        uod_rmw_sva    masked write over both halves unknown, low marked
+c_mark_both_to_hi        uod_rmw_sva    masked write over both halves unknown, high marked
+c_mark_both_to_both      uod_rmw_sva    masked write over both halves unknown, both marked
+c_mark_both_to_none      uod_rmw_sva    masked write over both halves unknown, no mark
+c_mark_lo_to_lo          uod_rmw_sva    masked write over a low mark that keeps it
+c_mark_lo_to_none        uod_rmw_sva    masked write over a low mark that clears it
+c_mark_hi_to_hi          uod_rmw_sva    masked write over a high mark that keeps it
+c_mark_hi_to_none        uod_rmw_sva    masked write over a high mark that clears it
+c_mark_forwarded         uod_rmw_sva    masked write that takes a mark from the history
+c_x4_halves_gap1         uod_rmw_sva    x4 writes to the two halves of one codeword in
+                                        consecutive cycles
+c_x4_half_outside_mark   uod_dec_sva    x4 read of a known half of an uncorrectable
+                                        codeword
+=======================  =============  ====================================================
