@@ -35,8 +35,9 @@ reset.
 ==========================  ==================  ====================  ===============  ======  ======
 Property                    Unit                Engine                Depth            Result  Time
 ==========================  ==================  ====================  ===============  ======  ======
-fwd_no_byte_lost            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    6 s
-ecs_wb_not_stale            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    6 s
+fwd_no_byte_lost            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    11 s
+fwd_mark_kept               ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    11 s
+ecs_wb_not_stale            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    11 s
 laneb_one_grant             ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_mit_gnt_requested     ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_ecs_gnt_requested     ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
@@ -72,20 +73,24 @@ are given in section 3.6.
 ---------------------------
 
 For two host writes to one codeword (bank, logical row and column) where the
-second is a WRM issued 1 to 4 cycles after the first, the data that
-``uod_rmw`` presents to the encoder for the second write equals the merge of
-its new bytes into the first write's merged data. The codeword is a free
-input held constant over the trace, so the proof covers every codeword. The
-first write may be a WR or a WRM, and the first write's merged data is taken
-from ``rmw_wr_data`` in its merge cycle. When more writes to the codeword
-fall inside the gap, the property holds against the youngest of them.
+second is a masked write (an x8 WRM or any x4 write) issued 1 to 4 cycles
+after the first, the data that ``uod_rmw`` presents to the encoder for the
+second write equals the merge of its new bytes into the first write's merged
+data (``fwd_no_byte_lost``). Its mark equals the first write's mark in the
+halves that keep an old byte (``fwd_mark_kept``). The codeword and the
+organization are free inputs held constant over the trace, so the proof
+covers every codeword in both organizations, and in x4 both halves and the
+same half at every gap. The first write may be a WR or a WRM, and the first
+write's merged data and mark are taken from ``rmw_wr_data`` and
+``rmw_wr_mark`` in its merge cycle. When more writes to the codeword fall
+inside the gap, the properties hold against the youngest of them.
 
 An ECS write-back never lands on a codeword to which a host write left the
 merge stage in the four cycles before it, because the ECS read missed that
 write and its corrected data is older (``ecs_wb_not_stale``).
 
-The decoder result, the ECS request and address, the bypass bit and all
-other host commands are free, so the decoded old data of the second write is
+The decoder result with its unknown halves, the ECS request and address,
+the bypass bit and all other host commands are free, so the decoded old data of the second write is
 arbitrary and cannot make the property pass by chance. The harness applies
 one reset at the start and none later, because a reset empties the write
 history by design.
@@ -231,7 +236,8 @@ specification's input rules or from the behaviour of a neighbouring unit.
 ==================  ===================================================================
 Harness             Assumptions
 ==================  ===================================================================
-uod_rmw_fwd_fv      one reset at the start, valid column opcodes only
+uod_rmw_fwd_fv      one reset at the start, valid column opcodes only, organization
+                    constant over the trace (either value)
 uod_ref_laneb_fv    one reset at the start, requests held with operation and bank until
                     the grant
 uod_cmd_fv          one reset at the start
@@ -281,6 +287,8 @@ Unit               Fault                                                   Faile
 ``uod_rmw``        oldest history match wins instead of the youngest       fwd_no_byte_lost
 ``uod_rmw``        history compare drops entry 3                           fwd_no_byte_lost
 ``uod_rmw``        ECS write-back kept on a history match                  ecs_wb_not_stale
+``uod_rmw``        history entry 0 takes an empty mark                     fwd_mark_kept
+``uod_rmw``        x4 keep mask placed in the addressed half               fwd_no_byte_lost
 ``uod_ref_laneb``  engine before ECS after a mitigation grant              laneb_ecs_served
 ``uod_cmd``        slot dispatched last cycle left out of the busy check   cmd_no_busy_dispatch
 ``uod_cmd``        column command accepted without the open-bank check     cmd_no_col_closed

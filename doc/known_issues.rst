@@ -58,6 +58,15 @@ which keeps it from failing ``make test``.
      - A single-bit error on a poisoned codeword aliases to a correctable
        syndrome at 128 of 136 positions. This is a limit of the code, stated
        in the interface specification.
+   * - Double errors read as a half mark
+     - 64 double-bit patterns of a clean codeword decode to each of the half
+       mark syndromes 0xFA and 0xAF, and 114 of these 128 have a flipped data
+       bit in the half that the mark leaves known. An x4 read of that half
+       returns it with the uncorrectable flag low, and a write that replaces
+       only the marked half, in either organization, writes normal check bits
+       over it. Every choice of mark syndromes has 64 such pairs each. The
+       Ulysses-ODECC Column Datapath and ECC Code document gives the count in
+       section 8.
    * - Equivalence without the control rule
      - The equivalence proofs of ``make eqcheck`` run with the checker's rule
        against pulses on clocks and clears turned off, because with it on the

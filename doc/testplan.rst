@@ -311,30 +311,48 @@ named with its reason in ``dv/cover_excluded.list``. The list is written to
 ------------------
 
 The checker cover properties are listed below. Each bound instance counts as
-a cover point of its own, which gives 20: the ECS and transparency checkers
+a cover point of its own, which gives 42: the ECS and transparency checkers
 in the top level and in the ECS unit testbench (which holds two transparency
-units), and the row checker in the top level and in the row unit testbench.
+units), the row checker in the top level and in the row unit testbench, and
+the masked-write and decoder checkers in the top level and in the datapath
+unit testbench.
 
-===================  ============  ===============================================
-Cover property       Checker       Event
-===================  ============  ===============================================
-c_manual_job         uod_ecs_sva   ECSM job that reads one codeword
-c_full_row           uod_ecs_sva   job that reads all 64 codewords of a row
-c_read_withdrawn     uod_ecs_sva   read request withdrawn ungranted, no abort
-c_bypass_abort       uod_ecs_sva   ECS result dropped under bypass
-c_pass_end           uod_ecs_sva   end of an ECS pass
-c_clear_mid_row      uod_ecs_sva   ECS_CMD clear on a result in mid-row, tally set
-c_clear_meets_end    uod_trn_sva   ECS_CMD clear in the cycle of a pass end
-c_row_taken          uod_trn_sva   row event followed by a live worst row
-c_ram_rd_wr          uod_row_sva   row RAM read and written in one cycle
-===================  ============  ===============================================
+======================  ============  ===============================================
+Cover property          Checker       Event
+======================  ============  ===============================================
+c_manual_job            uod_ecs_sva   ECSM job that reads one codeword
+c_full_row              uod_ecs_sva   job that reads all 64 codewords of a row
+c_read_withdrawn        uod_ecs_sva   read request withdrawn ungranted, no abort
+c_bypass_abort          uod_ecs_sva   ECS result dropped under bypass
+c_pass_end              uod_ecs_sva   end of an ECS pass
+c_clear_mid_row         uod_ecs_sva   ECS_CMD clear on a result in mid-row, tally set
+c_clear_meets_end       uod_trn_sva   ECS_CMD clear in the cycle of a pass end
+c_row_taken             uod_trn_sva   row event followed by a live worst row
+c_ram_rd_wr             uod_row_sva   row RAM read and written in one cycle
+c_mark_both_to_lo       uod_rmw_sva   both halves unknown, low half marked
+c_mark_both_to_hi       uod_rmw_sva   both halves unknown, high half marked
+c_mark_both_to_both     uod_rmw_sva   both halves unknown, both marked
+c_mark_both_to_none     uod_rmw_sva   both halves unknown, no mark written
+c_mark_lo_to_lo         uod_rmw_sva   low half mark kept
+c_mark_lo_to_none       uod_rmw_sva   low half mark cleared
+c_mark_hi_to_hi         uod_rmw_sva   high half mark kept
+c_mark_hi_to_none       uod_rmw_sva   high half mark cleared
+c_mark_forwarded        uod_rmw_sva   mark taken from the write history
+c_x4_halves_gap1        uod_rmw_sva   x4 writes to both halves of one codeword at
+                                      gap 1
+c_x4_half_outside_mark  uod_dec_sva   x4 read of a known half of an uncorrectable
+                                      codeword
+======================  ============  ===============================================
 
 In the top level, ``c_bypass_abort``, ``c_clear_meets_end`` and
 ``c_ram_rd_wr`` are reached only by the tests ``ecs_bypass_abort``,
 ``ecs_clear_at_pass_end`` and ``repair_commit_act``, which were written for
 them. ``c_read_withdrawn`` is reached by ``ecs_refsb_only`` and
 ``ecs_read_starved``, and ``c_clear_mid_row`` by ``ecs_clear_mid_chunk`` and
-the ECS unit testbench.
+the ECS unit testbench. The datapath unit testbench reaches every cover point
+of its own ``uod_rmw_sva`` and ``uod_dec_sva`` instances. No top-level test
+drives the x4 organization yet, so the top-level instances of these eleven
+cover points are not reached by the current test list.
 
 5.2 Testbench
 -------------
