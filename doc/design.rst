@@ -303,8 +303,8 @@ uod_dec                    the three mark syndromes, unknown halves, ``host_rue`
                            read port only
 uod_enc                    check bits XORed with the syndrome of the mark
 uod_reg                    STATUS bit 4
-``uod_hmatrix.vh``         mark syndromes ``UOD_MARK_LO_SYN`` (0xFA) and
-                           ``UOD_MARK_HI_SYN`` (0xAF) beside ``UOD_POISON_SYN``
+``uod_hmatrix.vh``         mark syndromes ``UOD_MARK_LO_SYN`` (0x09) and
+                           ``UOD_MARK_HI_SYN`` (0x12) beside ``UOD_POISON_SYN``
                            (0xFF), written by the generator and checked for their
                            pairwise rule by the table script
 ``uod_geom.vh``,           host column width, half and mark widths, STATUS bit

@@ -135,8 +135,8 @@ reads into a set of unknown halves as given below.
 Syndrome                                 Unknown halves
 =======================================  ===============
 zero or equal to a column                none (00)
-``UOD_MARK_LO_SYN`` (0xFA)               low (01)
-``UOD_MARK_HI_SYN`` (0xAF)               high (10)
+``UOD_MARK_LO_SYN`` (0x09)               low (01)
+``UOD_MARK_HI_SYN`` (0x12)               high (10)
 ``UOD_POISON_SYN`` (0xFF)                both (11)
 any other                                both (11)
 =======================================  ===============
@@ -222,7 +222,7 @@ double, all other pairs         7,644   flagged uncorrectable
 8 Mark syndromes and their limits
 ---------------------------------
 
-The three mark syndromes are 0xFA (low half), 0xAF (high half) and 0xFF
+The three mark syndromes are 0x09 (low half), 0x12 (high half) and 0xFF
 (both halves, the poison syndrome of x8). Each has even weight, equals no
 column and is not the XOR of two even columns. No two of them are equal or
 differ by an even column, so a further error on an even-column bit never
@@ -239,11 +239,13 @@ as clean only while it takes no further error.
 
 Any even syndrome that is not a column is also the XOR of 64 pairs of odd
 columns, so 64 double-bit patterns of a clean codeword decode to each mark.
-For 0xFF this is harmless, because both halves are flagged. For 0xFA and
-0xAF the decoder names one half unknown, and 114 of these 128 patterns have
-a flipped data bit in the half that it reports as known. An x4 read of that
-half returns the error with ``host_rue`` low, and a write that replaces the
-marked half writes normal check bits over it. x8 reads of such a codeword
+For 0xFF this is harmless, because both halves are flagged. For 0x09 and
+0x12 the decoder names one half unknown, and 66 of these 128 patterns have
+a flipped data bit in the half that it reports as known. The generator picks
+the pair of half marks with the fewest such patterns among all pairs that
+keep the rules above (0xFA and 0xAF, for example, would give 114). An x4
+read of that half returns the error with ``host_rue`` low, and a write that
+replaces the marked half writes normal check bits over it. x8 reads of such a codeword
 are still flagged. ``scripts/ecc_tables.py`` checks the mark rules and
 prints this count, and ``make test`` runs it.
 

@@ -260,8 +260,8 @@ three syndromes are listed in the generated include ``uod_hmatrix.vh``.
 ========  ===============================  ========
 Mark      Unknown halves                   Syndrome
 ========  ===============================  ========
-P_lo      low (data bits 63:0)             0xFA
-P_hi      high (data bits 127:64)          0xAF
+P_lo      low (data bits 63:0)             0x09
+P_hi      high (data bits 127:64)          0x12
 P         both                             0xFF
 ========  ===============================  ========
 
@@ -291,6 +291,17 @@ odd and so a column, and the codeword is miscorrected and treated as
 corrected by reads, writes and ECS, which is a limit of the code. On the 8
 even columns the result is even, no column and no mark, so the codeword
 reads uncorrectable with both halves unknown.
+
+Every mark is also the syndrome of 64 double-bit errors of a clean codeword.
+For P this is harmless, because both halves read as unknown. For P_lo and
+P_hi the decoder takes one half as known, and 66 of the 128 double-bit
+errors that decode to them have a flipped data bit in that half. An x4 read
+of that half returns wrong data with ``host_rue`` low, and a write that keeps
+bytes of that half only writes it back with normal check bits. x8 reads of
+such a codeword are flagged. In x4, 1,602 of the 9,180 double-bit patterns
+(the 1,536 miscorrected ones and these 66) can therefore return wrong data
+unflagged on a half read. This is a limit of per-half marks in an 8-bit
+code, which has no spare syndrome to tell a mark from a double error.
 
 5.2 Reads
 ---------

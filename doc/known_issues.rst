@@ -58,15 +58,19 @@ which keeps it from failing ``make test``.
      - A single-bit error on a poisoned codeword aliases to a correctable
        syndrome at 128 of 136 positions. This is a limit of the code, stated
        in the interface specification.
-   * - Double errors read as a half mark
-     - 64 double-bit patterns of a clean codeword decode to each of the half
-       mark syndromes 0xFA and 0xAF, and 114 of these 128 have a flipped data
-       bit in the half that the mark leaves known. An x4 read of that half
-       returns it with the uncorrectable flag low, and a write that replaces
-       only the marked half, in either organization, writes normal check bits
-       over it. Every choice of mark syndromes has 64 such pairs each. The
-       Ulysses-ODECC Column Datapath and ECC Code document gives the count in
-       section 8.
+   * - Double-bit target missed on x4 half reads
+     - The requirement allows at most 1,536 of the 9,180 double-bit patterns
+       to be miscorrected. In x4, 1,602 patterns can return wrong data with
+       ``host_rue`` low on a read of one half (``scripts/ecc_tables.py``, run
+       by ``make test``): the 1,536 miscorrected ones and 66 that decode to
+       the half mark 0x09 or 0x12 with a flipped data bit in the half that
+       the mark leaves known. A write that keeps bytes of that half only then
+       writes it back with normal check bits, in either organization. Every
+       even syndrome that is no column is reached by 64 double-bit errors,
+       so no choice of half marks avoids this. The generator picks the pair
+       with the fewest such patterns (0xFA and 0xAF gave 114). x8 reads still
+       flag every one of them and meet the requirement. The Ulysses-ODECC
+       Column Datapath and ECC Code document gives the counts in section 8.
    * - Equivalence without the control rule
      - The equivalence proofs of ``make eqcheck`` run with the checker's rule
        against pulses on clocks and clears turned off, because with it on the

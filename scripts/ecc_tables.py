@@ -184,6 +184,21 @@ def main():
         if syndrome in known_half and (a in known_half[syndrome] or b in known_half[syndrome]):
             half_aliases += 1
 
+    # x4 half reads of a double error: wrong data in the half with its
+    # uncorrectable flag low
+    halves = (range(DATA_W // 2), range(DATA_W // 2, DATA_W))
+    unknown_of = {marks["UOD_MARK_LO_SYN"]: (True, False),
+                  marks["UOD_MARK_HI_SYN"]: (False, True)}
+    x4_unflagged = 0
+    for (a, b), pos in zip(pairs, double_flips):
+        wrong = {a, b} ^ ({pos} if pos is not None else set())
+        if pos is not None:
+            unknown = (False, False)
+        else:
+            unknown = unknown_of.get(columns[a] ^ columns[b], (True, True))
+        if any(not unknown[h] and any(bit in halves[h] for bit in wrong) for h in range(2)):
+            x4_unflagged += 1
+
     # Marked codeword with one more error
     alias = {name: sum(1 for c in columns if (mark ^ c) in columns) for name, mark in marks.items()}
     crossed = sum(1 for mark in marks.values() for c in columns
@@ -201,6 +216,8 @@ def main():
     print("marked codeword, single-bit errors that turn one mark into another: %d" % crossed)
     print("double-bit patterns read as a half mark with a flipped bit in the other half: %d"
           % half_aliases)
+    print("x4 half reads, double-bit patterns with wrong data and rue low in a half: %d"
+          " (requirement at most %d)" % (x4_unflagged, MISCORRECT_LIMIT))
     if crossed:
         faults.append("a single-bit error turns one mark into another")
 

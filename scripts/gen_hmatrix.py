@@ -15,12 +15,18 @@ assigned to codeword positions as follows:
   65 data bits;
 * check bits 128 to 135 take the unit values 1 << i.
 
-Three reserved syndromes mark poisoned halves of a codeword: 0xFA the low
-half (data bits 63:0), 0xAF the high half and 0xFF both. Each has even weight,
+Three reserved syndromes mark poisoned halves of a codeword: one the low
+half (data bits 63:0), one the high half, and 0xFF both. Each has even weight,
 is no column and is not the XOR of two even columns, so a single-bit error on
 one of the even-column data bits of a marked codeword is still flagged. No two
 of them differ by an even column, so that such an error never turns one mark
 into another.
+
+Every even syndrome that is no column is also reached by 64 double-bit errors
+of a clean codeword. Those that put a flipped data bit in the half a mark
+leaves known are read back unflagged from that half. Among the pairs that keep
+the rules above, the half marks are the pair with the fewest such double
+errors, the smallest values winning a tie.
 
 Usage: gen_hmatrix.py [OUTPUT]   (default rtl/include/uod_hmatrix.vh)
 """
@@ -31,12 +37,9 @@ import sys
 DATA_W = 128
 CHK_W = 8
 CW_W = DATA_W + CHK_W
-MARK_LO = 0xFA
-MARK_HI = 0xAF
 POISON = 0xFF
-MARKS = (("UOD_MARK_LO_SYN", MARK_LO, "low half"),
-         ("UOD_MARK_HI_SYN", MARK_HI, "high half"),
-         ("UOD_POISON_SYN", POISON, "both halves"))
+LOW_HALF = range(DATA_W // 2)
+HIGH_HALF = range(DATA_W // 2, DATA_W)
 
 
 def weight(value):
@@ -52,10 +55,28 @@ def build_columns():
     return columns
 
 
-def mark_faults(columns):
+def hidden_double_errors(columns, mark, known_half):
+    return sum(1 for a in range(CW_W) for b in range(a + 1, CW_W)
+               if columns[a] ^ columns[b] == mark and (a in known_half or b in known_half))
+
+
+def choose_marks(columns):
+    candidates = [v for v in range(1, 1 << CHK_W)
+                  if not mark_faults(columns, (v, POISON))]
+    low_cost = {v: hidden_double_errors(columns, v, HIGH_HALF) for v in candidates}
+    high_cost = {v: hidden_double_errors(columns, v, LOW_HALF) for v in candidates}
+    pairs = [(low_cost[low] + high_cost[high], low, high)
+             for low in candidates for high in candidates
+             if not mark_faults(columns, (low, high, POISON))]
+    _, low, high = min(pairs)
+    return (("UOD_MARK_LO_SYN", low, "low half"),
+            ("UOD_MARK_HI_SYN", high, "high half"),
+            ("UOD_POISON_SYN", POISON, "both halves"))
+
+
+def mark_faults(columns, values):
     even = [c for c in columns if weight(c) % 2 == 0]
     even_sums = {a ^ b for a in even for b in even if a != b}
-    values = [value for _, value, _ in MARKS]
     faults = []
     for value in values:
         if weight(value) % 2:
@@ -84,7 +105,7 @@ def row_masks(columns):
     return masks
 
 
-def render(columns, masks):
+def render(columns, masks, marks):
     packed_cols = 0
     for position, column in enumerate(columns):
         packed_cols |= column << (CHK_W * position)
@@ -107,7 +128,7 @@ def render(columns, masks):
         "",
     ]
     lines.append("// Poison mark syndromes, by halves marked")
-    for name, value, halves in MARKS:
+    for name, value, halves in marks:
         lines.append("localparam [%d:0] %-15s = %d'h%02x;  // %s" % (CHK_W - 1, name, CHK_W, value,
                                                                   halves))
     lines.append("")
@@ -119,13 +140,14 @@ def main():
     default = os.path.join(root, "rtl", "include", "uod_hmatrix.vh")
     output = sys.argv[1] if len(sys.argv) > 1 else default
     columns = build_columns()
-    faults = mark_faults(columns)
+    marks = choose_marks(columns)
+    faults = mark_faults(columns, [value for _, value, _ in marks])
     for fault in faults:
         print("error: " + fault, file=sys.stderr)
     if faults:
         return 1
     with open(output, "w", encoding="ascii") as handle:
-        handle.write(render(columns, row_masks(columns)))
+        handle.write(render(columns, row_masks(columns), marks))
     return 0
 
 

@@ -26,8 +26,8 @@ module uod_ref_model;
 
   // Mark syndromes of the specification, by unknown halves (bit 0 low half,
   // bit 1 high half)
-  localparam bit [7:0] MARK_LO_SYN   = 8'hFA;
-  localparam bit [7:0] MARK_HI_SYN   = 8'hAF;
+  localparam bit [7:0] MARK_LO_SYN   = 8'h09;
+  localparam bit [7:0] MARK_HI_SYN   = 8'h12;
   localparam bit [7:0] MARK_BOTH_SYN = 8'hFF;
 
   typedef struct {
