@@ -185,3 +185,19 @@ Test Plan.
      - Bypass acts on the host read port and the capture registers only.
        Every write merges corrected old data, in both organizations.
      - top ``x4_bypass_merge``, ``x8_wrm_bypass_merge``
+   * - X4-4
+     - A double-bit error on a clean codeword whose syndrome equals a half
+       mark. The decoder takes the other half as known, although it can hold
+       one of the flipped bits. An x4 read of that half returns wrong data
+       with rue low, and a write that keeps bytes of that half only writes it
+       back with normal check bits. Found while the datapath was built, after
+       the review.
+     - medium
+     - No full fix exists in an 8-bit code, because every even syndrome that
+       is no column is reached by 64 double-bit errors. The generator picks
+       the half marks with the fewest such errors (66 of 9,180), and the
+       interface specification states the limit. In x4 the double-bit figure
+       is 1,602 against the requirement's 1,536, a missed target listed in
+       the known issues.
+     - ``scripts/ecc_tables.py`` (counts), top ``ecc_double_all`` (x8 reads
+       flag every one)
