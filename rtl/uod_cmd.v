@@ -96,7 +96,7 @@ module uod_cmd (
 
   integer index;
 
-  function [UOD_BANK_W-1:0] lowest_bank;
+  function automatic [UOD_BANK_W-1:0] lowest_bank;
     input [UOD_NUM_BANKS-1:0] mask;
     integer bit_index;
     begin

@@ -148,7 +148,7 @@ module uod_reg (
   localparam integer ECSROW_W = 22;
   localparam integer MODE_W = 2;
 
-  function [7:0] floor8;
+  function automatic [7:0] floor8;
     input [7:0] value;
     input [7:0] floor;
     begin
@@ -156,7 +156,7 @@ module uod_reg (
     end
   endfunction
 
-  function [SLOT_W-1:0] floor12;
+  function automatic [SLOT_W-1:0] floor12;
     input [SLOT_W-1:0] value;
     input [SLOT_W-1:0] floor;
     begin
@@ -164,7 +164,7 @@ module uod_reg (
     end
   endfunction
 
-  function [REFI_W-1:0] floor16;
+  function automatic [REFI_W-1:0] floor16;
     input [REFI_W-1:0] value;
     input [REFI_W-1:0] floor;
     begin
@@ -182,14 +182,14 @@ module uod_reg (
   assign reg_write = reg_req & reg_wr;
   assign reg_read  = reg_req & ~reg_wr;
 
-  function write_at;
+  function automatic write_at;
     input [7:0] address;
     begin
       write_at = reg_write & (reg_addr == address);
     end
   endfunction
 
-  function read_at;
+  function automatic read_at;
     input [7:0] address;
     begin
       read_at = reg_read & (reg_addr == address);

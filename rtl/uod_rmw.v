@@ -74,8 +74,6 @@ module uod_rmw (
 
   localparam [UOD_HALF_MASK_W-1:0] KEEP_HALF = {UOD_HALF_MASK_W{1'b1}};
 
-  integer              i;
-
   // ==========================================================================
   // Read lane (cycle 2)
   // ==========================================================================
@@ -230,7 +228,8 @@ module uod_rmw (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_hist_shift
+    integer i;
     hist_bank[0] <= rmw_wr_bank;
     hist_row[0]  <= rmw_row_p5;
     hist_col[0]  <= rmw_wr_col;
@@ -260,7 +259,8 @@ module uod_rmw (
   assign rmw_fwd_p5 = |hist_hit_p5;
 
   // Youngest match first
-  always @(*) begin
+  always @(*) begin : p_old_select
+    integer i;
     rmw_old_data_p5 = dec_res_data;
     rmw_old_unk_p5  = dec_res_unk;
     for (i = HIST_W - 1; i >= 0; i = i - 1) begin
