@@ -60,7 +60,7 @@ module uod_act (
 
   localparam integer PERR_W = 16;
 
-  function [UOD_CNT_W-1:0] sat_inc;
+  function automatic [UOD_CNT_W-1:0] sat_inc;
     input [UOD_CNT_W-1:0] value;
     begin
       sat_inc = (value == UOD_CNT_MAX[UOD_CNT_W-1:0]) ? value : value + 1'b1;

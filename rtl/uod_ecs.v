@@ -263,7 +263,7 @@ module uod_ecs (
   reg                ecs_abort_next;
   reg                ecs_reads_over;
 
-  function [TIMER_W-1:0] count_down;
+  function automatic [TIMER_W-1:0] count_down;
     input [TIMER_W-1:0] value;
     begin
       count_down = (value == {TIMER_W{1'b0}}) ? value : value - 1'b1;

@@ -91,8 +91,6 @@ module uod_mit (
   localparam [2:0] OP_VICTIM_P1 = 3'd2;
   localparam [2:0] OP_VICTIM_P2 = 3'd3;
 
-  integer b;
-
   // ==========================================================================
   // Internal threshold
   // ==========================================================================
@@ -127,7 +125,8 @@ module uod_mit (
   reg  [            INDEX_W-1:0] mit_b_index_s0;
   reg  [          UOD_CNT_W-1:0] mit_b_count_s0;
 
-  always @* begin
+  always @* begin : p_lookup_select
+    integer b;
     mit_a_hit_s0   = 1'b0;
     mit_a_index_s0 = {INDEX_W{1'b0}};
     mit_a_count_s0 = {UOD_CNT_W{1'b0}};
@@ -290,7 +289,8 @@ module uod_mit (
   reg  [UOD_PROW_W-1:0] mit_pick_aggressor;
   wire                  mit_slot_free = ~mit_lb_req | ref_lb_mit_gnt;
 
-  always @* begin
+  always @* begin : p_step_pick
+    integer b;
     mit_candidate = mit_op_ready & ~(mit_lb_req ? mit_lane_b_onehot : {NUM_BANKS{1'b0}});
     mit_pick_found = |mit_candidate;
     mit_candidate_select = (|(mit_candidate & mit_round_robin_mask)) ?

@@ -84,27 +84,25 @@ module uod_mit_bank (
   localparam [TIMER_W-1:0] TRAS_WAIT = TRAS_WAIT_COUNT[TIMER_W-1:0];
   localparam [TIMER_W-1:0] TRP_WAIT = TRP_WAIT_COUNT[TIMER_W-1:0];
 
-  integer                               i;
-
   // ==========================================================================
   // Entries: 0 to 11 aggressor table, 12 to 17 pending list
   // ==========================================================================
 
-  reg     [                ENTRIES-1:0] mit_entry_valid;
-  reg     [             UOD_PROW_W-1:0] mit_entry_prow     [0:ENTRIES-1];
-  reg     [              UOD_CNT_W-1:0] mit_entry_count    [0:ENTRIES-1];
-  reg     [                ENTRIES-1:0] mit_entry_wave;
-  reg     [                ENTRIES-1:0] mit_entry_layer;
-  reg     [                ENTRIES-1:0] mit_entry_hot;
+  reg  [                ENTRIES-1:0] mit_entry_valid;
+  reg  [             UOD_PROW_W-1:0] mit_entry_prow     [0:ENTRIES-1];
+  reg  [              UOD_CNT_W-1:0] mit_entry_count    [0:ENTRIES-1];
+  reg  [                ENTRIES-1:0] mit_entry_wave;
+  reg  [                ENTRIES-1:0] mit_entry_layer;
+  reg  [                ENTRIES-1:0] mit_entry_hot;
 
-  reg                                   mit_serve_layer;
-  reg                                   mit_step_layer;
+  reg                                mit_serve_layer;
+  reg                                mit_step_layer;
 
-  wire    [                ENTRIES-1:0] mit_entry_wave_hot;
-  wire    [                ENTRIES-1:0] mit_entry_proact;
-  wire    [          ENTRIES*KEY_W-1:0] mit_best_keys;
-  wire    [TABLE_ENTRIES*UOD_CNT_W-1:0] mit_low_keys;
-  wire    [          TABLE_ENTRIES-1:0] mit_low_candidate;
+  wire [                ENTRIES-1:0] mit_entry_wave_hot;
+  wire [                ENTRIES-1:0] mit_entry_proact;
+  wire [          ENTRIES*KEY_W-1:0] mit_best_keys;
+  wire [TABLE_ENTRIES*UOD_CNT_W-1:0] mit_low_keys;
+  wire [          TABLE_ENTRIES-1:0] mit_low_candidate;
 
   genvar e;
   generate
@@ -211,7 +209,8 @@ module uod_mit_bank (
   reg  [  ENTRIES-1:0] mit_list_free_onehot;
   reg                  mit_list_free;
 
-  always @* begin
+  always @* begin : p_list_free
+    integer i;
     mit_list_free_onehot = {ENTRIES{1'b0}};
     mit_list_free        = 1'b0;
     for (i = TABLE_ENTRIES; i < ENTRIES; i = i + 1) begin
@@ -241,7 +240,8 @@ module uod_mit_bank (
       (mit_lane_b_s2 | ~mit_table_ok_s2);
 
   // Entry reads by index, written as muxes over the 18 entries only
-  always @* begin
+  always @* begin : p_best_prow
+    integer i;
     mit_best_prow = {UOD_PROW_W{1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (mit_best_index == i[INDEX_W-1:0]) mit_best_prow = mit_entry_prow[i];
@@ -280,7 +280,8 @@ module uod_mit_bank (
   reg                 mit_write_keep_s2;
   reg [UOD_CNT_W-1:0] mit_write_count_s2;
 
-  always @* begin
+  always @* begin : p_write_select
+    integer i;
     mit_write_onehot_s2 = {ENTRIES{1'b0}};
     mit_write_index_s2  = mit_index_s2;
     mit_write_keep_s2   = 1'b0;
@@ -309,7 +310,8 @@ module uod_mit_bank (
   // This keeps the threshold compare out of both picks.
   wire mit_write_hot_s2 = mit_write_count_s2 >= mit_threshold_next;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : p_entries
+    integer i;
     if (!rst_n) begin
       mit_entry_valid <= {ENTRIES{1'b0}};
       mit_entry_wave  <= {ENTRIES{1'b0}};
@@ -346,7 +348,8 @@ module uod_mit_bank (
 
   reg [ENTRIES-1:0] mit_match_s0;
 
-  always @* begin
+  always @* begin : p_match
+    integer i;
     for (i = 0; i < ENTRIES; i = i + 1) begin
       mit_match_s0[i] = mit_entry_valid[i] & ~mit_write_onehot_s2[i] &
           (mit_entry_prow[i] == mit_prow_s0);
@@ -357,7 +360,8 @@ module uod_mit_bank (
   reg  [  INDEX_W-1:0] mit_match_index_s0;
   reg  [UOD_CNT_W-1:0] mit_match_count_s0;
 
-  always @* begin
+  always @* begin : p_match_read
+    integer i;
     mit_match_index_s0 = {INDEX_W{1'b0}};
     mit_match_count_s0 = {UOD_CNT_W{1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin

@@ -24,16 +24,13 @@ module uod_mit_pick #(
   // binary tree over 18 entries has five. Groups hold ascending indices, so
   // ties going to the lower index in both rounds give the order of a tree.
 
-  integer               a;
-  integer               b;
+  reg [ENTRIES-1:0] mit_pick_round_win;
+  reg [ FINALS-1:0] mit_pick_final_found;
+  reg [  KEY_W-1:0] mit_pick_final_key   [0:FINALS-1];
+  reg [INDEX_W-1:0] mit_pick_final_index [0:FINALS-1];
+  reg [ FINALS-1:0] mit_pick_final_win;
 
-  reg     [ENTRIES-1:0] mit_pick_round_win;
-  reg     [ FINALS-1:0] mit_pick_final_found;
-  reg     [  KEY_W-1:0] mit_pick_final_key   [0:FINALS-1];
-  reg     [INDEX_W-1:0] mit_pick_final_index [0:FINALS-1];
-  reg     [ FINALS-1:0] mit_pick_final_win;
-
-  function wins;
+  function automatic wins;
     input [KEY_W-1:0] first;
     input [KEY_W-1:0] second;
     input first_lower;
@@ -44,7 +41,9 @@ module uod_mit_pick #(
   endfunction
 
   // Group round
-  always @* begin
+  always @* begin : p_group_round
+    integer a;
+    integer b;
     for (a = 0; a < FINALS; a = a + 1) begin
       mit_pick_final_found[a] = 1'b0;
       mit_pick_final_key[a]   = {KEY_W{1'b0}};
@@ -68,7 +67,9 @@ module uod_mit_pick #(
   end
 
   // Final round
-  always @* begin
+  always @* begin : p_final_round
+    integer a;
+    integer b;
     mit_pick_found = |mit_pick_final_found;
     mit_pick_index = {INDEX_W{1'b0}};
     mit_pick_key   = {KEY_W{1'b0}};

@@ -38,7 +38,7 @@ module uod_ref_credit (
   localparam [CREDIT_W-1:0] CREDIT_BOTTOM = UOD_CREDIT_MIN[CREDIT_W-1:0];
   localparam [UOD_GROUP_W-1:0] LAST_GROUP = UOD_SPARE_GROUP[UOD_GROUP_W-1:0];
 
-  function [UOD_BANK_W-1:0] lowest_bank;
+  function automatic [UOD_BANK_W-1:0] lowest_bank;
     input [UOD_NUM_BANKS-1:0] vec;
     integer k;
     begin

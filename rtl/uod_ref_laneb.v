@@ -67,7 +67,7 @@ module uod_ref_laneb (
   localparam [1:0] REQUESTER_MIT = 2'd1;
   localparam [1:0] REQUESTER_ECS = 2'd2;
 
-  function [UOD_BANK_W-1:0] lowest_bank;
+  function automatic [UOD_BANK_W-1:0] lowest_bank;
     input [UOD_NUM_BANKS-1:0] vec;
     integer k;
     begin

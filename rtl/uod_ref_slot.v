@@ -94,7 +94,7 @@ module uod_ref_slot (
   localparam [PHASE_W-1:0] PHASE_GO = 3'd4;
   localparam [PHASE_W-1:0] PHASE_RUN = 3'd5;
 
-  function [UOD_BANK_W-1:0] lowest_bank;
+  function automatic [UOD_BANK_W-1:0] lowest_bank;
     input [UOD_NUM_BANKS-1:0] vec;
     integer k;
     begin
@@ -105,7 +105,7 @@ module uod_ref_slot (
     end
   endfunction
 
-  function [COUNT_W-1:0] popcount;
+  function automatic [COUNT_W-1:0] popcount;
     input [UOD_NUM_BANKS-1:0] vec;
     integer k;
     begin

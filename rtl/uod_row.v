@@ -98,7 +98,7 @@ module uod_row (
   localparam [2:0] RPR_PROG = 3'd3;
   localparam [2:0] RPR_COMMIT = 3'd4;
 
-  function [UOD_SPARE_W-1:0] top_hard;
+  function automatic [UOD_SPARE_W-1:0] top_hard;
     input [UOD_NUM_HARD-1:0] hit;
     integer i;
     begin
@@ -109,7 +109,7 @@ module uod_row (
     end
   endfunction
 
-  function [UOD_SPARE_W-1:0] top_soft;
+  function automatic [UOD_SPARE_W-1:0] top_soft;
     input [UOD_NUM_SOFT-1:0] hit;
     integer i;
     begin
@@ -120,7 +120,7 @@ module uod_row (
     end
   endfunction
 
-  function [UOD_HARD_W-1:0] next_hard;
+  function automatic [UOD_HARD_W-1:0] next_hard;
     input [UOD_NUM_HARD-1:0] used;
     integer i;
     begin
@@ -131,7 +131,7 @@ module uod_row (
     end
   endfunction
 
-  function [UOD_SOFT_W-1:0] next_soft;
+  function automatic [UOD_SOFT_W-1:0] next_soft;
     input [UOD_NUM_SOFT-1:0] used;
     integer i;
     begin
