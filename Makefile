@@ -34,10 +34,17 @@ ci:
 LINT_BUILDS   := $(TOP):$(RTL_LIST)
 LINT_WAIVERS  := rtl/lint.vlt
 LINT_DIR      := $(BUILD)/lint
+# The formal proofs read the RTL through Yosys's read_slang, which refuses a
+# variable written by two processes (a shared loop index, the locals of a
+# static function) where slang and Verilator accept it. Every Yosys warning is
+# an error, and the reader's summary must report no warning.
+LINT_YOSYS     = read_slang -f $(1) --top $(2); hierarchy -check -top $(2); proc; check -assert
+LINT_YOSYS_OK := Build succeeded: 0 errors, 0 warnings
 
 lint:
 	@$(call need_command,verilator)
 	@$(call need_command,slang)
+	@$(call need_command,yosys)
 	@mkdir -p $(LINT_DIR)
 	@status=0; \
 	for build in $(LINT_BUILDS); do \
@@ -48,6 +55,13 @@ lint:
 	  echo "lint $$top ($$list): slang"; \
 	  slang -q --std 1364-2005 -Wextra -Werror --error-limit 0 \
 	    -f $$list --top $$top 2>&1 | tee $(LINT_DIR)/$$top.slang.log || status=1; \
+	  echo "lint $$top ($$list): yosys"; \
+	  log=$(LINT_DIR)/$$top.yosys.log; \
+	  if yosys -q -e '.*' -l $$log -p "$(call LINT_YOSYS,$$list,$$top)" >/dev/null 2>&1 && \
+	     grep -qxF '$(LINT_YOSYS_OK)' $$log; then :; else \
+	    grep -E '(warning|error):|^ERROR:' $$log | head -n 20; \
+	    echo "error: yosys lint of $$top failed, see $$log" >&2; status=1; \
+	  fi; \
 	done; \
 	exit $$status
 

@@ -9,13 +9,16 @@ Each proof is a SymbiYosys job on one unit at its die size. A harness
 ``formal/<name>_fv.sv`` instantiates the unit, constrains its inputs with
 assumptions taken from the specification and states each property as a
 clocked ``assert property`` of one expression. Yosys reads the RTL and the
-harness through ``read_slang``. ``make formal`` runs ``formal/run.sh``, which
-runs every ``.sby`` file of ``formal/`` into the build folder and fails unless
-every task of every job ends in PASS. An error, a time-out or an undecided
-result is a failure. The slot-window job ``formal/long/uod_ref_window.sby``
-runs far longer than ``make formal`` allows, so ``formal/run.sh`` does not
-run it. It is run by hand with ``sby -f uod_ref_window.sby TASK`` in
-``formal/long`` (section 3.6).
+harness through ``read_slang``, and ``make lint`` reads the whole block
+through the same reader, so that a construct it refuses (a variable written
+by two processes, for example) fails lint before any proof reads the unit.
+``make formal`` runs ``formal/run.sh``, which runs every ``.sby`` file of
+``formal/`` into the build folder and fails unless every task of every job
+ends in PASS. An error, a time-out or an undecided result is a failure. The
+slot-window job ``formal/long/uod_ref_window.sby`` runs far longer than
+``make formal`` allows, so ``formal/run.sh`` does not run it. It is run by
+hand with ``sby -f uod_ref_window.sby TASK`` in ``formal/long``
+(section 3.6).
 
 Every job has a prove task and a cover task. The cover task must reach the
 cover points of the harness, which show that the checked case (a forwarded

@@ -81,7 +81,7 @@ the following targets in order:
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped file list |
+| `make lint` | Verilator `-Wall`, slang and the formal proofs' reader (Yosys `read_slang`, then `proc` and `check`) on the shipped file list, each failing on any warning |
 | `make test` | every line of `dv/tests/tests.list` in the simulator and in Verilator |
 | `make coverage-report` | line, branch and cover-point coverage of the Verilator runs of `make test` |
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
