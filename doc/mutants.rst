@@ -35,6 +35,24 @@ The table in use was drawn from the committed RTL in which every unit existed.
 A row leaves the table only when its mutant does not build or its line is
 gone. A later draw (``--append``) keeps every row and only adds rows.
 
+A draw for a change of the RTL is made with ``--changed-since REV``. The
+candidates are then only the lines that the RTL adds or modifies relative to
+the git revision ``REV``, as ``git diff -U0 REV -- rtl/`` lists them, and the
+script refuses to draw while ``rtl/`` holds uncommitted changes. The shuffle,
+the operators and the classes are those above. In this mode ``--per-class``
+counts only the rows that the draw adds, so ``--append --changed-since REV
+--per-class 3`` adds three control and three data rows to the table. When the
+changed lines give too few rows of either class, the draw fails and the table
+is left as it was.
+
+Each row runs the unit bench whose file list compiles its file, with the
+first test name that the regression test list gives for that bench.
+``uod_reg.v`` has no bench of its own. The command unit bench compiles it,
+instantiates it and checks every register read against its register map, so
+its rows run ``uod_cmd_tb cmd_unit``. A row on a file that no unit bench
+compiles runs the top-level test named by ``--top-test NAME``, which must be
+a ``top`` line of the test list.
+
 2 Operators
 ===========
 
@@ -64,7 +82,10 @@ by exact replacement of the old text with the new. A row whose old text is no
 longer found on its line is applied to the nearest line that holds the same
 code. Every copy is parsed with slang before the run. The row's test then runs
 in the simulator with the command, seed and plusargs of the regression, and
-the run is judged as in ``make test``.
+the run is judged as in ``make test``. A row whose test names the bench
+``top`` runs the top-level testbench (``dv/tb.f``, top module ``tb_top``) with
+the bound checkers, and its parse and equivalence proof read the RTL of
+``rtl/uod.f``.
 
 The unchanged design is run first on every bench that the rows use, and a row
 whose bench fails there is not run. A row whose status reads ``equivalent``
@@ -82,7 +103,7 @@ build-error     the copy does not parse, or the simulator did not build it  yes
 line-gone       no line of the file holds the old text                      yes
 timeout         the run passed the wall-clock limit                         yes
 baseline-fail   the unchanged design fails the row's test                   yes
-no-bench        the row's unit bench does not exist                         yes
+no-bench        the file list of the row's bench does not exist             yes
 unproved        the equivalence proof did not pass                          yes
 ==============  ==========================================================  ========
 

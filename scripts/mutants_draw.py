@@ -18,6 +18,7 @@ SIM_LIST = RTL_DIR / "uod.f"
 TOP_FILE = RTL_DIR / "uod_top.v"
 UNIT_DIR = Path("dv/unit")
 TESTS_LIST = Path("dv/tests/tests.list")
+TOP_BENCH = "top"
 DEFAULT_SEED = "uod-mutants"
 DEFAULT_PER_CLASS = 15
 COLUMNS = ["id", "file", "line", "class", "old", "new", "test", "status"]
@@ -412,6 +413,44 @@ def reset_class(codes, index, widths):
 
 
 # ----------------------------------------------------------------------------
+# Changed lines
+# ----------------------------------------------------------------------------
+HUNK = re.compile(r"^@@ -\d+(?:,\d+)? \+(\d+)(?:,(\d+))? @@")
+
+
+def git(*words):
+    result = subprocess.run(["git", *words], capture_output=True, text=True, check=False)
+    if result.returncode != 0:
+        sys.exit(f"error: git {' '.join(words)} failed: {result.stderr.strip()}")
+    return result.stdout
+
+
+def changed_lines(revision):
+    """Entries (file:line) that the working tree adds or modifies in rtl/ since revision."""
+    check = subprocess.run(["git", "rev-parse", "--verify", "--quiet", f"{revision}^{{commit}}"],
+                           capture_output=True, text=True, check=False)
+    if check.returncode != 0:
+        sys.exit(f"error: {revision} is not a git revision of this repository")
+    if git("status", "--porcelain", "--", str(RTL_DIR)).strip():
+        sys.exit(f"error: {RTL_DIR}/ has uncommitted changes; draw from committed RTL")
+    diff = git("diff", "-U0", "--no-color", "--no-ext-diff", "--no-renames", revision,
+               "--", str(RTL_DIR))
+    entries = set()
+    path = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            name = line[4:].strip()
+            path = name[2:] if name.startswith("b/") else None
+            continue
+        match = HUNK.match(line)
+        if match and path:
+            start = int(match.group(1))
+            count = 1 if match.group(2) is None else int(match.group(2))
+            entries.update(f"{path}:{number}" for number in range(start, start + count))
+    return entries
+
+
+# ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
 def bench_lists():
@@ -438,11 +477,25 @@ def listed_tests(path):
     return names
 
 
-def test_of(path, benches, names):
-    """The unit bench that compiles the file, or the one its unit is expected to get."""
-    bench = next((bench for bench, files in benches.items() if str(path) in files),
-                 f"{unit_of(path)}_tb")
+def test_of(path, benches, names, top_test=None):
+    """The unit bench that compiles the file, else the top-level test if one is given,
+    else the bench that its unit is expected to get."""
+    bench = next((bench for bench, files in benches.items() if str(path) in files), None)
+    if bench is None and top_test:
+        return f"{TOP_BENCH} {top_test}"
+    bench = bench or f"{unit_of(path)}_tb"
     return f"{bench} {names.get(bench, 'all')}"
+
+
+def top_tests(path):
+    """Names of the top-level tests in the regression test list."""
+    names = set()
+    if Path(path).exists():
+        for line in Path(path).read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if len(words) >= 2 and words[0] == TOP_BENCH:
+                names.add(words[1])
+    return names
 
 
 # ----------------------------------------------------------------------------
@@ -500,20 +553,33 @@ def main():
     parser.add_argument("--append", action="store_true",
                         help="keep the rows of the table and add rows to fill the classes")
     parser.add_argument("--seed", default=DEFAULT_SEED)
-    parser.add_argument("--per-class", type=int, default=DEFAULT_PER_CLASS)
+    parser.add_argument("--per-class", type=int, default=DEFAULT_PER_CLASS,
+                        help="rows of each class in the table, or with --changed-since "
+                             "rows of each class that this draw adds")
+    parser.add_argument("--changed-since", metavar="REV",
+                        help="draw only from rtl/ lines added or modified since git revision REV")
+    parser.add_argument("--top-test", metavar="NAME",
+                        help="top-level test of the rows on files that no unit bench compiles")
     parser.add_argument("--candidates", help="also write every candidate line here")
     args = parser.parse_args()
 
     if not RTL_DIR.is_dir():
         sys.exit("error: run from the repository root, where rtl/ is")
+    if args.per_class < 1:
+        sys.exit("error: --per-class must be 1 or more")
+    if args.top_test and args.top_test not in top_tests(TESTS_LIST):
+        sys.exit(f"error: {args.top_test} is not a top-level test of {TESTS_LIST}")
 
     rows = read_table(args.out) if args.append else []
     if not args.append and Path(args.out).exists():
         sys.exit(f"error: {args.out} exists; later draws only add rows (--append)")
     taken = {(row["file"], row["old"]) for row in rows}
     counts = {"control": 0, "data": 0}
-    for row in rows:
-        counts[row["class"]] += 1
+    # A draw from changed lines counts only the rows that it adds.
+    if not args.changed_since:
+        for row in rows:
+            counts[row["class"]] += 1
+    changed = changed_lines(args.changed_since) if args.changed_since else None
 
     files = unit_files()
     if not files:
@@ -532,7 +598,11 @@ def main():
         # valid transfer, so those lines are left out.
         entries += [f"{path}:{number}" for index, (number, code) in enumerate(codes)
                     if is_candidate(code, loop_vars)
-                    and not (number in resets and reset_class(codes, index, widths) == "data")]
+                    and not (number in resets and reset_class(codes, index, widths) == "data")
+                    and (changed is None or f"{path}:{number}" in changed)]
+    if not entries:
+        sys.exit("error: no candidate line" +
+                 (f" changed since {args.changed_since}" if changed is not None else ""))
 
     order = shuffled(entries, args.seed)
     log = []
@@ -566,7 +636,7 @@ def main():
             "class": kind,
             "old": old,
             "new": new,
-            "test": test_of(Path(file_name), benches, names),
+            "test": test_of(Path(file_name), benches, names, args.top_test),
             "status": "not run",
         })
         log.append(f"{entry}\tM{next_id:02d}\t{kind}\t{operator}")
@@ -578,7 +648,8 @@ def main():
     if any(count < args.per_class for count in counts.values()):
         sys.exit(f"error: too few lines for {args.per_class} rows a class: {counts}")
     write_table(args.out, rows)
-    print(f"{len(rows)} rows in {args.out} from {len(entries)} candidate lines "
+    scope = f" changed since {args.changed_since}" if changed is not None else ""
+    print(f"{len(rows)} rows in {args.out} from {len(entries)} candidate lines{scope} "
           f"in {len(files)} files")
     return 0
 

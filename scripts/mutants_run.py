@@ -114,13 +114,30 @@ def apply_mutant(folder, row):
 # ----------------------------------------------------------------------------
 # Runs
 # ----------------------------------------------------------------------------
+def bench_list(bench):
+    """File list and top module of a bench, the top-level bench included."""
+    file_list, top = run_tests.bench_sources(bench)
+    return Path(file_list), top
+
+
+def list_lines(folder, file_list):
+    """Lines of a file list with every nested -f list read in place."""
+    lines = []
+    for line in (folder / file_list).read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if len(words) == 2 and words[0] == "-f":
+            lines += list_lines(folder, words[1])
+        elif words:
+            lines.append(" ".join(words))
+    return lines
+
+
 def rtl_list(folder, bench):
     """The RTL part of a bench file list, for the parse check."""
-    source = folder / UNIT_DIR / f"{bench}.f"
     target = folder / f"{bench}.rtl.f"
-    lines = [line.strip() for line in source.read_text().splitlines()
-             if line.strip().startswith(("+incdir+", "rtl/"))]
-    target.write_text("\n".join(lines) + "\n")
+    lines = [line for line in list_lines(folder, bench_list(bench)[0])
+             if line.startswith(("+incdir+", "rtl/"))]
+    target.write_text("\n".join(dict.fromkeys(lines)) + "\n")
     return target.name
 
 
@@ -151,8 +168,8 @@ def run_logged(command, log, folder, timeout):
 def run_test(folder, test, args, settings, plusargs):
     bench, name = test
     seed, extra = settings.get((bench, name), (1, []))
-    command = shlex.split(args.sim_run.format(filelist=f"{UNIT_DIR}/{bench}.f", top=bench,
-                                              seed=seed))
+    file_list, top = bench_list(bench)
+    command = shlex.split(args.sim_run.format(filelist=str(file_list), top=top, seed=seed))
     command += [f"+UOD_TEST={name}", f"+seed={seed}"] + plusargs + extra
     log = folder / "test.log"
     code, seconds = run_logged(command, log, folder, args.timeout)
@@ -170,8 +187,8 @@ def parse_test(text):
 def run_row(row, args, settings, plusargs, baselines):
     folder = Path(args.build) / row["id"]
     test = parse_test(row["test"])
-    if not (UNIT_DIR / f"{test[0]}.f").exists():
-        return "no-bench", f"no file list {UNIT_DIR}/{test[0]}.f", None
+    if not bench_list(test[0])[0].exists():
+        return "no-bench", f"no file list {bench_list(test[0])[0]}", None
     if baselines[test] != "PASS":
         return "baseline-fail", f"the unchanged design fails {row['test']}", None
     make_copy(folder)
@@ -242,7 +259,7 @@ def prove_equivalent(row, folder, baseline, timeout):
 
 def run_baseline(test, args, settings, plusargs):
     folder = Path(args.build) / "baseline" / f"{test[0]}.{test[1]}"
-    if not (UNIT_DIR / f"{test[0]}.f").exists():
+    if not bench_list(test[0])[0].exists():
         return test, "NO-BENCH", None
     make_copy(folder)
     built, log = build_check(folder, test[0], args.timeout)
