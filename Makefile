@@ -266,23 +266,33 @@ eqcheck: synth
 GLS_DIR       := $(BUILD)/gls
 GLS_LIST      := $(GLS_DIR)/uod_gls.f
 GLS_TOP       := tb_top
-GLS_TEST      ?= wrm_flip_example
+# Top-level tests of the test list, each with any plusargs of its own written
+# after its name (x4_rw_stream+org_x4=1 runs x4_rw_stream with +org_x4=1)
+GLS_TESTS     ?= wrm_flip_example rw_stream x4_rw_stream+org_x4=1
 GLS_SEED      ?= 1
 GLS_MODELS    := $(addprefix $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_, \
                  AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
                  SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
 GLS_MACROS    := dv/gls/fakeregfile_32x46.v
-GLS_LOG       := $(GLS_DIR)/$(GLS_TEST).$(GLS_SEED).log
-GLS_COMMAND    = $(GLS_RUN) +UOD_TEST=$(GLS_TEST) +seed=$(GLS_SEED) $(ECC_TABLES)
+GLS_SUMMARY   := $(GLS_DIR)/summary.txt
 # The log starts with the command, as the test runner writes it, so that the
 # runner's own judge decides the run.
 GLS_JUDGE     := import sys; sys.path.insert(0, "scripts"); import run_tests; \
                  sys.exit(run_tests.judge(0, sys.argv[1])[0] != "PASS")
+# Printed by the testbench once its check of the control outputs from the
+# first cycle after reset has sampled at least one cycle
+GLS_KNOWN     := ^tb: control outputs known in [1-9][0-9]* cycles out of reset$$
 
 # The netlist and the cell models take the place of the RTL list, and the
-# bound assertion checkers stay out because they name RTL internals.
+# bound assertion checkers stay out because they name RTL internals. Every
+# test runs, and the target fails if any of them fails.
 gls: synth
 	@$(call need_command,$(firstword $(SIM)))
+	@test -n "$(strip $(GLS_TESTS))" || { echo "error: GLS_TESTS is empty" >&2; exit 1; }
+	@for entry in $(GLS_TESTS); do \
+	  grep -qE "^top $${entry%%+*}( |$$)" $(TESTS_LIST) || \
+	    { echo "error: $${entry%%+*} is not a top-level test of $(TESTS_LIST)" >&2; exit 1; }; \
+	done
 	$(ecc_tables)
 	@mkdir -p $(GLS_DIR)
 	@grep -qx -- '-f $(RTL_LIST)' dv/tb.f && grep -qx -- '-f dv/sva.f' dv/tb.f || \
@@ -291,12 +301,29 @@ gls: synth
 	  test -f $$file || { echo "error: cell model $$file is missing" >&2; exit 1; }; done
 	{ echo $(SYN_NETLIST); for file in $(GLS_MODELS); do echo "-v $$file"; done; \
 	  echo $(GLS_MACROS); sed -e '\#^-f $(RTL_LIST)$$#d' -e '\#^-f dv/sva.f$$#d' dv/tb.f; } > $(GLS_LIST)
-	echo '$(GLS_COMMAND)' > $(GLS_LOG)
-	time $(GLS_COMMAND) >> $(GLS_LOG) 2>&1 || \
-	  { tail -n 40 $(GLS_LOG); echo "error: the gate-level run of $(GLS_TEST) failed" >&2; exit 1; }
-	@grep -v '^COVER' $(GLS_LOG) | tail -n 8
-	@python3 -c '$(GLS_JUDGE)' $(GLS_LOG) || \
-	  { echo "error: the gate-level run of $(GLS_TEST) did not pass" >&2; exit 1; }
+	@status=0; : > $(GLS_SUMMARY); \
+	for entry in $(GLS_TESTS); do \
+	  test=$${entry%%+*}; plusargs=$${entry#"$$test"}; plusargs=$${plusargs//+/ +}; \
+	  log=$(GLS_DIR)/$$test.$(GLS_SEED).log; \
+	  command="$(GLS_RUN) +UOD_TEST=$$test +seed=$(GLS_SEED) $(ECC_TABLES)$$plusargs"; \
+	  echo "gate-level run of $$test: $$command"; \
+	  echo "$$command" > $$log; \
+	  result=pass; \
+	  if ! { time $$command >> $$log 2>&1; }; then \
+	    result="FAIL (exit status)"; \
+	  elif ! python3 -c '$(GLS_JUDGE)' $$log; then \
+	    result="FAIL (judge)"; \
+	  elif ! grep -qE '$(GLS_KNOWN)' $$log; then \
+	    result="FAIL (no control-output check)"; \
+	  fi; \
+	  lines=8; [ "$$result" = pass ] || lines=40; \
+	  grep -v '^COVER' $$log | tail -n $$lines || true; \
+	  echo "$$test seed $(GLS_SEED)$$plusargs: $$result" | tee -a $(GLS_SUMMARY); \
+	  [ "$$result" = pass ] || status=1; \
+	done; \
+	echo "gate-level runs:"; cat $(GLS_SUMMARY); \
+	[ $$status -eq 0 ] || echo "error: a gate-level run failed, see $(GLS_DIR)" >&2; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Layout

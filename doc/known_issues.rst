@@ -64,10 +64,10 @@ which keeps it from failing ``make test``.
        output flop of the reset synchronizer has no partner of its own in the
        reference and the check ends without an answer. Glitches on ``clk``
        and on the asynchronous clears are therefore not covered.
-   * - Gate-level simulation of one test
-     - ``make gls`` runs one test at a time on the synthesized netlist,
-       without timing, and only ``wrm_flip_example`` and ``rw_stream`` have
-       been run.
+   * - Gate-level simulation of few tests
+     - ``make gls`` runs the tests listed in ``GLS_TESTS`` on the synthesized
+       netlist, without timing. Only ``wrm_flip_example`` and ``rw_stream``
+       have been run on a netlist, and the x4 run has not been made.
    * - ECS counts predicted by the ECS tests
      - The expected ECS counts, worst row and tally of a pass are computed by
        helper functions of the ECS tests from the array model's record of the

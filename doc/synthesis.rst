@@ -165,8 +165,15 @@ equivalent (exit 1) after 408 s.
 5 Gate-Level Simulation
 =======================
 
-``make gls`` runs one top-level test of the test list on the synthesized
-netlist in the simulator. The netlist is compiled with the platform's RVT
+``make gls`` runs the top-level tests named in ``GLS_TESTS`` on the
+synthesized netlist in the simulator, one after another on the netlist of one
+synthesis run. Each name must be a top-level test of the test list, and any
+plusargs of its own follow the name. The list holds ``wrm_flip_example``,
+``rw_stream`` and ``x4_rw_stream+org_x4=1``, which runs the x4 test with the
+strap plusarg. Every run is judged by the test runner's judge
+and must also print the count of cycles in which the control outputs were
+checked. The target fails if any run fails, and ``build/gls/summary.txt``
+gives the result of each. The netlist is compiled with the platform's RVT
 cell models without timing, so the run is zero-delay. Each flop starts at x,
 because no random start state is asked for. The register-file macro is
 replaced by a behavioral testbench model written from its Liberty pins
@@ -194,10 +201,9 @@ The control outputs were known in all 9,193 and 11,993 cycles after reset,
 and ``rw_stream`` measured 1.000 codewords per cycle on the netlist. The
 gate-level times are wall-clock times of the simulator's compile and run on
 an idle machine. The RTL times are those of the same tests in the simulator
-under ``make test`` on a shared machine. ``wrm_flip_example`` is the test of
-``make gls``, and ``rw_stream`` was run by the same target with
-``GLS_TEST=rw_stream``. Each ``make gls`` call, synthesis included, took
-about 65 s.
+under ``make test`` on a shared machine. Both runs were made by ``make gls``
+with one test a call, before the target took a list of tests. Each call,
+synthesis included, took about 65 s.
 
 To check that the control-output check can fail, a copy of the netlist whose
 ``host_rvalid`` flop loads x after reset was run once outside the project. The
