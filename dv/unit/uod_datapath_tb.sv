@@ -1549,7 +1549,9 @@ module uod_datapath_tb;
               expected = MARK_NONE;
             end
             default: begin
-              do void'(pick_flagged_pair(a, b)); while (a >= UOD_HALF_W || b >= UOD_HALF_W);
+              do void'(pick_flagged_pair(a, b));
+                  while (a >= UOD_HALF_W || b >= UOD_HALF_W ||
+                         mark_of((cw_t'(1) << a) ^ (cw_t'(1) << b)) != MARK_BOTH);
               arm_injection(a, b, 1'b1, gap % 3);
               expected = gap <= FWD_WINDOW ? MARK_NONE : MARK_LO;
             end
