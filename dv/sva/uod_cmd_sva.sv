@@ -152,6 +152,7 @@ module uod_cmd_sva (
   // ==========================================================================
 
   logic                      started;
+  logic                      org_first;
   logic                      org_prev;
   logic [UOD_HOST_COL_W-1:0] col_prev;
   logic [UOD_HOST_COL_W-1:0] col_prev2;
@@ -159,11 +160,13 @@ module uod_cmd_sva (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started   <= 1'b0;
+      org_first <= 1'b0;
       org_prev  <= 1'b0;
       col_prev  <= '0;
       col_prev2 <= '0;
     end else begin
       started   <= 1'b1;
+      if (!started) org_first <= org_x4;
       org_prev  <= cmd_org_x4;
       col_prev  <= host_col_col;
       col_prev2 <= col_prev;
@@ -174,8 +177,11 @@ module uod_cmd_sva (
   assert property (!started |-> !cmd_org_x4)
   else $error("captured organization not x8 in the first cycle after reset");
 
+  // The strap of the first cycle is kept here, because an attempt that
+  // starts on the edge that ends reset is disabled in one simulator and not
+  // in the other.
   a_org_capture :
-  assert property (!started |=> cmd_org_x4 == $past(org_x4))
+  assert property (started |-> cmd_org_x4 == org_first)
   else $error("captured organization differs from the strap of the first cycle after reset");
 
   a_org_hold :
