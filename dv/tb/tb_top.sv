@@ -499,6 +499,7 @@ module tb_top;
 `include "uod_tests_ecs.sv"
 `include "uod_tests_repair.sv"
 `include "uod_tests_cover.sv"
+`include "uod_tests_x4.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -570,5 +571,14 @@ module tb_top;
   `UOD_TEST(ecs_clear_at_pass_end)
   `UOD_TEST(ecs_clear_mid_chunk)
   `UOD_TEST(repair_commit_act)
+  `UOD_TEST(x4_rw_stream)
+  `UOD_TEST(x4_wrm_flip_example)
+  `UOD_TEST(x4_double_gap_sweep)
+  `UOD_TEST(x4_random_init)
+  `UOD_TEST(x8_wrm_clear_half)
+  `UOD_TEST(x4_test_modes)
+  `UOD_TEST(x4_bypass_merge)
+  `UOD_TEST(x8_wrm_bypass_merge)
+  `UOD_TEST(x4_ignored_bits)
 
 endmodule
