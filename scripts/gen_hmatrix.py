@@ -15,9 +15,18 @@ assigned to codeword positions as follows:
   65 data bits;
 * check bits 128 to 135 take the unit values 1 << i.
 
-The poison syndrome is 0xFF. It has even weight, is no column and is not the
-XOR of two even columns, so a single-bit error on one of the even-column data
-bits of a poisoned codeword is still flagged.
+Three reserved syndromes mark poisoned halves of a codeword: one the low
+half (data bits 63:0), one the high half, and 0xFF both. Each has even weight,
+is no column and is not the XOR of two even columns, so a single-bit error on
+one of the even-column data bits of a marked codeword is still flagged. No two
+of them differ by an even column, so that such an error never turns one mark
+into another.
+
+Every even syndrome that is no column is also reached by 64 double-bit errors
+of a clean codeword. Those that put a flipped data bit in the half a mark
+leaves known are read back unflagged from that half. Among the pairs that keep
+the rules above, the half marks are the pair with the fewest such double
+errors, the smallest values winning a tie.
 
 Usage: gen_hmatrix.py [OUTPUT]   (default rtl/include/uod_hmatrix.vh)
 """
@@ -29,6 +38,8 @@ DATA_W = 128
 CHK_W = 8
 CW_W = DATA_W + CHK_W
 POISON = 0xFF
+LOW_HALF = range(DATA_W // 2)
+HIGH_HALF = range(DATA_W // 2, DATA_W)
 
 
 def weight(value):
@@ -44,6 +55,45 @@ def build_columns():
     return columns
 
 
+def hidden_double_errors(columns, mark, known_half):
+    return sum(1 for a in range(CW_W) for b in range(a + 1, CW_W)
+               if columns[a] ^ columns[b] == mark and (a in known_half or b in known_half))
+
+
+def choose_marks(columns):
+    candidates = [v for v in range(1, 1 << CHK_W)
+                  if not mark_faults(columns, (v, POISON))]
+    low_cost = {v: hidden_double_errors(columns, v, HIGH_HALF) for v in candidates}
+    high_cost = {v: hidden_double_errors(columns, v, LOW_HALF) for v in candidates}
+    pairs = [(low_cost[low] + high_cost[high], low, high)
+             for low in candidates for high in candidates
+             if not mark_faults(columns, (low, high, POISON))]
+    _, low, high = min(pairs)
+    return (("UOD_MARK_LO_SYN", low, "low half"),
+            ("UOD_MARK_HI_SYN", high, "high half"),
+            ("UOD_POISON_SYN", POISON, "both halves"))
+
+
+def mark_faults(columns, values):
+    even = [c for c in columns if weight(c) % 2 == 0]
+    even_sums = {a ^ b for a in even for b in even if a != b}
+    faults = []
+    for value in values:
+        if weight(value) % 2:
+            faults.append("mark %02x has odd weight" % value)
+        if value in columns:
+            faults.append("mark %02x is a column" % value)
+        if value in even_sums:
+            faults.append("mark %02x is the XOR of two even columns" % value)
+    for index, first in enumerate(values):
+        for second in values[index + 1:]:
+            if first == second:
+                faults.append("mark %02x is reserved twice" % first)
+            elif first ^ second in even:
+                faults.append("marks %02x and %02x differ by an even column" % (first, second))
+    return faults
+
+
 def row_masks(columns):
     masks = []
     for row in range(CHK_W):
@@ -55,7 +105,7 @@ def row_masks(columns):
     return masks
 
 
-def render(columns, masks):
+def render(columns, masks, marks):
     packed_cols = 0
     for position, column in enumerate(columns):
         packed_cols |= column << (CHK_W * position)
@@ -77,11 +127,11 @@ def render(columns, masks):
         "    %d'h%0*x;" % (DATA_W * CHK_W, DATA_W * CHK_W // 4, packed_rows),
         "",
     ]
-    lines += [
-        "// Poison syndrome",
-        "localparam [%d:0] UOD_POISON_SYN = %d'h%02x;" % (CHK_W - 1, CHK_W, POISON),
-        "",
-    ]
+    lines.append("// Poison mark syndromes, by halves marked")
+    for name, value, halves in marks:
+        lines.append("localparam [%d:0] %-15s = %d'h%02x;  // %s" % (CHK_W - 1, name, CHK_W, value,
+                                                                  halves))
+    lines.append("")
     return "\n".join(lines)
 
 
@@ -90,8 +140,14 @@ def main():
     default = os.path.join(root, "rtl", "include", "uod_hmatrix.vh")
     output = sys.argv[1] if len(sys.argv) > 1 else default
     columns = build_columns()
+    marks = choose_marks(columns)
+    faults = mark_faults(columns, [value for _, value, _ in marks])
+    for fault in faults:
+        print("error: " + fault, file=sys.stderr)
+    if faults:
+        return 1
     with open(output, "w", encoding="ascii") as handle:
-        handle.write(render(columns, row_masks(columns)))
+        handle.write(render(columns, row_masks(columns), marks))
     return 0
 
 
