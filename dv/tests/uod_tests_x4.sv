@@ -5,21 +5,19 @@
   // ==========================================================================
   // Decoder and write rules of the organizations, worked by hand
   // ==========================================================================
-  localparam bit [7:0] MARK_LO_SYN = 8'hFA;
-  localparam bit [7:0] MARK_HI_SYN = 8'hAF;
 
   // Unknown halves of a syndrome, bit 0 the low half and bit 1 the high half
   function automatic bit [1:0] unknown_halves(bit [7:0] syndrome);
     if (syndrome == 8'h00 || u_ref.syn_to_pos[syndrome] >= 0) return 2'b00;
-    if (syndrome == MARK_LO_SYN) return 2'b01;
-    if (syndrome == MARK_HI_SYN) return 2'b10;
+    if (syndrome == UOD_MARK_LO_SYN) return 2'b01;
+    if (syndrome == UOD_MARK_HI_SYN) return 2'b10;
     return 2'b11;
   endfunction
 
   function automatic bit [7:0] mark_syndrome(bit [1:0] mark);
     case (mark)
-      2'b01:   return MARK_LO_SYN;
-      2'b10:   return MARK_HI_SYN;
+      2'b01:   return UOD_MARK_LO_SYN;
+      2'b10:   return UOD_MARK_HI_SYN;
       2'b11:   return UOD_POISON_SYN;
       default: return 8'h00;
     endcase
@@ -169,15 +167,17 @@
              bank, row, codeword, seen, u_ref.syndrome(seen), word, u_ref.syndrome(word)));
   endfunction
 
-  // Capture registers after the last host read
-  task automatic capture_check(bit [7:0] syndrome, bit [1:0] flags, string where);
-    bit [7:0] seen_syndrome;
+  // Capture registers after the last host read, of the given stored word
+  task automatic capture_check(bit [135:0] word, bit [1:0] flags, string where);
+    bit [7:0] syndrome;
+    bit [7:0] check;
     bit [7:0] seen_flags;
-    u_host.regr(UOD_REG_ECC_SYN, seen_syndrome);
+    u_host.regr(UOD_REG_ECC_SYN, syndrome);
+    u_host.regr(UOD_REG_ECC_LCHK, check);
     u_host.regr(UOD_REG_ECC_LFLAGS, seen_flags);
-    if (seen_syndrome !== syndrome || seen_flags !== {6'd0, flags})
-      check_fail($sformatf("%s: ECC_SYN %h ECC_LFLAGS %h, expected %h %h", where, seen_syndrome, seen_flags, syndrome,
-             flags));
+    if (syndrome !== u_ref.syndrome(word) || check !== word[135:128] || seen_flags !== {6'd0, flags})
+      check_fail($sformatf("%s: ECC_SYN %h ECC_LCHK %h ECC_LFLAGS %h, expected %h %h %h", where, syndrome, check,
+             seen_flags, u_ref.syndrome(word), word[135:128], flags));
   endtask
 
   // The organization that the block captured at its last reset
@@ -375,7 +375,7 @@
     reads = 256 * 4 + 256;
     u_host.drain();
 
-    $display("METRIC x4_bursts_per_cycle %0.3f", worst);
+    $display("METRIC bursts_per_cycle %0.3f", worst);
     if (worst < 1.0) check_fail($sformatf("%0.3f bursts per cycle, the target is one per cycle", worst));
     if (hand_checked - checked_before != reads)
       check_fail($sformatf("%0d reads checked by hand, %0d issued", hand_checked - checked_before, reads));
@@ -518,7 +518,7 @@
         half_check(BANK, trial, half, word, "written half");
       end
       u_host.drain();
-      capture_check(u_ref.syndrome(word), (trial < 4) ? 2'b10 : 2'b00, "after the reads of both halves");
+      capture_check(word, (trial < 4) ? 2'b10 : 2'b00, "after the reads of both halves");
       words[trial] = word;
       known[trial] = 1;
     end
@@ -739,7 +739,7 @@
                  u_ref.syndrome(u_array.peek(5'(BANK), 18'(ROW), 6'(codeword))), mark_syndrome(mark)));
         whole_check(BANK, codeword, word, where);
         u_host.drain();
-        capture_check(mark_syndrome(mark), {mark != 2'b00, 1'b0}, where);
+        capture_check(word, {mark != 2'b00, 1'b0}, where);
 
         keep = half ? 16'hFF00 : 16'h00FF;
         data = random_data();
@@ -749,7 +749,7 @@
         array_check(BANK, ROW, codeword, word, {where, ", then the other half"});
         whole_check(BANK, codeword, word, {where, ", then the other half"});
         u_host.drain();
-        capture_check(8'h00, 2'b00, {where, ", then the other half"});
+        capture_check(word, 2'b00, {where, ", then the other half"});
       end
 
     // Kept bytes in both halves keep the start's unknown halves
@@ -765,6 +765,18 @@
       word = with_mark(merge(start[127:0], data, keep), unknown);
       array_check(BANK, ROW, codeword, word, $sformatf("start %0d, bytes kept in both halves", kind));
       whole_check(BANK, codeword, word, $sformatf("start %0d, bytes kept in both halves", kind));
+    end
+
+    // An all-zero mask writes an empty mark
+    for (int kind = 0; kind < 4; kind++) begin
+      codeword = 20 + kind;
+      start    = marked_start(kind, random_data(), unknown);
+      plant_word(5'(BANK), 18'(ROW), 6'(codeword), start);
+      data = random_data();
+      u_host.wrm(3'(BANK / 4), 2'(BANK % 4), 7'(codeword), data, 16'h0000);
+      u_host.drain();
+      array_check(BANK, ROW, codeword, u_ref.encode(data), $sformatf("start %0d, all-zero mask", kind));
+      whole_check(BANK, codeword, u_ref.encode(data), $sformatf("start %0d, all-zero mask", kind));
     end
 
     // The second write at gaps 1 to 8 takes the first one's mark
@@ -891,6 +903,9 @@
 
   task automatic test_x4_test_modes();
     bit [135:0] word;
+    bit [127:0] data;
+    bit         corr;
+    bit         ue;
     wrm_mode_e  mode;
     int         bank;
     int         codeword;
@@ -909,6 +924,9 @@
           half_mode_pair(mode, gap, bank, codeword, 1'(rep), rep == 1, word);
           half_check(bank, codeword, 1'b0, word, $sformatf("mode %s gap %0d", mode.name(), gap));
           half_check(bank, codeword, 1'b1, word, $sformatf("mode %s gap %0d", mode.name(), gap));
+          u_host.drain();
+          expected_half(word, 1'b1, 1'b0, data, corr, ue);
+          capture_check(word, {ue, corr}, $sformatf("mode %s gap %0d, after the read of half 1", mode.name(), gap));
         end
     u_host.prea();
   endtask
