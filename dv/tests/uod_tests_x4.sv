@@ -408,6 +408,9 @@
       if (position < UOD_DATA_W)
         half_check(bank, codeword, 1'(position / 64), u_ref.encode(base) ^ (136'(1) << position),
                    {where, ", read before the write"});
+    end else begin
+      half_check(bank, codeword, 1'b0, u_ref.encode(base) ^ (136'(1) << position), {where, ", read before the write"});
+      half_check(bank, codeword, 1'b1, u_ref.encode(base) ^ (136'(1) << position), {where, ", read before the write"});
     end
     if (masked) half_write_masked(bank, codeword, half, fresh, keep);
     else half_write(bank, codeword, half, fresh);
