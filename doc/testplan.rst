@@ -122,9 +122,10 @@ reset_traffic          reset in mid-traffic, commands during reset ignored, the
                        refuses a row command, array contents kept
 wrm_flip_example       single flip planted, masked write, read of the merged and
                        corrected data, written-back codeword clean (40 trials)
-wrm_double_poison      masked write onto flagged double errors: poison syndrome
-                       written, reads flagged and unaltered, all-zero mask not
-                       poisoned, poison kept by a further masked write
+wrm_double_poison      masked write onto flagged double errors: the mark of the
+                       halves that keep a byte written, reads flagged and
+                       unaltered, all-zero mask not marked, a further masked
+                       write keeping the low half leaves the low-half mark
 wrm_gap_sweep          WR or WRM then WRM to the same codeword at gaps 1 to 8
                        with complementary masks, then 3,000 random writes to six
                        codewords at full rate
@@ -430,10 +431,13 @@ writes, and the reference model predicts half placement, the keep mask, the
 marks, forwarding with the mark and ``host_rue`` per half from the
 Ulysses-ODECC Interface Specification, sections 4.4 and 5. Every test of
 section 2 runs with the strap low, and its expected values follow the rules
-of release 1.1. Two of them reach the x8 behaviours that changed (interface
-specification, section 5.5): ``wrm_double_poison``, where a mask can keep
-bytes of one half only or replace every byte of a marked half, and
-``ecc_test_modes``, whose masked write under bypass merges corrected data.
+of release 1.1. Three of them reach the x8 behaviours that changed
+(interface specification, section 5.5), and their expected values changed
+with them: ``wrm_double_poison``, where a mask can keep bytes of one half
+only or replace every byte of a marked half, ``wrm_test_modes``, whose
+flagged pairs at gaps of 5 or more now write the mark of the kept halves,
+and ``ecc_test_modes``, whose masked write under bypass merges corrected
+data.
 
 8.2 Tests
 ---------
