@@ -2,16 +2,16 @@
 // uod_tests_traffic.sv : random traffic and violation classes
 // ============================================================================
 
-  // --------------------------------------------------------------------------
-  // Random legal traffic on every bank, checked against the model
-  // --------------------------------------------------------------------------
-  task automatic test_random_traffic();
-    bit        row_done;
-    int        row_ops;
-    bit [31:0] closing;
-    bit [7:0] data;
+  // ==========================================================================
+  // Random traffic of both organizations
+  // ==========================================================================
+  // Banks that the row process is about to close take no new column command,
+  // so that the column stream cannot hold off a PRE for ever
+  bit        traffic_rows_done;
+  bit [31:0] traffic_closing;
 
-    start_block(6);
+  // Random legal minima around the floors
+  task automatic traffic_minima();
     u_host.regw(UOD_REG_T_RCD, 8'(3 + $urandom % 6));
     u_host.regw(UOD_REG_T_CCD_L, 8'(1 + $urandom % 3));
     u_host.regw(UOD_REG_T_CCD_L_WR, 8'(1 + $urandom % 4));
@@ -24,88 +24,108 @@
     u_host.regw(UOD_REG_T_FAW, 8'(1 + $urandom % 6));
     u_host.skip_closed = 1;
     if ($test$plusargs("UOD_VERBOSE")) u_host.quiet = 0;
-    row_done = 0;
-    row_ops  = 0;
-    closing  = '0;
+    traffic_rows_done = 0;
+    traffic_closing   = '0;
+  endtask
 
-    fork
-      begin
-        while (row_ops < 3000) begin
-          int        choice;
-          int        bank;
-          int        open_count;
-          bit [31:0] open_banks;
-          choice     = $urandom % 100;
-          open_banks = u_ref.open_map();
-          open_count = $countones(open_banks);
-          bank       = $urandom % 32;
-          // Banks about to close take no new column command, so that the
-          // column stream cannot hold off a PRE for ever
-          if (choice < 2) begin
-            closing = '1;
-            u_host.prea();
-          end else if (choice < 4) begin
-            closing = '1;
-            if (open_count != 0) u_host.prea();
-            u_host.ref_ab();
-          end else if (choice < 6) begin
-            bit [1:0] ba;
-            ba = 2'($urandom);
-            for (int g = 0; g < 8; g++) closing[g * 4 + ba] = 1'b1;
-            for (int g = 0; g < 8; g++) if (u_ref.bank_open[g * 4 + ba]) u_host.pre(3'(g), ba);
-            u_host.ref_sb(ba);
-          end else if (open_count < 12 || choice < 55) begin
-            if (!u_ref.bank_open[bank])
-              u_host.act(3'(bank / 4), 2'(bank % 4), 17'(($urandom % 2) ? $urandom % 8 : $urandom % 1024));
-          end else begin
-            closing[bank] = 1'b1;
-            if (u_ref.bank_open[bank]) u_host.pre(3'(bank / 4), 2'(bank % 4));
-          end
-          closing = '0;
-          row_ops++;
-          // Flip one or two bits of a recently written codeword in a closed
-          // bank, where no write is in flight. A write lands in the array six
-          // cycles after its command, so a bank whose last write is more
-          // recent than that may still take one after its PRE.
-          if (row_ops % 10 == 0 && u_ref.recent.size() != 0) begin
-            bit [28:0] key;
-            key = u_ref.recent[$urandom % u_ref.recent.size()].key;
-            if (!u_ref.bank_open[key[28:24]] && !u_ref.in_slot(key[28:24], cycle) &&
-                cycle - u_ref.last_wr[key[28:24]] > UOD_COL_WR_OFS + 2) begin
-              plant_flip(key[28:24], key[23:6], key[5:0], $urandom % UOD_CW_W);
-              if ($urandom % 3 == 0) plant_flip(key[28:24], key[23:6], key[5:0], $urandom % UOD_CW_W);
-            end
-          end
-          if (row_ops % 500 == 0)
-            $display("tb: cycle %0d, %0d row and %0d column commands", cycle, u_host.row_cmds, u_host.col_cmds);
-        end
-        row_done = 1;
+  // Random row operations, with one or two flips planted now and then
+  task automatic traffic_rows(int count);
+    int row_ops;
+    row_ops = 0;
+    while (row_ops < count) begin
+      int        choice;
+      int        bank;
+      int        open_count;
+      bit [31:0] open_banks;
+      choice     = $urandom % 100;
+      open_banks = u_ref.open_map();
+      open_count = $countones(open_banks);
+      bank       = $urandom % 32;
+      if (choice < 2) begin
+        traffic_closing = '1;
+        u_host.prea();
+      end else if (choice < 4) begin
+        traffic_closing = '1;
+        if (open_count != 0) u_host.prea();
+        u_host.ref_ab();
+      end else if (choice < 6) begin
+        bit [1:0] ba;
+        ba = 2'($urandom);
+        for (int g = 0; g < 8; g++) traffic_closing[g * 4 + ba] = 1'b1;
+        for (int g = 0; g < 8; g++) if (u_ref.bank_open[g * 4 + ba]) u_host.pre(3'(g), ba);
+        u_host.ref_sb(ba);
+      end else if (open_count < 12 || choice < 55) begin
+        if (!u_ref.bank_open[bank])
+          u_host.act(3'(bank / 4), 2'(bank % 4), 17'(($urandom % 2) ? $urandom % 8 : $urandom % 1024));
+      end else begin
+        traffic_closing[bank] = 1'b1;
+        if (u_ref.bank_open[bank]) u_host.pre(3'(bank / 4), 2'(bank % 4));
       end
-      begin
-        while (!row_done) begin
-          int        bank;
-          int        choice;
-          bit [31:0] open_banks;
-          open_banks = u_ref.open_map() & ~closing;
-          if (open_banks == 0) begin
-            @(posedge clk);
-            #0.2ns;
-            continue;
-          end
-          do bank = $urandom % 32; while (!open_banks[bank]);
-          choice = $urandom % 10;
-          if (choice < 4) u_host.rd(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8));
-          else if (choice < 7) u_host.wr(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8), random_data());
-          else u_host.wrm(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8), random_data(), 16'($urandom));
+      traffic_closing = '0;
+      row_ops++;
+      // Flip one or two bits of a recently written codeword in a closed
+      // bank, where no write is in flight. A write lands in the array six
+      // cycles after its command, so a bank whose last write is more
+      // recent than that may still take one after its PRE.
+      if (row_ops % 10 == 0 && u_ref.recent.size() != 0) begin
+        bit [28:0] key;
+        key = u_ref.recent[$urandom % u_ref.recent.size()].key;
+        if (!u_ref.bank_open[key[28:24]] && !u_ref.in_slot(key[28:24], cycle) &&
+            cycle - u_ref.last_wr[key[28:24]] > UOD_COL_WR_OFS + 2) begin
+          plant_flip(key[28:24], key[23:6], key[5:0], $urandom % UOD_CW_W);
+          if ($urandom % 3 == 0) plant_flip(key[28:24], key[23:6], key[5:0], $urandom % UOD_CW_W);
         end
       end
-    join
+      if (row_ops % 500 == 0)
+        $display("tb: cycle %0d, %0d row and %0d column commands", cycle, u_host.row_cmds, u_host.col_cmds);
+    end
+    traffic_rows_done = 1;
+  endtask
+
+  // An open bank that is not closing, or -1 a cycle later when there is none
+  task automatic traffic_bank(output int bank);
+    bit [31:0] open_banks;
+    open_banks = u_ref.open_map() & ~traffic_closing;
+    if (open_banks == 0) begin
+      @(posedge clk);
+      #0.2ns;
+      bank = -1;
+      return;
+    end
+    do bank = $urandom % 32; while (!open_banks[bank]);
+  endtask
+
+  // Legal traffic must leave every violation flag but refresh clear
+  task automatic traffic_finish();
+    bit [7:0] data;
     u_host.skip_closed = 0;
     u_host.drain();
     u_host.regr(UOD_REG_VIOL, data);
     if (u_ref.viol[4:0] != 0) check_fail($sformatf("the model saw violations in legal traffic: %b", u_ref.viol));
     $display("tb: %0d row commands, %0d column commands", u_host.row_cmds, u_host.col_cmds);
     u_host.prea();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random legal traffic on every bank, checked against the model
+  // --------------------------------------------------------------------------
+  task automatic test_random_traffic();
+    start_block(6);
+    traffic_minima();
+    fork
+      traffic_rows(3000);
+      while (!traffic_rows_done) begin
+        int bank;
+        int choice;
+        traffic_bank(bank);
+        if (bank < 0) continue;
+        choice = $urandom % 10;
+        if (choice < 4) u_host.rd(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8));
+        else if (choice < 7) u_host.wr(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8), random_data());
+        else u_host.wrm(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8), random_data(), 16'($urandom));
+      end
+    join
+    traffic_finish();
   endtask
 
   // --------------------------------------------------------------------------
