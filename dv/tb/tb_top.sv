@@ -500,6 +500,7 @@ module tb_top;
 `include "uod_tests_ecs.sv"
 `include "uod_tests_repair.sv"
 `include "uod_tests_cover.sv"
+`include "uod_tests_x4_traffic.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -571,5 +572,9 @@ module tb_top;
   `UOD_TEST(ecs_clear_at_pass_end)
   `UOD_TEST(ecs_clear_mid_chunk)
   `UOD_TEST(repair_commit_act)
+  `UOD_TEST(x4_random_traffic)
+  `UOD_TEST(x4_reset_traffic)
+  `UOD_TEST(x4_strap)
+  `UOD_TEST(x4_ecs_refsb)
 
 endmodule

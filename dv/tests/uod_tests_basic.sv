@@ -331,80 +331,90 @@
   // --------------------------------------------------------------------------
   // Reset in mid-traffic, commands in reset, access in the first cycle after
   // --------------------------------------------------------------------------
-  task automatic test_reset_traffic();
-    bit [7:0]   data;
-    longint     release_cycle;
-    bit [127:0] value;
-    bit         corr;
-    bit         ue;
+  // Traffic to the open banks of ba 2 is cut by a reset. Commands while in
+  // reset and in cycle R+1 are not taken, and in cycle R+2 a register write
+  // is taken while ACT and RD are refused (init and state flags). STATUS in
+  // R+3 shows the organization captured at the end of R+2. Returns after
+  // init done, with VIOL checked and cleared.
+  task automatic reset_mid_traffic(bit x4);
+    bit [7:0] data;
+    bit [6:0] col;
+    longint   release_cycle;
 
-    start_block(4);
-    for (int g = 0; g < 8; g++) u_host.act(3'(g), 2'd2, 17'(10 + g));
-    for (int i = 0; i < 64; i++) u_host.wr(3'(i % 8), 2'd2, 6'(i / 8), random_data());
-    u_host.drain();
-
-    // Traffic cut by a reset
+    // The lanes are cleared after the clock edge, so the command of the
+    // cycle that ends there is taken whole
     fork
-      begin
+      if (x4) x4_bank_traffic(2'd2, 400);
+      else
         for (int i = 0; i < 400; i++) begin
           if ($urandom % 2) u_host.rd(3'(i % 8), 2'd2, 6'($urandom % 8));
           else u_host.wrm(3'(i % 8), 2'd2, 6'($urandom % 8), random_data(), 16'($urandom));
         end
-      end
       begin
         repeat (150 + $urandom % 50) @(posedge clk);
+        #0.1ns;
       end
     join_any
     disable fork;
+    u_host.flush();
     u_host.host_row_valid = 1'b0;
     u_host.host_col_valid = 1'b0;
     u_host.reg_req        = 1'b0;
 
     // Commands while in reset are not taken
-    @(negedge clk);
-    if (u_sb.pending_reads() != 0) u_ref.cover_hit("reset_with_reads_in_flight");
-    rst_n          = 1'b0;
-    u_ref.in_reset = 1;
-    u_ref.reset_writes(cycle);
-    u_array.block_reset();
-    u_sb.flush();
-    u_host.write_data.delete();
+    col = x4 ? 7'd1 : 7'd0;
+    enter_reset();
     u_host.drive_in_reset = 1;
     u_host.inject         = 1;
     u_host.regw(UOD_REG_T_RCD, 8'h33);
     u_host.act(3'd1, 2'd1, 17'd1);
-    u_host.rd(3'd1, 2'd2, 6'd0);
+    u_host.wr(3'd1, 2'd2, col + 7'd2, random_data());
+    u_host.rd(3'd1, 2'd2, col);
     u_host.regr(UOD_REG_ID, data);
     repeat (4) @(negedge clk);
 
     // Release in the middle of cycle R, the block takes accesses from R+2
-    rst_n         = 1'b1;
-    release_cycle = cycle;
-    u_ref.reset_state();
-    u_ref.accept_from  = release_cycle + 2;
-    u_ref.in_reset     = 0;
-    u_ref.init_unknown = 1;
+    leave_reset();
+    release_cycle         = cycle;
     u_host.drive_in_reset = 0;
     fork
       u_host.regw(UOD_REG_T_RCD, 8'h44);
       u_host.act(3'd0, 2'd0, 17'd0);
+      u_host.wr(3'd1, 2'd2, col + 7'd4, random_data());
     join
     fork
       u_host.regw(UOD_REG_T_RP, 8'h21);
       u_host.act(3'd0, 2'd1, 17'd0);
-      u_host.rd(3'd1, 2'd2, 6'd0);
+      u_host.rd(3'd1, 2'd2, col);
     join
-    if (u_host.last_cycle != release_cycle + 2) check_fail("first access after reset not in cycle R+2");
+    if (u_host.reg_cycle != release_cycle + 2 || u_host.row_cycle != release_cycle + 2 ||
+        u_host.col_cycle != release_cycle + 2)
+      check_fail($sformatf("first accesses after reset in cycles %0d %0d %0d, expected R+2 = %0d", u_host.reg_cycle,
+                           u_host.row_cycle, u_host.col_cycle, release_cycle + 2));
+    u_host.regr(UOD_REG_STATUS, data);
+    if (u_host.reg_cycle != release_cycle + 3) check_fail("STATUS read not in cycle R+3");
+    if (data[UOD_STATUS_ORG_X4] !== x4 || data[UOD_STATUS_INIT_DONE] !== 1'b0)
+      check_fail($sformatf("STATUS %h in cycle R+3, expected organization bit %b and init done clear", data, x4));
     u_host.regr(UOD_REG_T_RP, data);
     if (data != 8'h21) check_fail($sformatf("register write in the first cycle after reset lost, T_RP reads %h", data));
     u_host.regr(UOD_REG_T_RCD, data);
     if (data != UOD_TRCD_RST) check_fail($sformatf("register write before the reset ended was taken, T_RCD reads %h", data));
     u_host.inject = 0;
     u_host.regw(UOD_REG_REF_INIT, 8'h84);
+    u_host.regw(UOD_REG_T_REFI, 8'hFF);
+    u_host.regw(UOD_REG_T_REFI + 1, 8'hFF);
     wait_init();
     u_host.regr(UOD_REG_VIOL, data);
     if (data != 8'h0A) check_fail($sformatf("VIOL %h after ACT and RD in the first cycle after reset, expected 0A", data));
     clear_viol();
+  endtask
+
+  task automatic test_reset_traffic();
+    start_block(4);
+    for (int g = 0; g < 8; g++) u_host.act(3'(g), 2'd2, 17'(10 + g));
+    for (int i = 0; i < 64; i++) u_host.wr(3'(i % 8), 2'd2, 6'(i / 8), random_data());
+    u_host.drain();
+    reset_mid_traffic(1'b0);
 
     // The array kept its contents
     for (int g = 0; g < 8; g++) u_host.act(3'(g), 2'd2, 17'(10 + g));

@@ -821,14 +821,49 @@
   // --------------------------------------------------------------------------
   // REFSB-only host with column traffic to other banks (DR-5)
   // --------------------------------------------------------------------------
+  // REFSB slots in turn on ba 0 to 3 until the pass counter moves, with
+  // column commands to the banks outside each slot for its whole length and
+  // every bank open on the host row between slots. The traffic is x4 reads
+  // and writes when x4 is set.
+  task automatic ecs_refsb_pass(int host_row, int max_slots, bit x4, output int slots, output int host_cols);
+    int passes;
+    int mark;
+
+    slots     = 0;
+    host_cols = 0;
+    ecs_read_passes(passes);
+    while (passes == 0 && slots < max_slots) begin
+      bit [1:0] ba;
+      longint   slot_end;
+      ba = 2'(slots % 4);
+      for (int g = 0; g < 8; g++) if (u_ref.bank_open[g * 4 + ba]) u_host.pre(3'(g), ba);
+      mark = ecs_order.size();
+      u_host.ref_sb(ba);
+      slot_end = u_ref.slot_end[ba];
+      while (cycle < slot_end) begin
+        int bank;
+        do bank = $urandom % 32; while (bank % 4 == ba);
+        if (x4) x4_slot_column(bank);
+        else if ($urandom % 2) u_host.rd(3'(bank / 4), 2'(bank % 4), 6'($urandom));
+        else u_host.wr(3'(bank / 4), 2'(bank % 4), 6'($urandom), random_data());
+        host_cols++;
+      end
+      ecs_wait_slots();
+      ecs_check_chunks(mark, $sformatf("REFSB %0d", slots));
+      for (int g = 0; g < 8; g++) u_host.act(3'(g), ba, 17'(host_row));
+      slots++;
+      ecs_read_passes(passes);
+    end
+    $display("tb: REFSB-only pass in %0d slots with %0d host column commands", slots, host_cols);
+    if (passes != 1) check_fail($sformatf("no ECS pass end after %0d REFSB slots", slots));
+  endtask
+
   task automatic test_ecs_refsb_only();
     localparam int K       = 0;
     localparam int HOSTROW = 8;
     ecs_result_t expected;
     int          slots;
-    int          passes;
     int          host_cols;
-    int          mark;
 
     start_block(2);
     for (int i = 0; i < 10; i++) plant_corrected($urandom % 32, 0, $urandom % 64);
@@ -837,34 +872,7 @@
     for (int b = 0; b < 32; b++) u_host.act(3'(b / 4), 2'(b % 4), 17'(HOSTROW));
     ecs_auto_setup(K, 1);
     ecs_watch_clear();
-
-    slots     = 0;
-    host_cols = 0;
-    ecs_read_passes(passes);
-    while (passes == 0 && slots < 600) begin
-      bit [1:0] ba;
-      longint   slot_end;
-      ba = 2'(slots % 4);
-      for (int g = 0; g < 8; g++) if (u_ref.bank_open[g * 4 + ba]) u_host.pre(3'(g), ba);
-      mark = ecs_order.size();
-      u_host.ref_sb(ba);
-      slot_end = u_ref.slot_end[ba];
-      // Reads and writes to the banks outside the slot for its whole length
-      while (cycle < slot_end) begin
-        int bank;
-        do bank = $urandom % 32; while (bank % 4 == ba);
-        if ($urandom % 2) u_host.rd(3'(bank / 4), 2'(bank % 4), 6'($urandom));
-        else u_host.wr(3'(bank / 4), 2'(bank % 4), 6'($urandom), random_data());
-        host_cols++;
-      end
-      ecs_wait_slots();
-      ecs_check_chunks(mark, $sformatf("REFSB %0d", slots));
-      for (int g = 0; g < 8; g++) u_host.act(3'(g), ba, 17'(HOSTROW));
-      slots++;
-      ecs_read_passes(passes);
-    end
-    $display("tb: REFSB-only pass in %0d slots with %0d host column commands", slots, host_cols);
-    if (passes != 1) check_fail($sformatf("no ECS pass end after %0d REFSB slots", slots));
+    ecs_refsb_pass(HOSTROW, 600, 1'b0, slots, host_cols);
     void'(ecs_check_visits(ecs_key(0, 0, 0), ecs_key(0, 31, 63), "REFSB-only pass"));
     ecs_check_snapshot(expected, 1, "REFSB-only pass");
     if (ecs_errors != 0) check_fail($sformatf("%0d ECS watch errors", ecs_errors));

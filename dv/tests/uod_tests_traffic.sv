@@ -28,8 +28,11 @@
     traffic_closing   = '0;
   endtask
 
-  // Random row operations, with one or two flips planted now and then
-  task automatic traffic_rows(int count);
+  // Random row operations. Every plant_every operations one flip is
+  // planted, with a second one in one case of double_in, or in one case of
+  // mark_in (0 for never) the check byte is changed so that the codeword
+  // decodes to a random mark.
+  task automatic traffic_rows(int count, int plant_every, int double_in, int mark_in);
     int row_ops;
     row_ops = 0;
     while (row_ops < count) begin
@@ -67,13 +70,17 @@
       // bank, where no write is in flight. A write lands in the array six
       // cycles after its command, so a bank whose last write is more
       // recent than that may still take one after its PRE.
-      if (row_ops % 10 == 0 && u_ref.recent.size() != 0) begin
+      if (row_ops % plant_every == 0 && u_ref.recent.size() != 0) begin
         bit [28:0] key;
         key = u_ref.recent[$urandom % u_ref.recent.size()].key;
         if (!u_ref.bank_open[key[28:24]] && !u_ref.in_slot(key[28:24], cycle) &&
             cycle - u_ref.last_wr[key[28:24]] > UOD_COL_WR_OFS + 2) begin
-          plant_flip(key[28:24], key[23:6], key[5:0], $urandom % UOD_CW_W);
-          if ($urandom % 3 == 0) plant_flip(key[28:24], key[23:6], key[5:0], $urandom % UOD_CW_W);
+          if (mark_in != 0 && $urandom % mark_in == 0)
+            plant_check_xor(key[28:24], key[23:6], key[5:0], u_ref.mark_syndrome(2'(1 + $urandom % 3)));
+          else begin
+            plant_flip(key[28:24], key[23:6], key[5:0], $urandom % UOD_CW_W);
+            if ($urandom % double_in == 0) plant_flip(key[28:24], key[23:6], key[5:0], $urandom % UOD_CW_W);
+          end
         end
       end
       if (row_ops % 500 == 0)
@@ -113,7 +120,7 @@
     start_block(6);
     traffic_minima();
     fork
-      traffic_rows(3000);
+      traffic_rows(3000, 10, 3, 0);
       while (!traffic_rows_done) begin
         int bank;
         int choice;
