@@ -241,9 +241,10 @@ module uod_ref_model;
               "backoff_limit_reached"};
     for (int gap = 1; gap <= 8; gap++) names.push_back($sformatf("wrm_after_write_gap_%0d", gap));
     for (int gap = 1; gap <= 8; gap++) names.push_back($sformatf("x4_other_half_gap_%0d", gap));
+    // All 16 pairs of old unknown halves and new mark, the 7 that the mark
+    // rule cannot give among them, so that the report lists them as excluded
     for (int old = 0; old < 4; old++)
-      for (int mark = 0; mark < 4; mark++)
-        if ((mark & ~old) == 0) names.push_back({"mark_", mark_name(2'(old)), "_to_", mark_name(2'(mark))});
+      for (int mark = 0; mark < 4; mark++) names.push_back({"mark_", mark_name(2'(old)), "_to_", mark_name(2'(mark))});
     names.push_back("x4_read_unmarked_half");
     names.push_back("write_forwarded_mark");
     names.push_back("strap_change_after_capture");
