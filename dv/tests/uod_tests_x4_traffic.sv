@@ -60,6 +60,21 @@
     plant_word(5'(bank), u_ref.map_row(5'(bank), 17'(row)), 6'(col), word);
   endtask
 
+  // Two bit positions whose double error reads with both halves unknown.
+  // Some flagged pairs have the syndrome of a half mark and leave the other
+  // half known, which a test that expects both halves unknown must avoid.
+  task automatic x4_unknown_pair(output int first, output int second);
+    do flagged_pair(first, second);
+    while (u_ref.unknown_halves((136'(1) << first) ^ (136'(1) << second)) != 2'b11);
+  endtask
+
+  task automatic x4_plant_unknown(int bank, int row, int col);
+    int first;
+    int second;
+    x4_unknown_pair(first, second);
+    plant_errors(bank, row, col, first, second);
+  endtask
+
   // A data bit whose column of H has even or odd weight
   function automatic int x4_data_bit(bit even);
     int position;
@@ -282,8 +297,9 @@
     x4_read_check(BANK_B, x4_col(10, 0), x4_half(word10, 0), 1'b0, 1'b0, "x4 read after WR");
     x4_read_check(BANK_B, x4_col(10, 1), x4_half(word10, 1), 1'b0, 1'b0, "x4 read after WR");
 
-    // A mark written in x4: WR of the low half onto a flagged double error
-    flagged_pair(first, second);
+    // A mark written in x4: WR of the low half onto a double error with both
+    // halves unknown
+    x4_unknown_pair(first, second);
     marked = u_ref.encode(random_data());
     plant_word(BANK_A, ROW, 6'd20, marked);
     plant_flip(BANK_A, ROW, 6'd20, first);
@@ -379,9 +395,10 @@
     end
     if (bank != WRITTEN) check_fail($sformatf("planted codewords end at bank %0d", bank));
 
-    // Two marks written by x4 writes onto flagged double errors in bank 23
-    plant_uncorrectable(WRITTEN, 0, 20);
-    plant_uncorrectable(WRITTEN, 0, 21);
+    // Two marks written by x4 writes onto double errors with both halves
+    // unknown in bank 23
+    x4_plant_unknown(WRITTEN, 0, 20);
+    x4_plant_unknown(WRITTEN, 0, 21);
     u_host.act(3'(WRITTEN / 4), 2'(WRITTEN % 4), 17'd0);
     x4_write(WRITTEN, x4_col(20, 0), random_data());
     x4_write(WRITTEN, x4_col(21, 1), random_data());
