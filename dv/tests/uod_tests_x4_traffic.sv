@@ -60,21 +60,6 @@
     plant_word(5'(bank), u_ref.map_row(5'(bank), 17'(row)), 6'(col), word);
   endtask
 
-  // Two bit positions whose double error reads with both halves unknown.
-  // Some flagged pairs have the syndrome of a half mark and leave the other
-  // half known, which a test that expects both halves unknown must avoid.
-  task automatic x4_unknown_pair(output int first, output int second);
-    do flagged_pair(first, second);
-    while (u_ref.unknown_halves((136'(1) << first) ^ (136'(1) << second)) != 2'b11);
-  endtask
-
-  task automatic x4_plant_unknown(int bank, int row, int col);
-    int first;
-    int second;
-    x4_unknown_pair(first, second);
-    plant_errors(bank, row, col, first, second);
-  endtask
-
   // A data bit whose column of H has even or odd weight
   function automatic int x4_data_bit(bit even);
     int position;
@@ -299,7 +284,7 @@
 
     // A mark written in x4: WR of the low half onto a double error with both
     // halves unknown
-    x4_unknown_pair(first, second);
+    flagged_pair(first, second, 1'b1);
     marked = u_ref.encode(random_data());
     plant_word(BANK_A, ROW, 6'd20, marked);
     plant_flip(BANK_A, ROW, 6'd20, first);
@@ -397,8 +382,8 @@
 
     // Two marks written by x4 writes onto double errors with both halves
     // unknown in bank 23
-    x4_plant_unknown(WRITTEN, 0, 20);
-    x4_plant_unknown(WRITTEN, 0, 21);
+    plant_uncorrectable(WRITTEN, 0, 20, 1'b1);
+    plant_uncorrectable(WRITTEN, 0, 21, 1'b1);
     u_host.act(3'(WRITTEN / 4), 2'(WRITTEN % 4), 17'd0);
     x4_write(WRITTEN, x4_col(20, 0), random_data());
     x4_write(WRITTEN, x4_col(21, 1), random_data());
