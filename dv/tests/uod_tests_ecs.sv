@@ -387,25 +387,22 @@
     if (second >= 0) plant_flip(5'(bank), u_ref.map_row(5'(bank), 17'(row)), 6'(col), second);
   endtask
 
-  // Two bit positions whose double error the code flags. Some flagged
-  // pairs have the syndrome of a half mark and leave the other half known,
-  // and both_unknown leaves those out.
-  task automatic flagged_pair(output int first, output int second, input bit both_unknown = 1'b0);
+  // Two bit positions whose double error the code flags
+  task automatic flagged_pair(output int first, output int second);
     do begin
       first  = $urandom % UOD_CW_W;
       second = $urandom % UOD_CW_W;
-    end while (first == second || u_ref.syn_to_pos[u_ref.h_col[first] ^ u_ref.h_col[second]] >= 0 ||
-               (both_unknown && u_ref.unknown_halves((136'(1) << first) ^ (136'(1) << second)) != 2'b11));
+    end while (first == second || u_ref.syn_to_pos[u_ref.h_col[first] ^ u_ref.h_col[second]] >= 0);
   endtask
 
   task automatic plant_corrected(int bank, int row, int col);
     plant_errors(bank, row, col, $urandom % UOD_CW_W, -1);
   endtask
 
-  task automatic plant_uncorrectable(int bank, int row, int col, bit both_unknown = 1'b0);
+  task automatic plant_uncorrectable(int bank, int row, int col);
     int first;
     int second;
-    flagged_pair(first, second, both_unknown);
+    flagged_pair(first, second);
     plant_errors(bank, row, col, first, second);
   endtask
 

@@ -10,54 +10,18 @@
     for (int i = 0; i < 8; i++) if (pattern[i]) plant_flip(bank, prow, col, UOD_DATA_W + i);
   endfunction
 
+  function automatic void plant_at(int bank, int row, int col, bit [135:0] word);
+    plant_word(5'(bank), u_ref.map_row(5'(bank), 17'(row)), 6'(col), word);
+  endfunction
+
   function automatic bit [6:0] x4_col(int codeword, int half);
     return {6'(codeword), 1'(half)};
   endfunction
 
-  // A half of a codeword as an x4 read returns it
-  function automatic bit [127:0] x4_half(bit [127:0] data, int half);
-    return {64'd0, data[64*half +: 64]};
-  endfunction
-
-  task automatic x4_check_org(bit x4, string where);
-    bit [7:0] status;
-    u_host.regr(UOD_REG_STATUS, status);
-    if (status[UOD_STATUS_ORG_X4] !== x4)
-      check_fail($sformatf("%s: STATUS %h, organization bit expected %b", where, status, x4));
-  endtask
-
-  // Read and compare with values worked out by hand, on top of the model's
-  // own check of the same read
-  task automatic x4_read_check(int bank, bit [6:0] col, bit [127:0] data, bit corr, bit ue, string where);
-    bit [127:0] value;
-    bit         seen_corr;
-    bit         seen_ue;
-    u_host.rd_wait(3'(bank / 4), 2'(bank % 4), col, value, seen_corr, seen_ue);
-    if (value !== data || seen_corr !== corr || seen_ue !== ue)
-      check_fail($sformatf("%s: read of bank %0d col %h returned %h corr %b ue %b, expected %h corr %b ue %b", where,
-                           bank, col, value, seen_corr, seen_ue, data, corr, ue));
-  endtask
-
-  // A write to bank b, WR when the mask is not given
-  task automatic x4_write(int bank, bit [6:0] col, bit [127:0] data, int mask = -1);
+  // A write in either organization, WRM when a mask is given
+  task automatic bank_write(int bank, bit [6:0] col, bit [127:0] data, int mask = -1);
     if (mask < 0) u_host.wr(3'(bank / 4), 2'(bank % 4), col, data);
     else u_host.wrm(3'(bank / 4), 2'(bank % 4), col, data, 16'(mask));
-  endtask
-
-  task automatic x4_array_check(bit [4:0] bank, bit [17:0] prow, bit [5:0] codeword, bit [135:0] word, string where);
-    if (u_array.peek(bank, prow, codeword) !== word)
-      check_fail($sformatf("%s: array bank %0d row %h codeword %0d holds %h, expected %h", where, bank, prow, codeword,
-                           u_array.peek(bank, prow, codeword), word));
-  endtask
-
-  // A codeword of random data whose check byte decodes to the given mark,
-  // with one more flip at position flip unless it is negative
-  task automatic x4_plant_mark(int bank, int row, int col, bit [1:0] mark, int flip);
-    bit [135:0] word;
-    word = u_ref.encode(random_data());
-    word[135:128] ^= u_ref.mark_syndrome(mark);
-    if (flip >= 0) word[flip] = ~word[flip];
-    plant_word(5'(bank), u_ref.map_row(5'(bank), 17'(row)), 6'(col), word);
   endtask
 
   // A data bit whose column of H has even or odd weight
@@ -123,7 +87,7 @@
   // --------------------------------------------------------------------------
   task automatic test_x4_random_traffic();
     start_block_org(1'b1, 6);
-    x4_check_org(1'b1, "after init");
+    require_org(1'b1);
     traffic_minima();
     // Half the seeds let both halves of a codeword go in consecutive cycles
     if ($urandom % 2) begin
@@ -139,7 +103,7 @@
       end
     join
     traffic_finish();
-    x4_check_org(1'b1, "after the traffic");
+    require_org(1'b1);
   endtask
 
   // --------------------------------------------------------------------------
@@ -157,12 +121,12 @@
 
   task automatic test_x4_reset_traffic();
     start_block_org(1'b1, 4);
-    x4_check_org(1'b1, "after init");
+    require_org(1'b1);
     for (int g = 0; g < 8; g++) u_host.act(3'(g), 2'd2, 17'(10 + g));
     for (int i = 0; i < 128; i++) u_host.wr(3'(i % 8), 2'd2, 7'(i / 8), random_data());
     u_host.drain();
     reset_mid_traffic(1'b1);
-    x4_check_org(1'b1, "after init following the reset");
+    require_org(1'b1);
 
     // The array kept its contents, and x4 traffic runs again
     for (int g = 0; g < 8; g++) u_host.act(3'(g), 2'd2, 17'(10 + g));
@@ -212,121 +176,114 @@
     u_host.regw(UOD_REG_T_REFI, 8'hFF);
     u_host.regw(UOD_REG_T_REFI + 1, 8'hFF);
     wait_init();
-    x4_check_org(captured, {where, ", after init"});
+    require_org(captured);
     if (org_x4 == captured) check_fail($sformatf("%s: strap not left at the other organization", where));
   endtask
 
-  localparam bit [4:0]  STRAP_BANK_A = 5'd6;
-  localparam bit [4:0]  STRAP_BANK_B = 5'd21;
-  localparam bit [17:0] STRAP_ROW    = 18'd3;
+  localparam int STRAP_BANK_A = 6;
+  localparam int STRAP_BANK_B = 21;
+  localparam int STRAP_ROW    = 3;
 
   task automatic strap_open_banks();
     u_host.act(3'(STRAP_BANK_A / 4), 2'(STRAP_BANK_A % 4), 17'(STRAP_ROW));
     u_host.act(3'(STRAP_BANK_B / 4), 2'(STRAP_BANK_B % 4), 17'(STRAP_ROW));
   endtask
 
+  // Codewords written and read in both organizations, with the strap at the
+  // other organization whenever the block is out of reset. The expected
+  // words follow the write rules worked by hand, and reads are checked
+  // against them on top of the model's own check.
   task automatic test_x4_strap();
-    localparam bit [4:0]  BANK_A = STRAP_BANK_A;
-    localparam bit [4:0]  BANK_B = STRAP_BANK_B;
-    localparam bit [17:0] ROW    = STRAP_ROW;
-    bit [127:0] data_a;
-    bit [127:0] data_b;
-    bit [127:0] data_c;
+    localparam int A   = STRAP_BANK_A;
+    localparam int B   = STRAP_BANK_B;
+    localparam int ROW = STRAP_ROW;
     bit [127:0] fresh;
-    bit [127:0] word9;
-    bit [127:0] word10;
-    bit [127:0] word20;
-    bit [135:0] marked;
+    bit [135:0] word9;
+    bit [135:0] word10;
+    bit [135:0] word11;
+    bit [135:0] word12;
+    bit [135:0] word20;
     int         first;
     int         second;
 
-    data_a = random_data();
-    data_b = random_data();
-    data_c = random_data();
-
-    // x8, then the strap raised out of reset
+    // x8, then the strap raised out of reset. col[6] is ignored in x8.
     start_block_org(1'b0, 2);
-    x4_check_org(1'b0, "x8 after init");
+    require_org(1'b0);
     strap_open_banks();
     set_strap(1'b1);
     repeat (20) @(posedge clk);
-    x4_check_org(1'b0, "x8 with the strap raised");
-    // col[6] is ignored in x8
-    x4_write(BANK_A, 7'h49, data_a);
-    x4_write(BANK_B, 7'd10, data_b);
-    x4_write(BANK_A, 7'd11, data_c);
+    require_org(1'b0);
+    word9  = u_ref.encode(random_data());
+    word10 = u_ref.encode(random_data());
+    word11 = u_ref.encode(random_data());
+    bank_write(A, 7'h49, word9[127:0]);
+    bank_write(B, 7'd10, word10[127:0]);
+    bank_write(A, 7'd11, word11[127:0]);
     u_host.drain();
-    x4_array_check(BANK_A, ROW, 6'd9, u_ref.encode(data_a), "x8 WR with col[6] set");
-    x4_array_check(BANK_B, ROW, 6'd10, u_ref.encode(data_b), "x8 WR");
-    x4_array_check(BANK_A, ROW, 6'd11, u_ref.encode(data_c), "x8 WR");
-    x4_read_check(BANK_A, 7'd9, data_a, 1'b0, 1'b0, "x8 with the strap raised");
-    x4_read_check(BANK_A, 7'h4B, data_c, 1'b0, 1'b0, "x8 with the strap raised, col[6] set");
+    array_check(A, ROW, 9, word9, "x8 WR with col[6] set");
+    array_check(B, ROW, 10, word10, "x8 WR");
+    array_check(A, ROW, 11, word11, "x8 WR");
+    whole_check(A, 9, word9, "x8 read with the strap raised");
+    whole_check(A, 64 + 11, word11, "x8 read with col[6] set");
     fresh = random_data();
-    word9 = merge(data_a, fresh, 16'h0FF0);
-    x4_write(BANK_A, 7'd9, fresh, 16'h0FF0);
+    word9 = write_onto(word9, fresh, 16'h0FF0);
+    bank_write(A, 7'd9, fresh, 16'h0FF0);
     u_host.drain();
-    x4_read_check(BANK_A, 7'd9, word9, 1'b0, 1'b0, "x8 WRM with the strap raised");
+    array_check(A, ROW, 9, word9, "x8 WRM with the strap raised");
 
     // x4 captured from the single cycle in which the strap was high
     strap_reset(1'b1, 1'b0, 2, "x4 reset, STATUS in R+2");
     strap_open_banks();
     for (int h = 0; h < 2; h++) begin
-      x4_read_check(BANK_A, x4_col(9, h), x4_half(word9, h), 1'b0, 1'b0, "x4 read of an x8 write");
-      x4_read_check(BANK_A, x4_col(11, h), x4_half(data_c, h), 1'b0, 1'b0, "x4 read of an x8 write");
+      half_check(A, 9, h, word9, "x4 read of an x8 WRM");
+      half_check(A, 11, h, word11, "x4 read of an x8 WR");
     end
     fresh  = random_data();
-    word10 = {fresh[63:0], data_b[63:0]};
-    x4_write(BANK_B, x4_col(10, 1), fresh);
+    word10 = write_onto(word10, placed(1'b1, fresh[63:0]), half_keep(1'b1, 8'h00));
+    bank_write(B, x4_col(10, 1), fresh);
     u_host.drain();
-    x4_array_check(BANK_B, ROW, 6'd10, u_ref.encode(word10), "x4 WR of the high half");
-    x4_read_check(BANK_B, x4_col(10, 0), x4_half(word10, 0), 1'b0, 1'b0, "x4 read after WR");
-    x4_read_check(BANK_B, x4_col(10, 1), x4_half(word10, 1), 1'b0, 1'b0, "x4 read after WR");
+    array_check(B, ROW, 10, word10, "x4 WR of the high half");
+    for (int h = 0; h < 2; h++) half_check(B, 10, h, word10, "x4 read after WR");
 
-    // A mark written in x4: WR of the low half onto a double error with both
-    // halves unknown
-    flagged_pair(first, second, 1'b1);
-    marked = u_ref.encode(random_data());
-    plant_word(BANK_A, ROW, 6'd20, marked);
-    plant_flip(BANK_A, ROW, 6'd20, first);
-    plant_flip(BANK_A, ROW, 6'd20, second);
-    marked = u_ref.peek(BANK_A, ROW, 6'd20);
+    // A high mark written in x4: WR of the low half onto a double error
+    // with both halves unknown
+    generic_pair(first, second);
+    word20 = u_ref.encode(random_data()) ^ two_flips(first, second);
+    plant_at(A, ROW, 20, word20);
     fresh  = random_data();
-    word20 = {marked[127:64], fresh[63:0]};
-    x4_write(BANK_A, x4_col(20, 0), fresh);
+    word20 = write_onto(word20, placed(1'b0, fresh[63:0]), half_keep(1'b0, 8'h00));
+    if (unknown_halves(u_ref.syndrome(word20)) != 2'b10) check_fail("the double error case does not give a high mark");
+    bank_write(A, x4_col(20, 0), fresh);
     u_host.drain();
-    marked = u_ref.encode(word20);
-    marked[135:128] ^= u_ref.mark_syndrome(2'b10);
-    x4_array_check(BANK_A, ROW, 6'd20, marked, "x4 WR of the low half onto a double error");
-    x4_read_check(BANK_A, x4_col(20, 0), x4_half(word20, 0), 1'b0, 1'b0, "written half");
-    x4_read_check(BANK_A, x4_col(20, 1), x4_half(word20, 1), 1'b0, 1'b1, "marked half");
+    array_check(A, ROW, 20, word20, "x4 WR of the low half onto a double error");
+    for (int h = 0; h < 2; h++) half_check(A, 20, h, word20, "x4 read of a high mark");
 
     // x8 again, STATUS read in R+3 with the strap already back high
     strap_reset(1'b0, 1'b1, 3, "x8 reset, STATUS in R+3");
     strap_open_banks();
-    x4_read_check(BANK_B, 7'd10, word10, 1'b0, 1'b0, "x8 read of an x4 write");
-    x4_read_check(BANK_A, 7'h54, word20, 1'b0, 1'b1, "x8 read of an x4 mark");
-    // Replacing every byte of the marked high half clears the mark
+    whole_check(B, 10, word10, "x8 read of an x4 WR");
+    whole_check(A, 64 + 20, word20, "x8 read of an x4 mark");
+    // A WRM replacing every byte of the marked high half clears the mark
     fresh  = random_data();
-    word20 = merge(word20, fresh, 16'h00FF);
-    x4_write(BANK_A, 7'd20, fresh, 16'h00FF);
+    word20 = write_onto(word20, fresh, 16'h00FF);
+    if (unknown_halves(u_ref.syndrome(word20)) != 2'b00) check_fail("the x8 WRM case does not clear the mark");
+    bank_write(A, 7'd20, fresh, 16'h00FF);
+    word12 = u_ref.encode(random_data());
+    bank_write(B, 7'd12, word12[127:0]);
     u_host.drain();
-    x4_array_check(BANK_A, ROW, 6'd20, u_ref.encode(word20), "x8 WRM replacing the marked half");
-    x4_read_check(BANK_A, 7'd20, word20, 1'b0, 1'b0, "x8 read after the mark was cleared");
-    data_c = random_data();
-    x4_write(BANK_B, 7'd12, data_c);
-    u_host.drain();
-    x4_array_check(BANK_B, ROW, 6'd12, u_ref.encode(data_c), "x8 WR after the switch back");
+    array_check(A, ROW, 20, word20, "x8 WRM replacing the marked half");
+    array_check(B, ROW, 12, word12, "x8 WR after the switch back");
+    whole_check(A, 20, word20, "x8 read after the mark was cleared");
 
     // x4 again, STATUS read in R+3
     strap_reset(1'b1, 1'b0, 3, "x4 reset, STATUS in R+3");
-    u_host.act(3'(BANK_B / 4), 2'(BANK_B % 4), 17'(ROW));
-    for (int h = 0; h < 2; h++)
-      x4_read_check(BANK_B, x4_col(12, h), x4_half(data_c, h), 1'b0, 1'b0, "x4 read of an x8 write");
+    strap_open_banks();
+    for (int h = 0; h < 2; h++) half_check(B, 12, h, word12, "x4 read of an x8 WR");
     fresh  = random_data();
-    data_c = merge(data_c, {fresh[63:0], 64'd0}, 16'h3CFF);
-    x4_write(BANK_B, x4_col(12, 1), fresh, 16'hA53C);
+    word12 = write_onto(word12, placed(1'b1, fresh[63:0]), half_keep(1'b1, 8'h3C));
+    bank_write(B, x4_col(12, 1), fresh, 16'hA53C);
     u_host.drain();
-    x4_array_check(BANK_B, ROW, 6'd12, u_ref.encode(data_c), "x4 WRM of the high half");
+    array_check(B, ROW, 12, word12, "x4 WRM of the high half");
     u_host.prea();
   endtask
 
@@ -343,20 +300,21 @@
     ecs_result_t by_hand;
     bit [28:0]   cells [$];
     bit [135:0]  words [$];
-    bit [1:0]    marks [int];
+    bit [135:0]  marked [int];
     int          bank;
+    int          first;
+    int          second;
     int          slots;
     int          host_cols;
 
     start_block_org(1'b1, 2);
-    x4_check_org(1'b1, "after init");
+    require_org(1'b1);
 
     // The worst row, bank 6 row 0: three corrected, a flagged double and a
     // low mark
     for (int c = 1; c <= 3; c++) plant_corrected(WORST, 0, c);
     plant_uncorrectable(WORST, 0, 4);
-    x4_plant_mark(WORST, 0, 5, 2'b01, -1);
-    marks[WORST] = 2'b01;
+    marked[64 * WORST + 5] = with_mark(random_data(), 2'b01);
 
     // One codeword each in banks 7 to 22: six corrected, a flagged double,
     // five marks, two marks with a further error in an even column, which
@@ -370,23 +328,26 @@
     plant_uncorrectable(bank, 0, $urandom % 64);
     bank++;
     for (int i = 0; i < 5; i++) begin
-      marks[bank] = 2'(1 + i % 3);
-      x4_plant_mark(bank, 0, 40, marks[bank], -1);
+      marked[64 * bank + 40] = with_mark(random_data(), 2'(1 + i % 3));
       bank++;
     end
+    foreach (marked[key]) plant_at(key / 64, 0, key % 64, marked[key]);
     for (int i = 0; i < 4; i++) begin
-      x4_plant_mark(bank, 0, $urandom % 64, 2'(1 + $urandom % 3), x4_data_bit(i < 2));
+      plant_at(bank, 0, $urandom % 64,
+               with_mark(random_data(), 2'(1 + $urandom % 3)) ^ (136'(1) << x4_data_bit(i < 2)));
       bank++;
     end
     if (bank != WRITTEN) check_fail($sformatf("planted codewords end at bank %0d", bank));
 
     // Two marks written by x4 writes onto double errors with both halves
     // unknown in bank 23
-    plant_uncorrectable(WRITTEN, 0, 20, 1'b1);
-    plant_uncorrectable(WRITTEN, 0, 21, 1'b1);
+    for (int c = 20; c <= 21; c++) begin
+      generic_pair(first, second);
+      plant_errors(WRITTEN, 0, c, first, second);
+    end
     u_host.act(3'(WRITTEN / 4), 2'(WRITTEN % 4), 17'd0);
-    x4_write(WRITTEN, x4_col(20, 0), random_data());
-    x4_write(WRITTEN, x4_col(21, 1), random_data());
+    bank_write(WRITTEN, x4_col(20, 0), random_data());
+    bank_write(WRITTEN, x4_col(21, 1), random_data());
     u_host.drain();
     u_host.pre(3'(WRITTEN / 4), 2'(WRITTEN % 4));
     if (compare_array() != 0) check_fail("the array differs from the model before the ECS pass");
@@ -411,14 +372,12 @@
     ecs_wait_slots();
     u_host.prea();
 
-    // Halves outside a mark read clean, marked halves uncorrectable
-    foreach (marks[b]) begin
-      bit [135:0] word;
-      word = u_array.peek(5'(b), 18'd0, (b == WORST) ? 6'd5 : 6'd40);
-      u_host.act(3'(b / 4), 2'(b % 4), 17'd0);
-      for (int h = 0; h < 2; h++)
-        x4_read_check(b, x4_col((b == WORST) ? 5 : 40, h), x4_half(word[127:0], h), 1'b0,
-                      marks[b][h], "marked codeword after the pass");
+    // Marked codewords are unchanged, a half outside the mark reads clean
+    // and a marked half uncorrectable
+    foreach (marked[key]) begin
+      array_check(key / 64, 0, key % 64, marked[key], "marked codeword after the pass");
+      u_host.act(3'(key / 256), 2'((key / 64) % 4), 17'd0);
+      for (int h = 0; h < 2; h++) half_check(key / 64, key % 64, h, marked[key], "marked codeword after the pass");
     end
     u_host.prea();
   endtask
