@@ -501,6 +501,7 @@ module tb_top;
 `include "uod_tests_repair.sv"
 `include "uod_tests_cover.sv"
 `include "uod_tests_x4.sv"
+`include "uod_tests_x4_traffic.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -581,5 +582,9 @@ module tb_top;
   `UOD_TEST(x4_bypass_merge)
   `UOD_TEST(x8_wrm_bypass_merge)
   `UOD_TEST(x4_ignored_bits)
+  `UOD_TEST(x4_random_traffic)
+  `UOD_TEST(x4_reset_traffic)
+  `UOD_TEST(x4_strap)
+  `UOD_TEST(x4_ecs_refsb)
 
 endmodule
