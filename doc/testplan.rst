@@ -525,8 +525,9 @@ Cover point                             Event
 ======================================  ===================================================
 mark_<old>_to_<new>                     write whose old codeword had the unknown halves
                                         <old> and whose written mark is <new> (none, lo,
-                                        hi or both), for each of the 9 pairs that the mark
-                                        rule allows
+                                        hi or both), for all 16 pairs, of which the 7
+                                        that the mark rule cannot give are excluded with
+                                        their reason
 x4_other_half_gap_1 ... _8              x4 write of one half, then of the other half of
                                         the same codeword 1 to 8 cycles later
 x4_read_unmarked_half                   x4 read of a half outside the mark of a marked

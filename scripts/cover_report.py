@@ -56,7 +56,8 @@ def bench_points(data_dir, log_dir, known, errors, notes):
             errors.append(f"{log} is missing")
             continue
         lines = COVER_LINE.findall(log.read_text(errors="replace"))
-        if not lines and run.split(".")[1] in known:
+        name, seed = run.split(".")[1:3]
+        if not lines and (name in known or f"{name}.{seed}" in known):
             notes.append(f"{log} holds no cover report (known issue)")
         elif not lines:
             errors.append(f"{log} holds no cover report")

@@ -233,7 +233,7 @@ def write_summary(results, known, tests, path):
         for name, value in result.metrics:
             metrics.append(f"METRIC {result.test.run_id} {result.simulator} {name} {value}")
 
-    names = {test.name for test in tests}
+    names = {test.name for test in tests} | {f"{test.name}.{test.seed}" for test in tests}
     stale = [f"known issue {name} matches no test in the list" for name in known
              if name not in names]
 
@@ -296,7 +296,7 @@ def main():
     lock = threading.Lock()
 
     def finish(result):
-        if result.test.name in known:
+        if result.test.name in known or f"{result.test.name}.{result.test.seed}" in known:
             result.status = "UNEXPECTED-PASS" if result.status == "PASS" else "KNOWN-FAIL"
         with lock:
             results.append(result)
