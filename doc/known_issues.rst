@@ -86,8 +86,8 @@ which keeps it from failing ``make test``.
        and on the asynchronous clears are therefore not covered.
    * - Gate-level simulation of few tests
      - ``make gls`` runs the tests listed in ``GLS_TESTS`` on the synthesized
-       netlist, without timing. Only ``wrm_flip_example`` and ``rw_stream``
-       have been run on a netlist, and the x4 run has not been made.
+       netlist, without timing. Only ``wrm_flip_example``, ``rw_stream`` and
+       ``x4_rw_stream`` have been run on a netlist.
    * - ECS counts predicted by the ECS tests
      - The expected ECS counts, worst row and tally of a pass are computed by
        helper functions of the ECS tests from the array model's record of the

@@ -149,20 +149,23 @@ the row as ``unproved``.
 The table was drawn from the committed RTL in which all eleven units first
 existed, and every row was run. Rows M01, M12 and M22 then left the table
 because later timing work rewrote their lines in ``uod_mit_bank.v`` and
-``uod_mit_pick.v``, and a later draw added M31 to M33. The figures come from
+``uod_mit_pick.v``, and a later draw added M31 to M33. For the x4
+organization, a draw limited to the lines that it added or changed since the
+release 1.0 commit (``--changed-since``) added M34 to M39, three of each
+class, and the table was committed before they were run. The figures come from
 ``scripts/mutants_run.py`` on the whole table, which is what ``make mutants``
 runs. They are summarized by class in the following table.
 
 =========  ====  ======  ==========  ======  ========
 Class      Rows  Killed  Equivalent  Waived  Survived
 =========  ====  ======  ==========  ======  ========
-control    15    14      0           1       0
-data       15    11      4           0       0
-all        30    25      4           1       0
+control    18    17      0           1       0
+data       18    14      4           0       0
+all        36    31      4           1       0
 =========  ====  ======  ==========  ======  ========
 
 The rows fell on the units as in the following table. No row fell on
-``uod_enc``, ``uod_dec``, ``uod_rmw``, ``uod_reg`` or ``rtl/lib``.
+``uod_reg`` or ``rtl/lib``.
 
 ========  ===================  ====  ======  =========================
 Unit      Test                 Rows  Killed  Not killed
@@ -174,6 +177,12 @@ uod_ecs   uod_ecs_tb ecs_unit  4     3       M20
 uod_act   uod_row_tb row_unit  3     3
 uod_row   uod_row_tb row_unit  2     2
 uod_trn   uod_ecs_tb ecs_unit  1     1
+uod_rmw   uod_datapath_tb      4     4
+          datapath
+uod_dec   uod_datapath_tb      1     1
+          datapath
+uod_enc   uod_datapath_tb      1     1
+          datapath
 ========  ===================  ====  ======  =========================
 
 Every kill is a failed check of the bench or of a bound checker. No row

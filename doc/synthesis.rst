@@ -12,26 +12,27 @@ against a 2,500 ps clock (400 MHz). The table below gives the figures that
 =================================  ========================
 Figure                             Value
 =================================  ========================
-Cells                              202,554
-Registers                          32,774
-Area                               30,019.1 um\ :sup:`2`
-Worst setup slack, clock ``clk``   +106.2 ps
+Cells                              201,400
+Registers                          32,788
+Area                               30,000.6 um\ :sup:`2`
+Worst setup slack, clock ``clk``   +97.2 ps
 Total negative setup slack         0 ps
 =================================  ========================
 
 The constraints (``syn/uod_top.sdc``) define one clock, so every timed path
 falls in the single path group of ``clk``. This covers register to register
 paths as well as paths from the inputs and to the outputs, whose external
-delays are 30 % of the period. The worst path runs from a bank's step state
-in the mitigation unit (``mit_step_state``) through the choice of the next
-lane B request into ``mit_round_robin_mask``.
+delays are 30 % of the period. The worst path runs from the lane B counter
+write of the activation unit (``act_b_upd_valid``) through the aggressor
+table lookup of the mitigation unit into ``mit_a_index_s1``. The x4 datapath
+is not on it.
 
 2 Conditions
 ============
 
 Slacks are setup slacks with ideal clocks and with wire loads estimated from
 fan-out, before placement. Synthesis also estimates the slack after layout,
-which was met by 12 ps in the same run. The routed slack of section 3 is far
+which was met by 38 ps in the same run. The routed slack of section 3 is far
 larger, so this estimate is pessimistic for this block.
 
 The libraries are the ASAP7 RVT standard cells at the SS corner (NLDM
@@ -61,14 +62,14 @@ parasitics extracted from the routing. The table below gives the figures that
 =============================  ==============  ==============
 Figure                         WC              BC
 =============================  ==============  ==============
-Cells, without fillers         232,031         232,031
-Area                           32,203.1 um2    32,203.1 um2
-Setup WNS                      +551.7 ps       +1,211.8 ps
+Cells, without fillers         232,546         232,546
+Area                           32,260.0 um2    32,260.0 um2
+Setup WNS                      +629.1 ps       +1,235.5 ps
 Setup TNS                      0 ps            0 ps
-Hold WNS                       +52.1 ps        +15.3 ps
+Hold WNS                       +53.1 ps        +16.5 ps
 Hold TNS                       0 ps            0 ps
-Recovery WNS                   +1,161.6 ps     +1,798.3 ps
-Removal WNS                    +180.8 ps       +86.8 ps
+Recovery WNS                   +1,200.5 ps     +1,845.5 ps
+Removal WNS                    +217.6 ps       +106.8 ps
 Unrouted nets                  0               0
 Router DRC violations          0               0
 =============================  ==============  ==============
@@ -109,9 +110,8 @@ and XNOR2 cells carry an extra timing arc that the slow corner's cells lack,
 and the flow skips it with a warning. The conditional arcs of both corners
 are timed as usual.
 
-The run took 17 minutes with synthesis on six threads of a shared machine,
-of which the flow's own stages took 886 s, with a peak memory of 3.5 GB in
-detailed routing. The netlist is the one of section 1,
+The run took about 13 minutes with synthesis on four threads of a shared
+machine, of which detailed routing took 316 s, with a peak memory of 3.5 GB. The netlist is the one of section 1,
 which synthesis wrote in the same ``make pnr`` call.
 
 4 Equivalence
@@ -134,22 +134,20 @@ removed are allowed for. The results are given in the table below.
 ==============================  =======  =============  ==========  ==========
 Netlist                         Cells    Register bits  Result      Proof time
 ==============================  =======  =============  ==========  ==========
-Synthesized                     202,554  32,774         equivalent  136 s
-Routed, layout of section 3     224,942  32,774         equivalent  149 s
+Synthesized                     201,400  32,788         equivalent  149 s
+Routed, layout of section 3     224,883  32,788         equivalent  585 s
 ==============================  =======  =============  ==========  ==========
 
-One run of ``make eqcheck``, with ``PNR_NETLIST`` set to the routed netlist
-of section 3, proved both netlists and took 390 s of wall-clock time with
-synthesis, which wrote a netlist identical to the one that was laid out. The
-cell counts of the routed netlist leave out the tap cells, which the flow's
-netlist does not contain, and include the four macros. On an earlier RTL,
-before the last change of the ECS unit, the same proofs took 742 s and 282 s
-on a heavily loaded machine.
+One run of ``make eqcheck``, in the build folder of the layout of section 3,
+proved both netlists on four threads of a heavily loaded machine. Its
+synthesis wrote a netlist identical to the one that was laid out. The cell
+counts of the routed netlist leave out the tap cells, which the flow's
+netlist does not contain, and include the four macros.
 
-The reference holds 33,093 register bits and the netlists 32,774. The
-register record of synthesis lists 204 bits merged into equal ones and 116
-removed. Each proof compared 418 output bits and 424 macro pins, had a
-budget of 3,600 s, ran on three threads of a shared machine and took 3.9 GB.
+Registers that synthesis merged into equal ones or removed make the
+reference hold more register bits than the netlists. Each proof compared
+every output bit and every macro pin on every clock and had a budget of
+3,600 s.
 
 The checker's rule against pulses on clocks and clears is turned off. With
 it on, an earlier run of the synthesized netlist ended without an answer,
@@ -190,20 +188,19 @@ is released, and an x or z on any of them fails the test. The check runs in
 every top-level test, on the RTL in ``make test`` and on the netlist here.
 The gate-level runs are given in the table below.
 
-======================  ====  ======  ======  ===============  ==========
-Test                    Seed  Result  Cycles  Gate-level time  RTL time
-======================  ====  ======  ======  ===============  ==========
-``wrm_flip_example``    1     pass    9,202   7.7 s            15 s
-``rw_stream``           1     pass    12,002  8.3 s            22 s
-======================  ====  ======  ======  ===============  ==========
+==========================  ====  ======  ======  ===============
+Test                        Seed  Result  Cycles  Gate-level time
+==========================  ====  ======  ======  ===============
+``wrm_flip_example``        1     pass    9,202   6.7 s
+``rw_stream``               1     pass    12,002  8.9 s
+``x4_rw_stream`` (x4)       1     pass    10,251  8.6 s
+==========================  ====  ======  ======  ===============
 
-The control outputs were known in all 9,193 and 11,993 cycles after reset,
-and ``rw_stream`` measured 1.000 codewords per cycle on the netlist. The
-gate-level times are wall-clock times of the simulator's compile and run on
-an idle machine. The RTL times are those of the same tests in the simulator
-under ``make test`` on a shared machine. Both runs were made by ``make gls``
-with one test a call, before the target took a list of tests. Each call,
-synthesis included, took about 65 s.
+The control outputs were known in all 9,193, 11,993 and 10,242 cycles after
+reset. ``rw_stream`` measured 1.000 codewords per cycle and ``x4_rw_stream``
+1.000 bursts per cycle on the netlist. The gate-level times are wall-clock
+times of the simulator's compile and run in one ``make gls`` call on a shared
+machine, on the netlist that was laid out in section 3.
 
 To check that the control-output check can fail, a copy of the netlist whose
 ``host_rvalid`` flop loads x after reset was run once outside the project. The
