@@ -8,6 +8,8 @@ import re
 import sys
 from pathlib import Path
 
+from run_tests import is_known
+
 TOP_PREFIX = "top."
 COVER_LINE = re.compile(r"^COVER\b.*$", re.MULTILINE)
 COVER_FIELDS = re.compile(r"^COVER (\S+) (\d+)$")
@@ -57,7 +59,7 @@ def bench_points(data_dir, log_dir, known, errors, notes):
             continue
         lines = COVER_LINE.findall(log.read_text(errors="replace"))
         name, seed = run.split(".")[1:3]
-        if not lines and (name in known or f"{name}.{seed}" in known):
+        if not lines and is_known(known, name, seed):
             notes.append(f"{log} holds no cover report (known issue)")
         elif not lines:
             errors.append(f"{log} holds no cover report")

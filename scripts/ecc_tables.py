@@ -174,21 +174,14 @@ def main():
     if miscorrected > MISCORRECT_LIMIT:
         faults.append("%d double-bit patterns miscorrected, limit %d" % (miscorrected, MISCORRECT_LIMIT))
 
-    # Double errors that land on a half mark with a flipped bit in the half
-    # the mark leaves known
-    known_half = {marks["UOD_MARK_LO_SYN"]: range(DATA_W // 2, DATA_W),
-                  marks["UOD_MARK_HI_SYN"]: range(DATA_W // 2)}
-    half_aliases = 0
-    for a, b in pairs:
-        syndrome = columns[a] ^ columns[b]
-        if syndrome in known_half and (a in known_half[syndrome] or b in known_half[syndrome]):
-            half_aliases += 1
-
-    # x4 half reads of a double error: wrong data in the half with its
-    # uncorrectable flag low
+    # x4 half reads of a double error: wrong data in a half whose
+    # uncorrectable flag is low. Besides the miscorrected patterns, these are
+    # the double errors that decode to a half mark with a flipped bit in the
+    # half that the mark leaves known.
     halves = (range(DATA_W // 2), range(DATA_W // 2, DATA_W))
     unknown_of = {marks["UOD_MARK_LO_SYN"]: (True, False),
                   marks["UOD_MARK_HI_SYN"]: (False, True)}
+    half_aliases = 0
     x4_unflagged = 0
     for (a, b), pos in zip(pairs, double_flips):
         wrong = {a, b} ^ ({pos} if pos is not None else set())
@@ -198,6 +191,7 @@ def main():
             unknown = unknown_of.get(columns[a] ^ columns[b], (True, True))
         if any(not unknown[h] and any(bit in halves[h] for bit in wrong) for h in range(2)):
             x4_unflagged += 1
+            half_aliases += pos is None
 
     # Marked codeword with one more error
     alias = {name: sum(1 for c in columns if (mark ^ c) in columns) for name, mark in marks.items()}

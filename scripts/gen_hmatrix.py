@@ -68,6 +68,8 @@ def choose_marks(columns):
     pairs = [(low_cost[low] + high_cost[high], low, high)
              for low in candidates for high in candidates
              if not mark_faults(columns, (low, high, POISON))]
+    if not pairs:
+        raise SystemExit("error: no pair of half marks keeps the mark rules")
     _, low, high = min(pairs)
     return (("UOD_MARK_LO_SYN", low, "low half"),
             ("UOD_MARK_HI_SYN", high, "high half"),
@@ -141,11 +143,6 @@ def main():
     output = sys.argv[1] if len(sys.argv) > 1 else default
     columns = build_columns()
     marks = choose_marks(columns)
-    faults = mark_faults(columns, [value for _, value, _ in marks])
-    for fault in faults:
-        print("error: " + fault, file=sys.stderr)
-    if faults:
-        return 1
     with open(output, "w", encoding="ascii") as handle:
         handle.write(render(columns, row_masks(columns), marks))
     return 0

@@ -102,6 +102,11 @@ def read_known_issues(path):
     return known
 
 
+def is_known(known, name, seed):
+    """True when the known-issues list names the test or this seed of it."""
+    return name in known or f"{name}.{seed}" in known
+
+
 def bench_sources(bench):
     if bench == TOP_BENCH:
         return TOP_LIST, TOP_MODULE
@@ -296,7 +301,7 @@ def main():
     lock = threading.Lock()
 
     def finish(result):
-        if result.test.name in known or f"{result.test.name}.{result.test.seed}" in known:
+        if is_known(known, result.test.name, result.test.seed):
             result.status = "UNEXPECTED-PASS" if result.status == "PASS" else "KNOWN-FAIL"
         with lock:
             results.append(result)
