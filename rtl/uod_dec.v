@@ -124,10 +124,22 @@ module uod_dec (
   assign dec_data_p4 = dec_cw_p4[UOD_DATA_W-1:0] ^ dec_match_p4[UOD_DATA_W-1:0];
   assign dec_host_p4 = dec_valid_p4 & (dec_src_p4 == UOD_SRC_HOST);
 
+  // Half marks, x4 only. A half mark counts only when its half holds the
+  // fill, because every mark syndrome is also reached by double errors.
+  wire dec_fill_lo_p4;
+  wire dec_fill_hi_p4;
+  wire dec_mark_lo_p4;
+  wire dec_mark_hi_p4;
+
+  assign dec_fill_lo_p4 = dec_cw_p4[UOD_HALF_W-1:0] == UOD_HALF_FILL;
+  assign dec_fill_hi_p4 = dec_cw_p4[UOD_DATA_W-1:UOD_HALF_W] == UOD_HALF_FILL;
+  assign dec_mark_lo_p4 = cmd_org_x4 & (dec_syn_p4 == UOD_MARK_LO_SYN) & dec_fill_lo_p4;
+  assign dec_mark_hi_p4 = cmd_org_x4 & (dec_syn_p4 == UOD_MARK_HI_SYN) & dec_fill_hi_p4;
+
   // Unknown halves. A mark syndrome is never a column, so an uncorrectable
   // codeword leaves a half known only when it carries the other half's mark.
-  assign dec_unk_p4[0] = dec_ue_p4 & (dec_syn_p4 != UOD_MARK_HI_SYN);
-  assign dec_unk_p4[1] = dec_ue_p4 & (dec_syn_p4 != UOD_MARK_LO_SYN);
+  assign dec_unk_p4[0] = dec_ue_p4 & ~dec_mark_hi_p4;
+  assign dec_unk_p4[1] = dec_ue_p4 & ~dec_mark_lo_p4;
 
   // ==========================================================================
   // Host read port

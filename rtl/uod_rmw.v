@@ -58,6 +58,7 @@ module uod_rmw (
   `include "uod_geom.vh"
   `include "uod_ops.vh"
   `include "uod_pipe.vh"
+  `include "uod_hmatrix.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   reg rmw_bypass_p5;
@@ -73,6 +74,10 @@ module uod_rmw (
   localparam integer HIST_W = UOD_HIST_DEPTH;
 
   localparam [UOD_HALF_MASK_W-1:0] KEEP_HALF = {UOD_HALF_MASK_W{1'b1}};
+
+  // Halves marked, bit 0 low and bit 1 high
+  localparam [UOD_MARK_W-1:0] MARK_LO = 2'b01;
+  localparam [UOD_MARK_W-1:0] MARK_HI = 2'b10;
 
   // ==========================================================================
   // Read lane (cycle 2)
@@ -290,11 +295,26 @@ module uod_rmw (
   assign rmw_ecs_wb_p5 = rmw_is_ecs_p5 & dec_res_corr & ~dec_res_ue & ~reg_ecc_bypass
       & ~rmw_bypass_p5 & ~rmw_fwd_p5;
 
+  // Marks. x8 poisons the whole codeword whenever an unknown byte is kept. In
+  // x4 a mark of one half writes the fill over that half, which is what lets
+  // the decoder tell the mark from a double error with the same syndrome.
+  wire [UOD_MARK_W-1:0] rmw_unk_kept_p5;
+  wire [UOD_MARK_W-1:0] rmw_mark_p5;
+  wire [UOD_DATA_W-1:0] rmw_filled_p5;
+
+  assign rmw_unk_kept_p5 = {UOD_MARK_W{rmw_host_wr_p5}} & rmw_old_unk_p5 & rmw_kept_p5;
+  assign rmw_mark_p5 = cmd_org_x4 ? rmw_unk_kept_p5 : {UOD_MARK_W{|rmw_unk_kept_p5}};
+
+  assign rmw_filled_p5[UOD_HALF_W-1:0] = (rmw_mark_p5 == MARK_LO) ? UOD_HALF_FILL
+                                       : rmw_merged_p5[UOD_HALF_W-1:0];
+  assign rmw_filled_p5[UOD_DATA_W-1:UOD_HALF_W] = (rmw_mark_p5 == MARK_HI) ? UOD_HALF_FILL
+                                                : rmw_merged_p5[UOD_DATA_W-1:UOD_HALF_W];
+
   assign rmw_wr_valid = rmw_host_wr_p5 | rmw_ecs_wb_p5;
   assign rmw_wr_bank = rmw_bank_p5;
   assign rmw_wr_col = rmw_col_p5;
-  assign rmw_wr_data = rmw_is_ecs_p5 ? dec_res_data : rmw_merged_p5;
-  assign rmw_wr_mark = {UOD_MARK_W{rmw_host_wr_p5}} & rmw_old_unk_p5 & rmw_kept_p5;
+  assign rmw_wr_data = rmw_is_ecs_p5 ? dec_res_data : rmw_filled_p5;
+  assign rmw_wr_mark = rmw_mark_p5;
   assign rmw_wr_host = rmw_host_wr_p5;
 
   // Flags and source are checked by the bound assertions only.

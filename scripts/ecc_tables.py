@@ -6,9 +6,15 @@
 
 The H matrix is read from rtl/include/uod_hmatrix.vh (UOD_H_COLS, UOD_H_ROWS
 and the mark syndromes UOD_MARK_LO_SYN, UOD_MARK_HI_SYN, UOD_POISON_SYN) and
-handled as a GF(2) array. The script exits with status 1
-when a rule of the code is broken or when more double-bit patterns are
-miscorrected than the specification's limit of 1,536. The rules are:
+handled as a GF(2) array, with the fill UOD_HALF_FILL of a half mark. The
+script exits with status 1 when a rule of the code is broken, when x8 reads
+do not give exactly 1,536 miscorrected and 7,644 flagged double-bit patterns,
+when an x8 masked write onto a flagged double error can write normal check
+bits over a flipped bit, or when x4 half reads of codewords whose halves each
+differ from the fill in two or more bits return more than the specification's
+limit of 1,536 double-bit patterns wrong with rue low. The counts for a half
+equal to the fill or one bit from it are printed as the stated limit of half
+marks and checked against nothing. The rules are:
 
 * 136 distinct nonzero columns, all 128 odd-weight values among them;
 * check bit i (codeword bit 128+i) on the unit column with bit i set;
@@ -33,6 +39,7 @@ Usage: ecc_tables.py [--vh PATH] [--double PATH] [--single PATH]
 """
 
 import argparse
+import itertools
 import os
 import re
 import sys
@@ -48,6 +55,11 @@ FLAGGED = 0
 MISCORRECTED = 1
 NO_POS = 0xFF
 MARK_NAMES = ("UOD_MARK_LO_SYN", "UOD_MARK_HI_SYN", "UOD_POISON_SYN")
+POISON_BOTH = 0xFF
+HALF_W = DATA_W // 2
+HALVES = (range(HALF_W), range(HALF_W, DATA_W))
+# Distance of a half from the fill: 0, 1, or FAR for two bits or more
+FAR = 2
 
 GF2 = galois.GF(2)
 
@@ -60,12 +72,12 @@ def parse_include(path):
         if int(msb) + 1 != int(width):
             raise ValueError("%s: range and literal width differ" % name)
         values[name] = int(digits.replace("_", ""), 16)
-    for name in ("UOD_H_COLS", "UOD_H_ROWS") + MARK_NAMES:
+    for name in ("UOD_H_COLS", "UOD_H_ROWS", "UOD_HALF_FILL") + MARK_NAMES:
         if name not in values:
             raise ValueError("%s missing from %s" % (name, path))
     columns = [(values["UOD_H_COLS"] >> (CHK_W * p)) & 0xFF for p in range(CW_W)]
     rows = [(values["UOD_H_ROWS"] >> (DATA_W * i)) & ((1 << DATA_W) - 1) for i in range(CHK_W)]
-    return columns, rows, {name: values[name] for name in MARK_NAMES}
+    return columns, rows, {name: values[name] for name in MARK_NAMES}, values["UOD_HALF_FILL"]
 
 
 def to_matrix(columns):
@@ -140,6 +152,78 @@ def double_table(matrix, columns):
     return pairs, flips
 
 
+class X4Code:
+    """Decoder and write outcomes of x4 half reads on a double-bit error.
+
+    The codeword is clean, and half h of it lies at a given distance from
+    the fill (0, 1 or FAR). A half mark's syndrome is accepted only when the
+    received half equals the fill, which is possible for some codeword of the
+    class exactly when the errors in that half number the distance (FAR
+    standing for 2, the most a double error can flip in one half). Each
+    pattern counts once when some codeword of the class reads it silently.
+    """
+
+    def __init__(self, columns, marks):
+        self.columns = columns
+        self.half_marks = (marks["UOD_MARK_LO_SYN"], marks["UOD_MARK_HI_SYN"])
+
+    def outcomes(self, a, b, pos, distance):
+        """Possible (unknown halves, wrong bits) after decoding the pattern."""
+        if pos is not None:
+            return [((False, False), {a, b, pos})]
+        syndrome = self.columns[a] ^ self.columns[b]
+        wrong = {a, b}
+        results = [((True, True), wrong)]
+        for half, mark in enumerate(self.half_marks):
+            in_half = sum(1 for bit in wrong if bit in HALVES[half])
+            if syndrome == mark and in_half == distance[half]:
+                unknown = (half == 0, half == 1)
+                results.append((unknown, wrong))
+        return results
+
+    @staticmethod
+    def silent_half(unknown, wrong, half):
+        return not unknown[half] and any(bit in HALVES[half] for bit in wrong)
+
+    def silent_reads(self, pairs, flips, distance, only=None):
+        count = 0
+        for (a, b), pos in zip(pairs, flips):
+            if only is not None and not only(a, b):
+                continue
+            if any(self.silent_half(unknown, wrong, half)
+                   for unknown, wrong in self.outcomes(a, b, pos, distance) for half in range(2)):
+                count += 1
+        return count
+
+    def silent_writes(self, pairs, flips, distance):
+        """An x4 WR of half h, then a read of the other half g."""
+        count = 0
+        for (a, b), pos in zip(pairs, flips):
+            silent = False
+            for unknown, wrong in self.outcomes(a, b, pos, distance):
+                for half in range(2):
+                    other = 1 - half
+                    # The other half is kept whole. Marked when unknown, and
+                    # then written as the fill and flagged on reads.
+                    if not unknown[other] and any(bit in HALVES[other] for bit in wrong):
+                        silent = True
+            count += silent
+        return count
+
+    def worst_near(self, pairs, flips, half):
+        """Most patterns silent on one codeword whose half is one bit from the fill."""
+        near = [FAR, FAR]
+        near[half] = 1
+        worst = 0
+        for bit in HALVES[half]:
+            def only(a, b, bit=bit):
+                return bit in (a, b) and not (a in HALVES[half] and b in HALVES[half])
+            extra = (self.silent_reads(pairs, flips, tuple(near), only)
+                     - self.silent_reads(pairs, flips, (FAR, FAR), only))
+            worst = max(worst, extra)
+        return worst
+
+
 def main():
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
     parser = argparse.ArgumentParser(description="H matrix rules and error tables")
@@ -148,9 +232,11 @@ def main():
     parser.add_argument("--single", help="write the single-error table here")
     args = parser.parse_args()
 
-    columns, rows, marks = parse_include(args.vh)
+    columns, rows, marks, fill = parse_include(args.vh)
     matrix = to_matrix(columns)
     faults = check_rules(columns, rows, marks, matrix)
+    if weight(fill) < 24 or weight(fill) > 40:
+        faults.append("fill %016x has %d ones, not about 32" % (fill, weight(fill)))
 
     # Singles
     single_flips = single_table(matrix, columns)
@@ -171,27 +257,44 @@ def main():
         odd_count = (weight(columns[a]) % 2) + (weight(columns[b]) % 2)
         kinds[{1: "odd+even", 2: "odd+odd", 0: "even+even"}[odd_count]] += 1
     flagged = len(pairs) - miscorrected
+    if miscorrected != MISCORRECT_LIMIT or flagged != len(pairs) - MISCORRECT_LIMIT:
+        faults.append("x8 reads: %d miscorrected and %d flagged, the code gives %d and %d"
+                      % (miscorrected, flagged, MISCORRECT_LIMIT, len(pairs) - MISCORRECT_LIMIT))
     if miscorrected > MISCORRECT_LIMIT:
         faults.append("%d double-bit patterns miscorrected, limit %d" % (miscorrected, MISCORRECT_LIMIT))
 
-    # x4 half reads of a double error: wrong data in a half whose
-    # uncorrectable flag is low. Besides the miscorrected patterns, these are
-    # the double errors that decode to a half mark with a flipped bit in the
-    # half that the mark leaves known.
-    halves = (range(DATA_W // 2), range(DATA_W // 2, DATA_W))
-    unknown_of = {marks["UOD_MARK_LO_SYN"]: (True, False),
-                  marks["UOD_MARK_HI_SYN"]: (False, True)}
-    half_aliases = 0
-    x4_unflagged = 0
+    # x8 masked writes onto a flagged double error. The outcome of a write
+    # depends only on whether it keeps the byte of each flipped bit and any
+    # other byte, so the eight combinations cover every mask.
+    x8_silent_writes = 0
     for (a, b), pos in zip(pairs, double_flips):
-        wrong = {a, b} ^ ({pos} if pos is not None else set())
         if pos is not None:
-            unknown = (False, False)
-        else:
-            unknown = unknown_of.get(columns[a] ^ columns[b], (True, True))
-        if any(not unknown[h] and any(bit in halves[h] for bit in wrong) for h in range(2)):
-            x4_unflagged += 1
-            half_aliases += pos is None
+            continue
+        for keep_a, keep_b, keep_other in itertools.product((False, True), repeat=3):
+            kept = keep_a or keep_b or keep_other
+            flipped_kept = (keep_a and a < DATA_W) or (keep_b and b < DATA_W)
+            mark = POISON_BOTH if kept else 0
+            if flipped_kept and mark == 0:
+                x8_silent_writes += 1
+    if x8_silent_writes:
+        faults.append("%d x8 masked writes onto a double error write clean check bits over a"
+                      " flipped bit" % x8_silent_writes)
+
+    # x4 half reads and writes, by the distance of each half from the fill
+    x4 = X4Code(columns, marks)
+    spread = x4.silent_reads(pairs, double_flips, (FAR, FAR))
+    spread_writes = x4.silent_writes(pairs, double_flips, (FAR, FAR))
+    if spread > MISCORRECT_LIMIT:
+        faults.append("%d double-bit patterns silent on x4 half reads of codewords whose halves"
+                      " differ from the fill in two or more bits, limit %d"
+                      % (spread, MISCORRECT_LIMIT))
+    if spread_writes > miscorrected:
+        faults.append("%d x4 writes of one half onto a double error leave the other half"
+                      " silently wrong, more than the %d miscorrected patterns"
+                      % (spread_writes, miscorrected))
+    residual_equal = [x4.silent_reads(pairs, double_flips, distance) - spread
+                      for distance in ((0, FAR), (FAR, 0))]
+    residual_near = [x4.worst_near(pairs, double_flips, half) for half in range(2)]
 
     # Marked codeword with one more error
     alias = {name: sum(1 for c in columns if (mark ^ c) in columns) for name, mark in marks.items()}
@@ -208,10 +311,17 @@ def main():
         print("%s codeword, single-bit errors that alias to a column: %d of %d"
               % (name, alias[name], CW_W))
     print("marked codeword, single-bit errors that turn one mark into another: %d" % crossed)
-    print("double-bit patterns read as a half mark with a flipped bit in the other half: %d"
-          % half_aliases)
-    print("x4 half reads, double-bit patterns with wrong data and rue low in a half: %d"
-          " (requirement at most %d)" % (x4_unflagged, MISCORRECT_LIMIT))
+    print("x8 masked writes onto a flagged double error that write clean check bits over a"
+          " flipped bit: %d" % x8_silent_writes)
+    print("x4 half reads, codewords whose halves differ from the fill in two or more bits:"
+          " %d double-bit patterns with wrong data and rue low (requirement at most %d)"
+          % (spread, MISCORRECT_LIMIT))
+    print("x4 write of one half onto a double error, other half then read wrong with rue low:"
+          " %d patterns" % spread_writes)
+    print("x4 limit of half marks, more silent patterns on a codeword whose low or high half"
+          " equals the fill: %d and %d" % tuple(residual_equal))
+    print("x4 limit of half marks, more silent patterns on a codeword whose low or high half"
+          " is one bit from the fill: at most %d and %d" % tuple(residual_near))
     if crossed:
         faults.append("a single-bit error turns one mark into another")
 

@@ -22,16 +22,26 @@ one of the even-column data bits of a marked codeword is still flagged. No two
 of them differ by an even column, so that such an error never turns one mark
 into another.
 
-Every even syndrome that is no column is also reached by 64 double-bit errors
-of a clean codeword. Those that put a flipped data bit in the half a mark
-leaves known are read back unflagged from that half. Among the pairs that keep
-the rules above, the half marks are the pair with the fewest such double
-errors, the smallest values winning a tie.
+A half mark is written with a fixed 64-bit fill in the half that it marks,
+and the decoder takes it as a mark only when that half holds the fill. Every
+even syndrome that is no column is also reached by 64 double-bit errors of a
+clean codeword, so a codeword whose marked half already equals the fill and
+whose two flipped bits both lie outside that half passes as a half mark, with
+any flipped data bit in the known half returned unflagged. Among the pairs
+that keep the rules above, the half marks are the pair with the fewest such
+double errors, the smallest values winning a tie.
+
+The fill has 32 ones and is drawn from a fixed-seed generator. Of the draws,
+the one farthest from every 64-bit pattern that repeats with a period of 1 to
+16 bits is kept (all-zero, all-one, stripes and checkerboards among them), the
+distance to a period being the number of bits outside the majority of their
+residue class.
 
 Usage: gen_hmatrix.py [OUTPUT]   (default rtl/include/uod_hmatrix.vh)
 """
 
 import os
+import random
 import sys
 
 DATA_W = 128
@@ -40,6 +50,10 @@ CW_W = DATA_W + CHK_W
 POISON = 0xFF
 LOW_HALF = range(DATA_W // 2)
 HIGH_HALF = range(DATA_W // 2, DATA_W)
+HALF_W = DATA_W // 2
+FILL_SEED = 2026
+FILL_DRAWS = 4096
+FILL_MAX_PERIOD = 16
 
 
 def weight(value):
@@ -55,16 +69,18 @@ def build_columns():
     return columns
 
 
-def hidden_double_errors(columns, mark, known_half):
+def hidden_double_errors(columns, mark, marked_half, known_half):
     return sum(1 for a in range(CW_W) for b in range(a + 1, CW_W)
-               if columns[a] ^ columns[b] == mark and (a in known_half or b in known_half))
+               if columns[a] ^ columns[b] == mark
+               and a not in marked_half and b not in marked_half
+               and (a in known_half or b in known_half))
 
 
 def choose_marks(columns):
     candidates = [v for v in range(1, 1 << CHK_W)
                   if not mark_faults(columns, (v, POISON))]
-    low_cost = {v: hidden_double_errors(columns, v, HIGH_HALF) for v in candidates}
-    high_cost = {v: hidden_double_errors(columns, v, LOW_HALF) for v in candidates}
+    low_cost = {v: hidden_double_errors(columns, v, LOW_HALF, HIGH_HALF) for v in candidates}
+    high_cost = {v: hidden_double_errors(columns, v, HIGH_HALF, LOW_HALF) for v in candidates}
     pairs = [(low_cost[low] + high_cost[high], low, high)
              for low in candidates for high in candidates
              if not mark_faults(columns, (low, high, POISON))]
@@ -96,6 +112,26 @@ def mark_faults(columns, values):
     return faults
 
 
+def period_distance(value, period):
+    distance = 0
+    for residue in range(period):
+        bits = [(value >> i) & 1 for i in range(residue, HALF_W, period)]
+        distance += min(sum(bits), len(bits) - sum(bits))
+    return distance
+
+
+def choose_fill():
+    draw = random.Random(FILL_SEED)
+    best = None
+    for _ in range(FILL_DRAWS):
+        positions = draw.sample(range(HALF_W), HALF_W // 2)
+        value = sum(1 << p for p in positions)
+        distance = min(period_distance(value, p) for p in range(1, FILL_MAX_PERIOD + 1))
+        if best is None or distance > best[0]:
+            best = (distance, value)
+    return best[1]
+
+
 def row_masks(columns):
     masks = []
     for row in range(CHK_W):
@@ -107,7 +143,7 @@ def row_masks(columns):
     return masks
 
 
-def render(columns, masks, marks):
+def render(columns, masks, marks, fill):
     packed_cols = 0
     for position, column in enumerate(columns):
         packed_cols |= column << (CHK_W * position)
@@ -134,6 +170,9 @@ def render(columns, masks, marks):
         lines.append("localparam [%d:0] %-15s = %d'h%02x;  // %s" % (CHK_W - 1, name, CHK_W, value,
                                                                   halves))
     lines.append("")
+    lines.append("// Data of a half mark's half")
+    lines.append("localparam [%d:0] UOD_HALF_FILL = %d'h%016x;" % (HALF_W - 1, HALF_W, fill))
+    lines.append("")
     return "\n".join(lines)
 
 
@@ -144,7 +183,7 @@ def main():
     columns = build_columns()
     marks = choose_marks(columns)
     with open(output, "w", encoding="ascii") as handle:
-        handle.write(render(columns, row_masks(columns), marks))
+        handle.write(render(columns, row_masks(columns), marks, choose_fill()))
     return 0
 
 

@@ -11,6 +11,9 @@ localparam [1023:0] UOD_H_ROWS =
     1024'hc0fffffffffffffffe0000000000000060ffffffff00000001fffffffc00000030ffff0000ffff0001fffe0003fff80018ff00ff00ff00ff01fe01fe03fc07f00cf0f0f0f0f0f0f0f1e1e1e1e3c3c78e06cccccccccccccccd9999999b33366d03aaaaaaaaaaaaaaab55555556aaad5b8169969669966969972cd2d32da65cb7;
 
 // Poison mark syndromes, by halves marked
-localparam [7:0] UOD_MARK_LO_SYN = 8'h09;  // low half
-localparam [7:0] UOD_MARK_HI_SYN = 8'h12;  // high half
+localparam [7:0] UOD_MARK_LO_SYN = 8'h84;  // low half
+localparam [7:0] UOD_MARK_HI_SYN = 8'h90;  // high half
 localparam [7:0] UOD_POISON_SYN  = 8'hff;  // both halves
+
+// Data of a half mark's half
+localparam [63:0] UOD_HALF_FILL = 64'h3a2e9f5f5193062a;
