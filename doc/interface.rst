@@ -254,31 +254,38 @@ check byte.
 Three reserved syndromes mark a codeword whose halves are not known to hold
 correct data (poison). They are listed below. Each has even weight and is no
 column, none is the XOR of two even columns, and no two of them differ by an
-even column. P is the poison syndrome of release 1.0. The matrix and the
-three syndromes are listed in the generated include ``uod_hmatrix.vh``.
+even column. P is the poison syndrome of release 1.0. The half marks P_lo
+and P_hi are used in x4 only, and each is written together with the fill, a
+fixed 64-bit value, in the half that it marks. The matrix, the three
+syndromes and the fill are listed in the generated include
+``uod_hmatrix.vh``.
 
-========  ===============================  ========
+========  ===============================  ======================
 Mark      Unknown halves                   Syndrome
-========  ===============================  ========
-P_lo      low (data bits 63:0)             0x09
-P_hi      high (data bits 127:64)          0x12
+========  ===============================  ======================
+P_lo      low (data bits 63:0)             0x84
+P_hi      high (data bits 127:64)          0x90
 P         both                             0xFF
-========  ===============================  ========
+fill      data of a half-marked half       0x3A2E9F5F5193062A
+========  ===============================  ======================
 
 The decoder outcome is as follows. The unknown halves are used by writes
-(section 5.3) and give ``host_rue`` of an x4 read of half h.
+(section 5.3) and give ``host_rue`` of an x4 read of half h. A syndrome of
+P_lo is taken as a half mark only in x4 and only when the received data bits
+63:0 equal the fill, and P_hi likewise with bits 127:64. Any other syndrome
+that matches no column, P_lo and P_hi in x8 included, is uncorrectable with
+both halves unknown.
 
-=========================  ===========  =====  ========  ======  ==============
-Syndrome                   Data         rcorr  Unknown   rue x8  rue x4, half h
-=========================  ===========  =====  ========  ======  ==============
-zero                       unchanged    0      none      0       0
-equal to a data column     bit flipped  1      none      0       0
-equal to a check column    unchanged    1      none      0       0
-P_lo                       unchanged    0      low       1       1 if h = 0
-P_hi                       unchanged    0      high      1       1 if h = 1
-P                          unchanged    0      both      1       1
-any other value            unchanged    0      both      1       1
-=========================  ===========  =====  ========  ======  ==============
+==================================  ===========  =====  ========  ======  ==============
+Syndrome                            Data         rcorr  Unknown   rue x8  rue x4, half h
+==================================  ===========  =====  ========  ======  ==============
+zero                                unchanged    0      none      0       0
+equal to a data column              bit flipped  1      none      0       0
+equal to a check column             unchanged    1      none      0       0
+P_lo, x4, bits 63:0 equal the fill  unchanged    0      low       n/a     1 if h = 0
+P_hi, x4, bits 127:64 equal fill    unchanged    0      high      n/a     1 if h = 1
+any other value                     unchanged    0      both      1       1
+==================================  ===========  =====  ========  ======  ==============
 
 Every single-bit error is corrected. Of the 9,180 double-bit patterns, 1,536
 are miscorrected (1,024 odd and even column pairs, whose sum is an odd column,
@@ -292,16 +299,23 @@ corrected by reads, writes and ECS, which is a limit of the code. On the 8
 even columns the result is even, no column and no mark, so the codeword
 reads uncorrectable with both halves unknown.
 
-Every mark is also the syndrome of 64 double-bit errors of a clean codeword.
-For P this is harmless, because both halves read as unknown. For P_lo and
-P_hi the decoder takes one half as known, and 66 of the 128 double-bit
-errors that decode to them have a flipped data bit in that half. An x4 read
-of that half returns wrong data with ``host_rue`` low, and a write that keeps
-bytes of that half only writes it back with normal check bits. x8 reads of
-such a codeword are flagged. In x4, 1,602 of the 9,180 double-bit patterns
-(the 1,536 miscorrected ones and these 66) can therefore return wrong data
-unflagged on a half read. This is a limit of per-half marks in an 8-bit
-code, which has no spare syndrome to tell a mark from a double error.
+Every mark is also the syndrome of 64 to 66 double-bit errors of a clean
+codeword, which is why a half mark needs the fill. In x8 no half mark is
+accepted, so x8 reads and masked writes flag every one of the 7,644 flagged
+patterns on every codeword. In x4 a double error can pass as a half mark only
+when it leaves the marked half equal to the fill. On a codeword whose two
+halves each differ from the fill in two or more bits this never leaves a
+flipped bit in the known half, so an x4 half read returns wrong data with
+``host_rue`` low for exactly the 1,536 miscorrected patterns. The limit of
+half marks lies in codewords whose data already hold the fill or nearly so.
+On a codeword whose low half equals the fill, 3 more double-bit patterns
+(both bits outside the low half, syndrome P_lo) read as a half mark and
+return a flipped bit of the high half with ``host_rue`` low, and on one whose
+high half equals the fill, 7 more. On a codeword with a half one bit from the
+fill, at most one more pattern does. A read of a marked half returns the
+fill, so data copied by software from a flagged half can reach this case.
+These counts come from the H matrix and are printed by the table script of
+the repository.
 
 5.2 Reads
 ---------
@@ -343,29 +357,34 @@ x4 WRM     every byte of the other half, and byte 8h+i of half h where
            ``host_wmask[i]`` is 1
 =========  ======================================================================
 
-Marks. Half g of the written codeword is marked when half g of the old
-codeword is unknown (section 5.1) and at least one byte of half g is kept.
-An empty mark writes the computed check bits. A mark of the low half, the
-high half or both writes them XORed with P_lo, P_hi or P, so later reads
-decode to that mark. An x8 WR always writes an empty mark. The same rule
-holds in both organizations, with these consequences:
+Marks. A write on the masked-write path whose old codeword is uncorrectable
+is marked as follows. An x8 WRM that keeps at least one old byte writes the
+merged data with its check bits XORed with P, and one with an all-zero mask
+writes normal check bits. In x4, half g of the written codeword is marked
+when half g of the old codeword is unknown (section 5.1) and at least one
+byte of half g is kept. A mark of one half writes the fill over the data of
+that half, keeps the merged data of the other half, and XORs the check bits
+with P_lo or P_hi. A mark of both halves writes the merged data with the
+check bits XORed with P. An empty mark writes normal check bits, and an x8 WR
+never marks. Consequences:
 
 * An x4 WR never marks its own half, and it marks the other half when that
   half was unknown. An x4 WR onto a codeword with both halves unknown
-  therefore marks the other half only. An x4 WRM marks its own half as
-  well when that half was unknown and it keeps a byte of it.
+  therefore writes the fill over the other half and marks it. An x4 WRM
+  marks its own half as well when that half was unknown and it keeps a byte
+  of it.
 * A WR of each half, in either order and at any gap, leaves a codeword
   clean whatever it held before, random contents after power-up included.
-* An x8 WRM onto a codeword with both halves unknown whose kept bytes all
-  lie in one half marks that half only. An x8 WRM that replaces every byte of a marked
-  half clears the mark of that half, and one with an all-zero mask writes an
-  empty mark.
+* A read of a marked half returns the fill with ``host_rue`` high. The bytes
+  that the unknown half held, old or newly written by a WRM, are not kept.
+* An x8 WRM onto any uncorrectable codeword, half marked or not, poisons it
+  whole whenever it keeps a byte, and an x8 WR clears the poison.
 
 Forwarding. A write on the masked-write path reads the array in its cycle 2
 and so misses any write to its codeword that reaches the array write lane in
 its cycles 2 to 5, which is a write that arrived 1 to 4 cycles earlier. It
-takes the youngest such write's merged data and mark as its old data and
-unknown halves, in place of the decoded array data. The earlier write can be
+takes the youngest such write's data as written (fill included) and its mark
+as its old data and unknown halves, in place of the decoded array data. The earlier write can be
 any host write, on either half in x4, or an ECS write-back, whose mark is
 empty. At a gap of 5 cycles or more the write reads the array, which already
 holds the earlier write. Back-to-back writes to one codeword therefore lose
@@ -385,7 +404,8 @@ Test modes are set in ECC_CTL (section 8).
   from the syndrome. ECS stands still while bypass is set.
 * Check-bit override. While set, every host write (x8 WR or WRM, x4 WR or
   WRM) is written with ECC_CHK as its whole check byte, in place of the
-  computed check bits and any mark.
+  computed check bits and any mark syndrome. The data is written as without
+  the override, the fill of a half mark included.
 * Injection. Setting the arm bit makes the next host write flip codeword bit
   ECC_POS0, and also ECC_POS1 when the two-bit bit is set, after the check
   bits and the mark. The positions count over the 136-bit codeword in both
@@ -400,24 +420,23 @@ Test modes are set in ECC_CTL (section 8).
 Override and injection act on the codeword as it goes to the array, after the
 merge, the check bits and the mark. A write that takes an earlier write's
 data by the forwarding of section 5.3, at a gap of 1 to 4 cycles, therefore
-takes that write's merged data and mark as they were before the override or
-the injection. It does not see the overridden or flipped bits, and its own
+takes that write's data (fill included) and mark as they were before the
+override or the injection. It does not see the overridden or flipped bits, and its own
 check bits are computed from its merged data (and overridden or flipped again
 only if the mode still applies to it). A write at a gap of 5 cycles or more
 reads the earlier write from the array, planted error included, and decodes
 it by section 5.1. The same window holds in both organizations, so in x4 it
 decides whether a write of the other half keeps the planted error.
 
-5.5 Changes from release 1.0
-----------------------------
+5.5 Changes from earlier releases
+---------------------------------
 
-Two x8 behaviours differ from release 1.0:
-
-* A WRM onto an uncorrectable codeword whose kept bytes all lie in one half
-  marks at most that half (section 5.3). Release 1.0 wrote P whenever an
-  old byte was kept.
-* A WRM under bypass merges corrected data (section 5.4). Release 1.0 merged
-  uncorrected data.
+x8 masked writes follow the rules of release 1.0 again. Release 1.1 accepted
+half marks in x8 as well, and a WRM onto an uncorrectable codeword whose kept
+bytes all lay in one half marked that half only. A WRM under bypass merges
+corrected data, as in release 1.1 (section 5.4), where release 1.0 merged
+uncorrected data. In x4 a half mark is written with the fill and accepted
+only with it, where release 1.1 wrote and accepted it over any data.
 
 6 Array Port
 ============
