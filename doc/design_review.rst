@@ -197,7 +197,66 @@ Test Plan.
        is no column is reached by 64 double-bit errors. The generator picks
        the half marks with the fewest such errors (66 of 9,180), and the
        interface specification states the limit. In x4 the double-bit figure
-       is 1,602 against the requirement's 1,536, a missed target listed in
-       the known issues.
+       was 1,602 against the requirement's 1,536. Superseded by the fill of
+       half marks (HM-1, section 4).
      - ``scripts/ecc_tables.py`` (counts), top ``ecc_double_all`` (x8 reads
        flag every one)
+
+4 Qualified Half Marks
+======================
+
+HM-1 was found while building the x4 organization and led to the fill of
+half marks. The plan that fixes it was then reviewed by one reviewer who had
+no part in it, hunting faults in ordinary operation, at limits and mode
+changes, and against the budgets. The table below lists the findings in the
+same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - HM-1
+     - A double error whose syndrome is P_lo or P_hi with a flipped bit in
+       the half that the mark declares known. An x4 read of that half returns
+       wrong data with rue low, and a write that keeps only that half writes
+       the flip with normal check bits, in x8 as well. 1,602 of 9,180
+       patterns are silent in x4, against 1,536.
+     - high
+     - x8 goes back to the rules of release 1.0 (P for any kept byte of an
+       uncorrectable codeword, no half mark written or accepted). In x4 a
+       half mark is written with a fixed fill in the marked half and
+       accepted only when that half holds the fill.
+     - ``scripts/ecc_tables.py`` (counts), top ``x4_double_sweep`` (all
+       9,180 patterns, both halves read, then a write of one half),
+       ``x8_wrm_mark_alias``, ``uod_datapath_tb``
+   * - HM-2
+     - A codeword whose half equals the fill (copied by software from a
+       flagged half, which reads back as the fill) and a double error outside
+       that half with the half's mark syndrome passes as a half mark. One
+       more pattern passes for a half one bit from the fill. The reviewer
+       proposed keeping half marks in the write history only.
+     - medium
+     - Not adopted. Without a stored half mark, an uncorrectable codeword
+       whose halves are written more than 4 cycles apart stays flagged for
+       ever, which after power-up leaves about 46 % of codewords unusable
+       under a controller that writes the halves apart. The residual (3 and
+       7 patterns for a low or high half equal to the fill, at most 1 for a
+       half one bit from it) is stated in the interface specification and
+       the known issues.
+     - ``scripts/ecc_tables.py`` (residual counts), top
+       ``x4_fill_residual``
+   * - SC-2
+     - The plan described the write history as four entries plus the write
+       issued in the same cycle, which would forward at a gap of 5, against
+       the window of gaps 1 to 4 that the specification states.
+     - low
+     - Wording only. Entry 0 is the write on the array port in the current
+       cycle, so the four entries cover gaps 1 to 4, as the unit already
+       works.
+     - top ``x4_test_modes`` and ``wrm_test_modes`` (gaps 1 to 8)
+
