@@ -128,28 +128,29 @@ correctable error in the kept bytes is corrected by the write-back.
 5.2 Unknown halves and the new mark
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Poison is kept per half. The decoder turns the syndrome of every codeword it
-reads into a set of unknown halves as given below.
+Poison is kept per half in x4 and whole in x8. The decoder turns the
+syndrome of every codeword it reads into a set of unknown halves as given
+below. The two 64-bit compares with the fill run in cycle 4 beside the
+column match, on the registered codeword.
 
-=======================================  ===============
-Syndrome                                 Unknown halves
-=======================================  ===============
-zero or equal to a column                none (00)
-``UOD_MARK_LO_SYN`` (0x09)               low (01)
-``UOD_MARK_HI_SYN`` (0x12)               high (10)
-``UOD_POISON_SYN`` (0xFF)                both (11)
-any other                                both (11)
-=======================================  ===============
+=============================================  ===============
+Syndrome                                       Unknown halves
+=============================================  ===============
+zero or equal to a column                      none (00)
+``UOD_MARK_LO_SYN``, x4, bits 63:0 the fill    low (01)
+``UOD_MARK_HI_SYN``, x4, bits 127:64 the fill  high (10)
+any other                                      both (11)
+=============================================  ===============
 
-A half of the written codeword is marked when it was unknown in the old
-codeword and keeps at least one old byte. An empty mark writes normal check
-bits, and ``uod_enc`` XORs the check bits of any other mark with the
-syndrome of that mark. The rule is the same in both organizations, so an x4
-write onto an uncorrectable codeword marks the other half only, and a write
-of that half afterwards leaves the codeword clean. An x8 WRM whose kept bytes
-lie in one half writes that half's mark, and an x8 WRM that replaces every
-byte of a marked half clears that half. An x8 WR never reads and is never
-marked.
+The merge forms the halves that are unknown and keep at least one old byte.
+In x8 any such half poisons the whole codeword (mark 11). In x4 that set is
+the mark, and a mark of one half replaces the merged data of that half by
+``UOD_HALF_FILL`` before the encoder, so the codeword carries the fill that
+the decoder looks for. An empty mark writes normal check bits, and
+``uod_enc`` XORs the check bits of any other mark with the syndrome of that
+mark. An x4 write onto an uncorrectable codeword therefore writes the fill
+over the other half and marks it, and a write of that half afterwards leaves
+the codeword clean. An x8 WR never reads and is never marked.
 
 6 Forwarding
 ------------
@@ -157,7 +158,8 @@ marked.
 A masked write reads the array in cycle 2 and so misses the writes issued in
 cycles 2 to 5. ``uod_rmw`` keeps these four writes in a history whose entry
 0 is the write on the array port in the current cycle. Each entry holds bank,
-logical row, codeword index, merged data and the 2-bit mark. At its merge
+logical row, codeword index, data as written (fill included) and the 2-bit
+mark. At its merge
 stage a masked write compares its tag with all four entries, and the
 youngest match replaces the decoded old data and its unknown halves. ECS
 write-backs enter the history too. Both halves of one codeword share the
@@ -165,7 +167,7 @@ tag, so an x4 write of one half takes the other half as written one to four
 cycles earlier, and a sequential x4 stream that writes both halves in
 consecutive cycles loses no byte.
 
-The history holds the merged data and mark before check-bit override and
+The history holds the written data and mark before check-bit override and
 error injection. A masked write that follows an overridden or injected write
 to the same codeword within four cycles therefore merges the data as written
 by the host and does not see the test-mode corruption. From a gap of five
@@ -222,11 +224,11 @@ double, all other pairs         7,644   flagged uncorrectable
 8 Mark syndromes and their limits
 ---------------------------------
 
-The three mark syndromes are 0x09 (low half), 0x12 (high half) and 0xFF
+The three mark syndromes are 0x84 (low half), 0x90 (high half) and 0xFF
 (both halves, the poison syndrome of x8). Each has even weight, equals no
 column and is not the XOR of two even columns. No two of them are equal or
 differ by an even column, so a further error on an even-column bit never
-turns one mark into another.
+turns one mark into another. The fill is 0x3A2E9F5F5193062A.
 
 A further single-bit error on a marked codeword changes its syndrome to the
 mark XOR the column of the failing bit. For the 128 bits on odd columns
@@ -237,17 +239,28 @@ even and matches no column or mark, so the read stays flagged with both
 halves unknown. A marked codeword is therefore protected against being read
 as clean only while it takes no further error.
 
-Any even syndrome that is not a column is also the XOR of 64 pairs of odd
-columns, so 64 double-bit patterns of a clean codeword decode to each mark.
-For 0xFF this is harmless, because both halves are flagged. For 0x09 and
-0x12 the decoder names one half unknown, and 66 of these 128 patterns have
-a flipped data bit in the half that it reports as known. The generator picks
-the pair of half marks with the fewest such patterns among all pairs that
-keep the rules above (0xFA and 0xAF, for example, would give 114). An x4
-read of that half returns the error with ``host_rue`` low, and a write that
-replaces the marked half writes normal check bits over it. x8 reads of such a codeword
-are still flagged. ``scripts/ecc_tables.py`` checks the mark rules and
-prints this count, and ``make test`` runs it.
+Any even syndrome that is not a column is also the XOR of 64 to 66 pairs of
+columns, so double-bit patterns of a clean codeword decode to each mark.
+x8 takes every such syndrome as both halves unknown. In x4 a half mark
+counts only when its half holds the fill, which a double error can bring
+about only on data that already lies within two bits of the fill. With two
+flipped bits in the marked half no flipped bit is left in the known half, so
+on codewords whose halves each differ from the fill in two or more bits an
+x4 half read is silent for exactly the 1,536 miscorrected patterns. With a
+marked half that already equals the fill, the patterns with both bits
+outside it pass as a mark, and those with a data bit in the known half are
+silent: 3 for the low half and 7 for the high half. With a half one bit
+from the fill, at most one pattern more. The generator picks the pair of
+half marks with the fewest patterns of the first kind among all pairs that
+keep the rules above (the release 1.1 pair 0x09 and 0x12 would give 28 and
+31).
+
+The generator draws the fill from a fixed-seed generator among values with
+32 ones and keeps the draw farthest from every 64-bit pattern that repeats
+with a period of 1 to 16 bits (all zeros, all ones, stripes and
+checkerboards). The fill lies at least 22 bits from every such pattern.
+``scripts/ecc_tables.py`` checks the mark rules, counts the x8 and x4
+figures above and prints the residual counts, and ``make test`` runs it.
 
 9 Test modes
 ------------
