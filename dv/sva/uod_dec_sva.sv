@@ -54,15 +54,17 @@ module uod_dec_sva (
     return result;
   endfunction
 
-  // Halves left unknown by an uncorrectable syndrome
-  function automatic logic [UOD_MARK_W-1:0] unknown(input logic [UOD_CHK_W-1:0] syn,
-                                                    input logic ue);
+  // Halves left unknown by an uncorrectable codeword. A half mark needs x4
+  // and the fill in the marked half.
+  function automatic logic [UOD_MARK_W-1:0] unknown(input logic [UOD_CW_W-1:0] codeword,
+                                                    input logic ue, input logic x4);
+    logic [UOD_CHK_W-1:0] syn;
+    syn = syndrome(codeword);
     if (!ue) return 2'b00;
-    case (syn)
-      UOD_MARK_LO_SYN: return 2'b01;
-      UOD_MARK_HI_SYN: return 2'b10;
-      default: return 2'b11;
-    endcase
+    if (x4 && syn == UOD_MARK_LO_SYN && codeword[UOD_HALF_W-1:0] == UOD_HALF_FILL) return 2'b01;
+    if (x4 && syn == UOD_MARK_HI_SYN && codeword[UOD_DATA_W-1:UOD_HALF_W] == UOD_HALF_FILL)
+      return 2'b10;
+    return 2'b11;
   endfunction
 
   // Received codeword of the result now at the outputs
@@ -80,6 +82,14 @@ module uod_dec_sva (
     half_p4     <= half_p3;
     half        <= half_p4;
   end
+
+  // Syndrome and halves of the result now at the outputs
+  logic [UOD_CHK_W-1:0] res_syn;
+  logic                 res_fill_lo;
+  logic                 res_fill_hi;
+  assign res_syn     = syndrome(received);
+  assign res_fill_lo = received[UOD_HALF_W-1:0] == UOD_HALF_FILL;
+  assign res_fill_hi = received[UOD_DATA_W-1:UOD_HALF_W] == UOD_HALF_FILL;
 
   // Host read port as the organization places it
   logic [UOD_DATA_W-1:0] port_data;
@@ -117,8 +127,16 @@ module uod_dec_sva (
   else $error("capture registers differ from the read returned on the port");
 
   a_unknown : assert property (dec_res_valid |->
-      dec_res_unk == unknown(syndrome(received), dec_res_ue))
-  else $error("unknown halves %b for syndrome %02x", $sampled(dec_res_unk), syndrome($sampled(received)));
+      dec_res_unk == unknown(received, dec_res_ue, cmd_org_x4))
+  else $error("unknown halves %b for syndrome %02x", $sampled(dec_res_unk), $sampled(res_syn));
+
+  a_x8_no_half_mark : assert property (dec_res_valid && !cmd_org_x4 && dec_res_ue |->
+      dec_res_unk == 2'b11)
+  else $error("x8 result with one half known");
+
+  a_marked_half_fill : assert property (host_rvalid && cmd_org_x4 && host_rue &&
+      dec_res_unk != 2'b11 |-> host_rdata == {{UOD_HALF_W{1'b0}}, UOD_HALF_FILL})
+  else $error("marked half read %h instead of the fill", $sampled(host_rdata));
 
   a_corrected : assert property (dec_res_valid |-> dec_res_data == corrected(received))
   else $error("result data is not the corrected codeword");
@@ -138,6 +156,16 @@ module uod_dec_sva (
   else $error("codeword altered on the read port under bypass");
 
   c_x4_half_outside_mark : cover property (host_rvalid && cmd_org_x4 && dec_res_ue && !host_rue);
+
+  // Fill compare of each mark syndrome, both outcomes
+  c_x4_mark_lo_fill :
+  cover property (dec_res_valid && cmd_org_x4 && res_syn == UOD_MARK_LO_SYN && res_fill_lo);
+  c_x4_mark_lo_not_fill :
+  cover property (dec_res_valid && cmd_org_x4 && res_syn == UOD_MARK_LO_SYN && !res_fill_lo);
+  c_x4_mark_hi_fill :
+  cover property (dec_res_valid && cmd_org_x4 && res_syn == UOD_MARK_HI_SYN && res_fill_hi);
+  c_x4_mark_hi_not_fill :
+  cover property (dec_res_valid && cmd_org_x4 && res_syn == UOD_MARK_HI_SYN && !res_fill_hi);
 
 endmodule
 

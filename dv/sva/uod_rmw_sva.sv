@@ -41,6 +41,7 @@ module uod_rmw_sva (
   `include "uod_geom.vh"
   `include "uod_ops.vh"
   `include "uod_pipe.vh"
+  `include "uod_hmatrix.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam logic [1:0] KIND_ECS = 2'd3;
@@ -163,6 +164,22 @@ module uod_rmw_sva (
   assign host_wr_p5 = rmw_wr_valid && rmw_wr_host;
   assign read_wr_p5 = host_wr_p5 && (cmd_org_x4 || rmw_kind_p5 == UOD_COP_WRM);
 
+  // Mark of the write. x4 marks the unknown halves that keep a byte, and x8
+  // poisons the whole codeword when any unknown byte is kept.
+  logic [UOD_MARK_W-1:0] expected_mark;
+  logic [UOD_DATA_W-1:0] fill_bits;
+  assign expected_mark = cmd_org_x4 ? old_unk & kept : {UOD_MARK_W{|(old_unk & kept)}};
+  assign fill_bits = !cmd_org_x4 ? '0
+                   : rmw_wr_mark == MARK_LO ? {{UOD_HALF_W{1'b0}}, {UOD_HALF_W{1'b1}}}
+                   : rmw_wr_mark == MARK_HI ? {{UOD_HALF_W{1'b1}}, {UOD_HALF_W{1'b0}}} : '0;
+
+  // Syndrome of the old codeword, which this unit never sees. It is taken
+  // from the decoder's checker by an upward name, because the decoder is
+  // u_dec beside this unit in the block top and in the datapath bench. It is
+  // valid with dec_res_valid.
+  logic [UOD_CHK_W-1:0] old_syn;
+  assign old_syn = u_dec.u_dec_sva.res_syn;
+
   // ==========================================================================
   // Lanes
   // ==========================================================================
@@ -205,17 +222,30 @@ module uod_rmw_sva (
   else $error("keep mask %h, expected %h", $sampled(rmw_keep_p5), $sampled(keep_p5));
 
   a_new_bytes : assert property (host_wr_p5 |->
-      (rmw_wr_data & ~keep_bits) == (placed_p5 & ~keep_bits))
+      (rmw_wr_data & ~keep_bits & ~fill_bits) == (placed_p5 & ~keep_bits & ~fill_bits))
   else $error("a byte that is not kept differs from the write data");
 
-  a_mark_rule : assert property (host_wr_p5 |-> rmw_wr_mark == (old_unk & kept))
+  a_mark_rule : assert property (host_wr_p5 |-> rmw_wr_mark == expected_mark)
   else
     $error(
-        "mark %b, expected unknown %b and kept halves %b",
+        "mark %b, expected %b from unknown %b and kept halves %b",
         $sampled(rmw_wr_mark),
+        $sampled(expected_mark),
         $sampled(old_unk),
         $sampled(kept)
     );
+
+  a_fill_lo : assert property (host_wr_p5 && cmd_org_x4 && rmw_wr_mark == MARK_LO |->
+      rmw_wr_data[UOD_HALF_W-1:0] == UOD_HALF_FILL)
+  else $error("low half mark written without the fill");
+
+  a_fill_hi : assert property (host_wr_p5 && cmd_org_x4 && rmw_wr_mark == MARK_HI |->
+      rmw_wr_data[UOD_DATA_W-1:UOD_HALF_W] == UOD_HALF_FILL)
+  else $error("high half mark written without the fill");
+
+  a_x8_whole_mark : assert property (host_wr_p5 && !cmd_org_x4 |->
+      rmw_wr_mark == MARK_NONE || rmw_wr_mark == MARK_BOTH)
+  else $error("x8 write with a half mark");
 
   a_mark_host_only : assert property (rmw_wr_mark != MARK_NONE |-> host_wr_p5)
   else $error("mark outside a host write");
@@ -260,6 +290,15 @@ module uod_rmw_sva (
   cover property (read_wr_p5 && old_unk == MARK_HI && rmw_wr_mark == MARK_NONE);
   c_mark_forwarded :
   cover property (read_wr_p5 && forwarded && old_unk != MARK_NONE);
+  c_x4_fill_written :
+  cover property (host_wr_p5 && cmd_org_x4 && fill_bits != '0 && (rmw_wr_data & fill_bits) ==
+                  (fill_bits & {UOD_NUM_HALVES{UOD_HALF_FILL}}));
+  // Bytes kept only in the half that the mark syndrome would leave known
+  c_x8_poison_mark_syn :
+  cover property (host_wr_p5 && !cmd_org_x4 && !forwarded && dec_res_valid && dec_res_ue &&
+                  rmw_wr_mark == MARK_BOTH &&
+                  ((old_syn == UOD_MARK_LO_SYN && kept == MARK_HI) ||
+                   (old_syn == UOD_MARK_HI_SYN && kept == MARK_LO)));
   c_x4_halves_gap1 :
   cover property (cmd_org_x4 && host_wr_p2 && prev_x4_wr && tag_p2 == prev_tag &&
                   cmd_col_half_p2 != prev_half);

@@ -212,6 +212,9 @@ module uod_datapath_tb;
   // Reference model of the code
   // ==========================================================================
 
+  // Organization of the model, x4 when set
+  bit model_x4 = 1'b0;
+
   function automatic logic [UOD_CHK_W-1:0] column(input int pos);
     return UOD_H_COLS[pos*UOD_CHK_W+:UOD_CHK_W];
   endfunction
@@ -248,6 +251,18 @@ module uod_datapath_tb;
     return -1;
   endfunction
 
+  function automatic half_t low_of(input data_t data);
+    return data[UOD_HALF_W-1:0];
+  endfunction
+
+  function automatic half_t high_of(input data_t data);
+    return data[UOD_DATA_W-1:UOD_HALF_W];
+  endfunction
+
+  function automatic half_t half_of(input cw_t codeword, input bit half);
+    return half ? codeword[UOD_DATA_W-1:UOD_HALF_W] : codeword[UOD_HALF_W-1:0];
+  endfunction
+
   typedef struct {
     data_t                corrected;
     data_t                raw;
@@ -267,9 +282,12 @@ module uod_datapath_tb;
     result.corr      = flip >= 0;
     result.ue        = (result.syn != '0) && flip < 0;
     if (flip >= 0 && flip < UOD_DATA_W) result.corrected[flip] = ~result.corrected[flip];
+    // A half mark needs x4 and the fill in its own half
     if (!result.ue) result.unk = MARK_NONE;
-    else if (result.syn == UOD_MARK_LO_SYN) result.unk = MARK_LO;
-    else if (result.syn == UOD_MARK_HI_SYN) result.unk = MARK_HI;
+    else if (model_x4 && result.syn == UOD_MARK_LO_SYN && low_of(result.raw) == UOD_HALF_FILL)
+      result.unk = MARK_LO;
+    else if (model_x4 && result.syn == UOD_MARK_HI_SYN && high_of(result.raw) == UOD_HALF_FILL)
+      result.unk = MARK_HI;
     else result.unk = MARK_BOTH;
     return result;
   endfunction
@@ -300,8 +318,8 @@ module uod_datapath_tb;
     cw_t read_cw;
   } ecs_req_t;
 
-  // Merged data and mark of a write before test modes, as a later write to
-  // the codeword within the forwarding window takes them
+  // Data as written, fill included, and mark of a write before test modes,
+  // as a later write to the codeword within the forwarding window takes them
   typedef struct {
     longint cycle;
     data_t  data;
@@ -325,7 +343,6 @@ module uod_datapath_tb;
   bit                                     model_ovr = 1'b0;
   bit                                     model_ovr_once = 1'b0;
   longint                                 ovr_clear_at = -1;
-  bit                                     model_x4 = 1'b0;
   bit                                     model_inj = 1'b0;
   longint                                 inj_clear_delay = 0;
   longint                                 inj_clear_at = -1;
@@ -569,6 +586,22 @@ module uod_datapath_tb;
     return half ? {data[UOD_HALF_W-1:0], half_t'(0)} : {half_t'(0), data[UOD_HALF_W-1:0]};
   endfunction
 
+  // Mark of a write. x4 marks the unknown halves that keep a byte, and x8
+  // poisons the whole codeword when any unknown byte is kept.
+  function automatic mark_t mark_of_write(input mark_t old_unk, input logic [UOD_MASK_W-1:0] keep);
+    mark_t kept = {|keep[UOD_MASK_W-1:UOD_HALF_MASK_W], |keep[UOD_HALF_MASK_W-1:0]};
+    if (model_x4) return old_unk & kept;
+    return (old_unk & kept) != MARK_NONE ? MARK_BOTH : MARK_NONE;
+  endfunction
+
+  // Data as written, with the fill over the half of a one-half mark
+  function automatic data_t filled(input data_t merged, input mark_t mark);
+    data_t result = merged;
+    if (mark == MARK_LO) result[UOD_HALF_W-1:0] = UOD_HALF_FILL;
+    if (mark == MARK_HI) result[UOD_DATA_W-1:UOD_HALF_W] = UOD_HALF_FILL;
+    return result;
+  endfunction
+
   // Old data and unknown halves that a write issued now merges with
   function automatic void old_of(input key_t key, output data_t data, output mark_t unk);
     decoded_t old;
@@ -628,7 +661,8 @@ module uod_datapath_tb;
       keep = keep_of(op, half, mask);
       old_of(key, old_data, old_unk);
       merged         = merge(old_data, placed_of(half, data), keep);
-      mark           = old_unk & {|keep[UOD_MASK_W-1:UOD_HALF_MASK_W], |keep[UOD_HALF_MASK_W-1:0]};
+      mark           = mark_of_write(old_unk, keep);
+      merged         = filled(merged, mark);
       write.due      = cycle + WRITE_DUE;
       write.key      = key;
       write.codeword = model_encode(merged, mark);
@@ -688,6 +722,31 @@ module uod_datapath_tb;
       decoded = model_decode((cw_t'(1) << a) ^ (cw_t'(1) << b));
     end while (a == b || !decoded.ue);
     return 0;
+  endfunction
+
+  function automatic bit in_half(input int pos, input int half);
+    if (half < 0 || pos >= UOD_DATA_W) return 1'b0;
+    return (pos >= UOD_HALF_W) == (half == 1);
+  endfunction
+
+  // Double error whose syndrome is a given mark syndrome, with neither bit in
+  // data half clear_half (0 low, 1 high, -1 none)
+  function automatic void pick_alias_pair(input logic [UOD_CHK_W-1:0] syndrome,
+                                          input int clear_half, output int a, output int b);
+    int pairs  [$];
+    int choice;
+    for (int first = 0; first < UOD_CW_W; first++) begin
+      for (int second = first + 1; second < UOD_CW_W; second++) begin
+        bit clear = !in_half(first, clear_half) && !in_half(second, clear_half);
+        if (clear && (column(first) ^ column(second)) == syndrome) begin
+          pairs.push_back(first * UOD_CW_W + second);
+        end
+      end
+    end
+    if (pairs.size() == 0) $fatal(1, "no double error with syndrome %h", syndrome);
+    choice = pairs[$urandom_range(pairs.size()-1)];
+    a      = choice / UOD_CW_W;
+    b      = choice % UOD_CW_W;
   endfunction
 
   // ==========================================================================
@@ -815,6 +874,44 @@ module uod_datapath_tb;
     end
     drain();
     $display("poison: %0d reads, %0d flagged", host_reads, host_ue);
+  endtask
+
+  // Masked writes onto every double error whose syndrome is a half mark's,
+  // keeping bytes of the half that the mark would leave known. x8 accepts no
+  // half mark, so each write poisons the whole codeword. Every other codeword
+  // holds the fill in the half of the mark.
+  task automatic test_alias_poison();
+    int trial = 0;
+    start_phase("alias poison");
+    for (int first = 0; first < UOD_CW_W; first++) begin
+      for (int second = first + 1; second < UOD_CW_W; second++) begin
+        logic  [ UOD_CHK_W-1:0] syndrome = column(first) ^ column(second);
+        bit                     low_mark = syndrome == UOD_MARK_LO_SYN;
+        int                     bank = trial % UOD_NUM_BANKS;
+        int                     col = 4 + trial / UOD_NUM_BANKS;
+        logic  [UOD_MASK_W-1:0] keep;
+        data_t                  data;
+        cw_t                    codeword;
+        if (!low_mark && syndrome != UOD_MARK_HI_SYN) continue;
+        keep = low_mark ? {8'($urandom) | 8'h01, 8'h00} : {8'h00, 8'($urandom) | 8'h80};
+        data = trial % 2 ? data_with_fill(low_mark ? MARK_LO : MARK_HI) : random_data();
+        codeword = model_encode(data, MARK_NONE);
+        codeword[first] = ~codeword[first];
+        codeword[second] = ~codeword[second];
+        trial++;
+        idle();
+        plant(bank, col, codeword);
+        host_cmd(UOD_COP_WRM, bank, col, random_data(), keep);
+        if (model_syndrome(write_q[$].codeword) != UOD_POISON_SYN)
+          fail($sformatf("bits %0d and %0d: model wrote no poison", first, second));
+        idle(5);
+        host_cmd(UOD_COP_RD, bank, col, '0, '0);
+        if (read_q[$].ue !== 1'b1) fail("alias poison model");
+      end
+    end
+    drain();
+    $display("alias poison: %0d masked writes, %0d reads, %0d flagged", trial, host_reads, host_ue);
+    if (trial != 128 || host_ue != trial) fail("alias poison count");
   endtask
 
   // WR or WRM followed by WRM to the same codeword at gaps 1 to 8
@@ -1114,10 +1211,20 @@ module uod_datapath_tb;
     CW_MARK_HI,
     CW_MARK_BOTH,
     CW_MARK_LO_EVEN,
-    CW_MARK_HI_EVEN
+    CW_MARK_HI_EVEN,
+    CW_MARK_LO_RANDOM,
+    CW_MARK_HI_RANDOM,
+    CW_MARK_LO_NEAR,
+    CW_MARK_HI_NEAR,
+    CW_MARK_LO_SWAPPED,
+    CW_MARK_HI_SWAPPED,
+    CW_DOUBLE_LO_SYN,
+    CW_DOUBLE_HI_SYN,
+    CW_ALIAS_LO_FILL,
+    CW_ALIAS_HI_FILL
   } cw_kind_t;
 
-  localparam int NUM_KINDS = CW_MARK_HI_EVEN + 1;
+  localparam int NUM_KINDS = CW_ALIAS_HI_FILL + 1;
 
   // Organization, changed only while the datapath is idle
   task automatic set_org(input bit x4);
@@ -1131,16 +1238,43 @@ module uod_datapath_tb;
     return decoded.unk;
   endfunction
 
+  // Random data with the fill in one half, or none
+  function automatic data_t data_with_fill(input mark_t half);
+    data_t data = random_data();
+    if (half[0]) data[UOD_HALF_W-1:0] = UOD_HALF_FILL;
+    if (half[1]) data[UOD_DATA_W-1:UOD_HALF_W] = UOD_HALF_FILL;
+    return data;
+  endfunction
+
   // Codeword of a given kind with random data
   function automatic cw_t make_codeword(input cw_kind_t kind);
-    cw_t codeword;
+    data_t data;
+    mark_t mark;
+    cw_t   codeword;
     int a, b;
     case (kind)
-      CW_MARK_LO, CW_MARK_LO_EVEN: codeword = model_encode(random_data(), MARK_LO);
-      CW_MARK_HI, CW_MARK_HI_EVEN: codeword = model_encode(random_data(), MARK_HI);
-      CW_MARK_BOTH: codeword = model_encode(random_data(), MARK_BOTH);
-      default: codeword = model_encode(random_data(), MARK_NONE);
+      CW_MARK_LO, CW_MARK_LO_EVEN, CW_MARK_LO_NEAR, CW_ALIAS_LO_FILL, CW_MARK_HI_SWAPPED:
+      data = data_with_fill(MARK_LO);
+      CW_MARK_HI, CW_MARK_HI_EVEN, CW_MARK_HI_NEAR, CW_ALIAS_HI_FILL, CW_MARK_LO_SWAPPED:
+      data = data_with_fill(MARK_HI);
+      default: data = random_data();
     endcase
+    case (kind)
+      CW_MARK_LO_NEAR: a = $urandom_range(UOD_HALF_W - 1);
+      CW_MARK_HI_NEAR: a = $urandom_range(UOD_DATA_W - 1, UOD_HALF_W);
+      default: a = -1;
+    endcase
+    if (a >= 0) data[a] = ~data[a];
+    case (kind)
+      CW_MARK_LO, CW_MARK_LO_EVEN, CW_MARK_LO_RANDOM, CW_MARK_LO_NEAR, CW_MARK_LO_SWAPPED:
+      mark = MARK_LO;
+      CW_MARK_HI, CW_MARK_HI_EVEN, CW_MARK_HI_RANDOM, CW_MARK_HI_NEAR, CW_MARK_HI_SWAPPED:
+      mark = MARK_HI;
+      CW_MARK_BOTH: mark = MARK_BOTH;
+      default: mark = MARK_NONE;
+    endcase
+    codeword = model_encode(data, mark);
+
     case (kind)
       CW_SINGLE_LO: a = $urandom_range(UOD_HALF_W - 1);
       CW_SINGLE_HI: a = $urandom_range(UOD_DATA_W - 1, UOD_HALF_W);
@@ -1149,30 +1283,44 @@ module uod_datapath_tb;
       default: a = -1;
     endcase
     if (a >= 0) codeword[a] = ~codeword[a];
-    // A double error can land on a mark syndrome, and then reads as that mark
-    if (kind == CW_DOUBLE) begin
-      do void'(pick_flagged_pair(a, b));
-          while (mark_of((cw_t'(1) << a) ^ (cw_t'(1) << b)) != MARK_BOTH);
-    end
-    if (kind == CW_MISCORRECTED) begin
-      a = $urandom_range(UOD_DATA_W - 9);
-      b = $urandom_range(UOD_DATA_W - 1, UOD_DATA_W - 8);
-    end
-    if (kind == CW_DOUBLE || kind == CW_MISCORRECTED) begin
+
+    case (kind)
+      CW_DOUBLE: void'(pick_flagged_pair(a, b));
+      CW_MISCORRECTED: begin
+        a = $urandom_range(UOD_DATA_W - 9);
+        b = $urandom_range(UOD_DATA_W - 1, UOD_DATA_W - 8);
+      end
+      CW_DOUBLE_LO_SYN: pick_alias_pair(UOD_MARK_LO_SYN, -1, a, b);
+      CW_DOUBLE_HI_SYN: pick_alias_pair(UOD_MARK_HI_SYN, -1, a, b);
+      CW_ALIAS_LO_FILL: pick_alias_pair(UOD_MARK_LO_SYN, 0, a, b);
+      CW_ALIAS_HI_FILL: pick_alias_pair(UOD_MARK_HI_SYN, 1, a, b);
+      default: a = -1;
+    endcase
+    if (a >= 0) begin
       codeword[a] = ~codeword[a];
       codeword[b] = ~codeword[b];
     end
     return codeword;
   endfunction
 
-  // Halves that an x4 read flags, as the interface rules give them
+  // Halves that an x4 read flags, as the interface rules give them. The two
+  // alias kinds are the stated limit of half marks: a double error outside a
+  // half that holds the fill passes as that half's mark.
   function automatic mark_t kind_unknown(input cw_kind_t kind);
     case (kind)
-      CW_DOUBLE, CW_MARK_BOTH, CW_MARK_LO_EVEN, CW_MARK_HI_EVEN: return MARK_BOTH;
-      CW_MARK_LO: return MARK_LO;
-      CW_MARK_HI: return MARK_HI;
-      default: return MARK_NONE;
+      CW_CLEAN, CW_SINGLE_LO, CW_SINGLE_HI, CW_SINGLE_CHK, CW_MISCORRECTED: return MARK_NONE;
+      CW_MARK_LO, CW_ALIAS_LO_FILL: return MARK_LO;
+      CW_MARK_HI, CW_ALIAS_HI_FILL: return MARK_HI;
+      default: return MARK_BOTH;
     endcase
+  endfunction
+
+  // Expected rue of the read just issued, and the fill for a half mark's half
+  function automatic void check_half_read(input cw_kind_t kind, input mark_t unknown,
+                                          input bit half);
+    if (read_q[$].ue !== unknown[half]) fail($sformatf("rue model of kind %s", kind.name()));
+    if (unknown != MARK_BOTH && unknown[half] && read_q[$].data !== {half_t'(0), UOD_HALF_FILL})
+      fail($sformatf("kind %s: a half mark's half does not read as the fill", kind.name()));
   endfunction
 
   // Reads of both halves of every kind of codeword, back to back
@@ -1189,9 +1337,9 @@ module uod_datapath_tb;
       plant(bank, col, make_codeword(kind));
       if (mark_of(ref_get(key_of(bank, col))) != unknown) fail("codeword kind model");
       host_cmd(UOD_COP_RD, bank, col, '0, '0, first);
-      if (read_q[$].ue !== unknown[first]) fail($sformatf("rue model of kind %s", kind.name()));
+      check_half_read(kind, unknown, first);
       host_cmd(UOD_COP_RD, bank, col, '0, '0, !first);
-      if (read_q[$].ue !== unknown[!first]) fail($sformatf("rue model of kind %s", kind.name()));
+      check_half_read(kind, unknown, !first);
     end
     drain();
     $display("x4 reads: %0d reads, %0d corrected, %0d flagged", host_reads, host_corr, host_ue);
@@ -1377,30 +1525,56 @@ module uod_datapath_tb;
             MARK_NONE
         },
         '{
-            "x8 both to low, low to none",
+            "low mark syndrome without the fill",
+            1,
+            CW_MARK_LO_RANDOM,
+            UOD_COP_WR,
+            1,
+            0,
+            MARK_LO,
+            UOD_COP_WR,
+            0,
+            0,
+            MARK_NONE
+        },
+        '{
+            "both kept, then the high half written",
+            1,
+            CW_DOUBLE,
+            UOD_COP_WRM,
+            0,
+            16'h0001,
+            MARK_BOTH,
+            UOD_COP_WR,
+            1,
+            0,
+            MARK_LO
+        },
+        '{
+            "x8 poison kept by masked writes",
             0,
             CW_MARK_BOTH,
             UOD_COP_WRM,
             0,
             16'h00F0,
-            MARK_LO,
+            MARK_BOTH,
             UOD_COP_WRM,
             0,
             16'hFF00,
-            MARK_NONE
+            MARK_BOTH
         },
         '{
-            "x8 both to high, high kept",
+            "x8 double error kept in the high half",
             0,
             CW_DOUBLE,
             UOD_COP_WRM,
             0,
             16'h0F00,
-            MARK_HI,
+            MARK_BOTH,
             UOD_COP_WRM,
             0,
-            16'h8001,
-            MARK_HI
+            16'h0000,
+            MARK_NONE
         },
         '{
             "x8 both kept, both to none",
@@ -1416,42 +1590,55 @@ module uod_datapath_tb;
             MARK_NONE
         },
         '{
-            "x8 low kept, low to none",
+            "x8 low mark and fill, low byte kept",
             0,
             CW_MARK_LO,
             UOD_COP_WRM,
             0,
             16'h0001,
-            MARK_LO,
+            MARK_BOTH,
             UOD_COP_WRM,
             0,
             16'hFF00,
-            MARK_NONE
+            MARK_BOTH
         },
         '{
-            "x8 high kept, full write",
+            "x8 low mark and fill, high half kept",
+            0,
+            CW_MARK_LO,
+            UOD_COP_WRM,
+            0,
+            16'hFF00,
+            MARK_BOTH,
+            UOD_COP_WRM,
+            0,
+            16'hFFFF,
+            MARK_BOTH
+        },
+        '{
+            "x8 high mark and fill, full write",
             0,
             CW_MARK_HI,
             UOD_COP_WRM,
             0,
             16'h8000,
-            MARK_HI,
+            MARK_BOTH,
             UOD_COP_WR,
             0,
             16'hFFFF,
             MARK_NONE
         },
         '{
-            "x8 high to none, none kept",
+            "x8 high mark and fill, low half kept",
             0,
             CW_MARK_HI,
             UOD_COP_WRM,
             0,
             16'h00FF,
-            MARK_NONE,
+            MARK_BOTH,
             UOD_COP_WRM,
             0,
-            16'hFFFF,
+            16'h0000,
             MARK_NONE
         }
     };
@@ -1531,6 +1718,7 @@ module uod_datapath_tb;
           data_t new_data = random_data();
           data_t merged = {old_data[UOD_DATA_W-1:UOD_HALF_W], new_data[UOD_HALF_W-1:0]};
           mark_t expected;
+          mark_t kept_low_mark = x4 ? MARK_LO : MARK_BOTH;
           int a, b;
           trial++;
           idle(6);
@@ -1542,18 +1730,16 @@ module uod_datapath_tb;
               reg_chk_ovr_val = poisoned[UOD_CW_W-1:UOD_DATA_W];
               reg_chk_ovr_en  = 1'b1;
               model_ovr_once  = 1'b1;
-              expected        = gap <= FWD_WINDOW ? MARK_NONE : MARK_LO;
+              expected        = gap <= FWD_WINDOW ? MARK_NONE : kept_low_mark;
             end
             1: begin
               arm_injection($urandom_range(UOD_HALF_W - 1), 0, 1'b0, gap % 3);
               expected = MARK_NONE;
             end
             default: begin
-              do void'(pick_flagged_pair(a, b));
-                  while (a >= UOD_HALF_W || b >= UOD_HALF_W ||
-                         mark_of((cw_t'(1) << a) ^ (cw_t'(1) << b)) != MARK_BOTH);
+              do void'(pick_flagged_pair(a, b)); while (a >= UOD_HALF_W || b >= UOD_HALF_W);
               arm_injection(a, b, 1'b1, gap % 3);
-              expected = gap <= FWD_WINDOW ? MARK_NONE : MARK_LO;
+              expected = gap <= FWD_WINDOW ? MARK_NONE : kept_low_mark;
             end
           endcase
           host_cmd(x4 ? UOD_COP_WR : UOD_COP_WRM, bank, col, new_data, 16'hFF00, 1'b0);
@@ -1572,6 +1758,126 @@ module uod_datapath_tb;
     if (inj_done_due.size() != 0) fail("injection pulses missing at the end");
     $display("test mode window: %0d write pairs, %0d reads, %0d flagged", trial, host_reads,
              host_ue);
+  endtask
+
+  // Write of one half onto an uncorrectable codeword. The other half keeps
+  // its old bytes, so it takes the mark and the fill.
+  task automatic test_x4_fill();
+    cw_kind_t olds[6] = '{
+        CW_DOUBLE,
+        CW_MARK_BOTH,
+        CW_MARK_LO_RANDOM,
+        CW_MARK_HI_NEAR,
+        CW_DOUBLE_LO_SYN,
+        CW_DOUBLE_HI_SYN
+    };
+    int trial = 0;
+    start_phase("x4 fill");
+    set_org(1'b1);
+    foreach (olds[index]) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        int                    bank = trial % UOD_NUM_BANKS;
+        int                    col = 56 + trial / UOD_NUM_BANKS;
+        bit                    half = variant % 2;
+        logic  [          1:0] op = variant < 2 ? UOD_COP_WR : UOD_COP_WRM;
+        mark_t                 mark = half ? MARK_LO : MARK_HI;
+        data_t                 data = random_data();
+        cw_t                   written;
+        half_t                 own;
+        half_t                 marked;
+        logic  [UOD_CHK_W-1:0] syndrome;
+        trial++;
+        idle();
+        plant(bank, col, make_codeword(olds[index]));
+        host_cmd(op, bank, col, data, 16'h0000, half);
+        written  = write_q[$].codeword;
+        own      = half_of(written, half);
+        marked   = half_of(written, !half);
+        syndrome = model_syndrome(written);
+        if (mark_of(written) != mark || syndrome != mark_syndrome(mark))
+          fail($sformatf("%s: model wrote syndrome %h", olds[index].name(), syndrome));
+        if (marked !== UOD_HALF_FILL || own !== data[UOD_HALF_W-1:0])
+          fail($sformatf("%s: model wrote %h for a one-half mark", olds[index].name(), written));
+        idle(5);
+        host_cmd(UOD_COP_RD, bank, col, '0, '0, !half);
+        if (read_q[$].data !== {half_t'(0), UOD_HALF_FILL} || read_q[$].ue !== 1'b1)
+          fail("marked half model");
+        host_cmd(UOD_COP_RD, bank, col, '0, '0, half);
+        if (read_q[$].data !== {half_t'(0), data[UOD_HALF_W-1:0]} || read_q[$].ue !== 1'b0)
+          fail("written half model");
+      end
+    end
+    drain();
+    $display("x4 fill: %0d writes, %0d reads, %0d flagged", trial, host_reads, host_ue);
+    if (host_ue != trial) fail("x4 fill count");
+  endtask
+
+  // A write that marks one half, then a second write to the codeword at gaps
+  // 1 to 5. Up to gap 4 the second write takes the first one's data, fill
+  // included, from the in-flight entries, and from gap 5 it decodes the fill
+  // from the array.
+  task automatic test_x4_fill_forwarding();
+    int trial = 0;
+    start_phase("x4 fill forwarding");
+    set_org(1'b1);
+    for (int gap = 1; gap <= FWD_WINDOW + 1; gap++) begin
+      for (int variant = 0; variant < 8; variant++) begin
+        int                     bank = trial % UOD_NUM_BANKS;
+        int                     col = 36 + trial / UOD_NUM_BANKS;
+        int                     other = (bank + 7) % UOD_NUM_BANKS;
+        bit                     half = variant / 4;
+        mark_t                  mark = half ? MARK_LO : MARK_HI;
+        bit                     second_half;
+        logic  [           1:0] second_op;
+        logic  [UOD_MASK_W-1:0] second_keep;
+        mark_t                  second_mark;
+        case (variant % 4)
+          // Written half again, marked half kept
+          0: begin
+            second_half = half;
+            second_op   = UOD_COP_WR;
+            second_keep = 16'h0000;
+            second_mark = mark;
+          end
+          // Marked half written, which clears the mark
+          1: begin
+            second_half = !half;
+            second_op   = UOD_COP_WR;
+            second_keep = 16'h0000;
+            second_mark = MARK_NONE;
+          end
+          // Marked half written with one byte kept
+          2: begin
+            second_half = !half;
+            second_op   = UOD_COP_WRM;
+            second_keep = 16'h0010;
+            second_mark = mark;
+          end
+          // Written half with bytes of the first write kept
+          default: begin
+            second_half = half;
+            second_op   = UOD_COP_WRM;
+            second_keep = 16'h00A5;
+            second_mark = mark;
+          end
+        endcase
+        trial++;
+        idle(6);
+        plant(bank, col, make_codeword(CW_DOUBLE));
+        mark_step(bank, col, UOD_COP_WR, half, 16'h0000, mark, "first write");
+        for (int filler = 1; filler < gap; filler++) host_cmd(UOD_COP_RD, other, 20, '0, '0);
+        mark_step(bank, col, second_op, second_half, second_keep, second_mark, $sformatf(
+                  "second write, variant %0d at gap %0d", variant % 4, gap));
+        if (second_mark != MARK_NONE && half_of(write_q[$].codeword, !half) !== UOD_HALF_FILL)
+          fail("second write model lost the fill");
+        idle(5);
+        host_cmd(UOD_COP_RD, bank, col, '0, '0, 1'b0);
+        host_cmd(UOD_COP_RD, bank, col, '0, '0, 1'b1);
+      end
+    end
+    drain();
+    $display("x4 fill forwarding: %0d write pairs at gaps 1 to %0d, %0d reads, %0d flagged", trial,
+             FWD_WINDOW + 1, host_reads, host_ue);
   endtask
 
   // Random x4 commands on a few codewords at one command per cycle
@@ -1673,6 +1979,7 @@ module uod_datapath_tb;
     test_singles();
     test_doubles();
     test_poison();
+    test_alias_poison();
     test_forwarding_sweep();
     test_random_stream(3000);
     test_read_after_write();
@@ -1685,6 +1992,8 @@ module uod_datapath_tb;
     test_bypass_merge();
     test_mode_window();
     test_x4_reads();
+    test_x4_fill();
+    test_x4_fill_forwarding();
     test_x4_gap_sweep();
     test_random_x4(4000);
     test_ecs_landing();
