@@ -31,6 +31,7 @@ module uod_rmw_fwd_fv (
 );
 
   `include "uod_ops.vh"
+  `include "uod_hmatrix.vh"
 
   localparam integer GAP_W = 3;
   localparam [GAP_W-1:0] GAP_FAR = 3'd7;
@@ -203,11 +204,16 @@ module uod_rmw_fwd_fv (
   // the previous mark survives in the halves that keep a byte
   logic [127:0] expected;
   logic [  1:0] expected_mark;
+  logic [  1:0] unknown_kept;
   always @(*) begin
     for (int b = 0; b < 16; b++) begin
       expected[b*8+:8] = wmask_p5[b] ? last_merged[b*8+:8] : wdata_p5[b*8+:8];
     end
-    expected_mark = last_mark & {|wmask_p5[15:8], |wmask_p5[7:0]};
+    // x8 poisons the whole codeword, x4 fills a half marked alone
+    unknown_kept  = last_mark & {|wmask_p5[15:8], |wmask_p5[7:0]};
+    expected_mark = cmd_org_x4 ? unknown_kept : {2{|unknown_kept}};
+    if (expected_mark == 2'b01) expected[63:0] = UOD_HALF_FILL;
+    if (expected_mark == 2'b10) expected[127:64] = UOD_HALF_FILL;
   end
 
   wire checked = merge_p5 && gap_p5 >= 3'd1 && gap_p5 <= 3'd4;

@@ -30,6 +30,7 @@ module uod_rmw_fwd_sva (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "uod_ops.vh"
+  `include "uod_hmatrix.vh"
   `include "uod_pipe.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -137,6 +138,7 @@ module uod_rmw_fwd_sva (
   logic [  1:0] last_mark;
   logic [127:0] expected;
   logic [  1:0] expected_mark;
+  logic [  1:0] unknown_kept;
 
   always_comb begin
     checked     = 1'b0;
@@ -152,7 +154,11 @@ module uod_rmw_fwd_sva (
     for (int b = 0; b < 16; b++) begin
       expected[b*8+:8] = wmask_p5[b] ? last_merged[b*8+:8] : wdata_p5[b*8+:8];
     end
-    expected_mark = last_mark & {|wmask_p5[15:8], |wmask_p5[7:0]};
+    // x8 poisons the whole codeword, x4 fills a half marked alone
+    unknown_kept  = last_mark & {|wmask_p5[15:8], |wmask_p5[7:0]};
+    expected_mark = cmd_org_x4 ? unknown_kept : {2{|unknown_kept}};
+    if (expected_mark == 2'b01) expected[63:0] = UOD_HALF_FILL;
+    if (expected_mark == 2'b10) expected[127:64] = UOD_HALF_FILL;
   end
 
   fwd_no_byte_lost :
