@@ -25,16 +25,17 @@ module uod_ref_model;
   localparam int VIOL_SETTLE = 6;
 
   // Mark syndromes of the specification, by unknown halves (bit 0 low half,
-  // bit 1 high half)
-  localparam bit [7:0] MARK_LO_SYN   = 8'h09;
-  localparam bit [7:0] MARK_HI_SYN   = 8'h12;
-  localparam bit [7:0] MARK_BOTH_SYN = 8'hFF;
+  // bit 1 high half), and the fill of a half-marked half
+  localparam bit [7:0]  MARK_LO_SYN   = 8'h84;
+  localparam bit [7:0]  MARK_HI_SYN   = 8'h90;
+  localparam bit [7:0]  MARK_BOTH_SYN = 8'hFF;
+  localparam bit [63:0] HALF_FILL     = 64'h3A2E9F5F5193062A;
 
   typedef struct {
     longint     cycle;
     bit [28:0]  key;
     bit [135:0] previous;
-    bit [127:0] merged;
+    bit [127:0] written;
     bit [1:0]   mark;
     bit         x4;
     bit         half;
@@ -89,16 +90,31 @@ module uod_ref_model;
     endcase
   endfunction
 
-  // Halves of a codeword whose data is not known, from its syndrome: none
-  // for a clean or correctable word, the marked halves for a mark, and both
-  // for any other uncorrectable syndrome
-  function automatic bit [1:0] unknown_halves(bit [135:0] word);
+  // Halves of a codeword whose data is not known: none for a clean or
+  // correctable word, and both for any other syndrome, except that x4 takes
+  // a half mark whose half holds exactly the fill
+  function automatic bit [1:0] unknown_halves(bit [135:0] word, bit x4);
     bit [7:0] s;
     s = syndrome(word);
     if (s == 0 || syn_to_pos[s] >= 0) return 2'b00;
-    if (s == MARK_LO_SYN) return 2'b01;
-    if (s == MARK_HI_SYN) return 2'b10;
+    if (x4 && s == MARK_LO_SYN && word[63:0] == HALF_FILL) return 2'b01;
+    if (x4 && s == MARK_HI_SYN && word[127:64] == HALF_FILL) return 2'b10;
     return 2'b11;
+  endfunction
+
+  // Data and check bits that a write stores for its merged data and mark. A
+  // one-half mark writes the fill over the marked half.
+  function automatic bit [127:0] marked_data(bit [127:0] merged, bit [1:0] mark);
+    marked_data = merged;
+    if (mark == 2'b01) marked_data[63:0] = HALF_FILL;
+    if (mark == 2'b10) marked_data[127:64] = HALF_FILL;
+  endfunction
+
+  function automatic bit [135:0] marked_word(bit [127:0] merged, bit [1:0] mark);
+    bit [135:0] word;
+    word = encode(marked_data(merged, mark));
+    word[135:128] ^= mark_syndrome(mark);
+    return word;
   endfunction
 
   function automatic string mark_name(bit [1:0] mark);
@@ -134,13 +150,13 @@ module uod_ref_model;
     return value;
   endfunction
 
-  function automatic void mem_write(bit [28:0] key, bit [135:0] value, bit [127:0] merged, bit [1:0] mark, bit x4,
+  function automatic void mem_write(bit [28:0] key, bit [135:0] value, bit [127:0] written, bit [1:0] mark, bit x4,
                                    bit half, longint t);
     write_t entry;
     entry.cycle    = t;
     entry.key      = key;
     entry.previous = mem_get(key);
-    entry.merged   = merged;
+    entry.written  = written;
     entry.mark     = mark;
     entry.x4       = x4;
     entry.half     = half;
@@ -466,7 +482,8 @@ module uod_ref_model;
   end
 
   // The mark syndromes are even, no column, no XOR of two even columns, and
-  // no two of them differ by an even column. The include must agree.
+  // no two of them differ by an even column. The include must agree, and
+  // give the same fill.
   function automatic void check_marks();
     bit [7:0] marks [3];
     bit [7:0] given [3];
@@ -475,6 +492,7 @@ module uod_ref_model;
     given = '{UOD_MARK_LO_SYN, UOD_MARK_HI_SYN, UOD_POISON_SYN};
     foreach (marks[m])
       if (given[m] != marks[m]) fail($sformatf("include gives mark syndrome %h, expected %h", given[m], marks[m]));
+    if (UOD_HALF_FILL != HALF_FILL) fail($sformatf("include gives the fill %h, expected %h", UOD_HALF_FILL, HALF_FILL));
     for (int p = 0; p < UOD_CW_W; p++) if (!(^h_col[p])) evens.push_back(h_col[p]);
     foreach (marks[m]) begin
       if (^marks[m]) fail($sformatf("mark syndrome %h has odd weight", marks[m]));
@@ -866,7 +884,7 @@ module uod_ref_model;
 
     bypass  = value[UOD_REG_ECC_CTL][UOD_ECC_CTL_BYPASS];
     word    = mem_seen_by_read(key, t);
-    unknown = unknown_halves(word);
+    unknown = unknown_halves(word, org_x4);
     decode(word, bypass, data, exp_corr, ue);
     if (org_x4) begin
       exp_data = {64'd0, half ? data[127:64] : data[63:0]};
@@ -887,13 +905,16 @@ module uod_ref_model;
 
   // An x8 WR writes its data whole. Every other write merges its new bytes
   // into the corrected old codeword under a keep mask, whatever the bypass
-  // bit, and marks each unknown half that still holds an old byte.
+  // bit. Onto an uncorrectable codeword an x8 WRM that keeps a byte poisons
+  // the whole codeword, and an x4 write marks each unknown half that still
+  // holds an old byte, with the fill over a half marked alone.
   function automatic void write_cmd(bit [28:0] key, bit [1:0] op, bit half, bit [127:0] data, bit [15:0] mask,
                                     longint t);
     bit [135:0] new_word;
     bit [127:0] old_data;
     bit [127:0] new_data;
     bit [127:0] merged;
+    bit [127:0] written;
     bit [ 15:0] keep;
     bit [  1:0] unknown;
     bit [  1:0] mark;
@@ -914,13 +935,13 @@ module uod_ref_model;
       mark   = 2'b00;
     end else begin
       // Old codeword: the array, or the youngest write that lands after
-      // this write's array read, with its merged data and mark
+      // this write's array read, with its data as written and its mark
       decode(mem_get(key), 1'b0, old_data, corr, ue);
-      unknown   = unknown_halves(mem_get(key));
+      unknown   = unknown_halves(mem_get(key), org_x4);
       forwarded = 0;
       for (int i = 0; i < recent.size(); i++)
         if (recent[i].key == key && recent[i].cycle + UOD_COL_WR_OFS >= t + UOD_COL_RD_OFS) begin
-          old_data  = recent[i].merged;
+          old_data  = recent[i].written;
           unknown   = recent[i].mark;
           corr      = 0;
           forwarded = 1;
@@ -936,16 +957,18 @@ module uod_ref_model;
         new_data = data;
       end
       for (int i = 0; i < UOD_MASK_W; i++) merged[8*i +: 8] = keep[i] ? old_data[8*i +: 8] : new_data[8*i +: 8];
-      mark[0] = unknown[0] && (keep[7:0] != 0);
-      mark[1] = unknown[1] && (keep[15:8] != 0);
+      if (org_x4) begin
+        mark[0] = unknown[0] && (keep[7:0] != 0);
+        mark[1] = unknown[1] && (keep[15:8] != 0);
+      end else mark = (unknown != 0 && keep != 0) ? 2'b11 : 2'b00;
 
       cover_hit({"mark_", mark_name(unknown), "_to_", mark_name(mark)});
       if (forwarded && mark != 0) cover_hit("write_forwarded_mark");
       if (!org_x4 && unknown != 0) cover_hit(mask != 0 ? "wrm_poison" : "wrm_full_mask_onto_uncorrectable");
       if (corr) cover_hit("wrm_onto_corrected");
     end
-    new_word = encode(merged);
-    new_word[135:128] ^= mark_syndrome(mark);
+    written  = marked_data(merged, mark);
+    new_word = marked_word(merged, mark);
 
     // Test modes act on the codeword sent to the array, after the mark
     if (value[UOD_REG_ECC_CTL][UOD_ECC_CTL_CHK_OVR]) begin
@@ -960,7 +983,7 @@ module uod_ref_model;
       cover_hit(value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_TWO] ? "inject_two_bits" : "inject_one_bit");
     end
 
-    mem_write(key, new_word, merged, mark, org_x4, half, t);
+    mem_write(key, new_word, written, mark, org_x4, half, t);
   endfunction
 
   // ==========================================================================
