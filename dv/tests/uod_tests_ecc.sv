@@ -43,14 +43,10 @@
     u_host.pre(3'd4, 2'd2);
   endtask
 
-  // Halves of a codeword that still hold a kept byte
-  function automatic bit [1:0] kept_halves(bit [15:0] mask);
-    return {mask[15:8] != 0, mask[7:0] != 0};
-  endfunction
-
   // --------------------------------------------------------------------------
-  // Masked write onto a double error: the unknown halves that keep an old
-  // byte are marked, later reads flag the codeword and never alter it
+  // Masked write onto a double error: poisoned write-back whenever an old
+  // byte is kept, in either half or both, later reads flag it and never
+  // alter it
   // --------------------------------------------------------------------------
   task automatic test_wrm_double_poison();
     bit [127:0] base;
@@ -59,8 +55,6 @@
     bit [127:0] first_value;
     bit [135:0] stored;
     bit [15:0]  mask;
-    bit [1:0]   unknown;
-    bit [1:0]   mark;
     bit         corr;
     bit         ue;
     int         a;
@@ -93,38 +87,39 @@
       u_host.drain();
       plant_flip(5'd7, 18'd512, col, a);
       plant_flip(5'd7, 18'd512, col, b);
-      unknown = u_ref.unknown_halves(u_array.peek(5'd7, 18'd512, col));
-      mark    = unknown & kept_halves(mask);
       u_host.wrm(3'd1, 2'd3, col, fresh, mask);
       u_host.drain();
       stored = u_array.peek(5'd7, 18'd512, col);
       u_host.rd_wait(3'd1, 2'd3, col, first_value, corr, ue);
       if (mask == 0) begin
         if (ue || corr || first_value != fresh) check_fail("all-zero mask onto a double error was poisoned");
-      end else if (ue != (mark != 0) || corr)
-        check_fail($sformatf("masked write %h onto a double error with unknown halves %b: read corr %b ue %b", mask,
-               unknown, corr, ue));
-      if (u_ref.syndrome(stored) != u_ref.mark_syndrome(mark))
-        check_fail($sformatf("masked write %h onto unknown halves %b: syndrome %h, expected %h", mask, unknown,
-               u_ref.syndrome(stored), u_ref.mark_syndrome(mark)));
+        if (u_ref.syndrome(stored) != 8'h00)
+          check_fail($sformatf("all-zero mask onto a double error: syndrome %h, expected 00", u_ref.syndrome(stored)));
+      end else begin
+        if (!ue || corr)
+          check_fail($sformatf("masked write %h onto a double error: read corr %b ue %b, expected ue", mask, corr, ue));
+        if (u_ref.syndrome(stored) != UOD_POISON_SYN)
+          check_fail($sformatf("masked write %h onto a double error: syndrome %h, expected the poison syndrome %h",
+                 mask, u_ref.syndrome(stored), UOD_POISON_SYN));
+      end
       // Reads never alter a flagged codeword
       for (int i = 0; i < 3; i++) begin
         u_host.rd_wait(3'd1, 2'd3, col, value, corr, ue);
         if (value != first_value) check_fail("repeated read of a flagged codeword changed its data");
       end
       if (u_array.peek(5'd7, 18'd512, col) != stored) check_fail("a read altered the stored codeword");
-      // A masked write that replaces the whole high half keeps only the
-      // mark of the low half
-      if (mark != 0) begin
+      // A masked write that keeps the low half of a poisoned codeword and
+      // replaces the whole high half stays poisoned
+      if (mask != 0) begin
         u_host.wrm(3'd1, 2'd3, col, ~fresh, 16'h00FF);
         u_host.drain();
         u_host.rd_wait(3'd1, 2'd3, col, value, corr, ue);
-        if (ue != mark[0] || corr)
-          check_fail($sformatf("masked write 00ff onto mark %b: read corr %b ue %b, expected ue %b", mark, corr, ue,
-                 mark[0]));
-        if (u_ref.syndrome(u_array.peek(5'd7, 18'd512, col)) != u_ref.mark_syndrome(mark & 2'b01))
-          check_fail($sformatf("masked write 00ff onto mark %b: syndrome %h, expected %h", mark,
-                 u_ref.syndrome(u_array.peek(5'd7, 18'd512, col)), u_ref.mark_syndrome(mark & 2'b01)));
+        if (!ue || corr || value != merge(stored[127:0], ~fresh, 16'h00FF))
+          check_fail($sformatf("masked write 00ff onto a poisoned codeword: read %h corr %b ue %b, expected %h ue",
+                 value, corr, ue, merge(stored[127:0], ~fresh, 16'h00FF)));
+        if (u_ref.syndrome(u_array.peek(5'd7, 18'd512, col)) != UOD_POISON_SYN)
+          check_fail($sformatf("masked write 00ff onto a poisoned codeword: syndrome %h, expected %h",
+                 u_ref.syndrome(u_array.peek(5'd7, 18'd512, col)), UOD_POISON_SYN));
       end
       done++;
     end

@@ -997,7 +997,7 @@
     int         first;
     int         second;
     int         alias_bit;
-    bit [1:0]   mark;
+    bit         poison;
     longint     first_cycle;
 
     first_data  = random_data();
@@ -1054,23 +1054,22 @@
     u_host.regw(UOD_REG_ECC_CTL, 8'h00);
 
     // Old data of the WRM: the WR's data within four cycles, else the array
-    // word as decoded. A flagged pair leaves both halves unknown unless its
-    // syndrome is a mark, and each unknown half that keeps a byte is marked.
+    // word as decoded. A flagged pair is uncorrectable, and the WRM keeps a
+    // byte, so it poisons the codeword.
     old_data = first_data;
-    mark     = 2'b00;
+    poison   = 0;
     if (gap > UOD_COL_WR_OFS - UOD_COL_RD_OFS)
       case (mode)
         MODE_OVERRIDE:         old_data = first_data ^ data_flips(alias_bit, -1);
         MODE_ONE_BIT:          old_data = first_data;
         MODE_TWO_FLAGGED: begin
           old_data = first_data ^ data_flips(first, second);
-          mark     = u_ref.unknown_halves(u_ref.encode(first_data) ^ (136'(1) << first) ^ (136'(1) << second)) &
-                     kept_halves(mask);
+          poison   = 1;
         end
         default:               old_data = first_data ^ data_flips(first, second) ^ data_flips(alias_bit, -1);
       endcase
     word = u_ref.encode(merge(old_data, second_data, mask));
-    word[135:128] ^= u_ref.mark_syndrome(mark);
+    if (poison) word[135:128] ^= UOD_POISON_SYN;
     if (mode == MODE_OVERRIDE) word[135:128] = check;
 
     if (u_array.peek(bank, 18'd0, col) !== word)

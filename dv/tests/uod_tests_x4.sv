@@ -6,11 +6,19 @@
   // Decoder and write rules of the organizations, worked by hand
   // ==========================================================================
 
-  // Unknown halves of a syndrome, bit 0 the low half and bit 1 the high half
-  function automatic bit [1:0] unknown_halves(bit [7:0] syndrome);
-    if (syndrome == 8'h00 || u_ref.syn_to_pos[syndrome] >= 0) return 2'b00;
-    if (syndrome == UOD_MARK_LO_SYN) return 2'b01;
-    if (syndrome == UOD_MARK_HI_SYN) return 2'b10;
+  // A syndrome that no single error gives
+  function automatic bit flagged_syndrome(bit [7:0] syndrome);
+    return syndrome != 8'h00 && u_ref.syn_to_pos[syndrome] < 0;
+  endfunction
+
+  // Unknown halves of a stored word, bit 0 the low half and bit 1 the high
+  // half. Only x4 takes a half mark, and only over a half that holds the fill.
+  function automatic bit [1:0] unknown_halves(bit [135:0] word, bit x4);
+    bit [7:0] syndrome;
+    syndrome = u_ref.syndrome(word);
+    if (!flagged_syndrome(syndrome)) return 2'b00;
+    if (x4 && syndrome == UOD_MARK_LO_SYN && word[63:0] == UOD_HALF_FILL) return 2'b01;
+    if (x4 && syndrome == UOD_MARK_HI_SYN && word[127:64] == UOD_HALF_FILL) return 2'b10;
     return 2'b11;
   endfunction
 
@@ -25,7 +33,7 @@
 
   // Data of a stored word as the decoder returns it, its rcorr and its
   // unknown halves
-  function automatic void decode_word(input bit [135:0] word, input bit bypass, output bit [127:0] data,
+  function automatic void decode_word(input bit [135:0] word, input bit x4, input bit bypass, output bit [127:0] data,
                                       output bit corr, output bit [1:0] unknown);
     bit [7:0] syndrome;
     int       position;
@@ -33,7 +41,7 @@
     position = (syndrome == 8'h00) ? -1 : u_ref.syn_to_pos[syndrome];
     data     = word[127:0];
     corr     = position >= 0;
-    unknown  = unknown_halves(syndrome);
+    unknown  = unknown_halves(word, x4);
     if (position >= 0 && position < UOD_DATA_W && !bypass) data[position] = ~data[position];
   endfunction
 
@@ -42,7 +50,7 @@
                                         output bit [127:0] data, output bit corr, output bit ue);
     bit [127:0] full;
     bit [  1:0] unknown;
-    decode_word(word, bypass, full, corr, unknown);
+    decode_word(word, 1'b1, bypass, full, corr, unknown);
     data = {64'h0, full[64*half +: 64]};
     ue   = unknown[half];
   endfunction
@@ -50,7 +58,7 @@
   function automatic void expected_whole(input bit [135:0] word, input bit bypass, output bit [127:0] data,
                                          output bit corr, output bit ue);
     bit [1:0] unknown;
-    decode_word(word, bypass, data, corr, unknown);
+    decode_word(word, 1'b0, bypass, data, corr, unknown);
     ue = unknown != 2'b00;
   endfunction
 
@@ -64,32 +72,39 @@
   endfunction
 
   // Word that a write stores from the old data and unknown halves that it
-  // takes, with its merged data and mark
+  // takes, with its data as written and its mark. In x8 a kept byte poisons
+  // the whole codeword. In x4 each unknown half that keeps a byte is marked,
+  // and a half marked alone is written as the fill.
   function automatic bit [135:0] written_word(input bit [127:0] old_data, input bit [1:0] unknown,
-                                              input bit [127:0] data, input bit [15:0] keep,
-                                              output bit [127:0] merged, output bit [1:0] mark);
+                                              input bit [127:0] data, input bit [15:0] keep, input bit x4,
+                                              output bit [127:0] written, output bit [1:0] mark);
     bit [135:0] word;
-    merged     = merge(old_data, data, keep);
-    mark[0]    = unknown[0] && keep[7:0] != 8'h00;
-    mark[1]    = unknown[1] && keep[15:8] != 8'h00;
-    word       = u_ref.encode(merged);
-    word[135:128] = word[135:128] ^ mark_syndrome(mark);
+    if (x4) begin
+      mark[0] = unknown[0] && keep[7:0] != 8'h00;
+      mark[1] = unknown[1] && keep[15:8] != 8'h00;
+    end else mark = (unknown != 2'b00 && keep != 16'h0000) ? 2'b11 : 2'b00;
+    word    = with_mark(merge(old_data, data, keep), mark);
+    written = word[127:0];
     return word;
   endfunction
 
   // A write that reads its old codeword from the array
-  function automatic bit [135:0] write_onto(bit [135:0] old_word, bit [127:0] data, bit [15:0] keep);
+  function automatic bit [135:0] write_onto(bit [135:0] old_word, bit [127:0] data, bit [15:0] keep, bit x4);
     bit [127:0] old_data;
-    bit [127:0] merged;
+    bit [127:0] written;
     bit         corr;
     bit [  1:0] unknown;
     bit [  1:0] mark;
-    decode_word(old_word, 1'b0, old_data, corr, unknown);
-    return written_word(old_data, unknown, data, keep, merged, mark);
+    decode_word(old_word, x4, 1'b0, old_data, corr, unknown);
+    return written_word(old_data, unknown, data, keep, x4, written, mark);
   endfunction
 
+  // Word as a write with the given mark stores it, the fill over a half
+  // marked alone
   function automatic bit [135:0] with_mark(bit [127:0] data, bit [1:0] mark);
     bit [135:0] word;
+    if (mark == 2'b01) data[63:0] = UOD_HALF_FILL;
+    if (mark == 2'b10) data[127:64] = UOD_HALF_FILL;
     word          = u_ref.encode(data);
     word[135:128] = word[135:128] ^ mark_syndrome(mark);
     return word;
@@ -97,14 +112,15 @@
 
   // Two bit positions whose double error reads uncorrectable in both halves
   // with a syndrome that is none of the reserved marks
-  task automatic generic_pair(output int first, output int second);
+  function automatic void generic_pair(output int first, output int second);
     bit [7:0] syndrome;
     do begin
       first    = $urandom % UOD_CW_W;
       second   = $urandom % UOD_CW_W;
       syndrome = u_ref.h_col[first] ^ u_ref.h_col[second];
-    end while (first == second || unknown_halves(syndrome) != 2'b11 || syndrome == UOD_POISON_SYN);
-  endtask
+    end while (first == second || !flagged_syndrome(syndrome) || syndrome == UOD_MARK_LO_SYN ||
+               syndrome == UOD_MARK_HI_SYN || syndrome == UOD_POISON_SYN);
+  endfunction
 
   function automatic bit [135:0] two_flips(int first, int second);
     return (136'(1) << first) ^ (136'(1) << second);
@@ -622,7 +638,7 @@
           default: word = {$urandom, random_data()};
         endcase
         plant_word(5'(b), 18'd0, 6'(c), word);
-        decode_word(word, 1'b0, data, corr, unknown);
+        decode_word(word, 1'b1, 1'b0, data, corr, unknown);
         classes[unknown]++;
       end
     $display("tb: before the pass %0d codewords with no unknown half, %0d low, %0d high, %0d both", classes[0],
@@ -668,35 +684,27 @@
   // x8 masked writes that replace one half of a marked codeword
   // ==========================================================================
   // Start word of a case: 0 both halves marked, 1 a double error, 2 the low
-  // half marked, 3 the high half marked
-  function automatic bit [135:0] marked_start(int kind, bit [127:0] base, output bit [1:0] unknown);
+  // half marked, 3 the high half marked, with the fill in the marked half as
+  // an x4 write leaves it. x8 takes no half mark, so every start reads
+  // uncorrectable with both halves unknown.
+  function automatic bit [135:0] marked_start(int kind, bit [127:0] base);
     int first;
     int second;
     case (kind)
-      0: begin
-        unknown = 2'b11;
-        return with_mark(base, 2'b11);
-      end
+      0: return with_mark(base, 2'b11);
       1: begin
-        do begin
-          first  = $urandom % UOD_CW_W;
-          second = $urandom % UOD_CW_W;
-        end while (first == second || unknown_halves(u_ref.h_col[first] ^ u_ref.h_col[second]) != 2'b11 ||
-                   (u_ref.h_col[first] ^ u_ref.h_col[second]) == UOD_POISON_SYN);
-        unknown = 2'b11;
+        generic_pair(first, second);
         return u_ref.encode(base) ^ two_flips(first, second);
       end
-      2: begin
-        unknown = 2'b01;
-        return with_mark(base, 2'b01);
-      end
-      default: begin
-        unknown = 2'b10;
-        return with_mark(base, 2'b10);
-      end
+      2: return with_mark(base, 2'b01);
+      default: return with_mark(base, 2'b10);
     endcase
   endfunction
 
+  // An x8 WRM that replaces every byte of one half of a marked codeword
+  // keeps bytes of the other half, so the write-back is poisoned whole, and
+  // so is a second WRM that replaces every byte of the other half. Only a
+  // WRM with an all-zero mask or an x8 WR clears the poison.
   task automatic test_x8_wrm_clear_half();
     localparam int BANK = 27;
     localparam int ROW  = 3;
@@ -707,8 +715,6 @@
     bit [127:0] merged;
     bit [15:0]  keep;
     bit [7:0]   other_keep;
-    bit [1:0]   unknown;
-    bit [1:0]   mark;
     bit         half;
     int         codeword;
     longint     first_cycle;
@@ -726,7 +732,7 @@
         half       = 1'(variant % 2);
         other_keep = (variant < 2) ? 8'hFF : (8'($urandom) | 8'h01);
         base       = random_data();
-        start      = marked_start(kind, base, unknown);
+        start      = marked_start(kind, base);
         plant_word(5'(BANK), 18'(ROW), 6'(codeword), start);
         where      = $sformatf("start %0d, half %0d replaced, other half keep %h", kind, half, other_keep);
 
@@ -734,46 +740,45 @@
         data = random_data();
         u_host.wrm(3'(BANK / 4), 2'(BANK % 4), 7'(codeword), data, keep);
         u_host.drain();
-        mark = unknown & (half ? 2'b01 : 2'b10);
-        word = with_mark(merge(start[127:0], data, keep), mark);
+        word = with_mark(merge(start[127:0], data, keep), 2'b11);
         array_check(BANK, ROW, codeword, word, where);
-        if (u_ref.syndrome(u_array.peek(5'(BANK), 18'(ROW), 6'(codeword))) != mark_syndrome(mark))
-          check_fail($sformatf("%s: stored syndrome %h, expected the mark syndrome %h", where,
-                 u_ref.syndrome(u_array.peek(5'(BANK), 18'(ROW), 6'(codeword))), mark_syndrome(mark)));
+        if (u_ref.syndrome(u_array.peek(5'(BANK), 18'(ROW), 6'(codeword))) != UOD_POISON_SYN)
+          check_fail($sformatf("%s: stored syndrome %h, expected the poison syndrome %h", where,
+                 u_ref.syndrome(u_array.peek(5'(BANK), 18'(ROW), 6'(codeword))), UOD_POISON_SYN));
         whole_check(BANK, codeword, word, where);
         u_host.drain();
-        capture_check(word, {mark != 2'b00, 1'b0}, where);
+        capture_check(word, 2'b10, where);
 
         keep = half ? 16'hFF00 : 16'h00FF;
         data = random_data();
         u_host.wrm(3'(BANK / 4), 2'(BANK % 4), 7'(codeword), data, keep);
         u_host.drain();
-        word = u_ref.encode(merge(word[127:0], data, keep));
+        word = with_mark(merge(word[127:0], data, keep), 2'b11);
         array_check(BANK, ROW, codeword, word, {where, ", then the other half"});
         whole_check(BANK, codeword, word, {where, ", then the other half"});
         u_host.drain();
-        capture_check(word, 2'b00, {where, ", then the other half"});
+        capture_check(word, 2'b10, {where, ", then the other half"});
       end
 
-    // Kept bytes in both halves keep the start's unknown halves
+    // Kept bytes in both halves poison the codeword as well
     for (int kind = 0; kind < 4; kind++) begin
       codeword = 16 + kind;
       base     = random_data();
-      start    = marked_start(kind, base, unknown);
+      start    = marked_start(kind, base);
       plant_word(5'(BANK), 18'(ROW), 6'(codeword), start);
       keep = {8'($urandom) | 8'h10, 8'($urandom) | 8'h02};
       data = random_data();
       u_host.wrm(3'(BANK / 4), 2'(BANK % 4), 7'(codeword), data, keep);
       u_host.drain();
-      word = with_mark(merge(start[127:0], data, keep), unknown);
+      word = with_mark(merge(start[127:0], data, keep), 2'b11);
       array_check(BANK, ROW, codeword, word, $sformatf("start %0d, bytes kept in both halves", kind));
       whole_check(BANK, codeword, word, $sformatf("start %0d, bytes kept in both halves", kind));
     end
 
-    // An all-zero mask writes an empty mark
+    // An all-zero mask writes normal check bits
     for (int kind = 0; kind < 4; kind++) begin
       codeword = 20 + kind;
-      start    = marked_start(kind, random_data(), unknown);
+      start    = marked_start(kind, random_data());
       plant_word(5'(BANK), 18'(ROW), 6'(codeword), start);
       data = random_data();
       u_host.wrm(3'(BANK / 4), 2'(BANK % 4), 7'(codeword), data, 16'h0000);
@@ -782,12 +787,13 @@
       whole_check(BANK, codeword, u_ref.encode(data), $sformatf("start %0d, all-zero mask", kind));
     end
 
-    // The second write at gaps 1 to 8 takes the first one's mark
+    // The second write at gaps 1 to 8 takes the first one's poison, from
+    // the forwarding up to a gap of 4 and from the array after
     for (int gap = 1; gap <= 8; gap++) begin
       codeword = 24 + gap;
       half     = 1'(gap % 2);
       base     = random_data();
-      start    = marked_start(gap % 2, base, unknown);
+      start    = marked_start(2 + gap % 2, base);
       plant_word(5'(BANK), 18'(ROW), 6'(codeword), start);
       keep = half ? 16'h00FF : 16'hFF00;
       data = random_data();
@@ -801,9 +807,18 @@
       if (u_host.last_cycle != first_cycle + gap)
         check_fail($sformatf("second WRM %0d cycles after the first, intended %0d", u_host.last_cycle - first_cycle, gap));
       u_host.drain();
-      word = u_ref.encode(merge(merged, data, keep));
+      word = with_mark(merge(merged, data, keep), 2'b11);
       array_check(BANK, ROW, codeword, word, $sformatf("both halves replaced at gap %0d", gap));
       whole_check(BANK, codeword, word, $sformatf("both halves replaced at gap %0d", gap));
+    end
+
+    // An x8 WR clears the poison
+    for (int c = 0; c < 4; c++) begin
+      data = random_data();
+      u_host.wr(3'(BANK / 4), 2'(BANK % 4), 7'(c), data);
+      u_host.drain();
+      array_check(BANK, ROW, c, u_ref.encode(data), "x8 WR onto a poisoned codeword");
+      whole_check(BANK, c, u_ref.encode(data), "x8 WR onto a poisoned codeword");
     end
     u_host.pre(3'(BANK / 4), 2'(BANK % 4));
   endtask
@@ -898,8 +913,8 @@
     if (gap <= UOD_COL_WR_OFS - UOD_COL_RD_OFS) begin
       old_data = merged;
       unknown  = 2'b00;
-    end else decode_word(stored, 1'b0, old_data, corr, unknown);
-    word = written_word(old_data, unknown, placed(!half, second_data), half_keep(!half, keep), merged, mark);
+    end else decode_word(stored, 1'b1, 1'b0, old_data, corr, unknown);
+    word = written_word(old_data, unknown, placed(!half, second_data), half_keep(!half, keep), 1'b1, merged, mark);
     if (mode == MODE_OVERRIDE) word[135:128] = check;
     array_check(bank, 0, codeword, word, $sformatf("mode %s gap %0d", mode.name(), gap));
   endtask

@@ -226,7 +226,7 @@
     whole_check(A, 9, word9, "x8 read with the strap raised");
     whole_check(A, 64 + 11, word11, "x8 read with col[6] set");
     fresh = random_data();
-    word9 = write_onto(word9, fresh, 16'h0FF0);
+    word9 = write_onto(word9, fresh, 16'h0FF0, 1'b0);
     bank_write(A, 7'd9, fresh, 16'h0FF0);
     u_host.drain();
     array_check(A, ROW, 9, word9, "x8 WRM with the strap raised");
@@ -239,7 +239,7 @@
       half_check(A, 11, h, word11, "x4 read of an x8 WR");
     end
     fresh  = random_data();
-    word10 = write_onto(word10, placed(1'b1, fresh[63:0]), half_keep(1'b1, 8'h00));
+    word10 = write_onto(word10, placed(1'b1, fresh[63:0]), half_keep(1'b1, 8'h00), 1'b1);
     bank_write(B, x4_col(10, 1), fresh);
     u_host.drain();
     array_check(B, ROW, 10, word10, "x4 WR of the high half");
@@ -251,8 +251,8 @@
     word20 = u_ref.encode(random_data()) ^ two_flips(first, second);
     plant_at(A, ROW, 20, word20);
     fresh  = random_data();
-    word20 = write_onto(word20, placed(1'b0, fresh[63:0]), half_keep(1'b0, 8'h00));
-    if (unknown_halves(u_ref.syndrome(word20)) != 2'b10) check_fail("the double error case does not give a high mark");
+    word20 = write_onto(word20, placed(1'b0, fresh[63:0]), half_keep(1'b0, 8'h00), 1'b1);
+    if (unknown_halves(word20, 1'b1) != 2'b10) check_fail("the double error case does not give a high mark");
     bank_write(A, x4_col(20, 0), fresh);
     u_host.drain();
     array_check(A, ROW, 20, word20, "x4 WR of the low half onto a double error");
@@ -263,24 +263,26 @@
     strap_open_banks();
     whole_check(B, 10, word10, "x8 read of an x4 WR");
     whole_check(A, 64 + 20, word20, "x8 read of an x4 mark");
-    // A WRM replacing every byte of the marked high half clears the mark
+    // x8 takes no half mark, so a WRM that replaces every byte of the marked
+    // high half and keeps the low half poisons the whole codeword
     fresh  = random_data();
-    word20 = write_onto(word20, fresh, 16'h00FF);
-    if (unknown_halves(u_ref.syndrome(word20)) != 2'b00) check_fail("the x8 WRM case does not clear the mark");
+    word20 = write_onto(word20, fresh, 16'h00FF, 1'b0);
+    if (unknown_halves(word20, 1'b0) != 2'b11 || u_ref.syndrome(word20) != UOD_POISON_SYN)
+      check_fail("the x8 WRM case does not poison the codeword");
     bank_write(A, 7'd20, fresh, 16'h00FF);
     word12 = u_ref.encode(random_data());
     bank_write(B, 7'd12, word12[127:0]);
     u_host.drain();
     array_check(A, ROW, 20, word20, "x8 WRM replacing the marked half");
     array_check(B, ROW, 12, word12, "x8 WR after the switch back");
-    whole_check(A, 20, word20, "x8 read after the mark was cleared");
+    whole_check(A, 20, word20, "x8 read after the WRM poisoned the codeword");
 
     // x4 again, STATUS read in R+3
     strap_reset(1'b1, 1'b0, 3, "x4 reset, STATUS in R+3");
     strap_open_banks();
     for (int h = 0; h < 2; h++) half_check(B, 12, h, word12, "x4 read of an x8 WR");
     fresh  = random_data();
-    word12 = write_onto(word12, placed(1'b1, fresh[63:0]), half_keep(1'b1, 8'h3C));
+    word12 = write_onto(word12, placed(1'b1, fresh[63:0]), half_keep(1'b1, 8'h3C), 1'b1);
     bank_write(B, x4_col(12, 1), fresh, 16'hA53C);
     u_host.drain();
     array_check(B, ROW, 12, word12, "x4 WRM of the high half");
