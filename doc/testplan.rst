@@ -122,10 +122,11 @@ reset_traffic          reset in mid-traffic, commands during reset ignored, the
                        refuses a row command, array contents kept
 wrm_flip_example       single flip planted, masked write, read of the merged and
                        corrected data, written-back codeword clean (40 trials)
-wrm_double_poison      masked write onto flagged double errors: the mark of the
-                       halves that keep a byte written, reads flagged and
-                       unaltered, all-zero mask not marked, a further masked
-                       write keeping the low half leaves the low-half mark
+wrm_double_poison      masked write onto flagged double errors, with masks that
+                       keep bytes of both halves or of one half only: poison
+                       written whenever a byte is kept, reads flagged and
+                       unaltered, all-zero mask not poisoned, a further masked
+                       write keeping the low half stays poisoned
 wrm_gap_sweep          WR or WRM then WRM to the same codeword at gaps 1 to 8
                        with complementary masks, then 3,000 random writes to six
                        codewords at full rate
@@ -428,16 +429,18 @@ The x4 tests use the testbench of section 1 with ``org_x4`` driven by the
 test. The strap is set before reset and the test checks STATUS bit 4 after
 init done. The host BFM moves 64-bit bursts for x4 reads, writes and masked
 writes, and the reference model predicts half placement, the keep mask, the
-marks, forwarding with the mark and ``host_rue`` per half from the
+marks with the fill of a half marked alone, forwarding with the mark and
+``host_rue`` per half from the
 Ulysses-ODECC Interface Specification, sections 4.4 and 5. Every test of
 section 2 runs with the strap low, and its expected values follow the rules
-of release 1.1. Three of them reach the x8 behaviours that changed
-(interface specification, section 5.5), and their expected values changed
-with them: ``wrm_double_poison``, where a mask can keep bytes of one half
-only or replace every byte of a marked half, ``wrm_test_modes``, whose
-flagged pairs at gaps of 5 or more now write the mark of the kept halves,
-and ``ecc_test_modes``, whose masked write under bypass merges corrected
-data.
+of the current release. x8 masked writes follow the poison rule of release
+1.0 (interface specification, section 5.5), so ``wrm_double_poison``,
+``wrm_test_modes``, ``x8_wrm_clear_half`` and the x8 steps of ``x4_strap``
+expect the whole codeword poisoned whenever a WRM keeps a byte of an
+uncorrectable codeword, half marked or not. ``ecc_test_modes`` expects the
+masked write under bypass to merge corrected data, as in release 1.1. In x4
+a half marked alone holds the fill, so the x4 tests expect the fill from a
+read of a marked half.
 
 8.2 Tests
 ---------
@@ -464,9 +467,10 @@ x4_double_gap_sweep      x4 write of one half onto a double error, then of the
 x4_random_init           random array contents, a sequential x4 write pass over
                          both halves of every codeword in the tested rows, every
                          read clean and an ECS pass with ECS_UE 0
-x8_wrm_clear_half        x8 WRM onto a double error keeping bytes of one half
-                         only (that half's mark), then a WRM that replaces
-                         every byte of a marked half (mark cleared)
+x8_wrm_clear_half        x8 WRM onto a double error or a marked codeword
+                         keeping bytes of one half only, then a WRM that
+                         replaces every byte of that half: both poisoned, an
+                         all-zero mask or an x8 WR clean
 x4_test_modes            check-bit override and one- and two-bit injection on
                          an x4 write, then a write of the other half at gaps 1
                          to 8, and the capture registers after reads of either
@@ -489,6 +493,27 @@ x4_strap                 pin changed before, in and after the capture cycle,
 x4_ecs_refsb             ECS pass with REFSB slots only under x4 write traffic,
                          marked codewords counted uncorrectable and never
                          written
+x4_double_sweep          all 9,180 double-bit patterns planted on codewords
+                         whose halves each differ from the fill in two or more
+                         bits, both halves read: patterns read wrong with
+                         ``host_rue`` low at most 1,536 and equal to the
+                         miscorrected lines of the double table, then an x4
+                         WR of either half and a read of the other: silent
+                         reads exactly those the table predicts. Four lines,
+                         by pattern range (``+sweep_first``, ``+sweep_count``)
+x8_wrm_mark_alias        every double error whose syndrome is P_lo or P_hi, an
+                         x8 WRM keeping the low or the high half whole: every
+                         write-back poisoned with P, every read flagged
+x4_fill_residual         a half written as the fill and a double error of its
+                         mark syndrome outside it, and a half one bit from the
+                         fill with the double error that restores it: the
+                         half reads as the fill with ``host_rue``, the other
+                         half returns the flipped bits unflagged, 3 and 7
+                         such patterns for the low and the high half
+x4_marked_half_read      x4 WR or WRM onto a double error: the other half
+                         reads exactly the fill with ``host_rue`` high, the
+                         written half its data, and a write of the marked half
+                         clears the mark
 =======================  ========================================================
 
 8.3 Mapping
@@ -507,7 +532,15 @@ Every x8 target and test with the strap low            tests of section 2       
 X4-1 per-half marks                                    x4_double_gap_sweep,       marks, rue per half, clean
                                                        x4_random_init,            codewords, ECS_UE 0
                                                        x8_wrm_clear_half,
+                                                       x4_marked_half_read,
                                                        datapath unit testbench
+x4 half reads of double-bit patterns, at most 1,536    x4_double_sweep            metric
+wrong with ``host_rue`` low                                                       x4_double_silent_reads
+HM-1 x8 WRM onto a double error aliasing a half mark   x8_wrm_mark_alias          metric
+                                                                                  x8_mark_alias_poisoned
+HM-2 limit of half marks on data holding the fill      x4_fill_residual           metrics
+                                                                                  x4_fill_equal_silent_lo
+                                                                                  and _hi
 X4-1 mark syndromes and their pairwise rule            table script               run by ``make test``
 X4-2 override and injection window                     x4_test_modes              gaps 1-8
 X4-3 bypass merges corrected data                      x4_bypass_merge,           data after bypass is cleared

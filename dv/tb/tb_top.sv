@@ -502,6 +502,7 @@ module tb_top;
 `include "uod_tests_cover.sv"
 `include "uod_tests_x4.sv"
 `include "uod_tests_x4_traffic.sv"
+`include "uod_tests_x4_marks.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -584,6 +585,10 @@ module tb_top;
   `UOD_TEST(x4_ignored_bits)
   `UOD_TEST(x4_random_traffic)
   `UOD_TEST(x4_reset_traffic)
+  `UOD_TEST(x4_double_sweep)
+  `UOD_TEST(x8_wrm_mark_alias)
+  `UOD_TEST(x4_fill_residual)
+  `UOD_TEST(x4_marked_half_read)
   `UOD_TEST(x4_strap)
   `UOD_TEST(x4_ecs_refsb)
 
