@@ -23,6 +23,25 @@ which keeps it from failing ``make test``.
        way from that start state, the RTL of release 1.0 included, and the
        main simulator passes it. The cause has not been analysed. The line is
        in the known-issues list of the tests.
+   * - Bound checkers follow the half marks of release 1.1
+     - The decoder checker (``a_unknown``), the masked-write checker and the
+       forwarding properties still take a mark syndrome as a half mark over
+       any data and in x8, and expect a write to keep the bytes of a half
+       marked alone. The Ulysses-ODECC Interface Specification, sections 5.1
+       and 5.3, takes a half mark only in x4 and only over the fill, writes
+       the fill over a half marked alone and poisons the whole codeword in
+       x8. Every test that decodes a half-mark syndrome without the fill, or
+       marks in x8, fails on these checkers. Among them are
+       ``ecc_double_all``, ``ecc_test_modes``, ``wrm_double_poison``,
+       ``wrm_test_modes``, ``x8_wrm_clear_half``, ``x4_double_gap_sweep``,
+       ``x4_strap``, ``x4_random_init``, ``x4_random_traffic``,
+       ``x4_ignored_bits`` and the datapath unit testbench. In the main
+       simulator the top-level runs that reach their end report no error of
+       their own checks against the reference model. The datapath unit
+       testbench stops at its error limit, so its own checks were not seen.
+       The new tests ``x4_double_sweep`` and
+       ``x8_wrm_mark_alias`` fail the same way and are in the known-issues
+       list of the tests.
    * - Routed netlist not simulated
      - ``make pnr`` places and routes the whole block and meets its pass
        criteria at both corners (Ulysses-ODECC Synthesis Results, section 3).
