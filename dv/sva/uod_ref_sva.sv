@@ -324,8 +324,11 @@ module uod_ref_sva (
   else $error("slot command before the initialization sweep ended");
 
   // Quiet from the second edge in reset, because from a random start the
-  // flops only take their reset value at the first edge.
-  logic reset_seen;
+  // synchronized reset can be low from time zero, so that no falling edge
+  // resets the flops and they take their reset value only at the first edge.
+  // The guard is a checker variable with an initial value, so that it is low
+  // at the first edge whatever the start state of the flops around it.
+  bit reset_seen = 1'b0;
 
   always @(posedge clk) reset_seen <= !rst_n;
 
