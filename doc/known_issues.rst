@@ -16,13 +16,6 @@ which keeps it from failing ``make test``.
 
    * - Item
      - Reason
-   * - One random start state fails in Verilator
-     - ``x4_random_traffic`` seed 6 from a random start state stops in
-       Verilator at 1 ns, before the first clock edge, on the refresh
-       checker's reset-quiet assertion. Every top-level test fails the same
-       way from that start state, the RTL of release 1.0 included, and the
-       main simulator passes it. The cause has not been analysed. The line is
-       in the known-issues list of the tests.
    * - Routed netlist not simulated
      - ``make pnr`` places and routes the whole block and meets its pass
        criteria at both corners (Ulysses-ODECC Synthesis Results, section 3).
