@@ -90,10 +90,12 @@ module uod_fuse_model (
   bit load_req_q;
   initial load_req_q = 0;
 
+  // From a random start the block's flops take their reset value only at the
+  // first edge, so requests seen at that edge are ignored.
   always @(posedge clk) begin
     bit send;
     send = 0;
-    if (fuse_load_req === 1'b1) begin
+    if (fuse_load_req === 1'b1 && tb_top.cycle >= 1) begin
       if (!load_req_q) begin
         load_index = 0;
         loads_started++;
@@ -101,7 +103,7 @@ module uod_fuse_model (
       if (fuse_prog_req === 1'b1) fail("load requested while a program is pending");
       if (load_index < UOD_FUSE_BITS && ($urandom % 100) >= pause_percent) send = 1;
     end
-    load_req_q = (fuse_load_req === 1'b1);
+    load_req_q = (fuse_load_req === 1'b1 && tb_top.cycle >= 1);
     if (send) begin
       fuse_load_valid <= 1'b1;
       fuse_load_bit   <= image_bit(load_index);
@@ -121,7 +123,7 @@ module uod_fuse_model (
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     fuse_prog_ack <= 1'b0;
-    if (fuse_prog_req === 1'b1) begin
+    if (fuse_prog_req === 1'b1 && tb_top.cycle >= 1) begin
       if (!prog_busy) begin
         prog_busy  = 1;
         prog_wait  = prog_delay;
