@@ -303,14 +303,20 @@ uod_dec                    the three mark syndromes, unknown halves, ``host_rue`
                            read port only
 uod_enc                    check bits XORed with the syndrome of the mark
 uod_reg                    STATUS bit 4
-``uod_hmatrix.vh``         mark syndromes ``UOD_MARK_LO_SYN`` (0x09) and
-                           ``UOD_MARK_HI_SYN`` (0x12) beside ``UOD_POISON_SYN``
+``uod_hmatrix.vh``         mark syndromes ``UOD_MARK_LO_SYN`` and
+                           ``UOD_MARK_HI_SYN`` beside ``UOD_POISON_SYN``
                            (0xFF), written by the generator and checked for their
                            pairwise rule by the table script
 ``uod_geom.vh``,           host column width, half and mark widths, STATUS bit
 ``uod_regmap.vh``,
 register header
 =========================  =========================================================
+
+Release 1.2 qualifies the half marks with a fill. ``uod_rmw`` writes
+``UOD_HALF_FILL`` over a half marked alone in x4 and poisons the whole
+codeword in x8, and ``uod_dec`` accepts a half mark only in x4 and only over
+the fill. The generator writes the fill into ``uod_hmatrix.vh`` and picks
+the half marks again (0x84 and 0x90) by the residual of the fill rule.
 
 5 Unit Documents
 ================

@@ -58,19 +58,21 @@ which keeps it from failing ``make test``.
      - A single-bit error on a poisoned codeword aliases to a correctable
        syndrome at 128 of 136 positions. This is a limit of the code, stated
        in the interface specification.
-   * - Double-bit target missed on x4 half reads
-     - The requirement allows at most 1,536 of the 9,180 double-bit patterns
-       to be miscorrected. In x4, 1,602 patterns can return wrong data with
-       ``host_rue`` low on a read of one half (``scripts/ecc_tables.py``, run
-       by ``make test``): the 1,536 miscorrected ones and 66 that decode to
-       the half mark 0x09 or 0x12 with a flipped data bit in the half that
-       the mark leaves known. A write that keeps bytes of that half only then
-       writes it back with normal check bits, in either organization. Every
-       even syndrome that is no column is reached by 64 double-bit errors,
-       so no choice of half marks avoids this. The generator picks the pair
-       with the fewest such patterns (0xFA and 0xAF gave 114). x8 reads still
-       flag every one of them and meet the requirement. The Ulysses-ODECC
-       Column Datapath and ECC Code document gives the counts in section 8.
+   * - Limit of x4 half marks
+     - An x4 half mark is accepted only when its half holds the fill, so a
+       double-bit error can pass as a half mark only on data that already
+       lies within two bits of the fill. On a codeword whose low half equals
+       the fill, 3 double-bit patterns beyond the 1,536 miscorrected ones
+       return wrong data with ``host_rue`` low on an x4 half read, 7 when the
+       high half equals the fill, and at most 1 when a half is one bit from
+       the fill (``scripts/ecc_tables.py``, run by ``make test``, and the
+       top-level test ``x4_fill_residual``). A read of a marked half returns
+       the fill, so data copied by software from a flagged half can reach
+       this case. Every stored half mark equals some valid codeword hit by a
+       double error, so x4 cannot meet the double-bit figure for every
+       codeword. It meets it for every codeword whose halves each differ
+       from the fill in two or more bits, and x8 meets it for every codeword.
+       The interface specification states this limit in section 5.1.
    * - Equivalence without the control rule
      - The equivalence proofs of ``make eqcheck`` run with the checker's rule
        against pulses on clocks and clears turned off, because with it on the
