@@ -438,6 +438,77 @@ corrected data, as in release 1.1 (section 5.4), where release 1.0 merged
 uncorrected data. In x4 a half mark is written with the fill and accepted
 only with it, where release 1.1 wrote and accepted it over any data.
 
+5.6 Self-checking trees
+-----------------------
+
+Two concurrent checks watch the check-bit and syndrome logic during normal
+traffic. Each recomputes the syndrome of a codeword with a tree of its own
+and compares it with the syndrome that the codeword must have. A failed
+check is reported in CHK_FAULT (section 8) after the data has gone: the read
+data has left the port and the write is in the array. The checks add no
+cycle to any path, so every latency and rate of this section holds.
+
+The table below gives the two checks. Cycle numbers count from the cycle in
+which the checked codeword is on the array write lane (write check) or in
+which the decoder result of an array read is complete (read check), which is
+cycle 6 and cycle 5 of a host command.
+
+============  ===============================  =================================  =====
+Check         Codeword checked                 Expected syndrome                  Pulse
+============  ===============================  =================================  =====
+Write check   every codeword on the array      0 for an empty mark, P_lo, P_hi    c+1
+              write lane in cycle c (host      or P for a marked write
+              writes, masked and x4
+              write-backs, ECS write-backs)
+Read check    the decoder result of every      0 for a clean or corrected         c+1
+              array read in cycle c (host      result, the decoder's own
+              reads, the old-codeword read of  syndrome for an uncorrectable one
+              every masked-path write, ECS
+              reads): the corrected data and
+              the corrected check bits
+============  ===============================  =================================  =====
+
+The write check skips exactly the host writes that a test mode alters: every
+host write while check-bit override is set, and the write that takes an
+injection (even with both positions above 135). The read check never skips,
+whatever the bypass bit, the organization or the mark.
+
+No error in the array can fail either check. A clean or corrected result is
+a valid codeword, an uncorrectable result passes unaltered so its syndrome is
+the decoder's own, and a fault-free encoder gives the expected syndrome. The
+checks detect a fault that leaves a codeword inconsistent with its check
+bits: a stuck or upset bit in the encoder's check-bit trees or mark syndrome,
+in the array write register, in the decoder's syndrome trees or column
+match, in the correction, in the mark and fill decisions, or in the result
+registers. A fault in the syndrome tree that turns a clean or correctable
+codeword into an uncorrectable result is caught too, because the checker's
+tree then disagrees with the decoder's syndrome. The checks do not see wrong
+data that is encoded consistently, such as a fault in the merge, the
+forwarding or an address, nor anything after the result registers: the half
+select of an x4 read, the bypass multiplexer, the read port registers and
+the capture registers.
+
+A failed check is a pulse in cycle c+1. CHK_FAULT takes every pulse at the
+end of its cycle: the sticky bit of the check is set and the failed-check
+count adds one per pulse (two when both checks fail in one cycle),
+saturating at 255. A register read in cycle c+2 or later returns it. Writing
+CHK_CMD bit 0 in cycle w clears both sticky bits and the count at the end of
+cycle w, after which they hold exactly the pulses of cycle w, so a pulse in
+the cycle of the clear survives it.
+
+Checker test. CHK_TEST bit 0 enables a test of the write check and bit 1 a
+test of the read check. While a test is enabled, the checker sees codeword
+bit CHK_TPOS inverted at its own input, and the datapath is not altered.
+Every check of that checker then fails when CHK_TPOS is 135 or less, because
+every column is nonzero. A write of CHK_TEST or CHK_TPOS in cycle w applies
+to the checks of cycle w+1 onwards, so clearing an enable ends its test from
+the next check. Testing the eight check-bit positions (128 to 135) of a
+checker exercises every row of its tree. A position above 135 inverts
+nothing.
+
+Reset clears CHK_FAULT, CHK_TEST, CHK_TPOS and both checker pipelines. The
+first array access after reset is checked.
+
 6 Array Port
 ============
 
@@ -596,6 +667,12 @@ Addr     Name          Bytes   Type   Reset        Fields
 0x34     ECC_SYN       1       RO     0            syndrome of the last host read
 0x35     ECC_LCHK      1       RO     0            check byte of the last host read
 0x36     ECC_LFLAGS    1       RO     0            0 corrected, 1 uncorrectable
+0x38     CHK_FAULT     2       RO     0            0 write check failed, 1 read check
+                                                   failed, 15:8 failed checks
+                                                   (saturating), section 5.6
+0x3A     CHK_CMD       1       WO     0            0 clear CHK_FAULT
+0x3B     CHK_TEST      1       RW     0            0 write check test, 1 read check test
+0x3C     CHK_TPOS      1       RW     0            codeword bit inverted under test
 0x40     MIT_CTL       1       RW     0x01         0 blast radius 2 (0: radius 1)
 0x41     MIT_THR       2       RW     1024         10:0 alert threshold T
 0x43     MIT_PTHR      2       RW     768          10:0 proactive threshold
@@ -930,6 +1007,12 @@ ECS pass end and ECS_CMD clear in one cycle      the clear wins, the snapshot
 ECS codeword result and ECS_CMD clear in one     the codeword is counted after
 cycle                                            the clear, also in its row
                                                  tally (12.2)
+Fault pulse and CHK_CMD clear in one cycle       the pulse survives the clear
+                                                 (5.6)
+Write check and read check fail in one cycle     both sticky bits set, the count
+                                                 adds two (5.6)
+CHK_TEST or CHK_TPOS write and a check in one    the check uses the value before
+cycle                                            the write (5.6)
 Repair commit and a host ACT to the same bank    the ACT in the cycle of the
                                                  register write or earlier uses
                                                  the old mapping
