@@ -8,6 +8,7 @@ rtl/uod_row.v
 rtl/uod_enc.v
 rtl/uod_dec.v
 rtl/uod_rmw.v
+rtl/uod_eccchk.v
 rtl/uod_ecs_pace.v
 rtl/uod_ecs.v
 rtl/uod_trn.v

@@ -27,6 +27,8 @@ module uod_dec (
     output reg         dec_res_corr,
     output reg         dec_res_ue,
     output reg [  1:0] dec_res_unk,
+    output reg [  7:0] dec_res_chk,
+    output reg [  7:0] dec_res_syn,
 
     // Last host read
     output reg [7:0] dec_last_syn,
@@ -107,6 +109,7 @@ module uod_dec (
 
   wire [  UOD_CW_W-1:0] dec_match_p4;
   wire [UOD_DATA_W-1:0] dec_data_p4;
+  wire [ UOD_CHK_W-1:0] dec_chk_p4;
   wire                  dec_corr_p4;
   wire                  dec_ue_p4;
   wire [UOD_MARK_W-1:0] dec_unk_p4;
@@ -122,6 +125,7 @@ module uod_dec (
   assign dec_corr_p4 = |dec_match_p4;
   assign dec_ue_p4 = (|dec_syn_p4) & ~dec_corr_p4;
   assign dec_data_p4 = dec_cw_p4[UOD_DATA_W-1:0] ^ dec_match_p4[UOD_DATA_W-1:0];
+  assign dec_chk_p4 = dec_cw_p4[UOD_CW_W-1:UOD_DATA_W] ^ dec_match_p4[UOD_CW_W-1:UOD_DATA_W];
   assign dec_host_p4 = dec_valid_p4 & (dec_src_p4 == UOD_SRC_HOST);
 
   // Half marks, x4 only. A half mark counts only when its half holds the
@@ -180,9 +184,12 @@ module uod_dec (
     end
   end
 
+  // The corrected check bits and the syndrome go to the read check only.
   always @(posedge clk) begin
     if (dec_valid_p4) begin
       dec_res_data <= dec_data_p4;
+      dec_res_chk  <= dec_chk_p4;
+      dec_res_syn  <= dec_syn_p4;
     end
   end
 

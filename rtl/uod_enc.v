@@ -27,7 +27,11 @@ module uod_enc (
     output reg         arr_wr_en,
     output reg [  4:0] arr_wr_bank,
     output reg [  5:0] arr_wr_col,
-    output reg [135:0] arr_wr_data
+    output reg [135:0] arr_wr_data,
+
+    // Write check
+    output reg [7:0] enc_wr_exp_syn,
+    output reg       enc_wr_skip
 );
 
   // The include files hold more constants than this unit uses.
@@ -119,6 +123,18 @@ module uod_enc (
   always @(posedge clk) begin
     if (rmw_wr_valid) begin
       arr_wr_data <= {enc_chk_p5, rmw_wr_data} ^ enc_flip_p5;
+    end
+  end
+
+  // Expected syndrome of the written codeword. A host write altered by the
+  // override or an injection has no syndrome to expect, so it is skipped.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enc_wr_exp_syn <= {UOD_CHK_W{1'b0}};
+      enc_wr_skip    <= 1'b0;
+    end else if (rmw_wr_valid) begin
+      enc_wr_exp_syn <= enc_mark_syn_p5;
+      enc_wr_skip    <= enc_ovr_p5 | enc_inj_take_p5;
     end
   end
 

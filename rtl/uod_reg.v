@@ -52,6 +52,11 @@ module uod_reg (
     output reg [7:0] reg_inj_pos0,
     output reg [7:0] reg_inj_pos1,
 
+    // Self-checking trees
+    output reg       reg_chk_test_wr,
+    output reg       reg_chk_test_rd,
+    output reg [7:0] reg_chk_tpos,
+
     // Mitigation
     output reg [10:0] reg_mit_thr,
     output reg [10:0] reg_mit_pthr,
@@ -92,6 +97,8 @@ module uod_reg (
     input wire [ 7:0] dec_last_chk,
     input wire        dec_last_corr,
     input wire        dec_last_ue,
+    input wire        chk_wr_fail,
+    input wire        chk_rd_fail,
     input wire        alert,
     input wire [31:0] mit_pending,
     input wire        mit_ovf_flag,
@@ -147,6 +154,9 @@ module uod_reg (
   localparam integer EC_W = 24;
   localparam integer ECSROW_W = 22;
   localparam integer MODE_W = 2;
+  localparam integer CHK_PULSES_W = 2;
+
+  localparam [7:0] CHK_CNT_MAX = 8'hFF;
 
   function automatic [7:0] floor8;
     input [7:0] value;
@@ -439,6 +449,52 @@ module uod_reg (
   end
 
   // ==========================================================================
+  // Self-checking trees
+  // ==========================================================================
+
+  reg                     reg_chk_fault_wr;
+  reg                     reg_chk_fault_rd;
+  reg  [      BYTE_W-1:0] reg_chk_fault_cnt;
+  reg  [      BYTE_W-1:0] reg_chk_fault_latch;
+
+  wire                    reg_chk_clear;
+  wire [CHK_PULSES_W-1:0] reg_chk_pulses;
+  wire [      BYTE_W-1:0] reg_chk_cnt_base;
+  wire [        BYTE_W:0] reg_chk_cnt_sum;
+  wire [      BYTE_W-1:0] reg_chk_cnt_next;
+
+  assign reg_chk_clear = reg_write & (reg_addr == UOD_REG_CHK_CMD) & reg_wdata[UOD_CHK_CMD_CLEAR];
+  assign reg_chk_pulses = {1'b0, chk_wr_fail} + {1'b0, chk_rd_fail};
+  assign reg_chk_cnt_base = reg_chk_clear ? ZERO_BYTE : reg_chk_fault_cnt;
+  assign reg_chk_cnt_sum = {1'b0, reg_chk_cnt_base} + {{(BYTE_W + 1 - CHK_PULSES_W) {1'b0}},
+                                                        reg_chk_pulses};
+  assign reg_chk_cnt_next = reg_chk_cnt_sum[BYTE_W] ? CHK_CNT_MAX : reg_chk_cnt_sum[BYTE_W-1:0];
+
+  // A clear keeps the pulses of its own cycle, so a fault reported in the
+  // cycle of the clear is not lost.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_chk_fault_wr    <= 1'b0;
+      reg_chk_fault_rd    <= 1'b0;
+      reg_chk_fault_cnt   <= ZERO_BYTE;
+      reg_chk_fault_latch <= ZERO_BYTE;
+      reg_chk_test_wr     <= 1'b0;
+      reg_chk_test_rd     <= 1'b0;
+      reg_chk_tpos        <= ZERO_BYTE;
+    end else begin
+      reg_chk_fault_wr  <= chk_wr_fail | (reg_chk_fault_wr & ~reg_chk_clear);
+      reg_chk_fault_rd  <= chk_rd_fail | (reg_chk_fault_rd & ~reg_chk_clear);
+      reg_chk_fault_cnt <= reg_chk_cnt_next;
+      if (read_at(UOD_REG_CHK_FAULT)) reg_chk_fault_latch <= reg_chk_fault_cnt;
+      if (write_at(UOD_REG_CHK_TEST)) begin
+        reg_chk_test_wr <= reg_wdata[UOD_CHK_TEST_WR];
+        reg_chk_test_rd <= reg_wdata[UOD_CHK_TEST_RD];
+      end
+      if (write_at(UOD_REG_CHK_TPOS)) reg_chk_tpos <= reg_wdata;
+    end
+  end
+
+  // ==========================================================================
   // Mitigation
   // ==========================================================================
 
@@ -670,6 +726,17 @@ module uod_reg (
       UOD_REG_ECC_SYN:    reg_read_data = dec_last_syn;
       UOD_REG_ECC_LCHK:   reg_read_data = dec_last_chk;
       UOD_REG_ECC_LFLAGS: reg_read_data = {6'b000000, dec_last_ue, dec_last_corr};
+
+      UOD_REG_CHK_FAULT: begin
+        reg_read_data[UOD_CHK_FAULT_WR] = reg_chk_fault_wr;
+        reg_read_data[UOD_CHK_FAULT_RD] = reg_chk_fault_rd;
+      end
+      UOD_REG_CHK_FAULT + BYTE1: reg_read_data = reg_chk_fault_latch;
+      UOD_REG_CHK_TEST: begin
+        reg_read_data[UOD_CHK_TEST_WR] = reg_chk_test_wr;
+        reg_read_data[UOD_CHK_TEST_RD] = reg_chk_test_rd;
+      end
+      UOD_REG_CHK_TPOS: reg_read_data = reg_chk_tpos;
 
       UOD_REG_MIT_CTL:             reg_read_data = {7'b0000000, reg_mit_radius2};
       UOD_REG_MIT_THR:             reg_read_data = reg_mit_thr[0+:BYTE_W];

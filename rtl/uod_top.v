@@ -143,6 +143,9 @@ module uod_top (
   wire         reg_inj_two;
   wire [  7:0] reg_inj_pos0;
   wire [  7:0] reg_inj_pos1;
+  wire         reg_chk_test_wr;
+  wire         reg_chk_test_rd;
+  wire [  7:0] reg_chk_tpos;
   wire [ 10:0] reg_mit_thr;
   wire [ 10:0] reg_mit_pthr;
   wire         reg_mit_radius2;
@@ -204,10 +207,20 @@ module uod_top (
   wire         dec_res_corr;
   wire         dec_res_ue;
   wire [  1:0] dec_res_unk;
+  wire [  7:0] dec_res_chk;
+  wire [  7:0] dec_res_syn;
   wire [  7:0] dec_last_syn;
   wire [  7:0] dec_last_chk;
   wire         dec_last_corr;
   wire         dec_last_ue;
+
+  // Self-checking trees
+  wire [  7:0] enc_wr_exp_syn;
+  wire         enc_wr_skip;
+  wire [135:0] chk_rd_cw;
+  wire [  7:0] chk_rd_exp_syn;
+  wire         chk_wr_fail;
+  wire         chk_rd_fail;
 
   // uod_ecs
   wire         ecs_busy;
@@ -422,6 +435,9 @@ module uod_top (
       .reg_inj_two         (reg_inj_two),
       .reg_inj_pos0        (reg_inj_pos0),
       .reg_inj_pos1        (reg_inj_pos1),
+      .reg_chk_test_wr     (reg_chk_test_wr),
+      .reg_chk_test_rd     (reg_chk_test_rd),
+      .reg_chk_tpos        (reg_chk_tpos),
       .reg_mit_thr         (reg_mit_thr),
       .reg_mit_pthr        (reg_mit_pthr),
       .reg_mit_radius2     (reg_mit_radius2),
@@ -455,6 +471,8 @@ module uod_top (
       .dec_last_chk        (dec_last_chk),
       .dec_last_corr       (dec_last_corr),
       .dec_last_ue         (dec_last_ue),
+      .chk_wr_fail         (chk_wr_fail),
+      .chk_rd_fail         (chk_rd_fail),
       .alert               (alert),
       .mit_pending         (mit_pending),
       .mit_ovf_flag        (mit_ovf_flag),
@@ -594,7 +612,9 @@ module uod_top (
       .arr_wr_en      (arr_wr_en),
       .arr_wr_bank    (arr_wr_bank),
       .arr_wr_col     (arr_wr_col),
-      .arr_wr_data    (arr_wr_data)
+      .arr_wr_data    (arr_wr_data),
+      .enc_wr_exp_syn (enc_wr_exp_syn),
+      .enc_wr_skip    (enc_wr_skip)
   );
 
   uod_dec u_dec (
@@ -616,10 +636,45 @@ module uod_top (
       .dec_res_corr  (dec_res_corr),
       .dec_res_ue    (dec_res_ue),
       .dec_res_unk   (dec_res_unk),
+      .dec_res_chk   (dec_res_chk),
+      .dec_res_syn   (dec_res_syn),
       .dec_last_syn  (dec_last_syn),
       .dec_last_chk  (dec_last_chk),
       .dec_last_corr (dec_last_corr),
       .dec_last_ue   (dec_last_ue)
+  );
+
+  // ==========================================================================
+  // Self-checking trees
+  // ==========================================================================
+
+  uod_eccchk u_chk_wr (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .chk_valid   (arr_wr_en),
+      .chk_skip    (enc_wr_skip),
+      .chk_cw      (arr_wr_data),
+      .chk_exp_syn (enc_wr_exp_syn),
+      .chk_test_en (reg_chk_test_wr),
+      .chk_test_pos(reg_chk_tpos),
+      .chk_fail    (chk_wr_fail)
+  );
+
+  // An uncorrectable result leaves the decoder unaltered, so it must still
+  // carry the syndrome that the decoder saw.
+  assign chk_rd_cw      = {dec_res_chk, dec_res_data};
+  assign chk_rd_exp_syn = dec_res_ue ? dec_res_syn : 8'h00;
+
+  uod_eccchk u_chk_rd (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .chk_valid   (dec_res_valid),
+      .chk_skip    (1'b0),
+      .chk_cw      (chk_rd_cw),
+      .chk_exp_syn (chk_rd_exp_syn),
+      .chk_test_en (reg_chk_test_rd),
+      .chk_test_pos(reg_chk_tpos),
+      .chk_fail    (chk_rd_fail)
   );
 
   // ==========================================================================

@@ -156,6 +156,24 @@
 #define UOD_ECC_LFLAGS_UE         1
 
 /* ----------------------------------------------------------------------------
+ * Self-checking trees
+ * ----------------------------------------------------------------------------
+ */
+#define UOD_REG_CHK_FAULT         0x38u
+#define UOD_REG_CHK_CMD           0x3Au
+#define UOD_REG_CHK_TEST          0x3Bu
+#define UOD_REG_CHK_TPOS          0x3Cu
+
+#define UOD_CHK_FAULT_WR          0
+#define UOD_CHK_FAULT_RD          1
+#define UOD_CHK_FAULT_CNT         8
+#define UOD_CHK_FAULT_CNT_MAX     255u
+#define UOD_CHK_FAULT_BYTES       2u
+#define UOD_CHK_CMD_CLEAR         0
+#define UOD_CHK_TEST_WR           0
+#define UOD_CHK_TEST_RD           1
+
+/* ----------------------------------------------------------------------------
  * Activation counting and mitigation
  * ----------------------------------------------------------------------------
  */

@@ -66,6 +66,19 @@ localparam integer UOD_ECC_CTL_CHK_OVR = 1;
 localparam integer UOD_ECC_CTL_INJ_ARM = 2;
 localparam integer UOD_ECC_CTL_INJ_TWO = 3;
 
+// Self-checking trees
+localparam [7:0] UOD_REG_CHK_FAULT   = 8'h38;
+localparam [7:0] UOD_REG_CHK_CMD     = 8'h3A;
+localparam [7:0] UOD_REG_CHK_TEST    = 8'h3B;
+localparam [7:0] UOD_REG_CHK_TPOS    = 8'h3C;
+
+localparam integer UOD_CHK_FAULT_WR    = 0;
+localparam integer UOD_CHK_FAULT_RD    = 1;
+localparam integer UOD_CHK_FAULT_CNT   = 8;
+localparam integer UOD_CHK_CMD_CLEAR   = 0;
+localparam integer UOD_CHK_TEST_WR     = 0;
+localparam integer UOD_CHK_TEST_RD     = 1;
+
 // Activation counting and mitigation
 localparam [7:0] UOD_REG_MIT_CTL     = 8'h40;
 localparam [7:0] UOD_REG_MIT_THR     = 8'h41;
