@@ -5,6 +5,8 @@ dv/sva/uod_act_sva.sv
 dv/sva/uod_enc_sva.sv
 dv/sva/uod_dec_sva.sv
 dv/sva/uod_rmw_sva.sv
+dv/sva/uod_eccchk_sva.sv
+dv/sva/uod_chk_fault_sva.sv
 dv/sva/uod_ecs_sva.sv
 dv/sva/uod_trn_sva.sv
 dv/sva/uod_ref_sva.sv

@@ -21,6 +21,8 @@ module uod_dec_sva (
     input logic         dec_res_corr,
     input logic         dec_res_ue,
     input logic [  1:0] dec_res_unk,
+    input logic [  7:0] dec_res_chk,
+    input logic [  7:0] dec_res_syn,
     input logic [  7:0] dec_last_syn,
     input logic [  7:0] dec_last_chk,
     input logic         dec_last_corr,
@@ -50,6 +52,20 @@ module uod_dec_sva (
     syn    = syndrome(codeword);
     for (int pos = 0; pos < UOD_DATA_W; pos++) begin
       if (syn != '0 && syn == UOD_H_COLS[pos*UOD_CHK_W+:UOD_CHK_W]) result[pos] = ~result[pos];
+    end
+    return result;
+  endfunction
+
+  // Check bits with the bit of a matching check column flipped
+  function automatic logic [UOD_CHK_W-1:0] corrected_check(input logic [UOD_CW_W-1:0] codeword);
+    logic [UOD_CHK_W-1:0] result;
+    logic [UOD_CHK_W-1:0] syn;
+    result = codeword[UOD_CW_W-1:UOD_DATA_W];
+    syn    = syndrome(codeword);
+    for (int bit_index = 0; bit_index < UOD_CHK_W; bit_index++) begin
+      if (syn != '0 && syn == UOD_H_COLS[(UOD_DATA_W+bit_index)*UOD_CHK_W+:UOD_CHK_W]) begin
+        result[bit_index] = ~result[bit_index];
+      end
     end
     return result;
   endfunction
@@ -122,6 +138,13 @@ module uod_dec_sva (
 
   a_corrected : assert property (dec_res_valid |-> dec_res_data == corrected(received))
   else $error("result data is not the corrected codeword");
+
+  a_res_syn : assert property (dec_res_valid |-> dec_res_syn == syndrome(received))
+  else $error("result syndrome %02x, received codeword has %02x", $sampled(dec_res_syn),
+              syndrome($sampled(received)));
+
+  a_res_chk : assert property (dec_res_valid |-> dec_res_chk == corrected_check(received))
+  else $error("result check bits are not the corrected check bits");
 
   a_flags_exclusive : assert property (!(dec_res_corr && dec_res_ue))
   else $error("corrected and uncorrectable both set");

@@ -14,7 +14,9 @@ module uod_enc_sva (
     input logic         reg_inj_arm,
     input logic         enc_inj_done,
     input logic         arr_wr_en,
-    input logic [135:0] arr_wr_data
+    input logic [135:0] arr_wr_data,
+    input logic [  7:0] enc_wr_exp_syn,
+    input logic         enc_wr_skip
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -77,6 +79,12 @@ module uod_enc_sva (
   a_ecs_wb_clean : assert property (arr_wr_en && !$past(rmw_wr_host) |->
       !enc_inj_done && $past(rmw_wr_mark) == '0 && syndrome(arr_wr_data) == '0)
   else $error("ECS write-back is not a clean codeword");
+
+  a_write_check_inputs : assert property (arr_wr_en |->
+      enc_wr_exp_syn == mark_syndrome($past(rmw_wr_mark)) &&
+      enc_wr_skip == (enc_inj_done || ($past(rmw_wr_host) && $past(reg_chk_ovr_en))))
+  else $error("write check expects syndrome %02x, skip %b", $sampled(enc_wr_exp_syn),
+              $sampled(enc_wr_skip));
 
 endmodule
 
