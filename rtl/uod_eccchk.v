@@ -10,6 +10,7 @@ module uod_eccchk (
     input wire         chk_valid,
     input wire         chk_skip,
     input wire [135:0] chk_cw,
+    input wire         chk_exp_en,
     input wire [  7:0] chk_exp_syn,
 
     // Checker test
@@ -64,9 +65,12 @@ module uod_eccchk (
   // Compare and fault pulse
   // ==========================================================================
 
-  wire chk_mismatch;
+  // Without its enable the expected syndrome is zero.
+  wire [UOD_CHK_W-1:0] chk_expected;
+  wire                 chk_mismatch;
 
-  assign chk_mismatch = chk_valid & ~chk_skip & (chk_syn != chk_exp_syn);
+  assign chk_expected = chk_exp_syn & {UOD_CHK_W{chk_exp_en}};
+  assign chk_mismatch = chk_valid & ~chk_skip & (chk_syn != chk_expected);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -217,8 +217,6 @@ module uod_top (
   // Self-checking trees
   wire [  7:0] enc_wr_exp_syn;
   wire         enc_wr_skip;
-  wire [135:0] chk_rd_cw;
-  wire [  7:0] chk_rd_exp_syn;
   wire         chk_wr_fail;
   wire         chk_rd_fail;
 
@@ -654,6 +652,7 @@ module uod_top (
       .chk_valid   (arr_wr_en),
       .chk_skip    (enc_wr_skip),
       .chk_cw      (arr_wr_data),
+      .chk_exp_en  (1'b1),
       .chk_exp_syn (enc_wr_exp_syn),
       .chk_test_en (reg_chk_test_wr),
       .chk_test_pos(reg_chk_tpos),
@@ -662,16 +661,14 @@ module uod_top (
 
   // An uncorrectable result leaves the decoder unaltered, so it must still
   // carry the syndrome that the decoder saw.
-  assign chk_rd_cw      = {dec_res_chk, dec_res_data};
-  assign chk_rd_exp_syn = dec_res_ue ? dec_res_syn : 8'h00;
-
   uod_eccchk u_chk_rd (
       .clk         (clk),
       .rst_n       (rst_sync_n),
       .chk_valid   (dec_res_valid),
       .chk_skip    (1'b0),
-      .chk_cw      (chk_rd_cw),
-      .chk_exp_syn (chk_rd_exp_syn),
+      .chk_cw      ({dec_res_chk, dec_res_data}),
+      .chk_exp_en  (dec_res_ue),
+      .chk_exp_syn (dec_res_syn),
       .chk_test_en (reg_chk_test_rd),
       .chk_test_pos(reg_chk_tpos),
       .chk_fail    (chk_rd_fail)

@@ -8,6 +8,7 @@ module uod_eccchk_sva (
     input logic         chk_valid,
     input logic         chk_skip,
     input logic [135:0] chk_cw,
+    input logic         chk_exp_en,
     input logic [  7:0] chk_exp_syn,
     input logic         chk_test_en,
     input logic [  7:0] chk_test_pos,
@@ -51,7 +52,7 @@ module uod_eccchk_sva (
       test_pos_prev <= '0;
     end else begin
       fail_due <= chk_valid && !chk_skip &&
-          seen_syndrome(chk_cw, chk_test_en, chk_test_pos) != chk_exp_syn;
+          seen_syndrome(chk_cw, chk_test_en, chk_test_pos) != (chk_exp_en ? chk_exp_syn : '0);
       test_prev     <= chk_test_en;
       test_pos_prev <= chk_test_pos;
     end
