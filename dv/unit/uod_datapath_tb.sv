@@ -99,6 +99,16 @@ module uod_datapath_tb;
   logic  [ UOD_CHK_W-1:0] dec_last_chk;
   logic                   dec_last_corr;
   logic                   dec_last_ue;
+  logic  [ UOD_CHK_W-1:0] dec_res_chk;
+  logic  [ UOD_CHK_W-1:0] dec_res_syn;
+
+  logic  [ UOD_CHK_W-1:0] enc_wr_exp_syn;
+  logic                   enc_wr_skip;
+  logic                   chk_test_wr = 1'b0;
+  logic                   chk_test_rd = 1'b0;
+  logic  [UOD_CWPOS_W-1:0] chk_tpos = '0;
+  logic                   chk_wr_fail;
+  logic                   chk_rd_fail;
 
   uod_rmw u_rmw (
       .clk             (clk),
@@ -157,6 +167,8 @@ module uod_datapath_tb;
       .dec_res_corr  (dec_res_corr),
       .dec_res_ue    (dec_res_ue),
       .dec_res_unk   (dec_res_unk),
+      .dec_res_chk   (dec_res_chk),
+      .dec_res_syn   (dec_res_syn),
       .dec_last_syn  (dec_last_syn),
       .dec_last_chk  (dec_last_chk),
       .dec_last_corr (dec_last_corr),
@@ -182,7 +194,36 @@ module uod_datapath_tb;
       .arr_wr_en      (arr_wr_en),
       .arr_wr_bank    (arr_wr_bank),
       .arr_wr_col     (arr_wr_col),
-      .arr_wr_data    (arr_wr_data)
+      .arr_wr_data    (arr_wr_data),
+      .enc_wr_exp_syn (enc_wr_exp_syn),
+      .enc_wr_skip    (enc_wr_skip)
+  );
+
+  // Tree checkers, wired as at the top level
+  uod_eccchk u_chk_wr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .chk_valid   (arr_wr_en),
+      .chk_skip    (enc_wr_skip),
+      .chk_cw      (arr_wr_data),
+      .chk_exp_en  (1'b1),
+      .chk_exp_syn (enc_wr_exp_syn),
+      .chk_test_en (chk_test_wr),
+      .chk_test_pos(chk_tpos),
+      .chk_fail    (chk_wr_fail)
+  );
+
+  uod_eccchk u_chk_rd (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .chk_valid   (dec_res_valid),
+      .chk_skip    (1'b0),
+      .chk_cw      ({dec_res_chk, dec_res_data}),
+      .chk_exp_en  (dec_res_ue),
+      .chk_exp_syn (dec_res_syn),
+      .chk_test_en (chk_test_rd),
+      .chk_test_pos(chk_tpos),
+      .chk_fail    (chk_rd_fail)
   );
 
   // ==========================================================================
@@ -291,6 +332,7 @@ module uod_datapath_tb;
     longint due;
     key_t   key;
     cw_t    codeword;
+    bit     altered;
   } write_exp_t;
 
   typedef struct {
@@ -330,6 +372,13 @@ module uod_datapath_tb;
   longint                                 inj_clear_delay = 0;
   longint                                 inj_clear_at = -1;
   int                                     ecs_grants = 0;
+
+  // Tree checker pulses due in the next cycle, and the pulses seen
+  bit                                     write_altered = 1'b0;
+  bit                                     wr_fail_due = 1'b0;
+  bit                                     rd_fail_due = 1'b0;
+  int                                     wr_fail_seen = 0;
+  int                                     rd_fail_seen = 0;
   int                                     ecs_writebacks = 0;
 
   // Per-phase counts of what the decoder reported on the host port
@@ -356,6 +405,9 @@ module uod_datapath_tb;
     write_exp_t expected_write;
     if (!rst_n) begin
       if (arr_wr_en || host_rvalid || dec_res_valid || enc_inj_done) fail("activity during reset");
+      if (chk_wr_fail || chk_rd_fail) fail("tree checker pulse during reset");
+      wr_fail_due = 1'b0;
+      rd_fail_due = 1'b0;
       ecs_col_req <= 1'b0;
     end else begin
       // Host reads
@@ -403,6 +455,7 @@ module uod_datapath_tb;
           fail($sformatf("unexpected array write to bank %0d col %0d", arr_wr_bank, arr_wr_col));
         end else begin
           expected_write = write_q.pop_front();
+          write_altered  = expected_write.altered;
           checks++;
           if (key_of(
                   int'(arr_wr_bank), int'(arr_wr_col)
@@ -423,6 +476,18 @@ module uod_datapath_tb;
         fail("array write missing");
         void'(write_q.pop_front());
       end
+
+      // Tree checkers. The checker test inverts one bit of every checked
+      // codeword, and nothing else may raise a pulse.
+      if (chk_wr_fail !== wr_fail_due || chk_rd_fail !== rd_fail_due) begin
+        fail($sformatf("tree checker pulses write %b read %b, expected %b %b", chk_wr_fail,
+                       chk_rd_fail, wr_fail_due, rd_fail_due));
+      end
+      wr_fail_seen += chk_wr_fail;
+      rd_fail_seen += chk_rd_fail;
+      wr_fail_due = arr_wr_en && !write_altered && chk_test_wr && int'(chk_tpos) < UOD_CW_W;
+      rd_fail_due = dec_res_valid && chk_test_rd && int'(chk_tpos) < UOD_CW_W;
+      write_altered = 1'b0;
 
       // ECS results
       if (dec_res_valid && dec_res_src == UOD_SRC_ECS) begin
@@ -499,6 +564,7 @@ module uod_datapath_tb;
       write.due      = cycle + 4;
       write.key      = key;
       write.codeword = model_encode(decoded.corrected, MARK_NONE);
+      write.altered  = 1'b0;
       write_q.push_back(write);
       ref_cw[key]   = write.codeword;
       fwd_last[key] = '{cycle: cycle, data: decoded.corrected, mark: MARK_NONE};
@@ -632,6 +698,7 @@ module uod_datapath_tb;
       write.due      = cycle + WRITE_DUE;
       write.key      = key;
       write.codeword = model_encode(merged, mark);
+      write.altered  = model_ovr || model_ovr_once || model_inj;
       if (model_ovr || model_ovr_once) write.codeword[UOD_CW_W-1:UOD_DATA_W] = reg_chk_ovr_val;
       model_ovr_once = 1'b0;
       if (model_inj) begin
@@ -1639,6 +1706,55 @@ module uod_datapath_tb;
     $display("reset: %0d reads after reset", host_reads);
   endtask
 
+  // Checker test of both trees: every check-bit position, then random
+  // positions and enables that change under random traffic, then the test
+  // modes with both tests on. The monitor predicts every pulse.
+  task automatic test_checkers();
+    bit walking = 1'b1;
+    start_phase("checkers");
+    wr_fail_seen = 0;
+    rd_fail_seen = 0;
+    chk_test_wr  = 1'b1;
+    for (int pos = UOD_DATA_W; pos < UOD_CW_W; pos++) begin
+      chk_tpos = UOD_CWPOS_W'(pos);
+      host_cmd(UOD_COP_WR, pos % UOD_NUM_BANKS, 50, random_data(), '0);
+      host_cmd(UOD_COP_WRM, (pos + 1) % UOD_NUM_BANKS, 51, random_data(), 16'h0F0F);
+    end
+    drain();
+    chk_test_wr = 1'b0;
+    chk_test_rd = 1'b1;
+    for (int pos = UOD_DATA_W; pos < UOD_CW_W; pos++) begin
+      chk_tpos = UOD_CWPOS_W'(pos);
+      host_cmd(UOD_COP_RD, pos % UOD_NUM_BANKS, 50, '0, '0);
+    end
+    drain();
+    $display("checkers, check bits: %0d write and %0d read pulses", wr_fail_seen, rd_fail_seen);
+
+    fork
+      begin
+        test_random_stream(600);
+        walking = 1'b0;
+      end
+      while (walking) begin
+        @(negedge clk);
+        chk_test_wr = $urandom_range(3) != 0;
+        chk_test_rd = $urandom_range(3) != 0;
+        chk_tpos    = UOD_CWPOS_W'($urandom_range(UOD_CW_W + 8));
+        if ($urandom_range(7) == 0) chk_tpos = 8'hFF;
+      end
+    join
+
+    chk_test_wr = 1'b1;
+    chk_test_rd = 1'b1;
+    chk_tpos    = 8'd131;
+    test_override();
+    test_injection();
+    chk_test_wr = 1'b0;
+    chk_test_rd = 1'b0;
+    drain();
+    $display("checkers, all: %0d write and %0d read pulses", wr_fail_seen, rd_fail_seen);
+  endtask
+
   // Array against the model
   task automatic check_array();
     int compared = 0;
@@ -1689,6 +1805,7 @@ module uod_datapath_tb;
     test_random_x4(4000);
     test_ecs_landing();
     set_org(1'b0);
+    test_checkers();
     test_reset();
     drain();
     check_array();
