@@ -177,6 +177,24 @@ rmw_wr_mark            uod_enc     mark of the written codeword, replaces
                                    ``rmw_wr_poison``
 =====================  ==========  ==================================================
 
+The self-checking trees add the nets below. Their timing and the checks are
+described in the Column Datapath and ECC Code document, section 10.
+
+=====================  ==========  ==================================================
+Net                    To          Meaning
+=====================  ==========  ==================================================
+enc_wr_exp_syn         u_chk_wr    syndrome of the written mark, with ``arr_wr_en``
+enc_wr_skip            u_chk_wr    write altered by override or injection, not checked
+dec_res_chk            u_chk_rd    corrected check bits, with ``dec_res_valid``
+dec_res_syn            u_chk_rd    syndrome of the result, with ``dec_res_valid``
+reg_chk_test_wr/rd     u_chk_wr,   checker test enables (CHK_TEST)
+                       u_chk_rd
+reg_chk_tpos           u_chk_wr,   codeword bit inverted under test (CHK_TPOS)
+                       u_chk_rd
+chk_wr_fail            uod_reg     write check failed (pulse, cycle 7)
+chk_rd_fail            uod_reg     read check failed (pulse, cycle 6)
+=====================  ==========  ==================================================
+
 ``dec_res_data`` always carries corrected data, because bypass acts only on
 the host read port, so every merge takes corrected old data. ``uod_dec``
 places the addressed half of an x4 read on ``host_rdata[63:0]`` and drives
@@ -324,7 +342,7 @@ Document                                                         Units
 Ulysses-ODECC Command Front End and Registers                    uod_cmd, uod_reg
 Ulysses-ODECC Row Mapping, Repair and Activation Counting        uod_row, uod_act
 Ulysses-ODECC Column Datapath and ECC Code                       uod_rmw, uod_enc,
-                                                                 uod_dec
+                                                                 uod_dec, uod_eccchk
 Ulysses-ODECC Refresh Scheduler, Slots and Lane B                uod_ref
 Ulysses-ODECC Mitigation Unit                                    uod_mit
 Ulysses-ODECC ECS and Transparency                               uod_ecs, uod_trn

@@ -270,7 +270,75 @@ the arm bit on it. ``uod_enc`` injects nothing more until it has seen the arm
 bit low. A position above 135 flips nothing, but the write still counts as
 the injected one.
 
-10 Assertions
+10 Self-checking trees
+----------------------
+
+Two instances of ``uod_eccchk`` in ``uod_top`` check the encoder and the
+decoder during normal traffic. Each recomputes the syndrome of one 136-bit
+codeword a cycle with a tree of its own, compares it with the syndrome that
+the codeword must have, and registers the result as a one-cycle fault pulse.
+The tree is generated from the columns of the H matrix, where the encoder
+and the decoder use its rows, and it shares no logic with them. Each row
+XORs about 66 codeword bits in one stage, as in the decoder's syndrome
+stage. The checkers read registered copies beside the datapath, so no
+latency, rate or write offset changes.
+
+The table below gives the inputs of each instance. Cycles count from the
+host command, as in section 1.
+
+=========  ==========================================  ====================================  =====  =====
+Instance   Codeword checked                            Expected syndrome                     Check  Pulse
+=========  ==========================================  ====================================  =====  =====
+u_chk_wr   ``arr_wr_data`` with ``arr_wr_en``          ``enc_wr_exp_syn``, the syndrome of   6      7
+                                                       the write's mark (0, P_lo, P_hi, P)
+u_chk_rd   ``{dec_res_chk, dec_res_data}`` with        0, or ``dec_res_syn`` when            5      6
+           ``dec_res_valid``                           ``dec_res_ue`` is set
+=========  ==========================================  ====================================  =====  =====
+
+``uod_enc`` registers ``enc_wr_exp_syn`` and ``enc_wr_skip`` beside
+``arr_wr_data``. The write check is skipped for a host write made while
+check-bit override is set and for the write that takes an injection, whose
+check bits are altered on purpose. ECS write-backs are never skipped.
+``uod_dec`` registers ``dec_res_chk`` (the received check bits with a
+corrected check-bit position flipped back) and ``dec_res_syn`` (the syndrome
+of the correction stage) beside ``dec_res_data``. The read check never skips.
+An uncorrectable result leaves the decoder unaltered, so its syndrome must
+still be the one that the decoder computed.
+
+For the checker test, each instance inverts codeword bit ``reg_chk_tpos``
+at its own input while its enable (``reg_chk_test_wr`` or
+``reg_chk_test_rd``) is set. A position above 135 inverts nothing. The
+register outputs are used in the cycle of the check, so a register write in
+cycle w applies to the checks of cycle w+1 onwards. ``uod_reg`` takes the
+pulses ``chk_wr_fail`` and ``chk_rd_fail`` into CHK_FAULT at the end of their
+cycle. A clear written to CHK_CMD leaves the sticky bits and the count equal
+to the pulses of its own cycle. Reset clears the pulse flops, CHK_FAULT,
+CHK_TEST and CHK_TPOS.
+
+Fault-injection tests force the nets below, one bit at a time. Every one is
+a net, so a testbench can force a single bit.
+
+=========================  ========  =====  ================================================
+Net                        Unit      Width  Content
+=========================  ========  =====  ================================================
+``enc_calc_chk_p5``        uod_enc   8      computed check bits, before the mark and the
+                                            override (cycle 5)
+``dec_syn_p3``             uod_dec   8      syndrome of the received codeword (cycle 3)
+``arr_wr_data``            uod_top   136    array write register (cycle 6)
+``dec_res_data``           uod_top   128    decoder result data (cycle 5)
+``dec_res_chk``            uod_top   8      corrected check bits of the result (cycle 5)
+``chk_wr_fail``            uod_top   1      write check pulse
+``chk_rd_fail``            uod_top   1      read check pulse
+=========================  ========  =====  ================================================
+
+A forced fault also fails the bound assertions that check the same values
+(``a_check_bits`` of ``uod_enc_sva``, ``a_corrected``, ``a_res_syn`` and
+``a_res_chk`` of ``uod_dec_sva``), and the assertion ``a_quiet`` of
+``uod_eccchk_sva``, which allows a pulse only under the checker test unless
+the plusarg ``+UOD_CHK_FORCED`` is given. A test that forces a fault must
+account for these.
+
+11 Assertions
 -------------
 
 The bound checkers listed below run in every simulation of the units.
@@ -294,11 +362,18 @@ uod_dec_sva      result three cycles after the read with its tag, flags exclusiv
                  zero while idle
 uod_enc_sva      write lane follows the merge stage, written codeword has syndrome
                  zero or the syndrome of its mark, override replaces the whole
-                 check byte, one injection per arming, ECS write-backs clean
+                 check byte, one injection per arming, ECS write-backs clean,
+                 expected syndrome and skip of the write check
+uod_dec_sva      (continued) result syndrome and corrected check bits of the read
+                 check
+uod_eccchk_sva   pulse only for a valid and unskipped codeword, pulse exactly when
+                 the syndrome of the codeword (with the test bit inverted) differs
+                 from the expected one, computed column by column, no pulse with
+                 the checker test off unless a test declares a forced fault
 ===============  ======================================================================
 
 The checkers also hold the cover points below. The datapath unit testbench
-reaches every one of them.
+reaches every one of them up to ``c_x4_half_outside_mark``.
 
 =======================  =============  ====================================================
 Cover point              Checker        Event
@@ -316,4 +391,17 @@ c_x4_halves_gap1         uod_rmw_sva    x4 writes to the two halves of one codew
                                         consecutive cycles
 c_x4_half_outside_mark   uod_dec_sva    x4 read of a known half of an uncorrectable
                                         codeword
+c_fault_forced           uod_eccchk_sva pulse with the checker test off (a forced fault),
+                                        one point per instance
+c_fault_by_test          uod_eccchk_sva pulse under the checker test at a position up to
+                                        135, one point per instance
 =======================  =============  ====================================================
+
+The fault register has a checker of its own, ``uod_chk_fault_sva``, bound
+into ``uod_reg``. It checks that a pulse sets its sticky bit, that a sticky
+bit changes only by a pulse or a clear, the saturating count (two per cycle
+when both pulses meet), the clear rule, the CHK_TEST and CHK_TPOS writes and
+the readback of CHK_FAULT through its latch. Its cover points are
+``c_both_checks_fail``, ``c_count_saturated`` and ``c_clear_meets_pulse``.
+They and ``c_fault_forced`` need top-level tests, and the datapath unit
+testbench reaches ``c_fault_by_test`` only.
