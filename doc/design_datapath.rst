@@ -375,27 +375,27 @@ uod_eccchk_sva   pulse only for a valid and unskipped codeword, pulse exactly wh
 The checkers also hold the cover points below. The datapath unit testbench
 reaches every one of them up to ``c_x4_half_outside_mark``.
 
-=======================  =============  ====================================================
-Cover point              Checker        Event
-=======================  =============  ====================================================
-c_mark_both_to_lo        uod_rmw_sva    masked write over both halves unknown, low marked
-c_mark_both_to_hi        uod_rmw_sva    masked write over both halves unknown, high marked
-c_mark_both_to_both      uod_rmw_sva    masked write over both halves unknown, both marked
-c_mark_both_to_none      uod_rmw_sva    masked write over both halves unknown, no mark
-c_mark_lo_to_lo          uod_rmw_sva    masked write over a low mark that keeps it
-c_mark_lo_to_none        uod_rmw_sva    masked write over a low mark that clears it
-c_mark_hi_to_hi          uod_rmw_sva    masked write over a high mark that keeps it
-c_mark_hi_to_none        uod_rmw_sva    masked write over a high mark that clears it
-c_mark_forwarded         uod_rmw_sva    masked write that takes a mark from the history
-c_x4_halves_gap1         uod_rmw_sva    x4 writes to the two halves of one codeword in
-                                        consecutive cycles
-c_x4_half_outside_mark   uod_dec_sva    x4 read of a known half of an uncorrectable
-                                        codeword
-c_fault_forced           uod_eccchk_sva pulse with the checker test off (a forced fault),
-                                        one point per instance
-c_fault_by_test          uod_eccchk_sva pulse under the checker test at a position up to
-                                        135, one point per instance
-=======================  =============  ====================================================
+=======================  ===============  ====================================================
+Cover point              Checker          Event
+=======================  ===============  ====================================================
+c_mark_both_to_lo        uod_rmw_sva      masked write over both halves unknown, low marked
+c_mark_both_to_hi        uod_rmw_sva      masked write over both halves unknown, high marked
+c_mark_both_to_both      uod_rmw_sva      masked write over both halves unknown, both marked
+c_mark_both_to_none      uod_rmw_sva      masked write over both halves unknown, no mark
+c_mark_lo_to_lo          uod_rmw_sva      masked write over a low mark that keeps it
+c_mark_lo_to_none        uod_rmw_sva      masked write over a low mark that clears it
+c_mark_hi_to_hi          uod_rmw_sva      masked write over a high mark that keeps it
+c_mark_hi_to_none        uod_rmw_sva      masked write over a high mark that clears it
+c_mark_forwarded         uod_rmw_sva      masked write that takes a mark from the history
+c_x4_halves_gap1         uod_rmw_sva      x4 writes to the two halves of one codeword in
+                                          consecutive cycles
+c_x4_half_outside_mark   uod_dec_sva      x4 read of a known half of an uncorrectable
+                                          codeword
+c_fault_forced           uod_eccchk_sva   pulse with the checker test off (a forced fault),
+                                          one point per instance
+c_fault_by_test          uod_eccchk_sva   pulse under the checker test at a position up to
+                                          135, one point per instance
+=======================  ===============  ====================================================
 
 The fault register has a checker of its own, ``uod_chk_fault_sva``, bound
 into ``uod_reg``. It checks that a pulse sets its sticky bit, that a sticky
