@@ -495,8 +495,68 @@ module uod_ecs_fv_sva (
 
 endmodule
 
+// ============================================================================
+// Tree checks quiet, bound into uod_top
+// ============================================================================
+
+module uod_eccchk_fv_sva (
+    input logic clk,
+    input logic rst_sync_n,
+    input logic reg_chk_ovr_en,
+    input logic reg_inj_arm,
+    input logic reg_chk_test_wr,
+    input logic reg_chk_test_rd,
+    input logic chk_wr_fail,
+    input logic chk_rd_fail
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_sync_n);
+
+  // Tests that force a fault into the datapath expect pulses
+  bit forced_faults;
+  initial forced_faults = $test$plusargs("UOD_CHK_FORCED");
+
+  // A write leaves the merge stage two cycles before its pulse, and each
+  // checker sees its test bit one cycle before the pulse
+  logic modes_p1;
+  logic modes_p2;
+  logic test_wr_p1;
+  logic test_rd_p1;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      modes_p1   <= 1'b0;
+      modes_p2   <= 1'b0;
+      test_wr_p1 <= 1'b0;
+      test_rd_p1 <= 1'b0;
+    end else begin
+      modes_p1   <= reg_chk_ovr_en || reg_inj_arm;
+      modes_p2   <= modes_p1;
+      test_wr_p1 <= reg_chk_test_wr;
+      test_rd_p1 <= reg_chk_test_rd;
+    end
+  end
+
+  logic wr_tests_off;
+  logic rd_tests_off;
+  assign wr_tests_off = !forced_faults && !modes_p2 && !test_wr_p1;
+  assign rd_tests_off = !forced_faults && !test_rd_p1;
+
+  wr_check_quiet :
+  assert property (!(wr_tests_off && chk_wr_fail))
+  else $error("write check failed with the test modes and the checker test off");
+
+  rd_check_quiet :
+  assert property (!(rd_tests_off && chk_rd_fail))
+  else $error("read check failed with the checker test off");
+
+endmodule
+
 bind uod_rmw uod_rmw_fwd_sva u_rmw_fwd_sva (.*);
 bind uod_ref_laneb uod_ref_laneb_fv_sva u_laneb_fv_sva (.*);
 bind uod_cmd uod_cmd_fv_sva u_cmd_fv_sva (.*);
 bind uod_reg uod_reg_fv_sva u_reg_fv_sva (.*);
 bind uod_ecs uod_ecs_fv_sva u_ecs_fv_sva (.*);
+bind uod_top uod_eccchk_fv_sva u_eccchk_fv_sva (.*);
