@@ -43,6 +43,11 @@ foreach library $libraries {
 }
 set_dont_use $dont_use
 
+# The checkers stay as modules of their own, built where they stand, and no
+# constant or equality crosses their ports. Their compares are constant in a
+# fault-free design, so a flat build would remove them.
+set_keep_hierarchy -in_place uod_eccchk
+
 set read_options [list -top $top]
 foreach dir $includes {
     lappend read_options -include $dir
@@ -75,6 +80,10 @@ puts "#### report memories"
 report_memories
 puts "#### report timing"
 report_checks -path_count 20
+puts "#### report checkers"
+foreach instance {u_chk_wr u_chk_rd} {
+    report_checks -path_count 3 -to [get_pins -hierarchical $instance/*/D]
+}
 puts "#### report end"
 
 write_netlist $netlist
