@@ -220,8 +220,21 @@ SYN_LIBS      := $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.
                  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
                  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
                  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-SYN_REPORTS   := results cells area memories timing
+SYN_REPORTS   := results cells area memories timing checkers
 SYN_LATCHES   := D[HL]Lx[0-9]
+
+# Tree checkers, kept as modules of their own. Each reduces 136 codeword bits
+# to 8 syndrome bits, and a network of XOR cells needs at least 136 - 8 = 128
+# reductions for that even where rows share terms, because a cell of k inputs
+# joins at most k signals into one. XOR2 and XNOR2 count one each. The full
+# adder's sum output is a three-input XNOR, which synthesis uses for parity
+# trees, so it counts two. XOR formed from other cells is not counted, which
+# can only make the check stricter. The count also takes in the XOR cells of
+# the test inversion and of the compare, so it shows that the trees are there
+# and not that every row is whole.
+SYN_CHECKERS  := u_chk_wr u_chk_rd
+SYN_XOR_CELLS := XOR2x*_ASAP7_75t_R:Y:1 XNOR2x*_ASAP7_75t_R:Y:1 FAx1_ASAP7_75t_R:SN:2
+SYN_CHK_MIN_XOR := 128
 
 synth:
 	@$(call need_command,$(firstword $(SYNTH)))
@@ -242,6 +255,9 @@ synth:
 	@if grep -E '$(SYN_LATCHES)' $(SYN_DIR)/cells.rpt; then \
 	  echo "error: the netlist contains latches" >&2; exit 1; fi
 	@cat $(SYN_DIR)/results.rpt
+	python3 scripts/synth_checkers.py --netlist $(SYN_NETLIST) --top $(TOP) \
+	  --instances $(SYN_CHECKERS) --weights $(foreach cell,$(SYN_XOR_CELLS),'$(cell)') --min-xor $(SYN_CHK_MIN_XOR) | \
+	  tee $(SYN_DIR)/checkers.txt
 
 # ----------------------------------------------------------------------------
 # Equivalence check (outside CI)
