@@ -21,4 +21,5 @@ rtl/uod_rmw.v ../rtl/uod_rmw.v
 rtl/include/uod_geom.vh ../rtl/include/uod_geom.vh
 rtl/include/uod_ops.vh ../rtl/include/uod_ops.vh
 rtl/include/uod_pipe.vh ../rtl/include/uod_pipe.vh
+rtl/include/uod_hmatrix.vh ../rtl/include/uod_hmatrix.vh
 formal/uod_rmw_fwd_fv.sv ../formal/uod_rmw_fwd_fv.sv
