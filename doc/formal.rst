@@ -38,9 +38,9 @@ reset.
 ==========================  ==================  ====================  ===============  ======  ======
 Property                    Unit                Engine                Depth            Result  Time
 ==========================  ==================  ====================  ===============  ======  ======
-fwd_no_byte_lost            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    11 s
-fwd_mark_kept               ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    11 s
-ecs_wb_not_stale            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    11 s
+fwd_no_byte_lost            ``uod_rmw``         smtbmc bitwuzla       unbounded        FAIL    5 s
+fwd_mark_kept               ``uod_rmw``         smtbmc bitwuzla       unbounded        open    5 s
+ecs_wb_not_stale            ``uod_rmw``         smtbmc bitwuzla       unbounded        open    5 s
 laneb_one_grant             ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_mit_gnt_requested     ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_ecs_gnt_requested     ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
@@ -62,14 +62,22 @@ reg_ec_high_latched         ``uod_reg``         abc pdr               unbounded 
 reg_floors                  ``uod_reg``         abc pdr               unbounded        PASS    2 s
 ecs_checked_at_position     ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    44 s
 ecs_pos_step                ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    44 s
+wr_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    31 s
+rd_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    365 s
 ==========================  ==================  ====================  ===============  ======  ======
 
-The forwarding proof is a k-induction that closed within its depth of 12
-cycles, and the PDR proofs take no depth. Properties of one unit are proved
-in one job and share its time. All five jobs, with their cover tasks, took
-61 seconds in ``make formal``. The slot-window property is not in the table,
-because its job is not part of ``make formal`` and has no proof. Its runs
-are given in section 3.6.
+The forwarding job fails. Its base case gives a trace in which
+``fwd_no_byte_lost`` fails at step 6, and the solver stops there, so the other
+two properties of the job are open. The job had not read the RTL since
+``uod_rmw`` began to include the H-matrix file for the x4 fill of half marks,
+and the trace has not been analysed. The two tree-check proofs are
+k-inductions that closed within 5 and 7 cycles. The PDR proofs take no depth.
+Properties of one unit are proved in one job and share its time. The unit of
+the last two rows is the checker with the encoder or the decoder in front of
+it (section 3.7). All seven jobs, with their cover tasks, took about 14
+minutes in ``make formal`` on a heavily loaded machine. The slot-window
+property is not in the table, because its job is not part of ``make formal``
+and has no proof. Its runs are given in section 3.6.
 
 3 Properties
 ============
@@ -237,6 +245,32 @@ window's end, so the bounded run says little about the property.
 ``bmc_short`` asks for 200 cycles and was stopped by a time limit, and both
 PDR runs were stopped by hand.
 
+3.7 Tree checks
+---------------
+
+The harness ``uod_eccchk_wr_fv`` holds ``uod_enc`` and one ``uod_eccchk``,
+wired as ``u_chk_wr`` is in ``uod_top``. The merged write from the merge stage
+is free in every cycle: valid, data, mark, host bit, bank and column. The
+check-bit override and the error injection are tied off, and so is the
+checker test. The write check then never fails (``wr_check_quiet``). Every
+mark reaches the compare, as the cover task shows. ``uod_enc`` has no
+organization input, and the free mark covers the half marks of x4 as well as
+the poison of x8.
+
+The harness ``uod_eccchk_rd_fv`` holds ``uod_dec`` and one ``uod_eccchk``,
+wired as ``u_chk_rd`` is in ``uod_top``. The array read data, the read valid,
+source and half and the bypass bit are free in every cycle, and the
+organization is free and held constant over the trace. With the checker
+test off the read check never fails (``rd_check_quiet``), whatever the array
+returns. The cover task reaches a clean result, a corrected data bit, a
+corrected check bit, an uncorrectable result in x8 and an x4 result with one
+half mark.
+
+Both proofs are k-inductions on the SMT solver. Each syndrome row is an XOR
+over up to 136 bits, which the clauses of PDR cannot hold, and PDR had not
+finished the write job after 2.5 minutes. The checker compares two XOR trees
+of different shape over the same bits, which Bitwuzla settles in seconds.
+
 4 Input Assumptions
 ===================
 
@@ -254,6 +288,10 @@ uod_cmd_fv          one reset at the start
 uod_reg_fv          one reset at the start
 uod_ecs_fv          one reset at the start, grants only of requests, ECS results
                     exactly three cycles after each read grant
+uod_eccchk_wr_fv    one reset at the start, check-bit override, error injection and
+                    checker test off
+uod_eccchk_rd_fv    one reset at the start, organization constant over the trace
+                    (either value), checker test off
 uod_ref_window_fv   one reset at the start, slots only after the sweep and never to a
                     busy bank, slot lengths constant and at or above their floors,
                     requesters that keep the requester contract (section 3.6)
@@ -270,8 +308,8 @@ with the same windows as the harness of section 3.6. The bound checker
 two assertions, and ``uod_cmd_sva`` those of ``cmd_org_captured``, as three
 assertions, and ``cmd_half_x8``. The other
 properties are in ``dv/sva/uod_formal_props_sva.sv``, which binds one checker
-into each of ``uod_rmw``, ``uod_ref_laneb``, ``uod_cmd``, ``uod_reg`` and
-``uod_ecs``.
+into each of ``uod_rmw``, ``uod_ref_laneb``, ``uod_cmd``, ``uod_reg``,
+``uod_ecs`` and ``uod_top``.
 
 The checkers use the same expressions as the harnesses. Where a harness
 follows one free codeword or bank, its checker follows all of them at once.
@@ -280,6 +318,13 @@ stage with their tags and data and compares both masked writes and ECS
 write-backs against them, and the command checker keeps the open and
 busy state of all 32 banks. The ECS checker also asserts that a kept result
 has a read grant three cycles earlier, which the harness assumes.
+
+The tree-check checker in ``uod_top`` runs while the test modes and the
+checker test come and go, so it asserts ``wr_check_quiet`` only for a pulse
+whose write saw neither the override nor the injection armed in its merge
+cycle and whose checker saw its test bit low, and ``rd_check_quiet`` only for
+a pulse whose checker saw its test bit low. Tests that force a fault into
+the datapath give the plusarg ``UOD_CHK_FORCED`` and are exempt.
 
 Every top-level test of the test list is compiled with ``dv/sva.f``, which
 binds these checkers, so ``make test`` runs them in both simulators on every
@@ -311,6 +356,11 @@ Unit               Fault                                                   Faile
 ``uod_ecs``        job column loaded from the position instead of the      none
                    start position
 ``uod_ref_laneb``  REF sent to the sweep bank instead of the refresh bank  laneb_op_in_window
+``uod_eccchk``     checker column of data bit 5 with row 0 inverted        wr_check_quiet
+``uod_enc``        expected syndrome of a high-half mark set to the low    wr_check_quiet
+                   half's
+``uod_dec``        corrected check bit 128 left uncorrected                rd_check_quiet
+``uod_dec``        data bit 0 left uncorrected in x4                       rd_check_quiet
 =================  ======================================================  =======================
 
 The last fault survives because a go in the cycle in which a preset lands is
@@ -319,7 +369,10 @@ RTL and was not proved with an equivalence checker. The first fault of
 ``uod_rmw`` was also run in the top-level test wrm_gap_sweep, and the third
 in the datapath unit bench, and the forwarding checker failed in both. The
 slot-window fault was run with the job of task ``bmc_short`` at a depth of
-12 cycles, and ``laneb_op_in_window`` failed at step 5.
+12 cycles, and ``laneb_op_in_window`` failed at step 5. Each fault of the tree
+checks failed in the base case of its prove task with a trace from reset, the
+write faults at step 4 and the read faults at step 6. The checker fault was
+also run in the top-level test ``rw_stream``, and ``wr_check_quiet`` failed.
 
 7 Limits
 ========
@@ -338,3 +391,10 @@ slot-window fault was run with the job of task ``bmc_short`` at a depth of
   latched registers.
 * No harness applies a reset after the first cycle, so behaviour across a
   reset in mid-traffic is left to simulation.
+* The write-check proof ties the check-bit override and the error injection
+  off, so it does not show that every write that they alter is skipped. The
+  checker test is tied off in both tree-check proofs, so neither shows that a
+  test fails every check.
+* The tree-check harnesses repeat the wiring of the two checker instances in
+  ``uod_top`` and do not read ``uod_top`` itself, so a change of that wiring
+  must be copied into them.

@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 5
+prove: depth 7
 cover: mode cover
 cover: depth 6
 
