@@ -12,10 +12,10 @@ against a 2,500 ps clock (400 MHz). The table below gives the figures that
 =================================  ========================
 Figure                             Value
 =================================  ========================
-Cells                              201,400
-Registers                          32,788
-Area                               30,000.6 um\ :sup:`2`
-Worst setup slack, clock ``clk``   +97.2 ps
+Cells                              203,636
+Registers                          32,839
+Area                               30,205.4 um\ :sup:`2`
+Worst setup slack, clock ``clk``   +59.2 ps
 Total negative setup slack         0 ps
 =================================  ========================
 
@@ -25,14 +25,14 @@ paths as well as paths from the inputs and to the outputs, whose external
 delays are 30 % of the period. The worst path runs from the lane B counter
 write of the activation unit (``act_b_upd_valid``) through the aggressor
 table lookup of the mitigation unit into ``mit_a_index_s1``. The x4 datapath
-is not on it.
+and the tree checkers are not on it.
 
 2 Conditions
 ============
 
 Slacks are setup slacks with ideal clocks and with wire loads estimated from
 fan-out, before placement. Synthesis also estimates the slack after layout,
-which was met by 38 ps in the same run. The routed slack of section 3 is far
+which was met by 8 ps in the same run. The routed slack of section 3 is far
 larger, so this estimate is pessimistic for this block.
 
 The libraries are the ASAP7 RVT standard cells at the SS corner (NLDM
@@ -45,6 +45,10 @@ in either direction while these figures were taken, because synthesis trades
 spare time for area wherever a path has some. A later edit of any unit can
 therefore bring a path back below zero, and ``make synth`` should be rerun
 after every RTL change.
+
+The layout of section 3, the routed netlist of section 4 and the gate-level
+runs of section 5 were taken on the release before the tree checkers and
+have not been repeated on the netlist above.
 
 3 Layout
 ========
@@ -205,3 +209,52 @@ machine, on the netlist that was laid out in section 3.
 To check that the control-output check can fail, a copy of the netlist whose
 ``host_rvalid`` flop loads x after reset was run once outside the project. The
 test failed, and the check reported ``host_rvalid`` unknown from cycle 12.
+
+6 Tree Checkers
+===============
+
+The write and read checkers (``u_chk_wr`` and ``u_chk_rd``, both
+``uod_eccchk``) are kept as levels of hierarchy of their own, each built where
+it stands with the ports of the RTL, and synthesis optimizes nothing across
+those ports. In a fault-free design each compare is constant, so a flat build
+would remove the checkers. ``make synth`` reads the netlist after the run and
+fails when either instance is missing from ``uod_top`` or is not a module of
+its own, or when its weighted XOR count is below 128.
+
+A network of XOR cells that reduces the 136 codeword bits to the 8 syndrome
+bits needs at least 136 - 8 = 128 reductions, even where rows share terms,
+because a cell of k inputs joins at most k signals into one. XOR2 and XNOR2
+cells count one each. The full adder's sum output is a three-input XNOR, and
+synthesis builds most of each parity tree from it, so a full adder whose sum
+output is used counts two. The library has no other XOR cell. XOR formed from
+other cells is not counted, which can only make the check stricter. The count
+also includes the XOR cells of the test inversion and of the compare, so it
+shows that the trees are present and not that every row is whole.
+
+The figures that ``make synth`` measured are given in the table below.
+
+============  =========  =====  =====  =====  ==========  ============
+Instance      Module     Cells  XOR2   XNOR2  Full adder  Weighted XOR
+============  =========  =====  =====  =====  ==========  ============
+``u_chk_wr``  variant    518    86     37     140         403
+``u_chk_rd``  base       513    69     56     142         409
+============  =========  =====  =====  =====  ==========  ============
+
+The two instances came out unlike, so the netlist holds the module
+``uod_eccchk`` for the read checker and a variant of it for the write
+checker. Together they hold 1,031 cells. The block as a whole grew by 2,236
+cells over the release before, which includes the new outputs of the encoder
+and the decoder and the new registers.
+
+The paths into the checkers are met with over 1 ns to spare. The worst ends
+at the fault register of ``u_chk_wr`` with a slack of +1,020.4 ps and the
+worst of ``u_chk_rd`` with +1,035.3 ps. Both start at ``CHK_TPOS`` in the
+register unit and pass through the decode of the test position.
+
+The netlist of the kept hierarchy was run once at gate level with
+``rw_stream`` (``make gls`` with ``GLS_TESTS=rw_stream``). It compiled and ran
+the full test, with 2,048 reads checked, 1.000 codewords per cycle and the
+control outputs known in all 11,993 cycles. The run failed on the two errors
+that the RTL run of the same test gives as well, in which the reference
+model's own mark syndromes differ from those of the H-matrix include. This
+does not depend on the netlist.
