@@ -251,6 +251,12 @@ at the fault register of ``u_chk_wr`` with a slack of +1,020.4 ps and the
 worst of ``u_chk_rd`` with +1,035.3 ps. Both start at ``CHK_TPOS`` in the
 register unit and pass through the decode of the test position.
 
+The equivalence script of ``make eqcheck`` proved the synthesized netlist of
+the kept hierarchy equal to the RTL in 1,028 s on four threads of a heavily
+loaded machine, with the job unchanged. It was called by hand with the
+arguments of the target, because the target also needs a routed netlist and
+no layout was run on this release.
+
 The netlist of the kept hierarchy was run once at gate level with
 ``rw_stream`` (``make gls`` with ``GLS_TESTS=rw_stream``). It compiled and ran
 the full test, with 2,048 reads checked, 1.000 codewords per cycle and the
