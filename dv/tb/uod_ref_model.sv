@@ -26,9 +26,12 @@ module uod_ref_model;
 
   // Mark syndromes of the specification, by unknown halves (bit 0 low half,
   // bit 1 high half)
-  localparam bit [7:0] MARK_LO_SYN   = 8'h09;
-  localparam bit [7:0] MARK_HI_SYN   = 8'h12;
+  localparam bit [7:0] MARK_LO_SYN   = 8'h84;
+  localparam bit [7:0] MARK_HI_SYN   = 8'h90;
   localparam bit [7:0] MARK_BOTH_SYN = 8'hFF;
+
+  // Data of a half-marked half in x4
+  localparam bit [63:0] HALF_FILL = 64'h3A2E9F5F5193062A;
 
   typedef struct {
     longint     cycle;
@@ -89,15 +92,17 @@ module uod_ref_model;
     endcase
   endfunction
 
-  // Halves of a codeword whose data is not known, from its syndrome: none
-  // for a clean or correctable word, the marked halves for a mark, and both
-  // for any other uncorrectable syndrome
+  // Halves of a codeword whose data is not known: none for a clean or
+  // correctable word, the marked half for a half mark with the fill in that
+  // half (x4 only), and both for any other uncorrectable syndrome
   function automatic bit [1:0] unknown_halves(bit [135:0] word);
-    bit [7:0] s;
-    s = syndrome(word);
+    return unknown_of_syndrome(word, syndrome(word));
+  endfunction
+
+  function automatic bit [1:0] unknown_of_syndrome(bit [135:0] word, bit [7:0] s);
     if (s == 0 || syn_to_pos[s] >= 0) return 2'b00;
-    if (s == MARK_LO_SYN) return 2'b01;
-    if (s == MARK_HI_SYN) return 2'b10;
+    if (org_x4 && s == MARK_LO_SYN && word[63:0] == HALF_FILL) return 2'b01;
+    if (org_x4 && s == MARK_HI_SYN && word[127:64] == HALF_FILL) return 2'b10;
     return 2'b11;
   endfunction
 
@@ -475,6 +480,7 @@ module uod_ref_model;
     given = '{UOD_MARK_LO_SYN, UOD_MARK_HI_SYN, UOD_POISON_SYN};
     foreach (marks[m])
       if (given[m] != marks[m]) fail($sformatf("include gives mark syndrome %h, expected %h", given[m], marks[m]));
+    if (UOD_HALF_FILL != HALF_FILL) fail($sformatf("include gives fill %h, expected %h", UOD_HALF_FILL, HALF_FILL));
     for (int p = 0; p < UOD_CW_W; p++) if (!(^h_col[p])) evens.push_back(h_col[p]);
     foreach (marks[m]) begin
       if (^marks[m]) fail($sformatf("mark syndrome %h has odd weight", marks[m]));
@@ -936,8 +942,15 @@ module uod_ref_model;
         new_data = data;
       end
       for (int i = 0; i < UOD_MASK_W; i++) merged[8*i +: 8] = keep[i] ? old_data[8*i +: 8] : new_data[8*i +: 8];
-      mark[0] = unknown[0] && (keep[7:0] != 0);
-      mark[1] = unknown[1] && (keep[15:8] != 0);
+      if (org_x4) begin
+        mark[0] = unknown[0] && (keep[7:0] != 0);
+        mark[1] = unknown[1] && (keep[15:8] != 0);
+      end else begin
+        mark = (unknown != 0 && keep != 0) ? 2'b11 : 2'b00;
+      end
+      // A mark of one half writes the fill over that half
+      if (mark == 2'b01) merged[63:0] = HALF_FILL;
+      if (mark == 2'b10) merged[127:64] = HALF_FILL;
 
       cover_hit({"mark_", mark_name(unknown), "_to_", mark_name(mark)});
       if (forwarded && mark != 0) cover_hit("write_forwarded_mark");
