@@ -2,6 +2,7 @@
 -f dv/sva.f
 +incdir+rtl/include
 +incdir+dv/tests
++incdir+dv/tb
 dv/tb/uod_array_model.sv
 dv/tb/uod_fuse_model.sv
 dv/tb/uod_alert_monitor.sv

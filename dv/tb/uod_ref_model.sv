@@ -12,6 +12,7 @@ module uod_ref_model;
 `include "uod_timing.vh"
 `include "uod_regmap.vh"
 `include "uod_hmatrix.vh"
+`include "uod_chk_regs.vh"
 
   typedef enum int {
     KIND_NONE,
@@ -81,6 +82,37 @@ module uod_ref_model;
         if (pos < UOD_DATA_W && !bypass) data[pos] = ~data[pos];
       end
     end
+  endfunction
+
+  // Decoder result of an array read with the forced fault of the test, if
+  // any: the full corrected codeword, the syndrome the decoder acted on and
+  // the outcome. excited tells whether the fault changed a bit at its site.
+  function automatic void decode_result(input bit [135:0] word, output bit [135:0] result, output bit [7:0] used,
+                                        output bit corrected, output bit [1:0] unknown, output bit excited);
+    int pos;
+    used    = syndrome(word);
+    excited = 0;
+    if (fault_site == FAULT_SYNDROME) begin
+      excited             = used[fault_bit] != fault_value;
+      used[fault_bit]     = fault_value;
+    end
+    result    = word;
+    corrected = 0;
+    pos       = (used == 0) ? -1 : syn_to_pos[used];
+    if (pos >= 0) begin
+      result[pos] = ~result[pos];
+      corrected   = 1;
+    end
+    unknown = unknown_of_syndrome(word, used);
+    if (fault_site == FAULT_RESULT) begin
+      excited                 = result[fault_bit] != fault_value;
+      result[fault_bit]       = fault_value;
+    end
+  endfunction
+
+  // Syndrome the read check expects of a decoder result
+  function automatic bit [7:0] read_expected(bit [7:0] used);
+    return (used == 0 || syn_to_pos[used] >= 0) ? 8'h00 : used;
   endfunction
 
   function automatic bit [7:0] mark_syndrome(bit [1:0] mark);
@@ -243,7 +275,9 @@ module uod_ref_model;
               "prea_open_banks", "prea_no_bank_open", "act_spare_row",
               "row_and_column_same_bank_same_cycle", "reset_with_reads_in_flight",
               "alert_rise", "alert_fall", "alert_two_banks_pending",
-              "backoff_limit_reached"};
+              "backoff_limit_reached", "chk_write_fail", "chk_read_fail", "chk_both_fail_one_cycle",
+              "chk_clear_with_pulse", "chk_count_saturated", "chk_write_skipped", "chk_test_write",
+              "chk_test_read"};
     for (int gap = 1; gap <= 8; gap++) names.push_back($sformatf("wrm_after_write_gap_%0d", gap));
     for (int gap = 1; gap <= 8; gap++) names.push_back($sformatf("x4_other_half_gap_%0d", gap));
     // All 16 pairs of old unknown halves and new mark, the 7 that the mark
@@ -262,6 +296,122 @@ module uod_ref_model;
   int         errors;
   longint     reads_predicted;
   longint     writes_predicted;
+
+  // ==========================================================================
+  // Self-checking trees
+  // ==========================================================================
+  typedef struct {
+    longint     cycle;
+    int         kind;
+    bit [135:0] word;
+    bit [7:0]   expected;
+  } check_t;
+
+  // Forced fault of the testbench, and whether it changed the last command
+  int         fault_site;
+  int         fault_bit;
+  bit         fault_value;
+  bit         fault_excited;
+
+  // Checks not yet taken into CHK_FAULT, pulses and clears by cycle (bits
+  // 1:0 pulses, bit 2 clear), CHK_TEST and CHK_TPOS by write cycle
+  check_t     chk_checks [$];
+  bit [2:0]   chk_events [longint];
+  bit [1:0]   chk_test_at [longint];
+  bit [7:0]   chk_tpos_at [longint];
+  bit [1:0]   chk_sticky;
+  int         chk_count;
+  longint     chk_pulses [2];
+
+  function automatic void chk_reset();
+    chk_checks.delete();
+    chk_events.delete();
+    chk_test_at.delete();
+    chk_tpos_at.delete();
+    chk_sticky = '0;
+    chk_count  = 0;
+  endfunction
+
+  function automatic void chk_record(longint c, int kind, bit [135:0] word, bit [7:0] expected);
+    check_t entry;
+    entry.cycle    = c;
+    entry.kind     = kind;
+    entry.word     = word;
+    entry.expected = expected;
+    chk_checks.push_back(entry);
+  endfunction
+
+  // A register write in cycle w applies to the checks of cycle w+1 onwards
+  function automatic bit [1:0] chk_test_for(longint c);
+    longint w;
+    w = c;
+    return chk_test_at.prev(w) ? chk_test_at[w] : 2'b00;
+  endfunction
+
+  function automatic bit [7:0] chk_tpos_for(longint c);
+    longint w;
+    w = c;
+    return chk_tpos_at.prev(w) ? chk_tpos_at[w] : 8'd0;
+  endfunction
+
+  // The checker sees bit CHK_TPOS inverted while its test is enabled
+  function automatic bit chk_fails(check_t entry);
+    bit [135:0] seen;
+    bit [  1:0] test;
+    bit [  7:0] position;
+    seen     = entry.word;
+    test     = chk_test_for(entry.cycle);
+    position = chk_tpos_for(entry.cycle);
+    if (test[entry.kind] && position < UOD_CW_W) seen[position] = ~seen[position];
+    if (test[entry.kind]) cover_hit(entry.kind == CHK_WRITE ? "chk_test_write" : "chk_test_read");
+    return syndrome(seen) != entry.expected;
+  endfunction
+
+  // Takes every pulse before cycle r into the sticky bits and the count
+  function automatic void chk_advance(longint r);
+    check_t   pending [$];
+    longint   p;
+    bit [2:0] bits;
+    int       pulses;
+
+    foreach (chk_checks[i]) begin
+      if (chk_checks[i].cycle + 1 >= r) pending.push_back(chk_checks[i]);
+      else if (chk_fails(chk_checks[i])) begin
+        p = chk_checks[i].cycle + 1;
+        if (!chk_events.exists(p)) chk_events[p] = '0;
+        chk_events[p][chk_checks[i].kind] = 1'b1;
+      end
+    end
+    chk_checks = pending;
+
+    while (chk_events.first(p) && p < r) begin
+      bits   = chk_events[p];
+      pulses = int'(bits[0]) + int'(bits[1]);
+      chk_events.delete(p);
+      if (bits[0]) chk_pulses[CHK_WRITE]++;
+      if (bits[1]) chk_pulses[CHK_READ]++;
+      if (bits[0]) cover_hit("chk_write_fail");
+      if (bits[1]) cover_hit("chk_read_fail");
+      if (pulses == 2) cover_hit("chk_both_fail_one_cycle");
+      if (bits[2]) begin
+        if (pulses != 0) cover_hit("chk_clear_with_pulse");
+        chk_sticky = bits[1:0];
+        chk_count  = pulses;
+      end else begin
+        chk_sticky |= bits[1:0];
+        chk_count  += pulses;
+        if (chk_count >= 255) begin
+          if (chk_count > 255) cover_hit("chk_count_saturated");
+          chk_count = 255;
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit [15:0] chk_fault_value(longint r);
+    chk_advance(r);
+    return {8'(chk_count), 6'd0, chk_sticky};
+  endfunction
 
   // ==========================================================================
   // Registers
@@ -339,6 +489,10 @@ module uod_ref_model;
     define_reg(UOD_REG_ECC_SYN,     1, KIND_RO,    0,                32'hFF,       0);
     define_reg(UOD_REG_ECC_LCHK,    1, KIND_RO,    0,                32'hFF,       0);
     define_reg(UOD_REG_ECC_LFLAGS,  1, KIND_RO,    0,                32'h03,       0);
+    define_reg(CHK_REG_FAULT,       2, KIND_RO,    0,                32'hFF03,     1);
+    define_reg(CHK_REG_CMD,         1, KIND_WO,    0,                32'h01,       0);
+    define_reg(CHK_REG_TEST,        1, KIND_RW,    0,                32'h03,       0);
+    define_reg(CHK_REG_TPOS,        1, KIND_RW,    0,                32'hFF,       0);
     define_reg(UOD_REG_MIT_CTL,     1, KIND_RW,    1,                32'h01,       0);
     define_reg(UOD_REG_MIT_THR,     2, KIND_RW,    UOD_MIT_THR_RST,  32'h7FF,      0);
     define_reg(UOD_REG_MIT_PTHR,    2, KIND_RW,    UOD_MIT_PTHR_RST, 32'h7FF,      0);
@@ -421,6 +575,7 @@ module uod_ref_model;
     capture_cycle       = -1000;
     org_x4              = 0;
     strap_differs       = 0;
+    chk_reset();
   endfunction
 
   // The organization is taken from the strap at the end of the first cycle
@@ -465,6 +620,11 @@ module uod_ref_model;
     for (int i = 0; i < 8; i++) rows_given[128*i +: 128] = UOD_H_ROWS[128*i +: 128];
     for (int i = 0; i < 8; i++)
       if (rows_given[128*i +: 128] != h_row[i]) fail($sformatf("H row %0d disagrees with the columns", i));
+    fault_site       = FAULT_NONE;
+    fault_bit        = 0;
+    fault_value      = 0;
+    fault_excited    = 0;
+    chk_pulses       = '{0, 0};
     check_marks();
     define_map();
     reset_state();
@@ -844,6 +1004,7 @@ module uod_ref_model;
     end
 
     // Codeword and half
+    fault_excited = 0;
     index = org_x4 ? col[6:1] : col[5:0];
     half  = org_x4 ? col[0] : 1'b0;
     key   = cell_key(5'(bank), bank_prow[bank], index);
@@ -865,15 +1026,19 @@ module uod_ref_model;
   // the addressed half in bits 63:0, with rue of that half only.
   function automatic void read_cmd(bit [28:0] key, bit half, longint t);
     bit [135:0] word;
+    bit [135:0] result;
     bit [127:0] data;
+    bit [  7:0] used;
     bit [1:0]   unknown;
     bit         bypass;
     bit         ue;
 
     bypass  = value[UOD_REG_ECC_CTL][UOD_ECC_CTL_BYPASS];
     word    = mem_seen_by_read(key, t);
-    unknown = unknown_halves(word);
-    decode(word, bypass, data, exp_corr, ue);
+    decode_result(word, result, used, exp_corr, unknown, fault_excited);
+    chk_record(t + UOD_RL, CHK_READ, result, read_expected(used));
+    ue      = unknown != 0;
+    data    = bypass ? word[127:0] : result[127:0];
     if (org_x4) begin
       exp_data = {64'd0, half ? data[127:64] : data[63:0]};
       exp_ue   = unknown[half];
@@ -885,7 +1050,7 @@ module uod_ref_model;
 
     cover_hit(ue ? "read_uncorrectable" : (exp_corr ? "read_corrected" : "read_clean"));
     if (bypass) cover_hit("read_bypass");
-    value[UOD_REG_ECC_SYN]    = syndrome(word);
+    value[UOD_REG_ECC_SYN]    = used;
     value[UOD_REG_ECC_LCHK]   = word[135:128];
     value[UOD_REG_ECC_LFLAGS] = {exp_ue, exp_corr};
     capture_cycle             = t;
@@ -897,6 +1062,11 @@ module uod_ref_model;
   function automatic void write_cmd(bit [28:0] key, bit [1:0] op, bit half, bit [127:0] data, bit [15:0] mask,
                                     longint t);
     bit [135:0] new_word;
+    bit [135:0] old_word;
+    bit [135:0] result;
+    bit [  7:0] used;
+    bit [  7:0] check;
+    bit         skipped;
     bit [127:0] old_data;
     bit [127:0] new_data;
     bit [127:0] merged;
@@ -921,8 +1091,10 @@ module uod_ref_model;
     end else begin
       // Old codeword: the array, or the youngest write that lands after
       // this write's array read, with its merged data and mark
-      decode(mem_get(key), 1'b0, old_data, corr, ue);
-      unknown   = unknown_halves(mem_get(key));
+      old_word = mem_seen_by_read(key, t);
+      decode_result(old_word, result, used, corr, unknown, fault_excited);
+      chk_record(t + UOD_RL, CHK_READ, result, read_expected(used));
+      old_data  = result[127:0];
       forwarded = 0;
       for (int i = 0; i < recent.size(); i++)
         if (recent[i].key == key && recent[i].cycle + UOD_COL_WR_OFS >= t + UOD_COL_RD_OFS) begin
@@ -957,10 +1129,16 @@ module uod_ref_model;
       if (!org_x4 && unknown != 0) cover_hit(mask != 0 ? "wrm_poison" : "wrm_full_mask_onto_uncorrectable");
       if (corr) cover_hit("wrm_onto_corrected");
     end
-    new_word = encode(merged);
-    new_word[135:128] ^= mark_syndrome(mark);
+    check = check_bits(merged);
+    if (fault_site == FAULT_ENC_CHECK) begin
+      fault_excited    = check[fault_bit] != fault_value;
+      check[fault_bit] = fault_value;
+    end
+    new_word = {check ^ mark_syndrome(mark), merged};
 
-    // Test modes act on the codeword sent to the array, after the mark
+    // Test modes act on the codeword sent to the array, after the mark, and
+    // the write check skips the writes that they alter
+    skipped = value[UOD_REG_ECC_CTL][UOD_ECC_CTL_CHK_OVR] || value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_ARM];
     if (value[UOD_REG_ECC_CTL][UOD_ECC_CTL_CHK_OVR]) begin
       new_word[135:128] = value[UOD_REG_ECC_CHK][7:0];
       cover_hit("check_override_write");
@@ -972,6 +1150,13 @@ module uod_ref_model;
       value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_ARM] = 1'b0;
       cover_hit(value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_TWO] ? "inject_two_bits" : "inject_one_bit");
     end
+
+    if (fault_site == FAULT_WRITE_REG) begin
+      fault_excited          = new_word[fault_bit] != fault_value;
+      new_word[fault_bit]    = fault_value;
+    end
+    if (skipped) cover_hit("chk_write_skipped");
+    else chk_record(t + UOD_COL_WR_OFS, CHK_WRITE, new_word, mark_syndrome(mark));
 
     mem_write(key, new_word, merged, mark, org_x4, half, t);
   endfunction
@@ -1019,6 +1204,7 @@ module uod_ref_model;
         v    = value[base];
         care = ecs_pos_known ? '1 : '0;
       end
+      CHK_REG_FAULT: v = {16'd0, chk_fault_value(t)};
       default: care = '0;
     endcase
   endfunction
@@ -1107,12 +1293,20 @@ module uod_ref_model;
       UOD_REG_SPPR_ROW: soft_repair(5'(value[UOD_REG_RPR_BANK]), 17'(value[base]));
       UOD_REG_HPPR_ROW: hard_repair(5'(value[UOD_REG_RPR_BANK]), 17'(value[base]));
       UOD_REG_ECS_POS:  ecs_pos_known = (value[UOD_REG_ECS_CTL][1:0] == UOD_ECS_OFF);
+      CHK_REG_TEST:     chk_test_at[t] = value[base][1:0];
+      CHK_REG_TPOS:     chk_tpos_at[t] = value[base][7:0];
       default: ;
     endcase
   endfunction
 
   function automatic void command(int base, bit [7:0] data, longint t);
     case (base)
+      CHK_REG_CMD:
+        if (data[0]) begin
+          chk_advance(t);
+          if (!chk_events.exists(t)) chk_events[t] = '0;
+          chk_events[t][2] = 1'b1;
+        end
       UOD_REG_RPR_CMD:
         if (data[UOD_RPR_CMD_SOFT_CLR])
           for (int j = 0; j < UOD_NUM_SOFT; j++) soft_valid[value[UOD_REG_RPR_BANK][4:0]][j] = 0;
