@@ -12,6 +12,7 @@ module tb_top;
 `include "uod_timing.vh"
 `include "uod_regmap.vh"
 `include "uod_hmatrix.vh"
+`include "uod_chk_regs.vh"
 
   localparam realtime CLK_PERIOD = 2.5ns;
 
@@ -261,6 +262,18 @@ module tb_top;
 
   uod_ref_model u_ref ();
 
+  uod_chk_monitor u_chk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cycle       (cycle),
+      .reg_req     (reg_req),
+      .reg_wr      (reg_wr),
+      .reg_addr    (reg_addr),
+      .reg_wdata   (reg_wdata),
+      .chk_wr_fail (u_dut.chk_wr_fail),
+      .chk_rd_fail (u_dut.chk_rd_fail)
+  );
+
   uod_scoreboard u_sb (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -330,6 +343,7 @@ module tb_top;
   task automatic enter_reset();
     @(negedge clk);
     if (u_sb.pending_reads() != 0) u_ref.cover_hit("reset_with_reads_in_flight");
+    u_ref.chk_advance(cycle);
     rst_n          = 1'b0;
     u_ref.in_reset = 1;
     u_ref.reset_writes(cycle);
@@ -451,6 +465,7 @@ module tb_top;
     if (array_compare && compare_array() != 0) check_fail("the array differs from the model");
     if (u_sb.pending_reads() != 0) check_fail($sformatf("%0d expected reads never returned", u_sb.pending_reads()));
     if (u_known.samples == 0) check_fail("the control outputs were never sampled out of reset");
+    if (u_chk.final_check() != 0) check_fail("fault pulses differ from the model");
     $display("tb: %0d cycles, %0d reads checked (%0d x4), %0d register reads checked, %0d lane A operations checked",
              cycle, u_sb.reads_checked, u_sb.reads_checked_x4, u_sb.regs_checked, u_sb.lane_checked);
     $display("tb: control outputs known in %0d cycles out of reset", u_known.samples);
@@ -502,6 +517,7 @@ module tb_top;
 `include "uod_tests_cover.sv"
 `include "uod_tests_x4.sv"
 `include "uod_tests_x4_traffic.sv"
+`include "uod_tests_chk.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -586,5 +602,11 @@ module tb_top;
   `UOD_TEST(x4_reset_traffic)
   `UOD_TEST(x4_strap)
   `UOD_TEST(x4_ecs_refsb)
+  `UOD_TEST(chk_forced_faults)
+  `UOD_TEST(chk_sc1)
+  `UOD_TEST(chk_selftest)
+  `UOD_TEST(chk_no_false)
+  `UOD_TEST(chk_count)
+  `UOD_TEST(chk_reset)
 
 endmodule

@@ -47,6 +47,15 @@ module uod_ref_model;
   // ==========================================================================
   // Code
   // ==========================================================================
+  // Forced fault of the testbench, and whether it changed the last command
+  // Organization captured at reset, which decides half marks
+  bit         org_x4;
+
+  int         fault_site;
+  int         fault_bit;
+  bit         fault_value;
+  bit         fault_excited;
+
   bit [  7:0] h_col  [136];
   bit [127:0] h_row  [8];
   int         syn_to_pos [256];
@@ -87,8 +96,12 @@ module uod_ref_model;
   // Decoder result of an array read with the forced fault of the test, if
   // any: the full corrected codeword, the syndrome the decoder acted on and
   // the outcome. excited tells whether the fault changed a bit at its site.
-  function automatic void decode_result(input bit [135:0] word, output bit [135:0] result, output bit [7:0] used,
-                                        output bit corrected, output bit [1:0] unknown, output bit excited);
+  // A stuck result bus bit is applied to result only, and port_data keeps
+  // the value before it, because the decoder drives the read port from its
+  // own registers and the forced bus feeds the checker and the merge.
+  function automatic void decode_result(input bit [135:0] word, output bit [135:0] result, output bit [127:0] port_data,
+                                        output bit [7:0] used, output bit corrected, output bit [1:0] unknown,
+                                        output bit excited);
     int pos;
     used    = syndrome(word);
     excited = 0;
@@ -103,7 +116,8 @@ module uod_ref_model;
       result[pos] = ~result[pos];
       corrected   = 1;
     end
-    unknown = unknown_of_syndrome(word, used);
+    unknown   = unknown_of_syndrome(word, used);
+    port_data = result[127:0];
     if (fault_site == FAULT_RESULT) begin
       excited                 = result[fault_bit] != fault_value;
       result[fault_bit]       = fault_value;
@@ -226,7 +240,6 @@ module uod_ref_model;
   bit         init_unknown;
   bit         in_reset;
   longint     accept_from;
-  bit         org_x4;
   bit         strap_differs;
 
   // Repair mirror
@@ -306,12 +319,6 @@ module uod_ref_model;
     bit [135:0] word;
     bit [7:0]   expected;
   } check_t;
-
-  // Forced fault of the testbench, and whether it changed the last command
-  int         fault_site;
-  int         fault_bit;
-  bit         fault_value;
-  bit         fault_excited;
 
   // Checks not yet taken into CHK_FAULT, pulses and clears by cycle (bits
   // 1:0 pulses, bit 2 clear), CHK_TEST and CHK_TPOS by write cycle
@@ -1027,6 +1034,7 @@ module uod_ref_model;
   function automatic void read_cmd(bit [28:0] key, bit half, longint t);
     bit [135:0] word;
     bit [135:0] result;
+    bit [127:0] port_data;
     bit [127:0] data;
     bit [  7:0] used;
     bit [1:0]   unknown;
@@ -1035,10 +1043,10 @@ module uod_ref_model;
 
     bypass  = value[UOD_REG_ECC_CTL][UOD_ECC_CTL_BYPASS];
     word    = mem_seen_by_read(key, t);
-    decode_result(word, result, used, exp_corr, unknown, fault_excited);
+    decode_result(word, result, port_data, used, exp_corr, unknown, fault_excited);
     chk_record(t + UOD_RL, CHK_READ, result, read_expected(used));
     ue      = unknown != 0;
-    data    = bypass ? word[127:0] : result[127:0];
+    data    = bypass ? word[127:0] : port_data;
     if (org_x4) begin
       exp_data = {64'd0, half ? data[127:64] : data[63:0]};
       exp_ue   = unknown[half];
@@ -1064,6 +1072,7 @@ module uod_ref_model;
     bit [135:0] new_word;
     bit [135:0] old_word;
     bit [135:0] result;
+    bit [127:0] port_data;
     bit [  7:0] used;
     bit [  7:0] check;
     bit         skipped;
@@ -1092,7 +1101,7 @@ module uod_ref_model;
       // Old codeword: the array, or the youngest write that lands after
       // this write's array read, with its merged data and mark
       old_word = mem_seen_by_read(key, t);
-      decode_result(old_word, result, used, corr, unknown, fault_excited);
+      decode_result(old_word, result, port_data, used, corr, unknown, fault_excited);
       chk_record(t + UOD_RL, CHK_READ, result, read_expected(used));
       old_data  = result[127:0];
       forwarded = 0;
