@@ -38,6 +38,9 @@ uod_scoreboard         every read result, register read and lane A operation
                        compared with the model in its exact cycle
 uod_known_monitor      valid, enable, request and alert outputs never x or z
                        from the first clock after reset is released
+uod_chk_monitor        no fault pulse without an enabled checker test or a
+                       forced fault, pulse counts against the model, forcing
+                       of stuck bits at the datapath's documented force points
 =====================  ==========================================================
 
 1.2 Checking
@@ -206,6 +209,75 @@ ecs_clear_mid_chunk      ECS_CMD clear swept over 16 steps of 3 cycles across an
 repair_commit_act        host ACT to another bank swept over 16 cycles across a
                          hard repair commit, every repaired row opens its spare
 =======================  ========================================================
+
+2.3 Self-checking trees
+-----------------------
+
+The model predicts CHK_FAULT from the checks of the specification's section
+5.6. For every host command it records the codeword that each check sees
+(the write on the array lane, the decoder result of the array read) with its
+expected syndrome, and applies the checker test by the CHK_TEST and CHK_TPOS
+values of the check's cycle and any fault forced by the test. The monitor
+``uod_chk_monitor`` asserts in every run of every test that no pulse occurs
+unless the checker test of that check was enabled (by the register writes
+seen on the port, from the cycle after the write) or a test has declared a
+forced fault, and at the end of the run it compares the pulses seen with the
+model's. The block's own bound checkers are turned off while a fault is
+forced, because they assume a fault-free datapath.
+
+Faults are forced with single-bit force and release on the encoder check-bit
+outputs, the decoder syndrome bits, the array write register and the result
+bus. The result bus feeds the checker and the merge but not the read port,
+so a stuck result bit does not change the read data of the model or of the
+block. The x4 lines run with ``+org_x4=1``.
+
+=======================  ========================================================
+Test                     Checks
+=======================  ========================================================
+chk_forced_faults        stuck-at 0 and 1 on all 8 encoder check-bit outputs,
+                         all 8 syndrome bits, all 136 array write register bits
+                         and all 136 result bus bits (576 faults, no sample),
+                         each followed by three accesses of which the first two
+                         differ at the forced bit, CHK_FAULT read after each
+                         access, and the first altering access reported with
+                         the check's sticky bit and a count of one; release and
+                         clear between faults; x8 and x4
+chk_sc1                  design review case SC-1: in x4, a stuck result bit in
+                         the known half of a codeword half-marked by a WR of the
+                         other half, reported by the read check with
+                         ``host_rue`` low; in both organizations, a stuck
+                         syndrome bit that makes a correctable codeword
+                         uncorrectable, and one that makes a clean codeword
+                         miscorrected in a check bit, both reported
+chk_selftest             each checker tested at bits 128 to 135 and at data bits
+                         5 and 100 over mixed RD, WR and WRM traffic, the count
+                         equal to the checked accesses, read data compared with
+                         the model throughout, the enable cleared at 12 offsets
+                         in mid-traffic with no pulse after the cycle the model
+                         places last, bit 136 inverting nothing; x8 and x4
+chk_no_false             no write-check pulse for writes under check-bit
+                         override or injection (positions above 135 included),
+                         also with the write test enabled, where one plain write
+                         fails alone; no read-check pulse for reads under bypass
+                         of clean, corrected and flagged codewords; none over a
+                         whole automatic ECS pass (2^0 rows a bank) over planted
+                         single, check-bit and double errors
+chk_count                count saturated at 255 after 260 failed reads, four WR
+                         and RD pairs whose checks fall in one cycle adding two
+                         each, CHK_CMD clears in cycles t+4 to t+8 of a failing
+                         RD in cycle t, the pulse of cycle t+6 surviving a clear
+                         in its own cycle
+chk_reset                reset in mid-traffic with both checker tests enabled,
+                         CHK_TEST, CHK_TPOS and CHK_FAULT reading 0 in the first
+                         accepted cycle, no pulse during init, and the first
+                         column access after init checked
+=======================  ========================================================
+
+In ``make test`` each chk_forced_faults line reported all 576 faults on the
+first access that the fault altered, in x8 and in x4: 16 of 16 encoder
+check-bit faults, 16 of 16 syndrome faults, 272 of 272 array write register
+faults and 272 of 272 result bus faults. The test prints these counts as
+``METRIC`` lines.
 
 3 Requirements Mapping
 ======================
@@ -383,7 +455,17 @@ reset_with_reads_in_flight                  reset while reads are outstanding
 alert_rise, alert_fall                      alert edges
 alert_two_banks_pending                     MIT_PEND read with two or more banks
 backoff_limit_reached                       a bank reaching MIT_BOLIM ACTs in back-off
+chk_write_fail, chk_read_fail               a predicted write or read check failure
+chk_both_fail_one_cycle                     both checks failing in one cycle
+chk_clear_with_pulse                        a pulse in the cycle of a CHK_CMD clear
+chk_count_saturated                         a pulse with the count already at 255
+chk_write_skipped                           a host write skipped by the write check
+chk_test_write, chk_test_read               a check made with its checker test enabled
 ==========================================  ==============================================
+
+The monitor ``uod_chk_monitor`` adds cover properties for pulses under a
+checker test and under a forced fault, for both pulses in one cycle, and for
+a pulse in the cycle of a CHK_CMD write.
 
 The refresh class (VIOL bit 5) has no cover point, because the model does
 not predict it. The refresh timer sets it, and the tests ``violations`` and
