@@ -284,7 +284,8 @@ GLS_JUDGE     := import sys; sys.path.insert(0, "scripts"); import run_tests; \
 GLS_KNOWN     := ^tb: control outputs known in [1-9][0-9]* cycles out of reset$$
 
 # The netlist and the cell models take the place of the RTL list, and the
-# bound assertion checkers stay out because they name RTL internals. Every
+# bound assertion checkers stay out because they name RTL internals. UOD_GLS
+# leaves out the fault pulse monitor and its tests for the same reason. Every
 # test runs, and the target fails if any of them fails.
 gls: synth
 	@$(call need_command,$(firstword $(SIM)))
@@ -299,7 +300,7 @@ gls: synth
 	  { echo "error: dv/tb.f no longer lists $(RTL_LIST) and dv/sva.f" >&2; exit 1; }
 	@for file in $(GLS_MODELS); do \
 	  test -f $$file || { echo "error: cell model $$file is missing" >&2; exit 1; }; done
-	{ echo $(SYN_NETLIST); for file in $(GLS_MODELS); do echo "-v $$file"; done; \
+	{ echo +define+UOD_GLS; echo $(SYN_NETLIST); for file in $(GLS_MODELS); do echo "-v $$file"; done; \
 	  echo $(GLS_MACROS); sed -e '\#^-f $(RTL_LIST)$$#d' -e '\#^-f dv/sva.f$$#d' dv/tb.f; } > $(GLS_LIST)
 	@status=0; : > $(GLS_SUMMARY); \
 	for entry in $(GLS_TESTS); do \

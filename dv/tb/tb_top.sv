@@ -262,6 +262,9 @@ module tb_top;
 
   uod_ref_model u_ref ();
 
+  // The monitor forces and watches nets inside the block, which a gate-level
+  // netlist does not keep, so gate-level runs leave it and its tests out.
+`ifndef UOD_GLS
   uod_chk_monitor u_chk (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -273,6 +276,7 @@ module tb_top;
       .chk_wr_fail (u_dut.chk_wr_fail),
       .chk_rd_fail (u_dut.chk_rd_fail)
   );
+`endif
 
   uod_scoreboard u_sb (
       .clk         (clk),
@@ -465,7 +469,9 @@ module tb_top;
     if (array_compare && compare_array() != 0) check_fail("the array differs from the model");
     if (u_sb.pending_reads() != 0) check_fail($sformatf("%0d expected reads never returned", u_sb.pending_reads()));
     if (u_known.samples == 0) check_fail("the control outputs were never sampled out of reset");
+`ifndef UOD_GLS
     if (u_chk.final_check() != 0) check_fail("fault pulses differ from the model");
+`endif
     $display("tb: %0d cycles, %0d reads checked (%0d x4), %0d register reads checked, %0d lane A operations checked",
              cycle, u_sb.reads_checked, u_sb.reads_checked_x4, u_sb.regs_checked, u_sb.lane_checked);
     $display("tb: control outputs known in %0d cycles out of reset", u_known.samples);
@@ -517,7 +523,9 @@ module tb_top;
 `include "uod_tests_cover.sv"
 `include "uod_tests_x4.sv"
 `include "uod_tests_x4_traffic.sv"
+`ifndef UOD_GLS
 `include "uod_tests_chk.sv"
+`endif
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -602,11 +610,13 @@ module tb_top;
   `UOD_TEST(x4_reset_traffic)
   `UOD_TEST(x4_strap)
   `UOD_TEST(x4_ecs_refsb)
+`ifndef UOD_GLS
   `UOD_TEST(chk_forced_faults)
   `UOD_TEST(chk_sc1)
   `UOD_TEST(chk_selftest)
   `UOD_TEST(chk_no_false)
   `UOD_TEST(chk_count)
   `UOD_TEST(chk_reset)
+`endif
 
 endmodule
