@@ -348,17 +348,33 @@ module uod_ref_model;
     chk_checks.push_back(entry);
   endfunction
 
-  // A register write in cycle w applies to the checks of cycle w+1 onwards
+  // A register write in cycle w applies to the checks of cycle w+1 onwards.
+  // The latest write before c is searched for in full, because prev() of an
+  // associative array returns nothing in Verilator 5.052.
   function automatic bit [1:0] chk_test_for(longint c);
-    longint w;
-    w = c;
-    return chk_test_at.prev(w) ? chk_test_at[w] : 2'b00;
+    bit [1:0] test;
+    longint   latest;
+    test   = 2'b00;
+    latest = -1;
+    foreach (chk_test_at[w])
+      if (w < c && w > latest) begin
+        latest = w;
+        test   = chk_test_at[w];
+      end
+    return test;
   endfunction
 
   function automatic bit [7:0] chk_tpos_for(longint c);
-    longint w;
-    w = c;
-    return chk_tpos_at.prev(w) ? chk_tpos_at[w] : 8'd0;
+    bit [7:0] position;
+    longint   latest;
+    position = 8'd0;
+    latest   = -1;
+    foreach (chk_tpos_at[w])
+      if (w < c && w > latest) begin
+        latest   = w;
+        position = chk_tpos_at[w];
+      end
+    return position;
   endfunction
 
   // The checker sees bit CHK_TPOS inverted while its test is enabled
