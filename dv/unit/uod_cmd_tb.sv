@@ -110,6 +110,8 @@ module uod_cmd_tb;
   logic [ 7:0] row_hard_used = '0;
   logic [ 3:0] ref_sel_credit = '0;
   logic [13:0] ref_sel_ptr = '0;
+  logic        chk_wr_fail = 1'b0;
+  logic        chk_rd_fail = 1'b0;
 
   // Register outputs
   logic [ 7:0] reg_t_min                 [16];
@@ -129,6 +131,9 @@ module uod_cmd_tb;
   logic        reg_inj_two;
   logic [ 7:0] reg_inj_pos0;
   logic [ 7:0] reg_inj_pos1;
+  logic        reg_chk_test_wr;
+  logic        reg_chk_test_rd;
+  logic [ 7:0] reg_chk_tpos;
   logic [10:0] reg_mit_thr;
   logic [10:0] reg_mit_pthr;
   logic        reg_mit_radius2;
@@ -277,6 +282,9 @@ module uod_cmd_tb;
       .reg_inj_two         (reg_inj_two),
       .reg_inj_pos0        (reg_inj_pos0),
       .reg_inj_pos1        (reg_inj_pos1),
+      .reg_chk_test_wr     (reg_chk_test_wr),
+      .reg_chk_test_rd     (reg_chk_test_rd),
+      .reg_chk_tpos        (reg_chk_tpos),
       .reg_mit_thr         (reg_mit_thr),
       .reg_mit_pthr        (reg_mit_pthr),
       .reg_mit_radius2     (reg_mit_radius2),
@@ -310,6 +318,8 @@ module uod_cmd_tb;
       .dec_last_chk        (dec_last_chk),
       .dec_last_corr       (dec_last_corr),
       .dec_last_ue         (dec_last_ue),
+      .chk_wr_fail         (chk_wr_fail),
+      .chk_rd_fail         (chk_rd_fail),
       .alert               (alert),
       .mit_pending         (mit_pending),
       .mit_ovf_flag        (mit_ovf_flag),
@@ -401,6 +411,11 @@ module uod_cmd_tb;
   logic        m_sppr_clr;
   logic        m_rpr_err_clr;
 
+  // Self-checking tree faults
+  bit          m_chk_wr;
+  bit          m_chk_rd;
+  int          m_chk_count;
+
   bit          m_read_due;
   logic [ 7:0] m_read_data;
   logic [ 7:0] m_read_addr;
@@ -450,6 +465,10 @@ module uod_cmd_tb;
     define_reg('h34, 1, KIND_RO, 0, 'hFF);
     define_reg('h35, 1, KIND_RO, 0, 'hFF);
     define_reg('h36, 1, KIND_RO, 0, 'h03);
+    define_reg('h38, 2, KIND_RO, 0, 'hFF03);
+    define_reg('h3A, 1, KIND_WO, 0, 'h01);
+    define_reg('h3B, 1, KIND_RW, 0, 'h03);
+    define_reg('h3C, 1, KIND_RW, 0, 'hFF);
     define_reg('h40, 1, KIND_RW, 1, 'h01);
     define_reg('h41, 2, KIND_RW, 1024, 'h07FF);
     define_reg('h43, 2, KIND_RW, 768, 'h07FF);
@@ -532,6 +551,9 @@ module uod_cmd_tb;
   int            n_col_dispatch;
   logic   [ 5:0] last_col_col;
   logic          last_col_half;
+  int            n_chk_clear_pulse;
+  int            n_chk_both;
+  int            n_chk_saturated;
 
   function automatic int effective_min(input int index);
     int programmed = int'(m_val['h10+index]);
@@ -580,6 +602,9 @@ module uod_cmd_tb;
       m_latch[addr] = '0;
     end
     m_preset_pos = '0;
+    m_chk_wr = 0;
+    m_chk_rd = 0;
+    m_chk_count = 0;
     {m_viol_clr, m_mit_ovf_clr, m_mit_cnt_clr, m_trn_clear, m_ecs_preset} = '0;
     {m_sppr_req, m_hppr_req, m_sppr_clr, m_rpr_err_clr} = '0;
     m_read_due = 0;
@@ -799,6 +824,7 @@ module uod_cmd_tb;
       'h34: return dec_last_syn;
       'h35: return dec_last_chk;
       'h36: return {dec_last_ue, dec_last_corr};
+      'h38: return {m_chk_count[7:0], 6'b000000, m_chk_rd, m_chk_wr};
       'h48: return mit_pending;
       'h4C: return mit_ovf_flag;
       'h4D: return mit_ovf_cnt;
@@ -840,6 +866,20 @@ module uod_cmd_tb;
       if (reg_addr == base && m_bytes[base] > 1 && m_kind[base] != KIND_RW)
         m_latch[base] = live_value(base);
     end
+  endtask
+
+  // Fault pulses of the cycle, after the read has taken the old value. A
+  // clear keeps the pulses of its own cycle.
+  task automatic model_chk();
+    bit clear = reg_req && reg_wr && reg_addr == 'h3A && reg_wdata[0];
+    int count = clear ? 0 : m_chk_count;
+    if (clear && (chk_wr_fail || chk_rd_fail)) n_chk_clear_pulse++;
+    if (chk_wr_fail && chk_rd_fail) n_chk_both++;
+    if (m_chk_count == 255 && (chk_wr_fail || chk_rd_fail)) n_chk_saturated++;
+    m_chk_wr = chk_wr_fail || (m_chk_wr && !clear);
+    m_chk_rd = chk_rd_fail || (m_chk_rd && !clear);
+    count += int'(chk_wr_fail) + int'(chk_rd_fail);
+    m_chk_count = (count > 255) ? 255 : count;
   endtask
 
   task automatic model_write();
@@ -947,6 +987,9 @@ module uod_cmd_tb;
     expect_equal("reg_chk_ovr_val", reg_chk_ovr_val, m_val['h31]);
     expect_equal("reg_inj_pos0", reg_inj_pos0, m_val['h32]);
     expect_equal("reg_inj_pos1", reg_inj_pos1, m_val['h33]);
+    expect_equal("reg_chk_test_wr", reg_chk_test_wr, m_val['h3B][0]);
+    expect_equal("reg_chk_test_rd", reg_chk_test_rd, m_val['h3B][1]);
+    expect_equal("reg_chk_tpos", reg_chk_tpos, m_val['h3C]);
     expect_equal("reg_mit_radius2", reg_mit_radius2, m_val['h40][0]);
     expect_equal("reg_mit_thr", reg_mit_thr, value_of('h41));
     expect_equal("reg_mit_pthr", reg_mit_pthr, value_of('h43));
@@ -983,6 +1026,7 @@ module uod_cmd_tb;
     end else begin
       compare_outputs();
       model_read();
+      model_chk();
       model_check();
       model_write();
 
@@ -1007,6 +1051,25 @@ module uod_cmd_tb;
   // Drivers, one cycle per call of tick
   // ==========================================================================
 
+  // Fault pulse rates: chk_rate per mille for each check, and a burst of
+  // 50 to 400 cycles with both checks failing three times in four starts
+  // with chance chk_burst per 10,000 cycles.
+  int chk_rate = 20;
+  int chk_burst = 10;
+  int chk_burst_left = 0;
+
+  task automatic draw_chk_pulses();
+    if (chk_burst_left > 0) begin
+      chk_burst_left--;
+      chk_wr_fail = $urandom_range(0, 3) != 0;
+      chk_rd_fail = $urandom_range(0, 3) != 0;
+    end else begin
+      if ($urandom_range(0, 9999) < chk_burst) chk_burst_left = $urandom_range(50, 400);
+      chk_wr_fail = $urandom_range(0, 999) < chk_rate;
+      chk_rd_fail = $urandom_range(0, 999) < chk_rate;
+    end
+  endtask
+
   task automatic tick(input int count = 1);
     repeat (count) begin
       @(negedge clk);
@@ -1017,6 +1080,7 @@ module uod_cmd_tb;
       mit_bo_viol_valid = 1'b0;
       ref_ref_viol_valid = 1'b0;
       enc_inj_done = 1'b0;
+      draw_chk_pulses();
     end
   endtask
 
@@ -1716,6 +1780,7 @@ module uod_cmd_tb;
           reg_addr == UOD_REG_T_RFM + 1 || reg_addr == UOD_REG_T_ECSM + 1)
         reg_wr = 1'b0;
       if ($urandom_range(0, 7) == 0) randomize_standins();
+      draw_chk_pulses();
       @(negedge clk);
     end
     tick();
@@ -1852,6 +1917,169 @@ module uod_cmd_tb;
   endtask
 
   // ==========================================================================
+  // Self-checking tree registers
+  // ==========================================================================
+
+  task automatic expect_byte(input string what, input logic [7:0] actual,
+                             input logic [7:0] expected);
+    checks++;
+    if (actual !== expected) begin
+      errors++;
+      $error("%s: read 0x%02h, test expects 0x%02h", what, actual, expected);
+    end
+  endtask
+
+  task automatic expect_chk(input string what, input bit wr, input bit rd, input int count);
+    logic [7:0] low, high;
+    regr(UOD_REG_CHK_FAULT, low);
+    regr(UOD_REG_CHK_FAULT + 1, high);
+    expect_byte({what, ", CHK_FAULT low byte"}, low, {6'b000000, rd, wr});
+    expect_byte({what, ", CHK_FAULT count"}, high, count[7:0]);
+  endtask
+
+  // Fault pulses in one cycle, beside any access already set up for it
+  task automatic chk_pulse(input bit wr, input bit rd);
+    chk_wr_fail = wr;
+    chk_rd_fail = rd;
+    tick();
+  endtask
+
+  task automatic chk_clear(input bit wr = 0, input bit rd = 0);
+    regw_now(UOD_REG_CHK_CMD, 8'h01);
+    chk_pulse(wr, rd);
+  endtask
+
+  // Clear, then count up to the given value in cycles of two pulses
+  task automatic chk_count_to(input int count);
+    chk_clear();
+    repeat (count / 2) chk_pulse(1, 1);
+    if (count % 2 != 0) chk_pulse(0, 1);
+  endtask
+
+  task automatic test_checks();
+    logic [7:0] data;
+    logic [7:0] positions[6] = '{8'h00, 8'h80, 8'h87, 8'h88, 8'hFF, 8'h5A};
+    int tops[4] = '{100, 253, 252, 254};
+    int saved_rate = chk_rate;
+    int saved_burst = chk_burst;
+    $display("test: checks");
+    chk_rate = 0;
+    chk_burst = 0;
+    chk_burst_left = 0;
+    tick();
+
+    // Sticky bits and count, one pulse and both pulses
+    chk_clear();
+    expect_chk("clear with no pulse", 0, 0, 0);
+    chk_pulse(1, 0);
+    expect_chk("write check pulse", 1, 0, 1);
+    chk_pulse(0, 1);
+    expect_chk("read check pulse", 1, 1, 2);
+    chk_pulse(1, 1);
+    expect_chk("both pulses at count 2", 1, 1, 4);
+    regr(UOD_REG_CHK_CMD, data);
+    expect_byte("CHK_CMD read", data, 8'h00);
+
+    // Read in the cycle of a pulse: the old value, and the latch takes the old count
+    chk_clear();
+    reg_req  = 1'b1;
+    reg_wr   = 1'b0;
+    reg_addr = UOD_REG_CHK_FAULT;
+    chk_pulse(1, 1);
+    expect_byte("low byte read with both pulses", reg_rdata, 8'h00);
+    regr(UOD_REG_CHK_FAULT + 1, data);
+    expect_byte("count latched with both pulses", data, 8'h00);
+    expect_chk("after the pulses met the read", 1, 1, 2);
+    chk_pulse(1, 0);
+    regr(UOD_REG_CHK_FAULT + 1, data);
+    expect_byte("count held in the latch", data, 8'h02);
+    expect_chk("after the latch was read", 1, 1, 3);
+
+    // Clear against pulses in its own cycle
+    chk_clear(1, 0);
+    expect_chk("clear with a write check pulse", 1, 0, 1);
+    chk_pulse(1, 1);
+    chk_clear(0, 1);
+    expect_chk("clear with a read check pulse", 0, 1, 1);
+    chk_clear(1, 1);
+    expect_chk("clear with both pulses", 1, 1, 2);
+    chk_clear();
+    expect_chk("clear after both pulses", 0, 0, 0);
+    chk_pulse(1, 0);
+    regw(UOD_REG_CHK_CMD, 8'hFE);
+    expect_chk("CHK_CMD write with bit 0 low", 1, 0, 1);
+
+    // Adding two below the top, at 253, 254 and 255
+    foreach (tops[index]) begin
+      chk_count_to(tops[index]);
+      expect_chk($sformatf("count %0d", tops[index]), 1, 1, tops[index]);
+      chk_pulse(1, 1);
+      expect_chk($sformatf("both pulses at count %0d", tops[index]), 1, 1,
+                 tops[index] + 2 > 255 ? 255 : tops[index] + 2);
+    end
+    chk_pulse(1, 1);
+    expect_chk("both pulses at count 255", 1, 1, 255);
+    chk_pulse(0, 1);
+    expect_chk("one pulse at count 255", 1, 1, 255);
+    chk_count_to(254);
+    chk_pulse(1, 0);
+    expect_chk("one pulse at count 254", 1, 1, 255);
+
+    // A long burst saturates, and a clear at 255 keeps its own pulses
+    chk_clear();
+    repeat (400) chk_pulse($urandom_range(0, 1), 1'b1);
+    expect_chk("burst of 400 cycles", 1, 1, 255);
+    chk_clear(1, 1);
+    expect_chk("clear at count 255 with both pulses", 1, 1, 2);
+
+    // Test enables and position
+    foreach (positions[index]) begin
+      regw(UOD_REG_CHK_TEST, positions[index]);
+      regw(UOD_REG_CHK_TPOS, positions[index]);
+      expect_bit("reg_chk_test_wr", reg_chk_test_wr, positions[index][0]);
+      expect_bit("reg_chk_test_rd", reg_chk_test_rd, positions[index][1]);
+      expect_equal("reg_chk_tpos", reg_chk_tpos, positions[index]);
+      regr(UOD_REG_CHK_TEST, data);
+      expect_byte("CHK_TEST readback", data, positions[index] & 8'h03);
+      regr(UOD_REG_CHK_TPOS, data);
+      expect_byte("CHK_TPOS readback", data, positions[index]);
+    end
+    chk_pulse(1, 1);
+    expect_chk("test writes leave the faults alone", 1, 1, 4);
+
+    // Reset in the middle clears all four, even with pulses held through it
+    regw(UOD_REG_CHK_TEST, 8'h03);
+    regw(UOD_REG_CHK_TPOS, 8'h77);
+    regr(UOD_REG_CHK_FAULT, data);
+    rst_n = 1'b0;
+    row_init_done = 1'b0;
+    ref_init_done = 1'b0;
+    chk_wr_fail = 1'b1;
+    chk_rd_fail = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    expect_bit("reg_chk_test_wr in reset", reg_chk_test_wr, 1'b0);
+    expect_bit("reg_chk_test_rd in reset", reg_chk_test_rd, 1'b0);
+    expect_equal("reg_chk_tpos in reset", reg_chk_tpos, 8'h00);
+    rst_n = 1'b1;
+    chk_wr_fail = 1'b0;
+    chk_rd_fail = 1'b0;
+    regr(UOD_REG_CHK_FAULT + 1, data);
+    expect_byte("CHK_FAULT count latch after reset", data, 8'h00);
+    expect_chk("after reset", 0, 0, 0);
+    regr(UOD_REG_CHK_TEST, data);
+    expect_byte("CHK_TEST after reset", data, 8'h00);
+    regr(UOD_REG_CHK_TPOS, data);
+    expect_byte("CHK_TPOS after reset", data, 8'h00);
+    tick(INIT_DELAY);
+    init_done_now();
+    tick(4);
+
+    chk_rate  = saved_rate;
+    chk_burst = saved_burst;
+  endtask
+
+  // ==========================================================================
   // Random traffic
   // ==========================================================================
 
@@ -1890,6 +2118,10 @@ module uod_cmd_tb;
         regw_now(UOD_REG_T_RCD + $urandom_range(0, 15), 8'($urandom_range(0, 24)));
       end else if (pick < 16) begin
         regw_now(UOD_REG_T_RRD_L + $urandom_range(0, 1), 8'($urandom_range(20, 60)));
+      end else if (pick < 17) begin
+        regw_now(UOD_REG_CHK_TEST + $urandom_range(0, 1), 8'($urandom));
+      end else if (pick < 18 && $urandom_range(0, 3) == 0) begin
+        regw_now(UOD_REG_CHK_CMD, 8'($urandom));
       end
       if ($urandom_range(0, 99) < 2) extra_busy[$urandom_range(0, 31)] = 1'b1;
       if ($urandom_range(0, 99) < 4) extra_busy = '0;
@@ -1935,6 +2167,8 @@ module uod_cmd_tb;
     automatic int seed = 1;
     void'($value$plusargs("UOD_TEST=%s", test));
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("chk_rate=%d", chk_rate));
+    void'($value$plusargs("chk_burst=%d", chk_burst));
     void'($urandom(seed));
     $display("uod_cmd_tb: test %s, seed %0d", test, seed);
 
@@ -1946,7 +2180,8 @@ module uod_cmd_tb;
     init_done_now();
     tick(4);
 
-    if (!(test inside {"registers", "spacing", "drops", "flags", "reset", "strap", "random"}))
+    if (!(test inside {"registers", "spacing", "drops", "flags", "reset", "strap", "checks",
+                       "random"}))
       test = "all";
     if (test == "all" || test == "registers") test_registers();
     if (test == "all" || test == "spacing") test_spacing();
@@ -1954,11 +2189,14 @@ module uod_cmd_tb;
     if (test == "all" || test == "flags") test_flags();
     if (test == "all" || test == "reset") test_reset();
     if (test == "all" || test == "strap") test_strap();
+    if (test == "all" || test == "checks") test_checks();
     if (test == "all" || test == "random") test_random();
     tick(10);
 
     $display("uod_cmd_tb: %0d checks, %0d errors, %0d row, %0d slot and %0d column dispatches",
              checks, errors, n_row_dispatch, n_slot_dispatch, n_col_dispatch);
+    $display("uod_cmd_tb: %0d cycles with both faults, %0d clears with a fault, %0d faults at 255",
+             n_chk_both, n_chk_clear_pulse, n_chk_saturated);
     if (checks < 1000) $fatal(1, "too few checks ran: %0d", checks);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
