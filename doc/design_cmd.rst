@@ -270,9 +270,12 @@ stand-ins for the slot busy vector, the initialization levels, the violation
 events and every status input. A bench model written from this document
 predicts every dispatch, flag, latch, configuration output, pulse, read value
 and the captured organization, and the bench compares them in every cycle. The
-random traffic also moves the strap pin, which must have no effect. The test
-names below can be passed with ``+UOD_TEST``, and the default runs all of
-them. The bound checkers ``uod_cmd_sva`` and ``uod_reg_sva`` run in the same
+random traffic also moves the strap pin, which must have no effect. The fault
+pulses of the write and read checks fire at random in every test but
+``checks``, at ``+chk_rate`` per mille each (default 20), with bursts of 50 to
+400 cycles that start with chance ``+chk_burst`` per 10,000 cycles (default
+10) and saturate the failed-check count. The test names below can be passed
+with ``+UOD_TEST``, and the default runs all of them. The bound checkers ``uod_cmd_sva`` and ``uod_reg_sva`` run in the same
 simulation.
 
 Besides the dispatch rules, ``uod_cmd_sva`` asserts that the captured
@@ -303,5 +306,9 @@ strap          STATUS bit 4 in the first cycle after reset and later, a strap
                the codeword and half of chosen columns in both organizations,
                tCCD_L_WR and tCCD_M for x4 writes, 10,000 cycles of random
                traffic in x4
+checks         CHK_FAULT for one and two pulses, a read and a clear in the
+               cycle of a pulse, the count latch, two pulses at counts 100,
+               252, 253, 254 and 255, saturation in a burst, CHK_TEST and
+               CHK_TPOS readback and outputs, reset with pulses held
 random         40,000 cycles of random traffic on both lanes and the port
 =============  ==============================================================
