@@ -275,8 +275,8 @@ pulses of the write and read checks fire at random in every test but
 ``checks``, at ``+chk_rate`` per mille each (default 20), with bursts of 50 to
 400 cycles that start with chance ``+chk_burst`` per 10,000 cycles (default
 10) and saturate the failed-check count. The test names below can be passed
-with ``+UOD_TEST``, and the default runs all of them. The bound checkers ``uod_cmd_sva`` and ``uod_reg_sva`` run in the same
-simulation.
+with ``+UOD_TEST``, and the default runs all of them. The bound checkers
+``uod_cmd_sva`` and ``uod_reg_sva`` run in the same simulation.
 
 Besides the dispatch rules, ``uod_cmd_sva`` asserts that the captured
 organization is x8 in the first cycle after reset, equals the pin of that
