@@ -152,16 +152,19 @@ because later timing work rewrote their lines in ``uod_mit_bank.v`` and
 ``uod_mit_pick.v``, and a later draw added M31 to M33. For the x4
 organization, a draw limited to the lines that it added or changed since the
 release 1.0 commit (``--changed-since``) added M34 to M39, three of each
-class, and the table was committed before they were run. The figures come from
+class, and the table was committed before they were run. The fill of half
+marks then rewrote the lines of M37 and M38, which left the table, and a
+draw limited to the lines that it added or changed since the release 1.1
+commit added M40 to M43, two of each class, committed before they were run. The figures come from
 ``scripts/mutants_run.py`` on the whole table, which is what ``make mutants``
 runs. They are summarized by class in the following table.
 
 =========  ====  ======  ==========  ======  ========
 Class      Rows  Killed  Equivalent  Waived  Survived
 =========  ====  ======  ==========  ======  ========
-control    18    17      0           1       0
-data       18    14      4           0       0
-all        36    31      4           1       0
+control    19    18      0           1       0
+data       19    15      4           0       0
+all        38    33      4           1       0
 =========  ====  ======  ==========  ======  ========
 
 The rows fell on the units as in the following table. No row fell on
@@ -177,9 +180,9 @@ uod_ecs   uod_ecs_tb ecs_unit  4     3       M20
 uod_act   uod_row_tb row_unit  3     3
 uod_row   uod_row_tb row_unit  2     2
 uod_trn   uod_ecs_tb ecs_unit  1     1
-uod_rmw   uod_datapath_tb      4     4
+uod_rmw   uod_datapath_tb      5     5
           datapath
-uod_dec   uod_datapath_tb      1     1
+uod_dec   uod_datapath_tb      2     2
           datapath
 uod_enc   uod_datapath_tb      1     1
           datapath

@@ -12,10 +12,10 @@ against a 2,500 ps clock (400 MHz). The table below gives the figures that
 =================================  ========================
 Figure                             Value
 =================================  ========================
-Cells                              201,400
+Cells                              202,171
 Registers                          32,788
-Area                               30,000.6 um\ :sup:`2`
-Worst setup slack, clock ``clk``   +97.2 ps
+Area                               30,062.3 um\ :sup:`2`
+Worst setup slack, clock ``clk``   +137.2 ps
 Total negative setup slack         0 ps
 =================================  ========================
 
@@ -24,15 +24,15 @@ falls in the single path group of ``clk``. This covers register to register
 paths as well as paths from the inputs and to the outputs, whose external
 delays are 30 % of the period. The worst path runs from the lane B counter
 write of the activation unit (``act_b_upd_valid``) through the aggressor
-table lookup of the mitigation unit into ``mit_a_index_s1``. The x4 datapath
-is not on it.
+table lookup of the mitigation unit into ``mit_b_index_s1``. The datapath,
+with the fill of half marks, is not on it.
 
 2 Conditions
 ============
 
 Slacks are setup slacks with ideal clocks and with wire loads estimated from
 fan-out, before placement. Synthesis also estimates the slack after layout,
-which was met by 38 ps in the same run. The routed slack of section 3 is far
+which was met by 81 ps in the same run. The routed slack of section 3 is far
 larger, so this estimate is pessimistic for this block.
 
 The libraries are the ASAP7 RVT standard cells at the SS corner (NLDM
@@ -62,14 +62,14 @@ parasitics extracted from the routing. The table below gives the figures that
 =============================  ==============  ==============
 Figure                         WC              BC
 =============================  ==============  ==============
-Cells, without fillers         232,546         232,546
-Area                           32,260.0 um2    32,260.0 um2
-Setup WNS                      +629.1 ps       +1,235.5 ps
+Cells, without fillers         232,067         232,067
+Area                           32,304.1 um2    32,304.1 um2
+Setup WNS                      +713.0 ps       +1,282.2 ps
 Setup TNS                      0 ps            0 ps
-Hold WNS                       +53.1 ps        +16.5 ps
+Hold WNS                       +45.5 ps        +15.8 ps
 Hold TNS                       0 ps            0 ps
-Recovery WNS                   +1,200.5 ps     +1,845.5 ps
-Removal WNS                    +217.6 ps       +106.8 ps
+Recovery WNS                   +916.4 ps       +1,736.2 ps
+Removal WNS                    +291.5 ps       +138.3 ps
 Unrouted nets                  0               0
 Router DRC violations          0               0
 =============================  ==============  ==============
@@ -110,8 +110,9 @@ and XNOR2 cells carry an extra timing arc that the slow corner's cells lack,
 and the flow skips it with a warning. The conditional arcs of both corners
 are timed as usual.
 
-The run took about 13 minutes with synthesis on four threads of a shared
-machine, of which detailed routing took 316 s, with a peak memory of 3.5 GB. The netlist is the one of section 1,
+The run took about 29 minutes with synthesis on eight threads of a heavily
+loaded machine, of which detailed routing took 308 s, with a peak memory of
+3.7 GB. The netlist is the one of section 1,
 which synthesis wrote in the same ``make pnr`` call.
 
 4 Equivalence
@@ -134,12 +135,12 @@ removed are allowed for. The results are given in the table below.
 ==============================  =======  =============  ==========  ==========
 Netlist                         Cells    Register bits  Result      Proof time
 ==============================  =======  =============  ==========  ==========
-Synthesized                     201,400  32,788         equivalent  149 s
-Routed, layout of section 3     224,883  32,788         equivalent  585 s
+Synthesized                     202,171  32,788         equivalent  563 s
+Routed, layout of section 3     224,597  32,788         equivalent  1,091 s
 ==============================  =======  =============  ==========  ==========
 
 One run of ``make eqcheck``, in the build folder of the layout of section 3,
-proved both netlists on four threads of a heavily loaded machine. Its
+proved both netlists on eight threads of a heavily loaded machine. Its
 synthesis wrote a netlist identical to the one that was laid out. The cell
 counts of the routed netlist leave out the tap cells, which the flow's
 netlist does not contain, and include the four macros.
@@ -191,9 +192,9 @@ The gate-level runs are given in the table below.
 ==========================  ====  ======  ======  ===============
 Test                        Seed  Result  Cycles  Gate-level time
 ==========================  ====  ======  ======  ===============
-``wrm_flip_example``        1     pass    9,202   6.7 s
-``rw_stream``               1     pass    12,002  8.9 s
-``x4_rw_stream`` (x4)       1     pass    10,251  8.6 s
+``wrm_flip_example``        1     pass    9,202   10.5 s
+``rw_stream``               1     pass    12,002  8.7 s
+``x4_rw_stream`` (x4)       1     pass    10,251  9.1 s
 ==========================  ====  ======  ======  ===============
 
 The control outputs were known in all 9,193, 11,993 and 10,242 cycles after

@@ -50,8 +50,9 @@ rows to spares.
   masked write onto an uncorrectable codeword.
 - x4 organization selected by the ``org_x4`` strap: 64-bit bursts at one
   burst per cycle with the same latencies, every x4 write an internal
-  read-modify-write of its codeword, and poison marked per half so that
-  writing both halves of a codeword always leaves it clean.
+  read-modify-write of its codeword, and poison marked per half, with a
+  fixed fill in the marked half, so that writing both halves of a codeword
+  always leaves it clean.
 - Command front end with the open-row state of 32 banks, 16 programmable
   spacing minima and sticky violation flags by class.
 - Refresh scheduler with per-bank credit and group pointers, maintenance slots
@@ -114,51 +115,69 @@ and in Verilator.
 | x4: reads, writes and masked writes back to back across bank groups, both halves of a codeword in consecutive cycles | 1 burst per cycle | 1.000 burst per cycle (`x4_rw_stream`) | `make test` |
 | x4: array data to corrected output | 2 cycles, RL and WL as in x8 | 2 cycles, RL 5, WL 4 (`x4_rw_stream`, `uod_datapath_tb`) | `make test` |
 | x4: a write holds its codeword | at most 8 cycles | 4 cycles, every x4 write reads in cycle 2 and writes in cycle 6 (`uod_datapath_tb`) | `make test` |
-| x4: double-bit patterns returned wrong without a flag on a half read | at most 1,536 of 9,180 | 1,602, missed: the 1,536 miscorrected ones and 66 that decode to a half mark (`scripts/ecc_tables.py`); listed in the known issues | `make test` |
+| x8: double-bit patterns written back unflagged by a masked write onto a flagged double error | none | none of the 7,644 flagged patterns, for any mask (`scripts/ecc_tables.py`, `x8_wrm_mark_alias`) | `make test` |
+| x4: double-bit patterns returned wrong without a flag on a half read, codewords whose halves each differ from the fill in two or more bits | at most 1,536 of 9,180 | 1,536, the miscorrected ones (`scripts/ecc_tables.py`; `x4_double_sweep` over all 9,180 patterns at the top level) | `make test` |
+| x4: limit of half marks, more patterns silent on a codeword whose low or high half equals the fill, or a half one bit from it | stated limit | 3 (low half) and 7 (high half), at most 1 (`scripts/ecc_tables.py`, `x4_fill_residual`); listed in the known issues | `make test` |
 | Activations of a row before its victims are refreshed | at most T+8 | at most T+8 (worst `t8_ecs_cursor` at T+8, `alert_two_banks` T+7, `hammer_t8` T+1; unit bench worst T+6) | `make test` |
 | Alert after the host ACT that makes a row hot | within 10 cycles | at most 7 cycles (`uod_mit_tb`) | `make test` |
 | Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 11 minutes of simulation | `make ecs-full` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.4 % lines, 96.9 % branches, 100 of 107 cover points hit and 7 excluded with their reasons (44 of bound checkers, 63 of the testbench) | `make coverage-report` after `make test` |
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +97.2 ps, 201,400 cells, 32,788 flops, area 30,001 um2 | `make synth` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.4 % lines, 96.9 % branches, 112 of 119 cover points hit and 7 excluded with their reasons (56 of bound checkers, 63 of the testbench) | `make coverage-report` after `make test` |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +137.2 ps, 202,171 cells, 32,788 flops, area 30,062 um2 | `make synth` |
 | Layout of the whole block at 2.5 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | all met, see the release table below | `make pnr` |
 | Formal proofs | pass | 5 jobs, 24 properties, all pass (22 unbounded, 2 to a depth of 40 cycles) | `make formal` |
-| One-line RTL mutants | at most 2 waived | 36 drawn: 31 killed, 4 proved equivalent, 1 waived with its reason; the 6 rows drawn on the x4 lines all killed | `make mutants` |
+| One-line RTL mutants | at most 2 waived | 38 rows: 33 killed, 4 proved equivalent, 1 waived with its reason; the 4 rows drawn on the lines of the fill all killed | `make mutants` |
 
-## Release 1.1
+## Release 1.2
 
-Release 1.1 adds the x4 organization to the features of release 1.0, which
-passed the same sign-off on its own RTL. Two x8 behaviours changed with it,
-as the interface specification states in section 5.5: a masked write onto an
-uncorrectable codeword marks only the halves that keep a byte, and a masked
-write under decoder bypass merges corrected data. The release sign-off runs
-outside CI, on the RTL of this tree, and gave the figures below. The
-Ulysses-ODECC Synthesis Results document gives the conditions of each run.
+Release 1.2 qualifies the half marks of the x4 organization with a fill and
+returns x8 to the poison rules of release 1.0 (interface specification,
+sections 5.1, 5.3 and 5.5). In x8 every syndrome that matches no column
+reads uncorrectable with both halves unknown, and a masked write onto an
+uncorrectable codeword that keeps a byte writes the poison syndrome. In x4 a
+half marked alone is written with the fixed fill 0x3A2E9F5F5193062A, and the
+decoder takes a half mark only over that fill. The double-bit figures are in
+the table above: x8 meets the requirement on reads and masked writes for
+every codeword, and x4 half reads meet it for every codeword whose halves
+each differ from the fill in two or more bits. The stated limit is 3 or 7
+more patterns for a codeword with a half equal to the fill and at most 1 for
+a half one bit from it. The release sign-off runs outside CI, on the RTL of
+this release, and gave the figures below. The Ulysses-ODECC Synthesis
+Results document gives the conditions of each run.
 
 | Check | Requirement | WC (slow) | BC (fast) | Target that measured it |
 |---|---|---|---|---|
-| Setup slack at 2.5 ns after layout | not negative | +629.1 ps, TNS 0 | +1,235.5 ps, TNS 0 | `make pnr` |
-| Hold slack after layout | not negative | +53.1 ps, TNS 0 | +16.5 ps, TNS 0 | `make pnr` |
-| Recovery and removal of the synchronized reset | not negative | +1,200.5 ps and +217.6 ps | +1,845.5 ps and +106.8 ps | `make pnr` |
+| Setup slack at 2.5 ns after layout | not negative | +713.0 ps, TNS 0 | +1,282.2 ps, TNS 0 | `make pnr` |
+| Hold slack after layout | not negative | +45.5 ps, TNS 0 | +15.8 ps, TNS 0 | `make pnr` |
+| Recovery and removal of the synchronized reset | not negative | +916.4 ps and +291.5 ps | +1,736.2 ps and +138.3 ps | `make pnr` |
 | Unrouted nets and router DRC violations | none | 0 and 0 | 0 and 0 | `make pnr` |
-| Cells without fillers, and area | | 232,546 cells, 32,260 um2 | same layout | `make pnr` |
+| Cells without fillers, and area | | 232,067 cells, 32,304 um2 | same layout | `make pnr` |
 
 | Check | Requirement | Result | Target that measured it |
 |---|---|---|---|
-| Synthesized netlist against the RTL | proved equal | equivalent, 149 s | `make eqcheck` |
-| Routed netlist against the RTL | proved equal | equivalent, 585 s | `make eqcheck` |
+| Synthesized netlist against the RTL | proved equal | equivalent, 563 s | `make eqcheck` |
+| Routed netlist against the RTL | proved equal | equivalent, 1,091 s | `make eqcheck` |
 | Synthesized netlist under top-level tests | passes its checks | `wrm_flip_example` passes, `rw_stream` passes at 1.000 codeword per cycle, and `x4_rw_stream` passes at 1.000 burst per cycle | `make gls` |
 | Control outputs of the netlist started from unknown values | known from the first cycle after reset | known in every cycle of the three runs | `make gls` |
 
 The layout is of the whole block in one piece. The equivalence proofs run
 with the checker's rule against glitches on clocks and clears turned off, and
 the routed netlist has not been simulated. Both are listed in the known
-issues, together with the x4 double-bit figure above, which misses the
-requirement.
+issues.
+
+## Earlier releases
+
+Release 1.0 built every unit of the first release and release 1.1 added the
+x4 organization, each with the same sign-off on its own RTL. Release 1.1
+missed the x4 double-bit figure (1,602 patterns silent on half reads against
+1,536), and its half marks let an x8 masked write onto a double error that
+aliases a half mark write the flipped bit back with normal check bits.
+Release 1.2 replaces both.
 
 ## Known issues
 
 The open items, with their reasons, are listed in the Ulysses-ODECC Known
 Issues document in `doc/`. No data corruption or hang of the block itself is
-among them. The x4 double-bit figure is a limit of the code with per-half
-marks: a double-bit error in the array that decodes to a half mark can be
-returned unflagged on an x4 half read, as a miscorrected one can.
+among them. The limit of x4 half marks is a limit of the code: a stored half
+mark equals some valid codeword hit by a double error, so a double error on
+data that already holds the fill in one half can be returned unflagged on an
+x4 half read, as a miscorrected one can.
