@@ -263,7 +263,8 @@ module tb_top;
   uod_ref_model u_ref ();
 
   // The monitor forces and watches nets inside the block, which a gate-level
-  // netlist does not keep, so gate-level runs leave it and its tests out.
+  // netlist need not keep, so gate-level runs leave it and the forced-fault
+  // tests out. CHK_FAULT is still checked there against the model.
 `ifndef UOD_GLS
   uod_chk_monitor u_chk (
       .clk         (clk),
@@ -524,9 +525,7 @@ module tb_top;
 `include "uod_tests_x4.sv"
 `include "uod_tests_x4_traffic.sv"
 `include "uod_tests_x4_marks.sv"
-`ifndef UOD_GLS
 `include "uod_tests_chk.sv"
-`endif
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -615,13 +614,13 @@ module tb_top;
   `UOD_TEST(x4_marked_half_read)
   `UOD_TEST(x4_strap)
   `UOD_TEST(x4_ecs_refsb)
-`ifndef UOD_GLS
-  `UOD_TEST(chk_forced_faults)
-  `UOD_TEST(chk_sc1)
   `UOD_TEST(chk_selftest)
   `UOD_TEST(chk_no_false)
   `UOD_TEST(chk_count)
   `UOD_TEST(chk_reset)
+`ifndef UOD_GLS
+  `UOD_TEST(chk_forced_faults)
+  `UOD_TEST(chk_sc1)
 `endif
 
 endmodule

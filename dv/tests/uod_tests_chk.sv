@@ -52,6 +52,9 @@
     u_host.act(CHK_BG, CHK_BA, CHK_ROW);
   endtask
 
+  // Forcing names nets inside the block, which a netlist need not keep, so
+  // the forced-fault tests stay out of gate-level runs.
+`ifndef UOD_GLS
   // ==========================================================================
   // Forced faults
   // ==========================================================================
@@ -290,6 +293,7 @@
     if (cases < 6) check_fail($sformatf("only %0d syndrome cases found", cases));
     u_host.pre(CHK_BG, CHK_BA);
   endtask
+`endif
 
   // ==========================================================================
   // Checker test
@@ -353,7 +357,8 @@
                                kind == CHK_WRITE ? "write" : "read", positions[i], seen, expected));
 
         // The enable cleared while traffic runs: the model places the last
-        // failing check by the w+1 rule, and the monitor allows no later pulse
+        // failing check by the w+1 rule, and CHK_FAULT must then stay still.
+        // At RTL the monitor also allows no later pulse.
         chk_clear();
         fork
           chk_traffic(10, write_checks, read_checks);
@@ -467,7 +472,9 @@
   task automatic test_chk_count();
     bit [15:0] seen;
     longint    issued;
+`ifndef UOD_GLS
     longint    both_before;
+`endif
 
     start_block(2);
     chk_open_bank();
@@ -490,7 +497,9 @@
     // check of a RD in the next cycle, in another bank group, fall together
     u_host.regw(UOD_REG_T_WTR_S, 8'd1);
     u_host.regw(CHK_REG_TEST, 8'h03);
+`ifndef UOD_GLS
     both_before = u_chk.both_pulse_cycles;
+`endif
     for (int i = 0; i < 4; i++) begin
       fork
         u_host.wr(CHK_BG, CHK_BA, chk_col(i, 0), random_data());
@@ -501,8 +510,10 @@
       join
     end
     chk_expect_fault({8'd8, 8'h03}, "four WR and RD pairs with both tests");
+`ifndef UOD_GLS
     if (u_chk.both_pulse_cycles - both_before != 4)
       check_fail($sformatf("%0d cycles with both pulses, expected 4", u_chk.both_pulse_cycles - both_before));
+`endif
     u_host.regw(CHK_REG_TEST, 8'h00);
     u_host.regw(UOD_REG_T_WTR_S, 8'(UOD_TWTRS_RST));
     chk_clear();
