@@ -284,7 +284,7 @@ GLS_LIST      := $(GLS_DIR)/uod_gls.f
 GLS_TOP       := tb_top
 # Top-level tests of the test list, each with any plusargs of its own written
 # after its name (x4_rw_stream+org_x4=1 runs x4_rw_stream with +org_x4=1)
-GLS_TESTS     ?= wrm_flip_example rw_stream x4_rw_stream+org_x4=1
+GLS_TESTS     ?= wrm_flip_example rw_stream x4_rw_stream+org_x4=1 chk_selftest
 GLS_SEED      ?= 1
 GLS_MODELS    := $(addprefix $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_, \
                  AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
@@ -301,8 +301,8 @@ GLS_KNOWN     := ^tb: control outputs known in [1-9][0-9]* cycles out of reset$$
 
 # The netlist and the cell models take the place of the RTL list, and the
 # bound assertion checkers stay out because they name RTL internals. UOD_GLS
-# leaves out the fault pulse monitor and its tests for the same reason. Every
-# test runs, and the target fails if any of them fails.
+# leaves out the fault pulse monitor and the forced-fault tests for the same
+# reason. Every test runs, and the target fails if any of them fails.
 gls: synth
 	@$(call need_command,$(firstword $(SIM)))
 	@test -n "$(strip $(GLS_TESTS))" || { echo "error: GLS_TESTS is empty" >&2; exit 1; }
