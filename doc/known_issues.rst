@@ -81,8 +81,10 @@ which keeps it from failing ``make test``.
        and on the asynchronous clears are therefore not covered.
    * - Gate-level simulation of few tests
      - ``make gls`` runs the tests listed in ``GLS_TESTS`` on the synthesized
-       netlist, without timing. Only ``wrm_flip_example``, ``rw_stream`` and
-       ``x4_rw_stream`` have been run on a netlist.
+       netlist, without timing. Only ``wrm_flip_example``, ``rw_stream``,
+       ``x4_rw_stream`` and ``chk_selftest`` have been run on a netlist. The
+       forced-fault tests and the fault pulse monitor name nets inside the
+       block and cannot run there.
    * - ECS counts predicted by the ECS tests
      - The expected ECS counts, worst row and tally of a pass are computed by
        helper functions of the ECS tests from the array model's record of the

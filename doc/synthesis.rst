@@ -171,18 +171,23 @@ equivalent (exit 1) after 408 s.
 synthesized netlist in the simulator, one after another on the netlist of one
 synthesis run. Each name must be a top-level test of the test list, and any
 plusargs of its own follow the name. The list holds ``wrm_flip_example``,
-``rw_stream`` and ``x4_rw_stream+org_x4=1``, which runs the x4 test with the
-strap plusarg. Every run is judged by the test runner's judge
-and must also print the count of cycles in which the control outputs were
-checked. The target fails if any run fails, and ``build/gls/summary.txt``
-gives the result of each. The netlist is compiled with the platform's RVT
-cell models without timing, so the run is zero-delay. Each flop starts at x,
-because no random start state is asked for. The register-file macro is
-replaced by a behavioral testbench model written from its Liberty pins
-(``dv/gls/fakeregfile_32x46.v``), whose read data turns unknown after a clock
-without a read. The bound assertion checkers are left out, as they name RTL
-internals. The testbench and the tests reach into no DUT internals, so they
-run unchanged.
+``rw_stream``, ``x4_rw_stream+org_x4=1``, which runs the x4 test with the
+strap plusarg, and the checker test ``chk_selftest``. Every run is judged by
+the test runner's judge and must also print the count of cycles in which the
+control outputs were checked. The target fails if any run fails, and
+``build/gls/summary.txt`` gives the result of each. The netlist is compiled
+with the platform's RVT cell models without timing, so the run is zero-delay.
+Each flop starts at x, because no random start state is asked for. The
+register-file macro is replaced by a behavioral testbench model written from
+its Liberty pins (``dv/gls/fakeregfile_32x46.v``), whose read data turns
+unknown after a clock without a read. The bound assertion checkers are left
+out, as they name RTL internals. The fault pulse monitor and the forced-fault
+tests (``chk_forced_faults`` and ``chk_sc1``) force and watch nets inside the
+block, so ``UOD_GLS`` leaves them out too. The rest of the testbench and the
+tests reach into no DUT internals and run unchanged. ``chk_selftest`` then
+checks every CHK_FAULT read against the reference model's prediction and
+against the count of failing checks in its own traffic. The pulse count of the
+monitor is not compared on the netlist.
 
 Every control output of the block (``host_rvalid``, ``arr_a_valid``,
 ``arr_b_valid``, ``arr_a_cnt_wvalid``, ``arr_b_cnt_wvalid``, ``arr_rd_en``,
@@ -195,16 +200,24 @@ The gate-level runs are given in the table below.
 ==========================  ====  ======  ======  ===============
 Test                        Seed  Result  Cycles  Gate-level time
 ==========================  ====  ======  ======  ===============
-``wrm_flip_example``        1     pass    9,202   6.7 s
-``rw_stream``               1     pass    12,002  8.9 s
-``x4_rw_stream`` (x4)       1     pass    10,251  8.6 s
+``wrm_flip_example``        1     pass    9,202   9.8 s
+``rw_stream``               1     pass    12,002  10.8 s
+``x4_rw_stream`` (x4)       1     pass    10,251  11.3 s
+``chk_selftest``            1     pass    9,936   8.7 s
 ==========================  ====  ======  ======  ===============
 
-The control outputs were known in all 9,193, 11,993 and 10,242 cycles after
-reset. ``rw_stream`` measured 1.000 codewords per cycle and ``x4_rw_stream``
-1.000 bursts per cycle on the netlist. The gate-level times are wall-clock
-times of the simulator's compile and run in one ``make gls`` call on a shared
-machine, on the netlist that was laid out in section 3.
+The control outputs were known in all 9,193, 11,993, 10,242 and 9,927 cycles
+after reset. ``rw_stream`` measured 1.000 codewords per cycle and
+``x4_rw_stream`` 1.000 bursts per cycle on the netlist, and ``chk_selftest``
+checked 451 register reads and 181 host reads. The gate-level times are
+wall-clock times of the simulator's compile and run in one ``make gls`` call
+on a shared machine. That call synthesized the block again, and its netlist
+has the same cell count as the one laid out in section 3.
+
+To check that ``chk_selftest`` can fail without the monitor, a copy of the
+RTL whose CHK_FAULT count leaves out the read check's pulses was compiled with
+``UOD_GLS`` and run once outside the project. The test failed with 30 errors,
+among them CHK_FAULT reads that differed from the model.
 
 To check that the control-output check can fail, a copy of the netlist whose
 ``host_rvalid`` flop loads x after reset was run once outside the project. The

@@ -146,8 +146,8 @@ Ulysses-ODECC Synthesis Results document gives the conditions of each run.
 |---|---|---|---|
 | Synthesized netlist against the RTL | proved equal | equivalent, 149 s | `make eqcheck` |
 | Routed netlist against the RTL | proved equal | equivalent, 585 s | `make eqcheck` |
-| Synthesized netlist under top-level tests | passes its checks | `wrm_flip_example` passes, `rw_stream` passes at 1.000 codeword per cycle, and `x4_rw_stream` passes at 1.000 burst per cycle | `make gls` |
-| Control outputs of the netlist started from unknown values | known from the first cycle after reset | known in every cycle of the three runs | `make gls` |
+| Synthesized netlist under top-level tests | passes its checks | `wrm_flip_example` passes, `rw_stream` passes at 1.000 codeword per cycle, `x4_rw_stream` passes at 1.000 burst per cycle, and the checker test `chk_selftest` passes | `make gls` |
+| Control outputs of the netlist started from unknown values | known from the first cycle after reset | known in every cycle of the four runs | `make gls` |
 
 The layout is of the whole block in one piece. The equivalence proofs run
 with the checker's rule against glitches on clocks and clears turned off, and
