@@ -38,9 +38,9 @@ reset.
 ==========================  ==================  ====================  ===============  ======  ======
 Property                    Unit                Engine                Depth            Result  Time
 ==========================  ==================  ====================  ===============  ======  ======
-fwd_no_byte_lost            ``uod_rmw``         smtbmc bitwuzla       unbounded        FAIL    5 s
-fwd_mark_kept               ``uod_rmw``         smtbmc bitwuzla       unbounded        open    5 s
-ecs_wb_not_stale            ``uod_rmw``         smtbmc bitwuzla       unbounded        open    5 s
+fwd_no_byte_lost            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    9 s
+fwd_mark_kept               ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    9 s
+ecs_wb_not_stale            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    9 s
 laneb_one_grant             ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_mit_gnt_requested     ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_ecs_gnt_requested     ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
@@ -66,11 +66,7 @@ wr_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded 
 rd_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    365 s
 ==========================  ==================  ====================  ===============  ======  ======
 
-The forwarding job fails. Its base case gives a trace in which
-``fwd_no_byte_lost`` fails at step 6, and the solver stops there, so the other
-two properties of the job are open. The job had not read the RTL since
-``uod_rmw`` began to include the H-matrix file for the x4 fill of half marks,
-and the trace has not been analysed. The two tree-check proofs are
+The two tree-check proofs are
 k-inductions that closed within 5 and 7 cycles. The PDR proofs take no depth.
 Properties of one unit are proved in one job and share its time. The unit of
 the last two rows is the checker with the encoder or the decoder in front of
@@ -88,9 +84,11 @@ and has no proof. Its runs are given in section 3.6.
 For two host writes to one codeword (bank, logical row and column) where the
 second is a masked write (an x8 WRM or any x4 write) issued 1 to 4 cycles
 after the first, the data that ``uod_rmw`` presents to the encoder for the
-second write equals the merge of its new bytes into the first write's merged
-data (``fwd_no_byte_lost``). Its mark equals the first write's mark in the
-halves that keep an old byte (``fwd_mark_kept``). The codeword and the
+second write equals the merge of its new bytes into the first write's data
+as written, with the fill over a half that the new mark marks alone in x4
+(``fwd_no_byte_lost``). Its mark is the first write's mark in the halves
+that keep an old byte in x4, and both halves whenever such a half exists in
+x8 (``fwd_mark_kept``). The codeword and the
 organization are free inputs held constant over the trace, so the proof
 covers every codeword in both organizations, and in x4 both halves and the
 same half at every gap. The first write may be a WR or a WRM, and the first
