@@ -202,14 +202,14 @@ Test Plan.
      - ``scripts/ecc_tables.py`` (counts), top ``ecc_double_all`` (x8 reads
        flag every one)
 
-4 Qualified Half Marks
-======================
+4 Qualified Half Marks and Self-Checking Trees
+==============================================
 
 HM-1 was found while building the x4 organization and led to the fill of
-half marks. The plan that fixes it was then reviewed by one reviewer who had
-no part in it, hunting faults in ordinary operation, at limits and mode
-changes, and against the budgets. The table below lists the findings in the
-same form.
+half marks. The plan that fixes it and the plan of the self-checking trees
+were then reviewed by one reviewer who had no part in them, hunting faults in
+ordinary operation, at limits and mode changes, and against the budgets. The
+table below lists the findings in the same form.
 
 .. list-table::
    :header-rows: 1
@@ -259,4 +259,17 @@ same form.
        cycle, so the four entries cover gaps 1 to 4, as the unit already
        works.
      - top ``x4_test_modes`` and ``wrm_test_modes`` (gaps 1 to 8)
-
+   * - SC-1
+     - With the read check skipped on uncorrectable results, a stuck result
+       bit in the known half of a half-marked codeword returns wrong data
+       with rue low and no report, and an expected syndrome of 0 would fire
+       on every read of such a codeword.
+     - high
+     - The read check expects 0 for a clean or corrected result and the
+       decoder's own registered syndrome for an uncorrectable one, and never
+       skips. This also catches a syndrome-tree fault that turns a
+       correctable codeword uncorrectable.
+     - top ``chk_sc1`` (stuck result bit in the known half of a half-marked
+       codeword, stuck syndrome bits that turn a correctable codeword
+       uncorrectable or a clean one miscorrected), the fault pulse monitor of
+       every top-level run, formal ``rd_check_quiet``
