@@ -155,38 +155,42 @@ release 1.0 commit (``--changed-since``) added M34 to M39, three of each
 class, and the table was committed before they were run. The fill of half
 marks then rewrote the lines of M37 and M38, which left the table, and a
 draw limited to the lines that it added or changed since the release 1.1
-commit added M40 to M43, two of each class, committed before they were run. The figures come from
+commit added M40 to M43, two of each class, committed before they were run.
+For the self-checking trees, a draw limited to the lines that they added or
+changed since the release 1.2 commit added M44 to M47, committed before they
+were run. Those lines hold only two data lines to which an operator of
+section 2 applies, so the draw could not give three of each class and took
+two of each. The figures come from
 ``scripts/mutants_run.py`` on the whole table, which is what ``make mutants``
 runs. They are summarized by class in the following table.
 
 =========  ====  ======  ==========  ======  ========
 Class      Rows  Killed  Equivalent  Waived  Survived
 =========  ====  ======  ==========  ======  ========
-control    19    18      0           1       0
-data       19    15      4           0       0
-all        38    33      4           1       0
+control    21    20      0           1       0
+data       21    17      4           0       0
+all        42    37      4           1       0
 =========  ====  ======  ==========  ======  ========
 
 The rows fell on the units as in the following table. No row fell on
-``uod_reg`` or ``rtl/lib``.
+``rtl/lib``.
 
-========  ===================  ====  ======  =========================
-Unit      Test                 Rows  Killed  Not killed
-========  ===================  ====  ======  =========================
-uod_mit   uod_mit_tb all       7     6       M14 (waived)
-uod_cmd   uod_cmd_tb cmd_unit  6     5       M16 (equivalent)
-uod_ref   uod_ref_tb ref_unit  7     5       M21, M33 (equivalent)
-uod_ecs   uod_ecs_tb ecs_unit  4     3       M20
-uod_act   uod_row_tb row_unit  3     3
-uod_row   uod_row_tb row_unit  2     2
-uod_trn   uod_ecs_tb ecs_unit  1     1
-uod_rmw   uod_datapath_tb      5     5
-          datapath
-uod_dec   uod_datapath_tb      2     2
-          datapath
-uod_enc   uod_datapath_tb      1     1
-          datapath
-========  ===================  ====  ======  =========================
+==========  ========================  ====  ======  =====================
+Unit        Test                      Rows  Killed  Not killed
+==========  ========================  ====  ======  =====================
+uod_mit     uod_mit_tb all            7     6       M14 (waived)
+uod_cmd     uod_cmd_tb cmd_unit       6     5       M16 (equivalent)
+uod_ref     uod_ref_tb ref_unit       7     5       M21, M33 (equivalent)
+uod_ecs     uod_ecs_tb ecs_unit       4     3       M20
+uod_act     uod_row_tb row_unit       3     3
+uod_row     uod_row_tb row_unit       2     2
+uod_trn     uod_ecs_tb ecs_unit       1     1
+uod_rmw     uod_datapath_tb datapath  5     5
+uod_dec     uod_datapath_tb datapath  2     2
+uod_enc     uod_datapath_tb datapath  1     1
+uod_reg     uod_cmd_tb cmd_unit       3     3
+uod_eccchk  uod_datapath_tb datapath  1     1
+==========  ========================  ====  ======  =====================
 
 Every kill is a failed check of the bench or of a bound checker. No row
 failed to build or ran out of time.
