@@ -73,6 +73,39 @@ which keeps it from failing ``make test``.
        codeword. It meets it for every codeword whose halves each differ
        from the fill in two or more bits, and x8 meets it for every codeword.
        The interface specification states this limit in section 5.1.
+   * - What the tree checks leave out
+     - The write check and the read check find a fault that leaves a
+       codeword inconsistent with its check bits. Wrong data that is encoded
+       consistently, from a fault in the merge, the forwarding or an address,
+       is not seen, nor is anything after the result registers: the x4 half
+       select, the bypass multiplexer, the read port and the capture
+       registers. A single stuck syndrome bit cannot turn a clean codeword
+       uncorrectable, because a clean syndrome with one bit set is a check
+       column, so ``chk_sc1`` checks a correctable codeword turned
+       uncorrectable and a clean one miscorrected instead. The write proof
+       ties the test modes off, so that every altered write is skipped, and
+       that the checker test fails every check, are shown in simulation only.
+   * - Checker keep check counts all XOR cells
+     - ``make synth`` fails when a checker instance is missing or has fewer
+       than 128 weighted XOR cells. The count includes the XORs of the test
+       inversion and of the compare, so it shows that the trees are present,
+       not that every row of a tree is whole.
+   * - Cycle of a test-mode change not specified
+     - The interface specification, section 5.4, does not say from which
+       host write a change of check-bit override or injection in ECC_CTL
+       applies. The block applies it to the write that reaches the encoder
+       after the register write, which can be a write issued one cycle
+       before the register write. The tests change test modes only with no
+       write in flight.
+   * - Fewer mutant rows on the tree checkers
+     - The lines that the self-checking trees added or changed hold only two
+       data lines to which an operator of the mutant draw applies, so the
+       draw added four rows (two of each class) instead of six. All four are
+       killed (Mutation Tests, section 4).
+   * - Register file past the split guide
+     - ``uod_reg.v`` holds about 700 lines of logic with the fault and
+       checker-test registers, past the guide of about 600 lines for one
+       module. It was already past it before them and has not been split.
    * - Equivalence without the control rule
      - The equivalence proofs of ``make eqcheck`` run with the checker's rule
        against pulses on clocks and clears turned off, because with it on the
