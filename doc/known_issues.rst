@@ -93,10 +93,10 @@ which keeps it from failing ``make test``.
    * - Cycle of a test-mode change not specified
      - The interface specification, section 5.4, does not say from which
        host write a change of check-bit override or injection in ECC_CTL
-       applies. The block applies it to the write that reaches the encoder
-       after the register write, which can be a write issued one cycle
-       before the register write. The tests change test modes only with no
-       write in flight.
+       applies. The block applies the mode where a write reaches the encoder,
+       in cycle 5 of the write, so a host write issued up to four cycles
+       before the register write can take it. The tests change test modes
+       only with no write in flight.
    * - Fewer mutant rows on the tree checkers
      - The lines that the self-checking trees added or changed hold only two
        data lines to which an operator of the mutant draw applies, so the
