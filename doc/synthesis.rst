@@ -46,10 +46,6 @@ spare time for area wherever a path has some. A later edit of any unit can
 therefore bring a path back below zero, and ``make synth`` should be rerun
 after every RTL change.
 
-The layout of section 3, the routed netlist of section 4 and the gate-level
-runs of section 5 were taken on the release before the tree checkers and
-have not been repeated on the netlist above.
-
 3 Layout
 ========
 
@@ -66,14 +62,14 @@ parasitics extracted from the routing. The table below gives the figures that
 =============================  ==============  ==============
 Figure                         WC              BC
 =============================  ==============  ==============
-Cells, without fillers         232,067         232,067
-Area                           32,304.1 um2    32,304.1 um2
-Setup WNS                      +713.0 ps       +1,282.2 ps
+Cells, without fillers         232,944         232,944
+Area                           32,355.4 um2    32,355.4 um2
+Setup WNS                      +635.7 ps       +1,236.6 ps
 Setup TNS                      0 ps            0 ps
-Hold WNS                       +45.5 ps        +15.8 ps
+Hold WNS                       +48.9 ps        +17.8 ps
 Hold TNS                       0 ps            0 ps
-Recovery WNS                   +916.4 ps       +1,736.2 ps
-Removal WNS                    +291.5 ps       +138.3 ps
+Recovery WNS                   +905.9 ps       +1,709.8 ps
+Removal WNS                    +242.0 ps       +113.2 ps
 Unrouted nets                  0               0
 Router DRC violations          0               0
 =============================  ==============  ==============
@@ -115,8 +111,9 @@ and the flow skips it with a warning. The conditional arcs of both corners
 are timed as usual.
 
 The run took about 29 minutes with synthesis on eight threads of a heavily
-loaded machine, of which detailed routing took 308 s, with a peak memory of
-3.7 GB. The netlist is the one of section 1,
+loaded machine, of which detailed routing took 88 s, with a peak memory of
+3.7 GB. The kept checker modules are placed and routed with the rest of the
+block. The netlist is the one of section 1,
 which synthesis wrote in the same ``make pnr`` call.
 
 4 Equivalence
@@ -139,8 +136,8 @@ removed are allowed for. The results are given in the table below.
 ==============================  =======  =============  ==========  ==========
 Netlist                         Cells    Register bits  Result      Proof time
 ==============================  =======  =============  ==========  ==========
-Synthesized                     202,171  32,788         equivalent  563 s
-Routed, layout of section 3     224,597  32,788         equivalent  1,091 s
+Synthesized                     203,636  32,839         equivalent  347 s
+Routed, layout of section 3     225,358  32,839         equivalent  282 s
 ==============================  =======  =============  ==========  ==========
 
 One run of ``make eqcheck``, in the build folder of the layout of section 3,
@@ -201,10 +198,10 @@ The gate-level runs are given in the table below.
 ==========================  ====  ======  ======  ===============
 Test                        Seed  Result  Cycles  Gate-level time
 ==========================  ====  ======  ======  ===============
-``wrm_flip_example``        1     pass    9,202   9.8 s
-``rw_stream``               1     pass    12,002  10.8 s
-``x4_rw_stream`` (x4)       1     pass    10,251  11.3 s
-``chk_selftest``            1     pass    9,936   8.7 s
+``wrm_flip_example``        1     pass    9,202   10.6 s
+``rw_stream``               1     pass    12,002  13.6 s
+``x4_rw_stream`` (x4)       1     pass    10,251  10.9 s
+``chk_selftest``            1     pass    9,936   11.9 s
 ==========================  ====  ======  ======  ===============
 
 The control outputs were known in all 9,193, 11,993, 10,242 and 9,927 cycles
@@ -212,8 +209,8 @@ after reset. ``rw_stream`` measured 1.000 codewords per cycle and
 ``x4_rw_stream`` 1.000 bursts per cycle on the netlist, and ``chk_selftest``
 checked 451 register reads and 181 host reads. The gate-level times are
 wall-clock times of the simulator's compile and run in one ``make gls`` call
-on a shared machine. That call synthesized the block again, and its netlist
-has the same cell count as the one laid out in section 3.
+on a shared machine. That call synthesized the block again and wrote a
+netlist identical to the one laid out in section 3.
 
 To check that ``chk_selftest`` can fail without the monitor, a copy of the
 RTL whose CHK_FAULT count leaves out the read check's pulses was compiled with
@@ -265,16 +262,7 @@ at the fault register of ``u_chk_wr`` with a slack of +1,020.4 ps and the
 worst of ``u_chk_rd`` with +1,035.3 ps. Both start at ``CHK_TPOS`` in the
 register unit and pass through the decode of the test position.
 
-The equivalence script of ``make eqcheck`` proved the synthesized netlist of
-the kept hierarchy equal to the RTL in 1,028 s on four threads of a heavily
-loaded machine, with the job unchanged. It was called by hand with the
-arguments of the target, because the target also needs a routed netlist and
-no layout was run on this release.
-
-The netlist of the kept hierarchy was run once at gate level with
-``rw_stream`` (``make gls`` with ``GLS_TESTS=rw_stream``). It compiled and ran
-the full test, with 2,048 reads checked, 1.000 codewords per cycle and the
-control outputs known in all 11,993 cycles. The run failed on the two errors
-that the RTL run of the same test gives as well, in which the reference
-model's own mark syndromes differ from those of the H-matrix include. This
-does not depend on the netlist.
+Sections 4 and 5 were run on the kept hierarchy: ``make eqcheck`` proved
+the synthesized and the routed netlists equal to the RTL with the job
+unchanged, and ``make gls`` ran the hierarchical netlist, ``chk_selftest``
+included.
