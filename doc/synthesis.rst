@@ -253,9 +253,9 @@ Instance      Module     Cells  XOR2   XNOR2  Full adder  Weighted XOR
 
 The two instances came out unlike, so the netlist holds the module
 ``uod_eccchk`` for the read checker and a variant of it for the write
-checker. Together they hold 1,031 cells. The block as a whole grew by 2,236
-cells over the release before, which includes the new outputs of the encoder
-and the decoder and the new registers.
+checker. Together they hold 1,031 cells. The block as a whole grew by 1,465
+cells over release 1.2 (202,171 cells), which includes the new outputs of the
+encoder and the decoder and the new registers.
 
 The paths into the checkers are met with over 1 ns to spare. The worst ends
 at the fault register of ``u_chk_wr`` with a slack of +1,020.4 ps and the
