@@ -20,11 +20,12 @@ rows to spares.
                     |          |            |            |        +----------+
               ACT/PRE|     slots|      RD/WR/WRM          |
                     v          v            v            v
-              +---------+ +---------+  +---------+  +---------+   read data
+              +---------+ +---------+  +---------+  +---------+   write check (u_chk_wr)
               | uod_row | | uod_ref |  | uod_rmw |->| uod_enc |--> array write lane
               | mapping,| | refresh,|  | merge,  |  +---------+
               | repair, | | slots,  |  | history |<-| uod_dec |<-- array read lane
               | fuses   | | lane B  |  +---------+  +---------+--> host read data
+                                                                  read check (u_chk_rd)
               +---------+ +---------+       ^
                   |          ^  |  ^        |
             lane A|   steps  |  |  | chunks |
@@ -53,6 +54,11 @@ rows to spares.
   read-modify-write of its codeword, and poison marked per half, with a
   fixed fill in the marked half, so that writing both halves of a codeword
   always leaves it clean.
+- Self-checking encoder and decoder trees: two ``uod_eccchk`` checkers
+  recompute the syndrome of every codeword written to and read from the
+  array with trees of their own, report a failed check in a fault register
+  with sticky bits and a count, and can be tested by software at any
+  codeword bit.
 - Command front end with the open-row state of 32 banks, 16 programmable
   spacing minima and sticky violation flags by class.
 - Refresh scheduler with per-bank credit and group pointers, maintenance slots
@@ -122,10 +128,45 @@ and in Verilator.
 | Alert after the host ACT that makes a row hot | within 10 cycles | at most 7 cycles (`uod_mit_tb`) | `make test` |
 | Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 11 minutes of simulation | `make ecs-full` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.4 % lines, 96.9 % branches, 112 of 119 cover points hit and 7 excluded with their reasons (56 of bound checkers, 63 of the testbench) | `make coverage-report` after `make test` |
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +137.2 ps, 202,171 cells, 32,788 flops, area 30,062 um2 | `make synth` |
+| Stuck-at faults on the encoder's check bits, the decoder's syndrome bits, the array write register and the result bus | reported by a check on the first access that each alters | 576 of 576 in x8 and 576 of 576 in x4, each on its first altering access (`chk_forced_faults`) | `make test` |
+| Cells of the two tree checkers | about 1,500 | 1,031 (518 write check, 513 read check), kept as modules with 403 and 409 weighted XOR cells | `make synth` |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +59.2 ps, 203,636 cells, 32,839 flops, area 30,205 um2 | `make synth` |
 | Layout of the whole block at 2.5 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | all met, see the release table below | `make pnr` |
-| Formal proofs | pass | 5 jobs, 24 properties, all pass (22 unbounded, 2 to a depth of 40 cycles) | `make formal` |
-| One-line RTL mutants | at most 2 waived | 38 rows: 33 killed, 4 proved equivalent, 1 waived with its reason; the 4 rows drawn on the lines of the fill all killed | `make mutants` |
+| Formal proofs | pass | 7 jobs, 26 properties, all pass (24 unbounded, 2 to a depth of 40 cycles), the two tree checks among them | `make formal` |
+| One-line RTL mutants | at most 2 waived | 42 rows: 37 killed, 4 proved equivalent, 1 waived with its reason; the 4 rows drawn on the lines of the fill and the 4 on the tree checkers all killed | `make mutants` |
+
+## Release 1.3
+
+Release 1.3 adds self-checking encoder and decoder trees (interface
+specification, section 5.6). The write check recomputes the syndrome of every
+codeword on the array write lane and compares it with 0 or the syndrome of
+its mark, skipping only writes altered by check-bit override or injection.
+The read check recomputes the syndrome of every decoder result, with the
+corrected check bits, and compares it with 0 or, for an uncorrectable
+result, the decoder's own syndrome, and it never skips. A failed check sets
+its sticky bit and counts in CHK_FAULT one cycle after the checked cycle.
+CHK_TEST and CHK_TPOS invert one codeword bit at a checker's own input for
+software to test it. No latency, rate or write offset changed. Synthesis
+keeps each checker as a module of its own, because in a fault-free design
+each compare is a constant that would otherwise be removed. The two checkers
+hold 1,031 cells (`make synth`). The release sign-off runs outside CI, on
+the RTL of this release, and gave the figures below. The Ulysses-ODECC
+Synthesis Results document gives the conditions of each run.
+
+| Check | Requirement | WC (slow) | BC (fast) | Target that measured it |
+|---|---|---|---|---|
+| Setup slack at 2.5 ns after layout | not negative | +635.7 ps, TNS 0 | +1,236.6 ps, TNS 0 | `make pnr` |
+| Hold slack after layout | not negative | +48.9 ps, TNS 0 | +17.8 ps, TNS 0 | `make pnr` |
+| Recovery and removal of the synchronized reset | not negative | +905.9 ps and +242.0 ps | +1,709.8 ps and +113.2 ps | `make pnr` |
+| Unrouted nets and router DRC violations | none | 0 and 0 | 0 and 0 | `make pnr` |
+| Cells without fillers, and area | | 232,944 cells, 32,355 um2 | same layout | `make pnr` |
+
+| Check | Requirement | Result | Target that measured it |
+|---|---|---|---|
+| Synthesized netlist against the RTL, checkers kept | proved equal | equivalent, 347 s | `make eqcheck` |
+| Routed netlist against the RTL | proved equal | equivalent, 282 s | `make eqcheck` |
+| Synthesized netlist under top-level tests | passes its checks | `wrm_flip_example` passes, `rw_stream` passes at 1.000 codeword per cycle, `x4_rw_stream` passes at 1.000 burst per cycle, and the checker test `chk_selftest` passes | `make gls` |
+| Control outputs of the netlist started from unknown values | known from the first cycle after reset | known in every cycle of the four runs | `make gls` |
 
 ## Release 1.2
 
@@ -140,9 +181,9 @@ the table above: x8 meets the requirement on reads and masked writes for
 every codeword, and x4 half reads meet it for every codeword whose halves
 each differ from the fill in two or more bits. The stated limit is 3 or 7
 more patterns for a codeword with a half equal to the fill and at most 1 for
-a half one bit from it. The release sign-off runs outside CI, on the RTL of
-this release, and gave the figures below. The Ulysses-ODECC Synthesis
-Results document gives the conditions of each run.
+a half one bit from it. The release sign-off ran outside CI, on the RTL of
+that release, with the conditions that the Ulysses-ODECC Synthesis Results
+document gives for the current one, and gave the figures below.
 
 | Check | Requirement | WC (slow) | BC (fast) | Target that measured it |
 |---|---|---|---|---|
