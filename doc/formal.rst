@@ -38,40 +38,40 @@ reset.
 ==========================  ==================  ====================  ===============  ======  ======
 Property                    Unit                Engine                Depth            Result  Time
 ==========================  ==================  ====================  ===============  ======  ======
-fwd_no_byte_lost            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    9 s
-fwd_mark_kept               ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    9 s
-ecs_wb_not_stale            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    9 s
+fwd_no_byte_lost            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    6 s
+fwd_mark_kept               ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    6 s
+ecs_wb_not_stale            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    6 s
 laneb_one_grant             ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_mit_gnt_requested     ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_ecs_gnt_requested     ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_mit_served            ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_ecs_served            ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_no_idle               ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
-cmd_no_busy_dispatch        ``uod_cmd``         abc pdr               unbounded        PASS    10 s
-cmd_no_col_closed           ``uod_cmd``         abc pdr               unbounded        PASS    10 s
-cmd_no_act_open             ``uod_cmd``         abc pdr               unbounded        PASS    10 s
-cmd_slot_closed             ``uod_cmd``         abc pdr               unbounded        PASS    10 s
-cmd_one_row_dispatch        ``uod_cmd``         abc pdr               unbounded        PASS    10 s
-cmd_org_captured            ``uod_cmd``         abc pdr               unbounded        PASS    10 s
-cmd_half_x8                 ``uod_cmd``         abc pdr               unbounded        PASS    10 s
+cmd_no_busy_dispatch        ``uod_cmd``         abc pdr               unbounded        PASS    6 s
+cmd_no_col_closed           ``uod_cmd``         abc pdr               unbounded        PASS    6 s
+cmd_no_act_open             ``uod_cmd``         abc pdr               unbounded        PASS    6 s
+cmd_slot_closed             ``uod_cmd``         abc pdr               unbounded        PASS    6 s
+cmd_one_row_dispatch        ``uod_cmd``         abc pdr               unbounded        PASS    6 s
+cmd_org_captured            ``uod_cmd``         abc pdr               unbounded        PASS    6 s
+cmd_half_x8                 ``uod_cmd``         abc pdr               unbounded        PASS    6 s
 reg_rvalid_latency          ``uod_reg``         abc pdr               unbounded        PASS    2 s
 reg_rdata_idle              ``uod_reg``         abc pdr               unbounded        PASS    2 s
 reg_ec_low_now              ``uod_reg``         abc pdr               unbounded        PASS    2 s
 reg_ec_mid_latched          ``uod_reg``         abc pdr               unbounded        PASS    2 s
 reg_ec_high_latched         ``uod_reg``         abc pdr               unbounded        PASS    2 s
 reg_floors                  ``uod_reg``         abc pdr               unbounded        PASS    2 s
-ecs_checked_at_position     ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    44 s
-ecs_pos_step                ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    44 s
-wr_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    31 s
-rd_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    365 s
+ecs_checked_at_position     ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    51 s
+ecs_pos_step                ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    51 s
+wr_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    10 s
+rd_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    38 s
 ==========================  ==================  ====================  ===============  ======  ======
 
 The two tree-check proofs are
 k-inductions that closed within 5 and 7 cycles. The PDR proofs take no depth.
 Properties of one unit are proved in one job and share its time. The unit of
 the last two rows is the checker with the encoder or the decoder in front of
-it (section 3.7). All seven jobs, with their cover tasks, took about 14
-minutes in ``make formal`` on a heavily loaded machine. The slot-window
+it (section 3.7). All seven jobs, with their cover tasks, took about 2 min
+15 s in one run of ``make formal``. The slot-window
 property is not in the table, because its job is not part of ``make formal``
 and has no proof. Its runs are given in section 3.6.
 
