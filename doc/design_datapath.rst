@@ -344,12 +344,17 @@ Net                        Unit      Width  Content
 ``chk_rd_fail``            uod_top   1      read check pulse
 =========================  ========  =====  ================================================
 
-A forced fault also fails the bound assertions that check the same values
-(``a_check_bits`` of ``uod_enc_sva``, ``a_corrected``, ``a_res_syn`` and
-``a_res_chk`` of ``uod_dec_sva``), and the assertion ``a_quiet`` of
-``uod_eccchk_sva``, which allows a pulse only under the checker test unless
-the plusarg ``+UOD_CHK_FORCED`` is given. A test that forces a fault must
-account for these.
+A forced fault also fails the bound assertions that take the trees as
+fault-free (``a_data_passes``, ``a_check_bits`` and ``a_ecs_wb_clean`` of
+``uod_enc_sva``, ``a_host_placed``, ``a_capture``, ``a_unknown``,
+``a_marked_half_fill``, ``a_corrected``, ``a_res_syn``, ``a_res_chk``,
+``a_clean`` and ``a_ue_unchanged`` of ``uod_dec_sva``), the assertion
+``a_quiet`` of ``uod_eccchk_sva``, which allows a pulse only under the
+checker test, and the tree-check twins of the formal proofs. A test that
+forces a fault gives the plusarg ``+UOD_CHK_FORCED``, which leaves these out
+for the whole run. The simulator's assertion control is not used for this,
+because Verilator's ``$assertoff`` acts on every assertion and cover point of
+the model whatever scope it is given.
 
 11 Assertions
 -------------

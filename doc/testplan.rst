@@ -223,8 +223,9 @@ values of the check's cycle and any fault forced by the test. The monitor
 unless the checker test of that check was enabled (by the register writes
 seen on the port, from the cycle after the write) or a test has declared a
 forced fault, and at the end of the run it compares the pulses seen with the
-model's. The block's own bound checkers are turned off while a fault is
-forced, because they assume a fault-free datapath.
+model's. The forced-fault tests run with the plusarg ``+UOD_CHK_FORCED``,
+which leaves out the properties of the bound checkers that take the trees as
+fault-free.
 
 Faults are forced with single-bit force and release on the encoder check-bit
 outputs, the decoder syndrome bits, the array write register and the result

@@ -35,6 +35,12 @@ module uod_dec_sva (
   `include "uod_hmatrix.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Tests that force a fault into the syndrome trees name it with this
+  // plusarg. The properties below that take the decoder's trees as fault-free
+  // are then left out, and the tree checks report the fault instead.
+  bit forced_faults;
+  initial forced_faults = $test$plusargs("UOD_CHK_FORCED");
+
   function automatic logic [UOD_CHK_W-1:0] syndrome(input logic [UOD_CW_W-1:0] codeword);
     logic [UOD_CHK_W-1:0] result;
     result = '0;
@@ -133,16 +139,16 @@ module uod_dec_sva (
   a_host_idle_zero : assert property (!host_rvalid |-> host_rdata == '0 && !host_rcorr && !host_rue)
   else $error("host read port not zero while idle");
 
-  a_host_placed : assert property (host_rvalid |->
+  a_host_placed : assert property (!forced_faults && host_rvalid |->
       host_rdata == placed && host_rcorr == dec_res_corr && host_rue == port_ue)
   else $error("host read port differs from the placed result");
 
-  a_capture : assert property (host_rvalid |->
+  a_capture : assert property (!forced_faults && host_rvalid |->
       dec_last_syn == syndrome(received) && dec_last_chk == received[UOD_CW_W-1:UOD_DATA_W] &&
       dec_last_corr == host_rcorr && dec_last_ue == host_rue)
   else $error("capture registers differ from the read returned on the port");
 
-  a_unknown : assert property (dec_res_valid |->
+  a_unknown : assert property (!forced_faults && dec_res_valid |->
       dec_res_unk == unknown(received, dec_res_ue, cmd_org_x4))
   else $error("unknown halves %b for syndrome %02x", $sampled(dec_res_unk), $sampled(res_syn));
 
@@ -150,28 +156,28 @@ module uod_dec_sva (
       dec_res_unk == 2'b11)
   else $error("x8 result with one half known");
 
-  a_marked_half_fill : assert property (host_rvalid && cmd_org_x4 && host_rue &&
+  a_marked_half_fill : assert property (!forced_faults && host_rvalid && cmd_org_x4 && host_rue &&
       dec_res_unk != 2'b11 |-> host_rdata == {{UOD_HALF_W{1'b0}}, UOD_HALF_FILL})
   else $error("marked half read %h instead of the fill", $sampled(host_rdata));
 
-  a_corrected : assert property (dec_res_valid |-> dec_res_data == corrected(received))
+  a_corrected : assert property (!forced_faults && dec_res_valid |-> dec_res_data == corrected(received))
   else $error("result data is not the corrected codeword");
 
-  a_res_syn : assert property (dec_res_valid |-> dec_res_syn == syndrome(received))
+  a_res_syn : assert property (!forced_faults && dec_res_valid |-> dec_res_syn == syndrome(received))
   else $error("result syndrome %02x, received codeword has %02x", $sampled(dec_res_syn),
               syndrome($sampled(received)));
 
-  a_res_chk : assert property (dec_res_valid |-> dec_res_chk == corrected_check(received))
+  a_res_chk : assert property (!forced_faults && dec_res_valid |-> dec_res_chk == corrected_check(received))
   else $error("result check bits are not the corrected check bits");
 
   a_flags_exclusive : assert property (!(dec_res_corr && dec_res_ue))
   else $error("corrected and uncorrectable both set");
 
-  a_clean : assert property (dec_res_valid && syndrome(received) == '0 |->
+  a_clean : assert property (!forced_faults && dec_res_valid && syndrome(received) == '0 |->
       !dec_res_corr && !dec_res_ue && dec_res_data == received[UOD_DATA_W-1:0])
   else $error("clean codeword altered or flagged");
 
-  a_ue_unchanged : assert property (dec_res_ue |-> dec_res_data == received[UOD_DATA_W-1:0])
+  a_ue_unchanged : assert property (!forced_faults && dec_res_ue |-> dec_res_data == received[UOD_DATA_W-1:0])
   else $error("uncorrectable codeword altered");
 
   a_bypass_unchanged : assert property (host_rvalid && !cmd_org_x4 && bypass |->

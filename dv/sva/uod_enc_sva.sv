@@ -25,6 +25,11 @@ module uod_enc_sva (
   /* verilator lint_on UNUSEDPARAM */
 
   // Column-wise syndrome, independent of the encoder's row masks
+  // Tests that force a fault into the check-bit trees or the write register
+  // name it with this plusarg, and the write check reports it instead.
+  bit forced_faults;
+  initial forced_faults = $test$plusargs("UOD_CHK_FORCED");
+
   function automatic logic [UOD_CHK_W-1:0] syndrome(input logic [UOD_CW_W-1:0] codeword);
     logic [UOD_CHK_W-1:0] result;
     result = '0;
@@ -67,16 +72,16 @@ module uod_enc_sva (
   a_inj_once_per_arm : assert property (!(enc_inj_done && inj_blocked))
   else $error("second injection before the arm bit was seen low");
 
-  a_data_passes : assert property (arr_wr_en && !enc_inj_done |->
+  a_data_passes : assert property (!forced_faults && arr_wr_en && !enc_inj_done |->
       arr_wr_data[UOD_DATA_W-1:0] == $past(rmw_wr_data))
   else $error("written data differs from the merged data");
 
-  a_check_bits : assert property (arr_wr_en && !enc_inj_done &&
+  a_check_bits : assert property (!forced_faults && arr_wr_en && !enc_inj_done &&
       !($past(rmw_wr_host) && $past(reg_chk_ovr_en)) |->
       syndrome(arr_wr_data) == mark_syndrome($past(rmw_wr_mark)))
   else $error("written codeword has syndrome %02x", syndrome(arr_wr_data));
 
-  a_ecs_wb_clean : assert property (arr_wr_en && !$past(rmw_wr_host) |->
+  a_ecs_wb_clean : assert property (!forced_faults && arr_wr_en && !$past(rmw_wr_host) |->
       !enc_inj_done && $past(rmw_wr_mark) == '0 && syndrome(arr_wr_data) == '0)
   else $error("ECS write-back is not a clean codeword");
 

@@ -70,11 +70,11 @@ module uod_chk_monitor (
     fault_released = -100;
   end
 
-  // The block's own bound checkers assume a fault-free datapath, so they are
-  // off while a fault is forced. This monitor's own assertions stay on.
+  // The bound checkers' properties that take the trees as fault-free are
+  // left out by the +UOD_CHK_FORCED plusarg of the forced-fault tests, and
+  // the assertions of this monitor stay on.
   task automatic force_fault(int site, int position, bit value);
     @(negedge clk);
-    $assertoff(0, tb_top.u_dut);
     fault_site    = site;
     fault_bit     = position;
     fault_value   = value;
@@ -92,7 +92,6 @@ module uod_chk_monitor (
     fault_released = cycle;
     tb_top.u_ref.fault_site = FAULT_NONE;
     repeat (2) @(negedge clk);
-    $asserton(0, tb_top.u_dut);
   endtask
 
   // Force and release take constant bit selects, so every forced bit has a
