@@ -97,13 +97,14 @@ the following targets in order:
 | `make coverage-report` | line, branch and cover-point coverage of the Verilator runs of `make test` |
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `formal/` |
-| `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv` |
+| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, 42 rows |
 
 `make synth`, `make pnr`, `make eqcheck`, `make gls`, `make coverage` and
 `make ecs-full` run outside CI. `make pnr` lays out the whole block in one
 piece, not unit by unit, and fails unless every pass criterion of the layout
-is met at both corners. `make pnr-report` prints the figures of the last run
-again. The tools behind each target are listed in `tools/README.rst`.
+is met at both corners. `make synth` fails when either tree checker is
+missing from the netlist or has lost its syndrome trees. `make pnr-report`
+prints the figures of the last run again. The tools behind each target are listed in `tools/README.rst`.
 
 ## Measured results
 
