@@ -128,7 +128,7 @@ and in Verilator.
 | Activations of a row before its victims are refreshed | at most T+8 | at most T+8 (worst `t8_ecs_cursor` at T+8, `alert_two_banks` T+7, `hammer_t8` T+1; unit bench worst T+6) | `make test` |
 | Alert after the host ACT that makes a row hot | within 10 cycles | at most 7 cycles (`uod_mit_tb`) | `make test` |
 | Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 11 minutes of simulation | `make ecs-full` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.4 % lines, 96.9 % branches, 112 of 119 cover points hit and 7 excluded with their reasons (56 of bound checkers, 63 of the testbench) | `make coverage-report` after `make test` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.6 % lines, 97.2 % branches, 132 of 140 cover points hit and 8 excluded with their reasons (69 of bound checkers, 71 of the testbench) | `make coverage-report` after `make test` |
 | Stuck-at faults on the encoder's check bits, the decoder's syndrome bits, the array write register and the result bus | reported by a check on the first access that each alters | 576 of 576 in x8 and 576 of 576 in x4, each on its first altering access (`chk_forced_faults`) | `make test` |
 | Cells of the two tree checkers | about 1,500 | 1,031 (518 write check, 513 read check), kept as modules with 403 and 409 weighted XOR cells | `make synth` |
 | Setup slack at 2.5 ns, slow corner, before layout | not negative | +59.2 ps, 203,636 cells, 32,839 flops, area 30,205 um2 | `make synth` |
