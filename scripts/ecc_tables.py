@@ -55,7 +55,6 @@ FLAGGED = 0
 MISCORRECTED = 1
 NO_POS = 0xFF
 MARK_NAMES = ("UOD_MARK_LO_SYN", "UOD_MARK_HI_SYN", "UOD_POISON_SYN")
-POISON_BOTH = 0xFF
 HALF_W = DATA_W // 2
 HALVES = (range(HALF_W), range(HALF_W, DATA_W))
 # Distance of a half from the fill: 0, 1, or FAR for two bits or more
@@ -185,15 +184,12 @@ class X4Code:
     def silent_half(unknown, wrong, half):
         return not unknown[half] and any(bit in HALVES[half] for bit in wrong)
 
-    def silent_reads(self, pairs, flips, distance, only=None):
-        count = 0
-        for (a, b), pos in zip(pairs, flips):
-            if only is not None and not only(a, b):
-                continue
-            if any(self.silent_half(unknown, wrong, half)
-                   for unknown, wrong in self.outcomes(a, b, pos, distance) for half in range(2)):
-                count += 1
-        return count
+    def is_silent(self, a, b, pos, distance):
+        return any(self.silent_half(unknown, wrong, half)
+                   for unknown, wrong in self.outcomes(a, b, pos, distance) for half in range(2))
+
+    def silent_reads(self, pairs, flips, distance):
+        return sum(1 for (a, b), pos in zip(pairs, flips) if self.is_silent(a, b, pos, distance))
 
     def silent_writes(self, pairs, flips, distance):
         """An x4 WR of half h, then a read of the other half g."""
@@ -211,17 +207,22 @@ class X4Code:
         return count
 
     def worst_near(self, pairs, flips, half):
-        """Most patterns silent on one codeword whose half is one bit from the fill."""
+        """Most patterns silent on one codeword whose half is one bit from the fill.
+
+        Such a codeword is reached only by patterns with exactly one bit in
+        that half, at the bit that differs from the fill, so each pattern
+        counts towards the codeword of its bit in the half.
+        """
         near = [FAR, FAR]
         near[half] = 1
-        worst = 0
-        for bit in HALVES[half]:
-            def only(a, b, bit=bit):
-                return bit in (a, b) and not (a in HALVES[half] and b in HALVES[half])
-            extra = (self.silent_reads(pairs, flips, tuple(near), only)
-                     - self.silent_reads(pairs, flips, (FAR, FAR), only))
-            worst = max(worst, extra)
-        return worst
+        extra = {bit: 0 for bit in HALVES[half]}
+        for (a, b), pos in zip(pairs, flips):
+            in_half = [bit for bit in (a, b) if bit in HALVES[half]]
+            if len(in_half) != 1:
+                continue
+            extra[in_half[0]] += (self.is_silent(a, b, pos, tuple(near))
+                                  - self.is_silent(a, b, pos, (FAR, FAR)))
+        return max(0, *extra.values())
 
 
 def main():
@@ -265,7 +266,11 @@ def main():
 
     # x8 masked writes onto a flagged double error. The outcome of a write
     # depends only on whether it keeps the byte of each flipped bit and any
-    # other byte, so the eight combinations cover every mask.
+    # other byte, so the eight combinations cover every mask. The write-back
+    # carries check bits of its own data XORed with the poison syndrome when
+    # it keeps a byte, so a later read decodes that syndrome, and a kept
+    # flipped bit is silent unless the read is flagged.
+    poison = marks["UOD_POISON_SYN"]
     x8_silent_writes = 0
     for (a, b), pos in zip(pairs, double_flips):
         if pos is not None:
@@ -273,8 +278,9 @@ def main():
         for keep_a, keep_b, keep_other in itertools.product((False, True), repeat=3):
             kept = keep_a or keep_b or keep_other
             flipped_kept = (keep_a and a < DATA_W) or (keep_b and b < DATA_W)
-            mark = POISON_BOTH if kept else 0
-            if flipped_kept and mark == 0:
+            read_syndrome = poison if kept else 0
+            read_flagged = read_syndrome != 0 and read_syndrome not in columns
+            if flipped_kept and not read_flagged:
                 x8_silent_writes += 1
     if x8_silent_writes:
         faults.append("%d x8 masked writes onto a double error write clean check bits over a"
