@@ -417,6 +417,13 @@ Test modes are set in ECC_CTL (section 8).
   ECC_LFLAGS with the flags as returned on the port (in x4, ``host_rue`` of
   the addressed half).
 
+Check-bit override and injection are applied where a host write reaches the
+encoder, in its cycle 5. A write of ECC_CTL, ECC_CHK, ECC_POS0 or ECC_POS1 in
+cycle c therefore applies to every host write whose cycle 0 is c-4 or later,
+and a host write whose cycle 0 is c-5 or earlier takes the old value. An
+injection armed in cycle c is taken by the first host write whose cycle 0 is
+c-4 or later, which can be a write issued before the register write.
+
 Override and injection act on the codeword as it goes to the array, after the
 merge, the check bits and the mark. A write that takes an earlier write's
 data by the forwarding of section 5.3, at a gap of 1 to 4 cycles, therefore
@@ -703,6 +710,13 @@ Addr     Name          Bytes   Type   Reset        Fields
                                                    2 fuse load done (RO)
 0x89     RPR_SOFT      1       RO     0            3:0 soft entries in use, RPR_BANK
 0x8A     RPR_HARD      1       RO     0            7:0 hard entries in use, RPR_BANK
+0x90     LOG_CTL       1       RW     0x01         0 log enable (section 14)
+0x91     LOG_CMD       1       WO     0            0 clear the log and its counters
+0x92     LOG_IDX       1       RW     0            3:0 slot shown in LOG_ENTRY
+0x94     LOG_EVENTS    2       RO     0            events logged, saturating
+0x96     LOG_LOST      2       RO     0            addresses evicted, saturating
+0x98     LOG_MISSED    2       RO     0            events while disabled, saturating
+0xA0     LOG_ENTRY     8       RO     0            entry in slot LOG_IDX (section 14.2)
 =======  ============  ======  =====  ===========  ====================================
 
 The effective value of a minimum or slot length is the larger of the
@@ -960,7 +974,172 @@ makes the entry live on the acknowledge, with RPR_STAT bit 0 high meanwhile.
 A full table, or a request during the fuse load or during a program, sets
 RPR_STAT bit 1 and changes nothing.
 
-14 Concurrent Requests
+14 Errant-Address Log
+=====================
+
+The block keeps a log of the last 16 distinct codeword addresses at which a
+decoded array read found an error. Software reads it to decide on repair or
+page retirement. Entries stay in fixed slots and carry a recency rank, so
+the log can be read slot by slot while it runs.
+
+14.1 Events
+-----------
+
+An event is one decoded array read whose result is corrected, or
+uncorrectable with a syndrome other than a qualified x4 half mark (section
+5.1). Every read source counts:
+
+* a host RD (source 0),
+* the old-codeword read of an x8 WRM or of any x4 write (source 1),
+* an ECS read (source 2).
+
+The following reads are not events:
+
+* a clean read,
+* an x4 read, of either half, of a codeword whose syndrome is a qualified
+  half mark (P_lo over the fill in the low half, or P_hi over the fill in
+  the high half),
+* the old-codeword read of a write that takes its old data from an earlier
+  write by forwarding (section 5.3, gaps 1 to 4), because that array read
+  returned data that the earlier write replaced.
+
+In x8 every syndrome that matches no column is an event, P included. In x4 a
+P_lo or P_hi syndrome without the fill, and P, are events. A read under
+decoder bypass is logged by the flags that the decoder reports, which are
+those of section 5.1 whatever the bypass bit. An x8 WR does not read the
+array and is never an event.
+
+The event address is the bank, the logical row that the command addressed
+(for ECS, the logical row that ECS scrubs) and the codeword column, and the
+physical row of the read, held as a 5-bit tag: 0 for the row's own normal
+row, and 0x10 + i for spare row i. An event is applied at the end of the
+fourth cycle after its array read, which is cycle 6 of a host command, so a
+register read in cycle 7 or later sees it. An ECS event is applied four
+cycles after the ECS read on the array read lane. There is at most one event
+per cycle, and the log takes one every cycle with no queue.
+
+14.2 Entries
+------------
+
+Each of the 16 slots holds one entry with the fields below, read as the
+64-bit register LOG_ENTRY for the slot in LOG_IDX.
+
+=======  ==========  ======================================================
+Bits     Field       Meaning
+=======  ==========  ======================================================
+0        valid       the slot holds an entry
+1        current     the entry can still be hit by an event (section 14.5)
+2        ue          one of the entry's events was uncorrectable
+3        written     the codeword was written since the entry's last
+                     counted occurrence (section 14.4)
+7:4      rank        0 for the most recently hit or filled entry, up to 15
+15:8     count       occurrences, saturating at 255
+23:16    syndrome    syndrome of the latest event
+25:24    source      source of the latest event (section 14.1)
+31:26    column      codeword column
+48:32    row         logical row
+53:49    bank        bank, ``bg*4+ba``
+58:54    tag         physical row tag (section 14.1)
+63:59    reserved    0
+=======  ==========  ======================================================
+
+An empty slot reads 0. The ranks of the valid entries are distinct and run
+from 0 to one less than the number of valid entries.
+
+14.3 Update
+-----------
+
+An event is compared with every valid, current entry at once, on bank,
+logical row, column and tag.
+
+* A hit sets the entry's rank to 0 and adds one to the rank of every valid
+  entry whose rank was below it. It sets ue if the event is uncorrectable
+  (ue is never cleared by an event), and takes the event's syndrome and
+  source. The count changes by the rule of section 14.4.
+* A miss writes a new entry with rank 0, count 1, written 0, current 1, and
+  the event's address, ue, syndrome and source. It takes the lowest empty
+  slot and adds one to the rank of every other valid entry. When no slot is
+  empty it takes the slot of rank 15, whose address is lost, adds one to
+  LOG_LOST, and adds one to the rank of every other entry.
+
+Every event applied while the log is enabled adds one to LOG_EVENTS. While
+the log is disabled (LOG_CTL bit 0 low) an event changes no entry and adds
+one to LOG_MISSED instead. The three counters are 16 bits and saturate.
+
+14.4 Occurrences
+----------------
+
+The count counts occurrences of an error, not reads, because a read never
+writes the array and a corrected soft error read many times is still one
+occurrence. Every array write sets the written bit of each valid entry
+whose bank, logical row, column and tag it matches: host WR and WRM in
+x8, every x4 write, and ECS write-backs, each in the cycle in which it is
+on the array write lane (cycle 6 of a host write). The tag of a write is that
+of the physical row open in its bank. A hit adds one to the count, up to 255,
+only when the written bit is set, and then clears the bit. A hit with the
+bit clear leaves the count as it was.
+
+An event and an array write in the same cycle are applied in that order. A
+masked write onto an errant codeword makes its event and its own write-back
+in cycle 6, so the new or hit entry ends the cycle with the written bit set,
+and the next event at that address counts as a new occurrence. Written bits
+are set while the log is disabled as well.
+
+14.5 Repair
+-----------
+
+An event after a repair of its logical row never merges with an entry made
+before the repair. A repair takes effect for the log when the row's mapping
+changes (section 13): at a soft repair, a release of soft entries, or the
+fuse acknowledge of a hard repair. The log applies it by the fourth cycle
+after that, before any read of the new mapping can reach it. From then on
+the entries of that bank and logical row whose tag is the row's new
+physical row read current 0, are never hit again and age and are evicted
+like any other entry.
+
+The tag keeps entries of different physical rows apart. A row that is still
+open on its old physical row when its mapping changes keeps that row until
+it is precharged (section 13), so its events keep hitting the entry of the
+old physical row. The first event after the next ACT of the row carries the
+new tag and makes a new entry. An entry of an old physical row stays current
+until a later repair maps the row back to that physical row (a release of
+soft entries, for example), which marks it as above.
+
+14.6 Registers
+--------------
+
+LOG_CTL bit 0 enables the log and resets to 1. LOG_CMD bit 0 empties every
+slot and zeroes LOG_EVENTS, LOG_LOST and LOG_MISSED. LOG_IDX selects the
+slot that LOG_ENTRY shows. Reading the low byte of LOG_ENTRY latches the
+whole entry, and bytes 1 to 7 then read from that latch, as for every
+read-only multi-byte register (section 8.1).
+
+A LOG_CTL write in cycle c applies to events applied in cycle c+1 or later.
+A LOG_CMD clear written in cycle c empties the log at the end of cycle c+1,
+and an event applied in cycle c+1 is applied after the clear, so the log
+then holds that event alone and LOG_EVENTS (or LOG_MISSED) reads 1. An
+array write in cycle c+1 sets no written bit unless it matches the entry
+that the event of that cycle made. A LOG_IDX write in cycle c applies to a
+read of LOG_ENTRY's low byte in cycle c+1 or later, and a read of bytes 1 to
+7 returns the latched entry whatever LOG_IDX and the slot have done since.
+Reset empties the log, zeroes its counters, sets LOG_CTL to 1 and LOG_IDX to
+0.
+
+14.7 Reading the log
+--------------------
+
+Software scans the log with it running. It reads LOG_EVENTS and LOG_LOST,
+then for each slot writes LOG_IDX and reads the eight bytes of LOG_ENTRY in
+ascending order, then reads LOG_EVENTS and LOG_LOST again. Each entry is
+read atomically through the latch. When both counters are unchanged the
+scan is a consistent picture of the log. When LOG_EVENTS changed, ranks may
+have moved under the scan, and when LOG_LOST changed, an entry read early in
+the scan may have been replaced. Entries never move between slots, so no
+entry is read twice. Software that needs a frozen picture clears LOG_CTL
+bit 0 before the scan, and events in the meantime are counted in
+LOG_MISSED.
+
+15 Concurrent Requests
 ======================
 
 The cases below are where two requests meet on one bank, codeword, register
@@ -1013,6 +1192,23 @@ Write check and read check fail in one cycle     both sticky bits set, the count
                                                  adds two (5.6)
 CHK_TEST or CHK_TPOS write and a check in one    the check uses the value before
 cycle                                            the write (5.6)
+ECC_CTL, ECC_CHK, ECC_POS0 or ECC_POS1 write     host writes whose cycle 0 is
+in cycle c and host writes in flight             c-4 or later take the new value
+                                                 (5.4)
+Log event and array write to the same codeword   the event first, then the write
+in one cycle                                     sets the written bit (14.4)
+Log event and the LOG_CMD clear in one cycle     the clear first, then the event
+                                                 (14.6)
+Log event and a LOG_CTL change in one cycle      the event follows the new value
+                                                 (14.6)
+LOG_IDX write and a LOG_ENTRY read               a low-byte read in the next
+                                                 cycle shows the new slot (14.6)
+Read of LOG_ENTRY bytes 1 to 7 while the slot    the latched value, taken at the
+changes                                          low-byte read (14.6)
+Log event and a repair of its row                an event of the old physical
+                                                 row hits the old entry, one of
+                                                 the new physical row makes a
+                                                 new entry (14.5)
 Repair commit and a host ACT to the same bank    the ACT in the cycle of the
                                                  register write or earlier uses
                                                  the old mapping

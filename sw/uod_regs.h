@@ -273,4 +273,44 @@
 #define UOD_RPR_STAT_LOADED       2
 #define UOD_RPR_SOFT_MASK         0x0Fu
 
+/* ----------------------------------------------------------------------------
+ * Errant-address log
+ * ----------------------------------------------------------------------------
+ */
+#define UOD_REG_LOG_CTL           0x90u
+#define UOD_REG_LOG_CMD           0x91u
+#define UOD_REG_LOG_IDX           0x92u
+#define UOD_REG_LOG_EVENTS        0x94u
+#define UOD_REG_LOG_LOST          0x96u
+#define UOD_REG_LOG_MISSED        0x98u
+#define UOD_REG_LOG_ENTRY         0xA0u
+
+#define UOD_LOG_CTL_EN            0
+#define UOD_LOG_CMD_CLEAR         0
+#define UOD_LOG_ENTRIES           16u
+#define UOD_LOG_CTR_BYTES         2u
+#define UOD_LOG_ENTRY_BYTES       8u
+
+/* LOG_ENTRY fields, bit positions in the 64-bit entry */
+#define UOD_LOG_F_VALID           0
+#define UOD_LOG_F_CURRENT         1
+#define UOD_LOG_F_UE              2
+#define UOD_LOG_F_WRITTEN         3
+#define UOD_LOG_F_RANK            4
+#define UOD_LOG_F_COUNT           8
+#define UOD_LOG_F_SYN             16
+#define UOD_LOG_F_SRC             24
+#define UOD_LOG_F_COL             26
+#define UOD_LOG_F_ROW             32
+#define UOD_LOG_F_BANK            49
+#define UOD_LOG_F_TAG             54
+
+#define UOD_LOG_RANK_MASK         0x0Fu
+#define UOD_LOG_SRC_MASK          0x03u
+#define UOD_LOG_COL_MASK          0x3Fu
+#define UOD_LOG_ROW_MASK          0x1FFFFu
+#define UOD_LOG_BANK_MASK         0x1Fu
+#define UOD_LOG_TAG_MASK          0x1Fu
+#define UOD_LOG_TAG_SPARE         0x10u
+
 #endif /* UOD_REGS_H */

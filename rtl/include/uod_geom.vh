@@ -45,6 +45,8 @@ localparam integer UOD_HALF_W      = 64;
 localparam integer UOD_HALF_MASK_W = 8;
 localparam integer UOD_NUM_HALVES  = 2;
 localparam integer UOD_MARK_W      = 2;
+localparam [1:0]   UOD_MARK_LO     = 2'b01;
+localparam [1:0]   UOD_MARK_HI     = 2'b10;
 
 // Per-row activation counter field: count in [10:0], even parity in [11]
 localparam integer UOD_CNT_W       = 11;
@@ -59,3 +61,12 @@ localparam integer UOD_TALLY_W     = 7;
 localparam integer UOD_FUSE_ENT_W  = 18;
 localparam integer UOD_FUSE_BANK_W = 144;
 localparam integer UOD_FUSE_BITS   = 4608;
+
+// Errant-address log: 16 slots, 8-bit occurrence count, 16-bit event
+// counters, and a 5-bit tag of the physical row (bit 4 spare, 3:0 index)
+localparam integer UOD_LOG_ENTRIES = 16;
+localparam integer UOD_LOG_IDX_W   = 4;
+localparam integer UOD_LOG_CNT_W   = 8;
+localparam integer UOD_LOG_CTR_W   = 16;
+localparam integer UOD_LOG_TAG_W   = 5;
+localparam integer UOD_LOG_ENTRY_W = 64;

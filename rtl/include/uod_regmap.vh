@@ -132,3 +132,29 @@ localparam integer UOD_RPR_STAT_LOADED  = 2;
 
 // REF_INIT fields
 localparam integer UOD_REF_INIT_SHORT   = 7;
+
+// Errant-address log
+localparam [7:0] UOD_REG_LOG_CTL     = 8'h90;
+localparam [7:0] UOD_REG_LOG_CMD     = 8'h91;
+localparam [7:0] UOD_REG_LOG_IDX     = 8'h92;
+localparam [7:0] UOD_REG_LOG_EVENTS  = 8'h94;
+localparam [7:0] UOD_REG_LOG_LOST    = 8'h96;
+localparam [7:0] UOD_REG_LOG_MISSED  = 8'h98;
+localparam [7:0] UOD_REG_LOG_ENTRY   = 8'hA0;
+
+localparam integer UOD_LOG_CTL_EN      = 0;
+localparam integer UOD_LOG_CMD_CLEAR   = 0;
+
+// LOG_ENTRY fields, bit positions in the 64-bit entry
+localparam integer UOD_LOG_F_VALID     = 0;
+localparam integer UOD_LOG_F_CURRENT   = 1;
+localparam integer UOD_LOG_F_UE        = 2;
+localparam integer UOD_LOG_F_WRITTEN   = 3;
+localparam integer UOD_LOG_F_RANK      = 4;
+localparam integer UOD_LOG_F_COUNT     = 8;
+localparam integer UOD_LOG_F_SYN       = 16;
+localparam integer UOD_LOG_F_SRC       = 24;
+localparam integer UOD_LOG_F_COL       = 26;
+localparam integer UOD_LOG_F_ROW       = 32;
+localparam integer UOD_LOG_F_BANK      = 49;
+localparam integer UOD_LOG_F_TAG       = 54;
