@@ -637,7 +637,6 @@
     bit [2:0]   bg;
     bit [1:0]   ba;
     bit [135:0] word;
-    bit [135:0] before;
     bit [7:0]   data;
     bit [63:0]  entry;
     bit [63:0]  old_entry;
