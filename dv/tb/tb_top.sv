@@ -526,6 +526,7 @@ module tb_top;
 `include "uod_tests_x4_traffic.sv"
 `include "uod_tests_x4_marks.sv"
 `include "uod_tests_chk.sv"
+`include "uod_tests_log.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -618,6 +619,10 @@ module tb_top;
   `UOD_TEST(chk_no_false)
   `UOD_TEST(chk_count)
   `UOD_TEST(chk_reset)
+  `UOD_TEST(log_full_rate)
+  `UOD_TEST(log_occurrence)
+  `UOD_TEST(log_scan_running)
+  `UOD_TEST(log_mission)
 `ifndef UOD_GLS
   `UOD_TEST(chk_forced_faults)
   `UOD_TEST(chk_sc1)

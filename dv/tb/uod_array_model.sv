@@ -390,14 +390,20 @@ module uod_array_model (
     if (arr_rd_en === 1'b1) begin
       reads++;
       if (!bank_open[arr_rd_bank]) fail($sformatf("read of closed bank %0d", arr_rd_bank));
-      else read_value = peek(arr_rd_bank, bank_row[arr_rd_bank], arr_rd_col);
+      else begin
+        read_value = peek(arr_rd_bank, bank_row[arr_rd_bank], arr_rd_col);
+        tb_top.u_ref.array_read(tb_top.cycle, arr_rd_bank, bank_row[arr_rd_bank], arr_rd_col, read_value);
+      end
     end else if (arr_rd_en !== 1'b0) fail("arr_rd_en unknown");
 
     if (arr_wr_en === 1'b1) begin
       writes++;
       if (!bank_open[arr_wr_bank]) fail($sformatf("write of closed bank %0d", arr_wr_bank));
       else if ($isunknown(arr_wr_data)) fail("write data unknown");
-      else poke(arr_wr_bank, bank_row[arr_wr_bank], arr_wr_col, arr_wr_data);
+      else begin
+        poke(arr_wr_bank, bank_row[arr_wr_bank], arr_wr_col, arr_wr_data);
+        tb_top.u_ref.array_write(tb_top.cycle, arr_wr_bank, bank_row[arr_wr_bank], arr_wr_col);
+      end
     end else if (arr_wr_en !== 1'b0) fail("arr_wr_en unknown");
 
     if (arr_a_valid === 1'b1 && arr_b_valid === 1'b1 && arr_a_bank == arr_b_bank &&

@@ -25,6 +25,11 @@ module uod_ref_model;
 
   localparam int VIOL_SETTLE = 6;
 
+  // Cycle of a host write at the encoder, where the test modes apply, and
+  // from an array read to its log event
+  localparam int ENCODE_OFS    = 5;
+  localparam int LOG_EVENT_OFS = 4;
+
   // Mark syndromes of the specification, by unknown halves (bit 0 low half,
   // bit 1 high half), and the fill of a half-marked half
   localparam bit [7:0]  MARK_LO_SYN   = 8'h84;
@@ -40,7 +45,17 @@ module uod_ref_model;
     bit [1:0]   mark;
     bit         x4;
     bit         half;
+    longint     seq;
   } write_t;
+
+  // A host write waiting for its encoder cycle, where the test modes apply
+  typedef struct {
+    longint     seq;
+    longint     cycle;
+    bit [28:0]  key;
+    bit [127:0] merged;
+    bit [1:0]   mark;
+  } encode_t;
 
   // ==========================================================================
   // Code
@@ -164,6 +179,73 @@ module uod_ref_model;
   // ==========================================================================
   bit [135:0] mem [bit [28:0]];
   write_t     recent [$];
+  encode_t    encoding [$];
+  longint     write_seq;
+
+  // Errant-address log
+  typedef struct {
+    bit         valid;
+    bit         current;
+    bit         ue;
+    bit         written;
+    bit [3:0]   rank;
+    bit [7:0]   count;
+    bit [7:0]   syndrome;
+    bit [1:0]   source;
+    bit [5:0]   col;
+    bit [16:0]  row;
+    bit [4:0]   bank;
+    bit [4:0]   tag;
+  } log_entry_t;
+
+  // Actions in one cycle apply in this order
+  typedef enum int {
+    LOG_CLEAR,
+    LOG_EVENT,
+    LOG_WRITE,
+    LOG_REPAIR
+  } log_kind_e;
+
+  typedef struct {
+    longint     cycle;
+    log_kind_e  kind;
+    longint     seq;
+    bit [4:0]   bank;
+    bit [16:0]  row;
+    bit [5:0]   col;
+    bit [4:0]   tag;
+    bit [7:0]   syndrome;
+    bit [1:0]   source;
+    bit         ue;
+    bit [28:0]  place;
+  } log_action_t;
+
+  localparam int LOG_COUNT_MAX = 255;
+  localparam int LOG_CTR_MAX   = 65535;
+
+  log_entry_t  log_slots [UOD_LOG_ENTRIES];
+  int          log_event_total;
+  int          log_lost_total;
+  int          log_missed_total;
+  log_action_t log_queue [$];
+  longint      log_seq;
+  longint      log_done_until;
+  longint      log_clear_cycle;
+  bit [63:0]   log_latch;
+  bit [63:0]   log_latch_care;
+
+  // Array reads of host commands and writes of host commands by cycle, and
+  // the ECS write-backs seen on the array write lane
+  bit [28:0]   host_reads  [longint];
+  bit [28:0]   host_writes [longint];
+  longint      ecs_write_cycle [$];
+  bit [28:0]   ecs_write_place [$];
+
+  // ECC_CTL injection arm bookkeeping
+  bit          arm_clear_pending;
+  longint      arm_clear_cycle;
+  longint      ecc_ctl_write_cycle;
+  longint      last_arm_clear;
 
   function automatic bit [28:0] cell_key(bit [4:0] bank, bit [17:0] prow, bit [5:0] col);
     return {bank, prow, col};
@@ -183,9 +265,11 @@ module uod_ref_model;
     return value;
   endfunction
 
-  function automatic void mem_write(bit [28:0] key, bit [135:0] value, bit [127:0] written, bit [1:0] mark, bit x4,
-                                   bit half, longint t);
+  function automatic longint mem_write(bit [28:0] key, bit [135:0] value, bit [127:0] written, bit [1:0] mark, bit x4,
+                                      bit half, longint t);
     write_t entry;
+    write_seq++;
+    entry.seq      = write_seq;
     entry.cycle    = t;
     entry.key      = key;
     entry.previous = mem_get(key);
@@ -196,10 +280,32 @@ module uod_ref_model;
     recent.push_back(entry);
     while (recent.size() > 16) void'(recent.pop_front());
     mem[key] = value;
+    return entry.seq;
+  endfunction
+
+  // The word of a write known only at its encoder cycle replaces the value
+  // that it left in the array, which is the previous value of the next
+  // write to the codeword when there is one
+  function automatic void mem_settle_write(longint seq, bit [28:0] key, bit [135:0] value);
+    int found;
+    found = -1;
+    foreach (recent[i]) if (recent[i].seq == seq) found = i;
+    if (found < 0) begin
+      fail($sformatf("write %0d left the write history before its encoder cycle", seq));
+      return;
+    end
+    for (int i = found + 1; i < recent.size(); i++)
+      if (recent[i].key == key) begin
+        recent[i].previous = value;
+        return;
+      end
+    mem[key] = value;
   endfunction
 
   // Writes whose array write falls at or after a reset in cycle x are lost
   function automatic void reset_writes(longint x);
+    settle(x);
+    encoding.delete();
     for (int i = recent.size() - 1; i >= 0; i--)
       if (recent[i].cycle + UOD_COL_WR_OFS >= x) mem[recent[i].key] = recent[i].previous;
   endfunction
@@ -280,6 +386,10 @@ module uod_ref_model;
   // coverage report sees the unreached ones too.
   initial begin
     string names[$];
+    string log_names[$];
+    log_names = '{"log_hit", "log_miss_empty", "log_evict", "log_count_saturated", "log_written_set",
+                  "log_written_cleared", "log_event_with_clear", "log_event_disabled", "log_retire",
+                  "log_forwarded_no_event", "log_qmark_no_event"};
     names = '{"read_clean", "read_corrected", "read_uncorrectable", "read_bypass",
               "wrm_onto_corrected", "wrm_poison", "wrm_full_mask_onto_uncorrectable",
               "check_override_write", "inject_one_bit", "inject_two_bits",
@@ -298,6 +408,7 @@ module uod_ref_model;
     names.push_back("x4_read_unmarked_half");
     names.push_back("write_forwarded_mark");
     names.push_back("strap_change_after_capture");
+    foreach (log_names[i]) names.push_back(log_names[i]);
     for (int cls = 0; cls < 5; cls++) names.push_back($sformatf("violation_class_%0d", cls));
     for (int op = 3; op <= 6; op++) names.push_back($sformatf("slot_op_%0d", op));
     foreach (names[i]) if (!cover_counts.exists(names[i])) cover_counts[names[i]] = 0;
@@ -543,6 +654,13 @@ module uod_ref_model;
     define_reg(UOD_REG_RPR_STAT,    1, KIND_MIXED, 0,                32'h07,       1);
     define_reg(UOD_REG_RPR_SOFT,    1, KIND_RO,    0,                32'h0F,       1);
     define_reg(UOD_REG_RPR_HARD,    1, KIND_RO,    0,                32'hFF,       1);
+    define_reg(UOD_REG_LOG_CTL,     1, KIND_RW,    1,                32'h01,       0);
+    define_reg(UOD_REG_LOG_CMD,     1, KIND_WO,    0,                32'h01,       0);
+    define_reg(UOD_REG_LOG_IDX,     1, KIND_RW,    0,                32'h0F,       0);
+    define_reg(UOD_REG_LOG_EVENTS,  2, KIND_RO,    0,                32'hFFFF,     1);
+    define_reg(UOD_REG_LOG_LOST,    2, KIND_RO,    0,                32'hFFFF,     1);
+    define_reg(UOD_REG_LOG_MISSED,  2, KIND_RO,    0,                32'hFFFF,     1);
+    define_reg(UOD_REG_LOG_ENTRY,   8, KIND_RO,    0,                32'hFFFFFFFF, 1);
   endfunction
 
   function automatic bit [31:0] reg_value(int base);
@@ -596,7 +714,13 @@ module uod_ref_model;
     capture_cycle       = -1000;
     org_x4              = 0;
     strap_differs       = 0;
+    encoding.delete();
+    arm_clear_pending   = 0;
+    arm_clear_cycle     = -1000;
+    ecc_ctl_write_cycle = -1000;
+    last_arm_clear      = -1000;
     chk_reset();
+    log_reset();
   endfunction
 
   // The organization is taken from the strap at the end of the first cycle
@@ -1006,6 +1130,7 @@ module uod_ref_model;
 
     bank = bank_of(bg, ba);
     note = "";
+    settle(t);
     if (op == 2'd3) return 0;
     if (in_reset || t < accept_from) return 0;
 
@@ -1071,6 +1196,9 @@ module uod_ref_model;
       exp_ue   = ue;
     end
 
+    host_reads[t + UOD_COL_RD_OFS] = key;
+    log_host_event(t, key, used, exp_corr, unknown, UOD_SRC_HOST);
+
     cover_hit(ue ? "read_uncorrectable" : (exp_corr ? "read_corrected" : "read_clean"));
     if (bypass) cover_hit("read_bypass");
     value[UOD_REG_ECC_SYN]    = used;
@@ -1086,13 +1214,13 @@ module uod_ref_model;
   // holds an old byte, with the fill over a half marked alone.
   function automatic void write_cmd(bit [28:0] key, bit [1:0] op, bit half, bit [127:0] data, bit [15:0] mask,
                                     longint t);
-    bit [135:0] new_word;
     bit [135:0] old_word;
     bit [135:0] result;
     bit [127:0] port_data;
     bit [  7:0] used;
-    bit [  7:0] check;
-    bit         skipped;
+    bit         corr_array;
+    bit [  1:0] unknown_array;
+    encode_t    pending;
     bit [127:0] old_data;
     bit [127:0] new_data;
     bit [127:0] merged;
@@ -1120,8 +1248,10 @@ module uod_ref_model;
       old_word = mem_seen_by_read(key, t);
       decode_result(old_word, result, port_data, used, corr, unknown, fault_excited);
       chk_record(t + UOD_RL, CHK_READ, result, read_expected(used));
-      old_data  = result[127:0];
-      forwarded = 0;
+      corr_array    = corr;
+      unknown_array = unknown;
+      old_data      = result[127:0];
+      forwarded     = 0;
       for (int i = 0; i < recent.size(); i++)
         if (recent[i].key == key && recent[i].cycle + UOD_COL_WR_OFS >= t + UOD_COL_RD_OFS) begin
           old_data  = recent[i].written;
@@ -1155,12 +1285,39 @@ module uod_ref_model;
       if (!org_x4 && unknown != 0) cover_hit(mask != 0 ? "wrm_poison" : "wrm_full_mask_onto_uncorrectable");
       if (corr) cover_hit("wrm_onto_corrected");
     end
-    check = check_bits(merged);
+    // Log event of the old-codeword read and the written bit of the write
+    if (op != UOD_COP_WR || org_x4) begin
+      host_reads[t + UOD_COL_RD_OFS] = key;
+      if (forwarded && log_errant(corr_array, unknown_array)) cover_hit("log_forwarded_no_event");
+      if (!forwarded) log_host_event(t, key, used, corr_array, unknown_array, UOD_SRC_RMW);
+    end
+    host_writes[t + UOD_COL_WR_OFS] = key;
+    log_queue_write(t + UOD_COL_WR_OFS, key[28:24], bank_lrow[key[28:24]], key[5:0], tag_of(key[23:6]));
+
+    // The array word waits for the encoder cycle, and until then holds the
+    // word without test modes
+    pending.seq    = mem_write(key, {check_bits(merged) ^ mark_syndrome(mark), merged}, merged, mark, org_x4, half, t);
+    pending.cycle  = t;
+    pending.key    = key;
+    pending.merged = merged;
+    pending.mark   = mark;
+    encoding.push_back(pending);
+  endfunction
+
+  // Check bits, test modes and forced faults of a write in its encoder
+  // cycle. Override and injection take the register values written up to
+  // the cycle before.
+  function automatic void encode_write(encode_t pending);
+    bit [135:0] new_word;
+    bit [  7:0] check;
+    bit         skipped;
+
+    check = check_bits(pending.merged);
     if (fault_site == FAULT_ENC_CHECK) begin
       fault_excited    = check[fault_bit] != fault_value;
       check[fault_bit] = fault_value;
     end
-    new_word = {check ^ mark_syndrome(mark), merged};
+    new_word = {check ^ mark_syndrome(pending.mark), pending.merged};
 
     // Test modes act on the codeword sent to the array, after the mark, and
     // the write check skips the writes that they alter
@@ -1173,7 +1330,8 @@ module uod_ref_model;
       if (value[UOD_REG_ECC_POS0][7:0] < UOD_CW_W) new_word[value[UOD_REG_ECC_POS0][7:0]] ^= 1'b1;
       if (value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_TWO] && value[UOD_REG_ECC_POS1][7:0] < UOD_CW_W)
         new_word[value[UOD_REG_ECC_POS1][7:0]] ^= 1'b1;
-      value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_ARM] = 1'b0;
+      arm_clear_pending = 1;
+      arm_clear_cycle   = pending.cycle + ENCODE_OFS;
       cover_hit(value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_TWO] ? "inject_two_bits" : "inject_one_bit");
     end
 
@@ -1182,9 +1340,393 @@ module uod_ref_model;
       new_word[fault_bit]    = fault_value;
     end
     if (skipped) cover_hit("chk_write_skipped");
-    else chk_record(t + UOD_COL_WR_OFS, CHK_WRITE, new_word, mark_syndrome(mark));
+    else chk_record(pending.cycle + UOD_COL_WR_OFS, CHK_WRITE, new_word, mark_syndrome(pending.mark));
 
-    mem_write(key, new_word, merged, mark, org_x4, half, t);
+    mem_settle_write(pending.seq, pending.key, new_word);
+  endfunction
+
+  // The specification does not say in which cycle a read first sees the arm
+  // bit clear, so a read while an armed write is in flight, or within two
+  // cycles of the clear, leaves that bit out
+  function automatic bit arm_uncertain(longint r);
+    if (value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_ARM] && encoding.size() != 0) return 1;
+    if (arm_clear_pending) return 1;
+    return r - last_arm_clear <= 2;
+  endfunction
+
+  // The arm bit clears at the end of the injected write's encoder cycle,
+  // unless a write of ECC_CTL in that same cycle wins
+  function automatic void clear_arm(longint now);
+    if (!arm_clear_pending || arm_clear_cycle >= now) return;
+    if (ecc_ctl_write_cycle != arm_clear_cycle) value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_ARM] = 1'b0;
+    last_arm_clear    = arm_clear_cycle;
+    arm_clear_pending = 0;
+  endfunction
+
+  // Brings the writes and the arm bit up to the start of cycle now, when
+  // every register write before it is known
+  function automatic void settle(longint now);
+    encode_t pending;
+    while (encoding.size() != 0 && encoding[0].cycle + ENCODE_OFS <= now) begin
+      pending = encoding.pop_front();
+      clear_arm(pending.cycle + ENCODE_OFS);
+      encode_write(pending);
+    end
+    clear_arm(now);
+  endfunction
+
+  always @(posedge tb_top.clk) if (!in_reset) settle(tb_top.cycle + 1);
+
+
+  // ==========================================================================
+  // Errant-address log
+  // ==========================================================================
+
+  function automatic void log_reset();
+    foreach (log_slots[i]) log_slots[i] = '{default: '0};
+    log_event_total  = 0;
+    log_lost_total   = 0;
+    log_missed_total = 0;
+    log_queue.delete();
+    log_seq          = 0;
+    log_done_until   = -1;
+    log_clear_cycle  = -1000;
+    log_latch        = '0;
+    log_latch_care   = '1;
+    host_reads.delete();
+    host_writes.delete();
+    ecs_write_cycle.delete();
+    ecs_write_place.delete();
+  endfunction
+
+  function automatic bit [4:0] tag_of(bit [17:0] prow);
+    return prow[UOD_PROW_SPARE] ? {1'b1, prow[3:0]} : 5'd0;
+  endfunction
+
+  // Logical row held by a physical row, through the repair mirror
+  function automatic bit [16:0] logical_row(bit [4:0] bank, bit [17:0] prow);
+    if (!prow[UOD_PROW_SPARE]) return prow[16:0];
+    if (prow[3:0] >= UOD_NUM_HARD) return soft_row[bank][prow[3:0] - UOD_NUM_HARD];
+    return hard_row[bank][prow[3:0]];
+  endfunction
+
+  // A read is an event when corrected, or uncorrectable with both halves
+  // unknown. A qualified x4 half mark is not.
+  function automatic bit log_errant(bit corrected, bit [1:0] unknown);
+    return corrected || unknown == 2'b11;
+  endfunction
+
+  function automatic bit [63:0] log_pack(log_entry_t entry);
+    bit [63:0] word;
+    word = '0;
+    if (!entry.valid) return word;
+    word[UOD_LOG_F_VALID]                        = 1'b1;
+    word[UOD_LOG_F_CURRENT]                      = entry.current;
+    word[UOD_LOG_F_UE]                           = entry.ue;
+    word[UOD_LOG_F_WRITTEN]                      = entry.written;
+    word[UOD_LOG_F_RANK +: 4]                    = entry.rank;
+    word[UOD_LOG_F_COUNT +: UOD_LOG_CNT_W]       = entry.count;
+    word[UOD_LOG_F_SYN +: 8]                     = entry.syndrome;
+    word[UOD_LOG_F_SRC +: 2]                     = entry.source;
+    word[UOD_LOG_F_COL +: UOD_COL_W]             = entry.col;
+    word[UOD_LOG_F_ROW +: UOD_ROW_W]             = entry.row;
+    word[UOD_LOG_F_BANK +: UOD_BANK_W]           = entry.bank;
+    word[UOD_LOG_F_TAG +: UOD_LOG_TAG_W]         = entry.tag;
+    return word;
+  endfunction
+
+  function automatic log_action_t log_blank(longint c, log_kind_e kind);
+    log_action_t action;
+    action.cycle    = c;
+    action.kind     = kind;
+    action.seq      = 0;
+    action.bank     = '0;
+    action.row      = '0;
+    action.col      = '0;
+    action.tag      = '0;
+    action.syndrome = '0;
+    action.source   = '0;
+    action.ue       = 0;
+    action.place    = '0;
+    return action;
+  endfunction
+
+  function automatic void log_push(log_action_t action);
+    log_seq++;
+    action.seq = log_seq;
+    if (action.cycle <= log_done_until && action.kind != LOG_WRITE)
+      fail($sformatf("log action of cycle %0d queued after the log passed cycle %0d", action.cycle, log_done_until));
+    log_queue.push_back(action);
+  endfunction
+
+  // Event of a host command's array read, applied in its cycle 6
+  function automatic void log_host_event(longint t, bit [28:0] key, bit [7:0] syndrome, bit corrected,
+                                         bit [1:0] unknown, bit [1:0] source);
+    log_action_t action;
+    if (unknown == 2'b01 || unknown == 2'b10) cover_hit("log_qmark_no_event");
+    if (!log_errant(corrected, unknown)) return;
+    action          = log_blank(t + UOD_COL_RD_OFS + LOG_EVENT_OFS, LOG_EVENT);
+    action.bank     = key[28:24];
+    action.row      = bank_lrow[key[28:24]];
+    action.col      = key[5:0];
+    action.tag      = tag_of(key[23:6]);
+    action.syndrome = syndrome;
+    action.source   = source;
+    action.ue       = unknown == 2'b11;
+    action.place    = key;
+    log_push(action);
+  endfunction
+
+  function automatic void log_queue_write(longint c, bit [4:0] bank, bit [16:0] row, bit [5:0] col, bit [4:0] tag);
+    log_action_t action;
+    action       = log_blank(c, LOG_WRITE);
+    action.bank  = bank;
+    action.row   = row;
+    action.col   = col;
+    action.tag   = tag;
+    log_push(action);
+  endfunction
+
+  // A mapping change retires the entries of the row's new physical row. The
+  // log takes it by the fourth cycle after the change, so it is applied
+  // then and the current bit of those entries is not compared before.
+  function automatic void log_repair(longint c, bit [4:0] bank, bit [16:0] row, bit [17:0] old_prow);
+    log_action_t action;
+    if (map_row(bank, row) == old_prow) return;
+    action       = log_blank(c + LOG_EVENT_OFS, LOG_REPAIR);
+    action.bank  = bank;
+    action.row   = row;
+    action.tag   = tag_of(map_row(bank, row));
+    log_push(action);
+  endfunction
+
+  // Array port hooks of the array model. A read that is no host command's
+  // cycle-2 read is an ECS read, and a write that is no host write is an
+  // ECS write-back. Both take the logical row of the open physical row.
+  function automatic void array_read(longint c, bit [4:0] bank, bit [17:0] prow, bit [5:0] col, bit [135:0] word);
+    log_action_t action;
+    bit [7:0]    used;
+    bit [1:0]    unknown;
+    if (in_reset) return;
+    if (host_reads.exists(c)) begin
+      if (host_reads[c] != {bank, prow, col})
+        fail($sformatf("array read of bank %0d row %h col %0d in cycle %0d, a host command expects bank %0d row %h col %0d",
+                       bank, prow, col, c, host_reads[c][28:24], host_reads[c][23:6], host_reads[c][5:0]));
+      host_reads.delete(c);
+      return;
+    end
+    used    = syndrome(word);
+    unknown = unknown_of_syndrome(word, used);
+    if (unknown == 2'b01 || unknown == 2'b10) cover_hit("log_qmark_no_event");
+    if (!log_errant(used != 0 && syn_to_pos[used] >= 0, unknown)) return;
+    action          = log_blank(c + LOG_EVENT_OFS, LOG_EVENT);
+    action.bank     = bank;
+    action.row      = logical_row(bank, prow);
+    action.col      = col;
+    action.tag      = tag_of(prow);
+    action.syndrome = used;
+    action.source   = UOD_SRC_ECS;
+    action.ue       = unknown == 2'b11;
+    action.place    = {bank, prow, col};
+    log_push(action);
+  endfunction
+
+  function automatic void array_write(longint c, bit [4:0] bank, bit [17:0] prow, bit [5:0] col);
+    if (in_reset) return;
+    if (host_writes.exists(c)) begin
+      host_writes.delete(c);
+      return;
+    end
+    ecs_write_cycle.push_back(c);
+    ecs_write_place.push_back({bank, prow, col});
+    while (ecs_write_cycle.size() > 16) begin
+      void'(ecs_write_cycle.pop_front());
+      void'(ecs_write_place.pop_front());
+    end
+    log_queue_write(c, bank, logical_row(bank, prow), col, tag_of(prow));
+  endfunction
+
+  // A masked write whose array read is followed within four cycles by an
+  // ECS write-back of its codeword takes the write-back by forwarding
+  function automatic bit ecs_forwarded(log_action_t action);
+    longint read_cycle;
+    if (action.source != UOD_SRC_RMW) return 0;
+    read_cycle = action.cycle - LOG_EVENT_OFS;
+    foreach (ecs_write_cycle[i])
+      if (ecs_write_place[i] == action.place && ecs_write_cycle[i] >= read_cycle &&
+          ecs_write_cycle[i] < read_cycle + LOG_EVENT_OFS)
+        return 1;
+    return 0;
+  endfunction
+
+  function automatic void log_age(int except, int below);
+    foreach (log_slots[i])
+      if (i != except && log_slots[i].valid && log_slots[i].rank < below) log_slots[i].rank++;
+  endfunction
+
+  function automatic void log_apply_event(log_action_t action);
+    int hit;
+    int slot;
+    if (ecs_forwarded(action)) begin
+      cover_hit("log_forwarded_no_event");
+      return;
+    end
+    if (log_clear_cycle == action.cycle) cover_hit("log_event_with_clear");
+    if (!value[UOD_REG_LOG_CTL][UOD_LOG_CTL_EN]) begin
+      if (log_missed_total < LOG_CTR_MAX) log_missed_total++;
+      cover_hit("log_event_disabled");
+      return;
+    end
+    if (log_event_total < LOG_CTR_MAX) log_event_total++;
+
+    hit = -1;
+    foreach (log_slots[i])
+      if (log_slots[i].valid && log_slots[i].current && log_slots[i].bank == action.bank &&
+          log_slots[i].row == action.row && log_slots[i].col == action.col && log_slots[i].tag == action.tag) begin
+        if (hit >= 0) fail($sformatf("log slots %0d and %0d hold one address", hit, i));
+        hit = i;
+      end
+
+    if (hit >= 0) begin
+      cover_hit("log_hit");
+      log_age(hit, log_slots[hit].rank);
+      log_slots[hit].rank     = 0;
+      log_slots[hit].ue       = log_slots[hit].ue | action.ue;
+      log_slots[hit].syndrome = action.syndrome;
+      log_slots[hit].source   = action.source;
+      if (log_slots[hit].written) begin
+        cover_hit("log_written_cleared");
+        log_slots[hit].written = 0;
+        if (log_slots[hit].count == LOG_COUNT_MAX) cover_hit("log_count_saturated");
+        else log_slots[hit].count++;
+      end
+      return;
+    end
+
+    slot = -1;
+    foreach (log_slots[i]) if (slot < 0 && !log_slots[i].valid) slot = i;
+    if (slot >= 0) cover_hit("log_miss_empty");
+    else begin
+      foreach (log_slots[i]) if (log_slots[i].rank == UOD_LOG_ENTRIES - 1) slot = i;
+      if (slot < 0) begin
+        fail("full log with no entry of rank 15");
+        slot = 0;
+      end
+      cover_hit("log_evict");
+      if (log_lost_total < LOG_CTR_MAX) log_lost_total++;
+    end
+    log_age(slot, UOD_LOG_ENTRIES);
+    log_slots[slot]          = '{default: '0};
+    log_slots[slot].valid    = 1;
+    log_slots[slot].current  = 1;
+    log_slots[slot].ue       = action.ue;
+    log_slots[slot].count    = 1;
+    log_slots[slot].syndrome = action.syndrome;
+    log_slots[slot].source   = action.source;
+    log_slots[slot].col      = action.col;
+    log_slots[slot].row      = action.row;
+    log_slots[slot].bank     = action.bank;
+    log_slots[slot].tag      = action.tag;
+  endfunction
+
+  function automatic void log_apply(log_action_t action);
+    case (action.kind)
+      LOG_CLEAR: begin
+        foreach (log_slots[i]) log_slots[i] = '{default: '0};
+        log_event_total  = 0;
+        log_lost_total   = 0;
+        log_missed_total = 0;
+        log_clear_cycle  = action.cycle;
+      end
+      LOG_EVENT: log_apply_event(action);
+      LOG_WRITE:
+        foreach (log_slots[i])
+          if (log_slots[i].valid && log_slots[i].bank == action.bank && log_slots[i].row == action.row &&
+              log_slots[i].col == action.col && log_slots[i].tag == action.tag) begin
+            if (!log_slots[i].written) cover_hit("log_written_set");
+            log_slots[i].written = 1;
+          end
+      default:
+        foreach (log_slots[i])
+          if (log_slots[i].valid && log_slots[i].current && log_slots[i].bank == action.bank &&
+              log_slots[i].row == action.row && log_slots[i].tag == action.tag) begin
+            cover_hit("log_retire");
+            log_slots[i].current = 0;
+          end
+    endcase
+  endfunction
+
+  // Applies every action of the cycles before now, in cycle order and in the
+  // order of log_kind_e within a cycle
+  function automatic void log_settle(longint now);
+    int next;
+    forever begin
+      next = -1;
+      foreach (log_queue[i])
+        if (log_queue[i].cycle < now &&
+            (next < 0 || log_queue[i].cycle < log_queue[next].cycle ||
+             (log_queue[i].cycle == log_queue[next].cycle &&
+              (log_queue[i].kind < log_queue[next].kind ||
+               (log_queue[i].kind == log_queue[next].kind && log_queue[i].seq < log_queue[next].seq)))))
+          next = i;
+      if (next < 0) break;
+      log_apply(log_queue[next]);
+      if (log_queue[next].cycle > log_done_until) log_done_until = log_queue[next].cycle;
+      log_queue.delete(next);
+    end
+    foreach (host_reads[c]) if (c < now - 8) host_reads.delete(c);
+    foreach (host_writes[c]) if (c < now - 8) host_writes.delete(c);
+  endfunction
+
+  // Compare mask of an entry read in cycle r: the current bit of an entry
+  // that a repair not yet applied may retire
+  function automatic bit [63:0] log_care(log_entry_t entry, longint r);
+    bit [63:0] care;
+    care = '1;
+    foreach (log_queue[i])
+      if (log_queue[i].kind == LOG_REPAIR && log_queue[i].cycle >= r && entry.valid &&
+          entry.bank == log_queue[i].bank && entry.row == log_queue[i].row && entry.tag == log_queue[i].tag)
+        care[UOD_LOG_F_CURRENT] = 1'b0;
+    return care;
+  endfunction
+
+  // Expected log as a register read in the current cycle sees it
+  function automatic bit [63:0] log_entry(int slot);
+    log_settle(tb_top.cycle);
+    return log_pack(log_slots[slot]);
+  endfunction
+
+  function automatic int log_events();
+    log_settle(tb_top.cycle);
+    return log_event_total;
+  endfunction
+
+  function automatic int log_lost();
+    log_settle(tb_top.cycle);
+    return log_lost_total;
+  endfunction
+
+  function automatic int log_missed();
+    log_settle(tb_top.cycle);
+    return log_missed_total;
+  endfunction
+
+  function automatic int log_valid_count();
+    int count;
+    log_settle(tb_top.cycle);
+    count = 0;
+    foreach (log_slots[i]) if (log_slots[i].valid) count++;
+    return count;
+  endfunction
+
+  // Slot of the current entry of an address, -1 when none
+  function automatic int log_find(bit [4:0] bank, bit [16:0] row, bit [5:0] col, bit [4:0] tag);
+    log_settle(tb_top.cycle);
+    foreach (log_slots[i])
+      if (log_slots[i].valid && log_slots[i].current && log_slots[i].bank == bank && log_slots[i].row == row &&
+          log_slots[i].col == col && log_slots[i].tag == tag)
+        return i;
+    return -1;
   endfunction
 
   // ==========================================================================
@@ -1231,6 +1773,18 @@ module uod_ref_model;
         care = ecs_pos_known ? '1 : '0;
       end
       CHK_REG_FAULT: v = {16'd0, chk_fault_value(t)};
+      UOD_REG_LOG_EVENTS: begin
+        log_settle(t);
+        v = log_event_total;
+      end
+      UOD_REG_LOG_LOST: begin
+        log_settle(t);
+        v = log_lost_total;
+      end
+      UOD_REG_LOG_MISSED: begin
+        log_settle(t);
+        v = log_missed_total;
+      end
       default: care = '0;
     endcase
   endfunction
@@ -1247,6 +1801,20 @@ module uod_ref_model;
     index = addr - base;
     data  = '0;
     care  = '1;
+    settle(t);
+
+    // LOG_ENTRY is wider than the other registers and has its own latch
+    if (base == UOD_REG_LOG_ENTRY) begin
+      if (index == 0) begin
+        log_settle(t);
+        log_latch      = log_pack(log_slots[value[UOD_REG_LOG_IDX][UOD_LOG_IDX_W-1:0]]);
+        log_latch_care = log_care(log_slots[value[UOD_REG_LOG_IDX][UOD_LOG_IDX_W-1:0]], t);
+      end
+      data = log_latch[8*index +: 8];
+      care = log_latch_care[8*index +: 8];
+      return;
+    end
+
     case (kind_of[addr])
       KIND_NONE, KIND_WO: ;
       KIND_RW: begin
@@ -1256,6 +1824,9 @@ module uod_ref_model;
           care = c[8*index +: 8];
         end else begin
           data = reg_value(base) >> (8 * index);
+          // A read near an injected write may see the arm bit either side
+          // of its clear
+          if (base == UOD_REG_ECC_CTL && arm_uncertain(t)) care[UOD_ECC_CTL_INJ_ARM] = 1'b0;
         end
       end
       KIND_RO, KIND_W1C, KIND_MIXED: begin
@@ -1291,6 +1862,10 @@ module uod_ref_model;
     base  = base_of[addr];
     index = addr - base;
     if (in_reset || t < accept_from) return;
+    settle(t);
+    if (base == UOD_REG_ECC_CTL) ecc_ctl_write_cycle = t;
+    // A LOG_CTL write applies to events from the next cycle on
+    if (base == UOD_REG_LOG_CTL) log_settle(t + 1);
     case (kind_of[addr])
       KIND_RW: begin
         staged[base][8*index +: 8] = data;
@@ -1316,7 +1891,7 @@ module uod_ref_model;
   // Side effects of a committed register
   function automatic void committed(int base, longint t);
     case (base)
-      UOD_REG_SPPR_ROW: soft_repair(5'(value[UOD_REG_RPR_BANK]), 17'(value[base]));
+      UOD_REG_SPPR_ROW: soft_repair(5'(value[UOD_REG_RPR_BANK]), 17'(value[base]), t);
       UOD_REG_HPPR_ROW: hard_repair(5'(value[UOD_REG_RPR_BANK]), 17'(value[base]));
       UOD_REG_ECS_POS:  ecs_pos_known = (value[UOD_REG_ECS_CTL][1:0] == UOD_ECS_OFF);
       CHK_REG_TEST:     chk_test_at[t] = value[base][1:0];
@@ -1334,24 +1909,44 @@ module uod_ref_model;
           chk_events[t][2] = 1'b1;
         end
       UOD_REG_RPR_CMD:
-        if (data[UOD_RPR_CMD_SOFT_CLR])
-          for (int j = 0; j < UOD_NUM_SOFT; j++) soft_valid[value[UOD_REG_RPR_BANK][4:0]][j] = 0;
+        if (data[UOD_RPR_CMD_SOFT_CLR]) release_soft(value[UOD_REG_RPR_BANK][4:0], t);
+      // The clear empties the log at the end of the next cycle, ahead of
+      // that cycle's event
+      UOD_REG_LOG_CMD:
+        if (data[UOD_LOG_CMD_CLEAR]) begin
+          log_push(log_blank(t + 1, LOG_CLEAR));
+        end
       default: ;
     endcase
   endfunction
 
   // A new repair takes the entry above the highest one in use, and a request
   // during the fuse load or a program is refused (interface section 13).
-  function automatic void soft_repair(bit [4:0] bank, bit [16:0] row);
-    int entry;
+  function automatic void soft_repair(bit [4:0] bank, bit [16:0] row, longint t);
+    int        entry;
+    bit [17:0] old_prow;
     entry = 0;
     for (int j = 0; j < UOD_NUM_SOFT; j++) if (soft_valid[bank][j]) entry = j + 1;
     if (entry >= UOD_NUM_SOFT || hard_busy || !init_done) begin
       value[UOD_REG_RPR_STAT][UOD_RPR_STAT_ERR] = 1'b1;
       return;
     end
+    old_prow                = map_row(bank, row);
     soft_valid[bank][entry] = 1;
     soft_row[bank][entry]   = row;
+    log_repair(t, bank, row, old_prow);
+  endfunction
+
+  function automatic void release_soft(bit [4:0] bank, longint t);
+    bit [16:0] rows [$];
+    bit [17:0] old_prows [$];
+    for (int j = 0; j < UOD_NUM_SOFT; j++)
+      if (soft_valid[bank][j]) begin
+        rows.push_back(soft_row[bank][j]);
+        old_prows.push_back(map_row(bank, soft_row[bank][j]));
+      end
+    for (int j = 0; j < UOD_NUM_SOFT; j++) soft_valid[bank][j] = 0;
+    foreach (rows[i]) log_repair(t, bank, rows[i], old_prows[i]);
   endfunction
 
   // A hard repair becomes live when the fuse model acknowledges it
@@ -1370,13 +1965,16 @@ module uod_ref_model;
   endfunction
 
   function automatic void hard_acknowledged(bit [4:0] bank, bit [2:0] entry, bit [16:0] row);
+    bit [17:0] old_prow;
     if (!hard_busy) fail("fuse program acknowledged with no hard repair pending");
     else if (bank != hard_bank || entry != hard_entry || row != hard_rrow)
       fail($sformatf("fuse program of bank %0d entry %0d row %h, expected bank %0d entry %0d row %h",
                      bank, entry, row, hard_bank, hard_entry, hard_rrow));
+    old_prow                = map_row(bank, row);
     hard_valid[bank][entry] = 1;
     hard_row[bank][entry]   = row;
     hard_busy               = 0;
+    log_repair(tb_top.cycle, bank, row, old_prow);
   endfunction
 
   function automatic bit [3:0] soft_map(bit [4:0] bank);
