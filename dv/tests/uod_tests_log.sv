@@ -236,11 +236,13 @@
   task automatic test_log_occurrence();
     localparam int BANK = 5;
     localparam int ECS_BANK = 2;
-    bit [32:0] address;
-    log_scan_t scan;
-    bit [27:0] next_key;
-    int        count;
-    bit        written;
+    bit [32:0]  address;
+    log_scan_t  scan;
+    log_scan_t  earlier;
+    bit [127:0] marked;
+    bit [27:0]  next_key;
+    int         count;
+    bit         written;
 
     start_block(2);
     u_host.act(3'(BANK / 4), 2'(BANK % 4), 17'd40);
@@ -272,6 +274,18 @@
       u_host.rd(3'(BANK / 4), 2'(BANK % 4), log_col(20, 1'b1));
       u_host.drain();
       log_expect_count(address, 1, "x4 reads of both halves");
+
+      // A qualified half mark is no event on either half
+      marked = {64'(random_data()), UOD_HALF_FILL};
+      plant_word(5'(BANK), 18'd40, 6'd25, {u_ref.check_bits(marked) ^ UOD_MARK_LO_SYN, marked});
+      log_scan(earlier);
+      u_host.rd(3'(BANK / 4), 2'(BANK % 4), log_col(25, 1'b0));
+      u_host.rd(3'(BANK / 4), 2'(BANK % 4), log_col(25, 1'b1));
+      u_host.drain();
+      log_scan(scan);
+      if (scan.events_after != earlier.events_after)
+        check_fail($sformatf("reads of a half-marked codeword moved LOG_EVENTS from %0d to %0d", earlier.events_after,
+               scan.events_after));
     end
 
     // A write at a gap of 4 forwards into the masked-write path, whose array
