@@ -90,8 +90,13 @@ as stated, and a change of the specification changes the testbench.
   merged data and poison state. The testbench takes these as they were
   before check-bit override and injection, which act on the written
   codeword after the check bits are computed.
-* The cycle from which a change of ECC_CTL acts on a write in flight is not
-  given. The masked-write test keeps the override set over both writes.
+* The cycle in which a read of ECC_CTL first shows the arm bit clear after
+  an injected write is not given. The model clears it at the end of the
+  write's encoder cycle (cycle 5), and leaves the bit out of the compare
+  while an armed write is in flight and for two cycles after the clear.
+* A repair reaches the log by the fourth cycle after the mapping change. The
+  model applies it in that fourth cycle, and leaves the current bit of the
+  entries it retires out of the compare before then.
 * The phase of the refresh timer is not given. The phase test finds the tick
   from the first change of REF_CREDIT and places its REFABs at least 60
   cycles from it.
@@ -651,4 +656,90 @@ x4_read_unmarked_half                   x4 read of a half outside the mark of a 
 write_forwarded_mark                    write that takes a nonempty mark by forwarding
 strap_change_after_capture              ``org_x4`` differing from the captured value after
                                         the capture cycle
+======================================  ===================================================
+
+9 Errant-Address Log
+====================
+
+9.1 Model
+---------
+
+The reference model keeps the 16 slots, the three counters and the entry
+latch of the Ulysses-ODECC Interface Specification, section 14, and applies
+events, array writes, clears and repairs in cycle order, in that order
+within a cycle. Events of host reads and masked-write-path reads come from
+the model's own decode, with no event at forwarding gaps 1 to 4. ECS reads
+and ECS write-backs are taken from the array ports through the array model:
+an array read that is not the cycle-2 read of a host command is an ECS read,
+and an array write that is not a host write is an ECS write-back. Both take
+the logical row that the repair mirror gives for the physical row open in
+the bank. A masked write whose array read is followed within four cycles by
+an ECS write-back of its codeword makes no event.
+
+Host writes take check-bit override and injection in their encoder cycle
+(cycle 5), from the register values written up to the cycle before, as in
+section 5.4 of the specification.
+
+9.2 Tests
+---------
+
+The log tests are listed below. The scan task ``log_scan`` reads LOG_EVENTS
+and LOG_LOST, every slot through LOG_IDX and LOG_ENTRY in ascending byte
+order, and the two counters again, and the scoreboard checks every byte
+against the model.
+
+=======================  ========================================================
+Test                     Checks
+=======================  ========================================================
+log_full_rate            52 reads at one a cycle across bank groups over 40
+                         codewords with single flips and four flagged pairs:
+                         LOG_EVENTS 52, LOG_LOST 24, the last 16 addresses read
+                         with ranks by recency, ue by syndrome. Also in x4
+log_occurrence           200 reads of one flip count once, a write-back and a
+                         new flip count twice (x8 WRM, x4 WR, ECS write-back),
+                         both x4 halves of one codeword count once, a half mark
+                         is no event, a masked write forwarded at gap 4 is no
+                         event, 258 flip and write-back rounds saturate the
+                         count at 255. Also in x4
+log_scan_running         scan under full-rate errant traffic (both counters move),
+                         a quiet scan equal to the model, a scan with the log
+                         disabled (LOG_MISSED counts 160, no entry moves),
+                         re-enable, a LOG_CMD clear under traffic
+log_mission              flips in two rows, the worst row found in the log and
+                         soft repaired, the row read clean on its spare, old
+                         entries kept, an error on the spare logged with its
+                         tag, and the release retiring the normal row's entries
+=======================  ========================================================
+
+9.3 Mapping
+-----------
+
+The findings of the log review map to the tests below.
+
+=====  ======================================================  ==========================================
+Id     Case                                                    Test
+=====  ======================================================  ==========================================
+LG-1   count of occurrences, not reads                         log_occurrence
+LG-2   scan while the log runs, and frozen by disabling it     log_scan_running
+=====  ======================================================  ==========================================
+
+9.4 Cover points
+----------------
+
+The reference model counts the log cover points below.
+
+======================================  ===================================================
+Cover point                             Event
+======================================  ===================================================
+log_hit, log_miss_empty, log_evict      event hitting an entry, filling an empty slot,
+                                        replacing the entry of rank 15
+log_count_saturated                     counted occurrence with the count at 255
+log_written_set, log_written_cleared    written bit set by an array write, cleared by a
+                                        counted occurrence
+log_event_with_clear                    event in the cycle in which a clear empties the log
+log_event_disabled                      event with LOG_CTL bit 0 low
+log_retire                              entry retired by a repair of its row
+log_forwarded_no_event                  masked write whose array read found an error but
+                                        which took its old data by forwarding
+log_qmark_no_event                      x4 read of a qualified half mark
 ======================================  ===================================================
