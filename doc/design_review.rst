@@ -273,3 +273,58 @@ table below lists the findings in the same form.
        codeword, stuck syndrome bits that turn a correctable codeword
        uncorrectable or a clean one miscorrected), the fault pulse monitor of
        every top-level run, formal ``rd_check_quiet``
+
+5 Errant-Address Log
+====================
+
+The plan of the errant-address log was reviewed before its design work by a
+reviewer who had no part in it and was given the requirements and the whole
+plan, hunting faults in ordinary operation, at limits, errors and mode
+changes, and against the budgets. The table below lists the findings in the
+same form. No finding eased a requirement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run that covers it
+   * - LG-1
+     - A corrected soft error that is never written back (host reads do not
+       write) is read 200 times. Each read hits the entry and its count
+       reaches 200, the same as a stuck cell, so software spends a spare on
+       a transient error.
+     - high
+     - The count counts occurrences. Every array write to an entry's
+       codeword sets its written bit, and a hit adds one only when the bit
+       is set. An event is applied before its own write-back in the same
+       cycle.
+     - top ``log_occurrence`` (200 reads count 1, a flip written back and
+       planted again counts 2 by WRM, x4 write and ECS, both halves of one
+       x4 codeword count 1, saturation at 255)
+   * - LG-2
+     - Reading a shifting log. With the log disabled, an uncorrectable
+       codeword found by ECS during the scan is only counted as missed and
+       its address is recorded nowhere. With it enabled, a hit moves entries
+       under the scan, so one entry is read twice and another never.
+     - medium
+     - Entries stay in fixed slots with a 4-bit recency rank. Software scans
+       with the log running and compares LOG_EVENTS and LOG_LOST before and
+       after. Disabling stays available for a deliberate freeze.
+     - top ``log_scan_running`` (scan under full-rate errant traffic, scan
+       with the log disabled and LOG_MISSED counting)
+   * - LG-3
+     - A row with a logged uncorrectable error is repaired. A later
+       correctable flip in the healthy spare at the same column merges into
+       the old entry (uncorrectable bit set, count up), so software
+       concludes that the repair failed.
+     - low
+     - An event after a repair of its row takes effect never merges with an
+       entry from before the repair. Entries carry the tag of the physical
+       row of their events, a repair marks the entries of the row's new
+       physical row as no longer current, and old entries stay readable.
+     - top ``log_repair`` (soft repair, hard repair, release back to the
+       old mapping, a row still open on its old mapping)
