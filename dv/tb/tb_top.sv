@@ -526,6 +526,7 @@ module tb_top;
 `include "uod_tests_x4_traffic.sv"
 `include "uod_tests_x4_marks.sv"
 `include "uod_tests_chk.sv"
+`include "uod_tests_log.sv"
 `include "uod_tests_log_edge.sv"
 
   // One process per test: Verilator builds every test into a single
@@ -619,6 +620,10 @@ module tb_top;
   `UOD_TEST(chk_no_false)
   `UOD_TEST(chk_count)
   `UOD_TEST(chk_reset)
+  `UOD_TEST(log_full_rate)
+  `UOD_TEST(log_occurrence)
+  `UOD_TEST(log_scan_running)
+  `UOD_TEST(log_mission)
   `UOD_TEST(log_repair)
   `UOD_TEST(log_sources)
   `UOD_TEST(log_nonevents)
