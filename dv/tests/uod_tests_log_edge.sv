@@ -176,6 +176,15 @@
     edge_counter(UOD_REG_LOG_MISSED, edge_missed, "LOG_MISSED", where);
     u_host.regr(UOD_REG_LOG_CTL, control);
     if (control != {7'd0, edge_enabled}) check_fail($sformatf("%s: LOG_CTL reads %h, expected %h", where, control, edge_enabled));
+    // The reference model must agree with the expectation worked here, or
+    // one of the two has read the log's rules wrongly
+    if (u_ref.log_events() != edge_events || u_ref.log_lost() != edge_lost || u_ref.log_missed() != edge_missed)
+      check_fail($sformatf("%s: reference model counters %0d %0d %0d, expected %0d %0d %0d", where, u_ref.log_events(),
+                           u_ref.log_lost(), u_ref.log_missed(), edge_events, edge_lost, edge_missed));
+    for (int slot = 0; slot < UOD_LOG_ENTRIES; slot++)
+      if (u_ref.log_entry(slot) !== edge_word(slot))
+        check_fail($sformatf("%s: reference model slot %0d holds %s, expected %s", where, slot,
+                             edge_text(u_ref.log_entry(slot)), edge_text(edge_word(slot))));
     bad = 0;
     for (int slot = 0; slot < UOD_LOG_ENTRIES; slot++) begin
       edge_entry(slot, entry);
