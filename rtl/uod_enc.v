@@ -40,10 +40,7 @@ module uod_enc (
   `include "uod_hmatrix.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Halves marked, bit 0 low and bit 1 high
-  localparam [UOD_MARK_W-1:0] MARK_LO = 2'b01;
-  localparam [UOD_MARK_W-1:0] MARK_HI = 2'b10;
-  localparam [UOD_MARK_W-1:0] MARK_BOTH = 2'b11;
+  localparam [UOD_MARK_W-1:0] MARK_BOTH = UOD_MARK_LO | UOD_MARK_HI;
 
   // ==========================================================================
   // Check bits
@@ -64,10 +61,10 @@ module uod_enc (
   // Mark syndrome
   always @(*) begin
     case (rmw_wr_mark)
-      MARK_LO:   enc_mark_syn_p5 = UOD_MARK_LO_SYN;
-      MARK_HI:   enc_mark_syn_p5 = UOD_MARK_HI_SYN;
-      MARK_BOTH: enc_mark_syn_p5 = UOD_POISON_SYN;
-      default:   enc_mark_syn_p5 = {UOD_CHK_W{1'b0}};
+      UOD_MARK_LO: enc_mark_syn_p5 = UOD_MARK_LO_SYN;
+      UOD_MARK_HI: enc_mark_syn_p5 = UOD_MARK_HI_SYN;
+      MARK_BOTH:   enc_mark_syn_p5 = UOD_POISON_SYN;
+      default:     enc_mark_syn_p5 = {UOD_CHK_W{1'b0}};
     endcase
   end
 

@@ -50,7 +50,14 @@ module uod_rmw (
     output wire [  5:0] rmw_wr_col,
     output wire [127:0] rmw_wr_data,
     output wire [  1:0] rmw_wr_mark,
-    output wire         rmw_wr_host
+    output wire         rmw_wr_host,
+    output wire [ 16:0] rmw_wr_row,
+
+    // Errant-address log (cycle 5, with dec_res_*)
+    output wire [  4:0] rmw_log_bank,
+    output wire [ 16:0] rmw_log_row,
+    output wire [  5:0] rmw_log_col,
+    output reg          rmw_log_fwd
 );
 
   // The include files hold more constants than this unit uses.
@@ -74,10 +81,6 @@ module uod_rmw (
   localparam integer HIST_W = UOD_HIST_DEPTH;
 
   localparam [UOD_HALF_MASK_W-1:0] KEEP_HALF = {UOD_HALF_MASK_W{1'b1}};
-
-  // Halves marked, bit 0 low and bit 1 high
-  localparam [UOD_MARK_W-1:0] MARK_LO = 2'b01;
-  localparam [UOD_MARK_W-1:0] MARK_HI = 2'b10;
 
   // ==========================================================================
   // Read lane (cycle 2)
@@ -305,9 +308,9 @@ module uod_rmw (
   assign rmw_unk_kept_p5 = {UOD_MARK_W{rmw_host_wr_p5}} & rmw_old_unk_p5 & rmw_kept_p5;
   assign rmw_mark_p5 = cmd_org_x4 ? rmw_unk_kept_p5 : {UOD_MARK_W{|rmw_unk_kept_p5}};
 
-  assign rmw_filled_p5[UOD_HALF_W-1:0] = (rmw_mark_p5 == MARK_LO) ? UOD_HALF_FILL
+  assign rmw_filled_p5[UOD_HALF_W-1:0] = (rmw_mark_p5 == UOD_MARK_LO) ? UOD_HALF_FILL
                                        : rmw_merged_p5[UOD_HALF_W-1:0];
-  assign rmw_filled_p5[UOD_DATA_W-1:UOD_HALF_W] = (rmw_mark_p5 == MARK_HI) ? UOD_HALF_FILL
+  assign rmw_filled_p5[UOD_DATA_W-1:UOD_HALF_W] = (rmw_mark_p5 == UOD_MARK_HI) ? UOD_HALF_FILL
                                                 : rmw_merged_p5[UOD_DATA_W-1:UOD_HALF_W];
 
   assign rmw_wr_valid = rmw_host_wr_p5 | rmw_ecs_wb_p5;
@@ -316,6 +319,44 @@ module uod_rmw (
   assign rmw_wr_data = rmw_is_ecs_p5 ? dec_res_data : rmw_filled_p5;
   assign rmw_wr_mark = rmw_mark_p5;
   assign rmw_wr_host = rmw_host_wr_p5;
+  assign rmw_wr_row = rmw_row_p5;
+
+  // ==========================================================================
+  // Log address (cycle 5)
+  // ==========================================================================
+
+  // The forwarding flag is computed a cycle early against the history as it
+  // will stand in cycle 5 (the write now on the port becomes entry 0), so the
+  // log sees a flop rather than the history compare.
+  wire                  rmw_wpath_p4;
+  wire                  rmw_port_hit_p4;
+  wire [HIST_W-2:0]     rmw_hist_hit_p4;
+
+  assign rmw_wpath_p4 = rmw_valid_p4 &
+      ((rmw_kind_p4 == KIND_WRM) | ((rmw_kind_p4 == KIND_WR) & cmd_org_x4));
+  assign rmw_port_hit_p4 = rmw_wr_valid & (rmw_wr_bank == rmw_bank_p4) &
+      (rmw_row_p5 == rmw_row_p4) & (rmw_wr_col == rmw_col_p4);
+
+  generate
+    for (entry = 0; entry < HIST_W - 1; entry = entry + 1) begin : g_hit_early
+      assign rmw_hist_hit_p4[entry] = hist_valid[entry] &
+          (hist_bank[entry] == rmw_bank_p4) &
+          (hist_row[entry] == rmw_row_p4) &
+          (hist_col[entry] == rmw_col_p4);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_log_fwd <= 1'b0;
+    end else begin
+      rmw_log_fwd <= rmw_wpath_p4 & (rmw_port_hit_p4 | (|rmw_hist_hit_p4));
+    end
+  end
+
+  assign rmw_log_bank = rmw_bank_p5;
+  assign rmw_log_row = rmw_row_p5;
+  assign rmw_log_col = rmw_col_p5;
 
   // Flags and source are checked by the bound assertions only.
   wire unused_dec = dec_res_valid ^ (^dec_res_src);
