@@ -29,6 +29,7 @@ module uod_dec (
     output reg [  1:0] dec_res_unk,
     output reg [  7:0] dec_res_chk,
     output reg [  7:0] dec_res_syn,
+    output reg         dec_res_qmark,
 
     // Last host read
     output reg [7:0] dec_last_syn,
@@ -175,12 +176,14 @@ module uod_dec (
       dec_res_corr  <= 1'b0;
       dec_res_ue    <= 1'b0;
       dec_res_unk   <= UNK_NONE;
+      dec_res_qmark <= 1'b0;
     end else begin
       dec_res_valid <= dec_valid_p4;
       dec_res_src   <= dec_src_p4;
       dec_res_corr  <= dec_valid_p4 & dec_corr_p4;
       dec_res_ue    <= dec_valid_p4 & dec_ue_p4;
       dec_res_unk   <= {UOD_MARK_W{dec_valid_p4}} & dec_unk_p4;
+      dec_res_qmark <= dec_valid_p4 & (dec_mark_lo_p4 | dec_mark_hi_p4);
     end
   end
 
