@@ -69,7 +69,7 @@ module uod_log (
   localparam integer ROW_W = UOD_ROW_W;
   localparam integer COL_W = UOD_COL_W;
 
-  // A release of soft entries changes the mapping of up to one row each
+  // A release changes the mapping of up to one row per soft entry
   localparam integer RETIRE_ROWS = UOD_NUM_SOFT;
 
   // Address key, tag in the low bits
@@ -101,7 +101,7 @@ module uod_log (
   assign log_act_b_tag = arr_b_prow[UOD_PROW_SPARE] ?
       {1'b1, arr_b_prow[UOD_SPARE_W-1:0]} : {TAG_W{1'b0}};
 
-  // The normal row index above the spare index is not part of the tag.
+  // Only the spare bit and the spare index form the tag.
   wire unused_prow = ^{
     arr_a_prow[UOD_PROW_SPARE-1:UOD_SPARE_W], arr_b_prow[UOD_PROW_SPARE-1:UOD_SPARE_W]
   };
@@ -158,12 +158,16 @@ module uod_log (
       log_wr_key_p6   <= {KEY_W{1'b0}};
     end else begin
       log_ev_valid_p6 <= log_ev_valid_p5;
-      log_ev_key_p6   <= log_ev_key_p5;
-      log_ev_ue_p6    <= dec_res_ue;
-      log_ev_syn_p6   <= dec_res_syn;
-      log_ev_src_p6   <= dec_res_src;
       log_wr_valid_p6 <= rmw_wr_valid;
-      log_wr_key_p6   <= log_wr_key_p5;
+      if (log_ev_valid_p5) begin
+        log_ev_key_p6 <= log_ev_key_p5;
+        log_ev_ue_p6  <= dec_res_ue;
+        log_ev_syn_p6 <= dec_res_syn;
+        log_ev_src_p6 <= dec_res_src;
+      end
+      if (rmw_wr_valid) begin
+        log_wr_key_p6 <= log_wr_key_p5;
+      end
     end
   end
 
