@@ -47,9 +47,10 @@ is left as it was.
 
 Each row runs the unit bench whose file list compiles its file, with the
 first test name that the regression test list gives for that bench.
-``uod_reg.v`` has no bench of its own. The command unit bench compiles it,
-instantiates it and checks every register read against its register map, so
-its rows run ``uod_cmd_tb cmd_unit``. A row on a file that no unit bench
+The register file (``uod_reg.v`` and its group modules) has no bench of its
+own. The command unit bench compiles it, instantiates it and checks every
+register read against its register map, so its rows run
+``uod_cmd_tb cmd_unit``. A row on a file that no unit bench
 compiles runs the top-level test named by ``--top-test NAME``, which must be
 a ``top`` line of the test list.
 
@@ -160,7 +161,9 @@ For the self-checking trees, a draw limited to the lines that they added or
 changed since the release 1.2 commit added M44 to M47, committed before they
 were run. Those lines hold only two data lines to which an operator of
 section 2 applies, so the draw could not give three of each class and took
-two of each. The figures come from
+two of each. Rows M44 to M46 moved with the register-file split from
+``uod_reg.v`` to ``uod_reg_ecc.v``, which holds the same lines, and only
+their file and line columns changed. The figures come from
 ``scripts/mutants_run.py`` on the whole table, which is what ``make mutants``
 runs. They are summarized by class in the following table.
 

@@ -41,7 +41,11 @@ module uod_reg_fv (
     input logic [ 7:0] row_hard_used,
     input logic        ref_init_done,
     input logic [ 3:0] ref_sel_credit,
-    input logic [13:0] ref_sel_ptr
+    input logic [13:0] ref_sel_ptr,
+    input logic [63:0] log_entry,
+    input logic [15:0] log_events,
+    input logic [15:0] log_lost,
+    input logic [15:0] log_missed
 );
 
   `include "uod_timing.vh"
@@ -103,6 +107,9 @@ module uod_reg_fv (
   wire [16:0] reg_hppr_row;
   wire        reg_sppr_clr;
   wire        reg_rpr_err_clr;
+  wire        reg_log_en;
+  wire        reg_log_clr;
+  wire [ 3:0] reg_log_idx;
 
   uod_reg dut (
       .clk                 (clk),
@@ -199,7 +206,14 @@ module uod_reg_fv (
       .row_hard_used       (row_hard_used),
       .ref_init_done       (ref_init_done),
       .ref_sel_credit      (ref_sel_credit),
-      .ref_sel_ptr         (ref_sel_ptr)
+      .ref_sel_ptr         (ref_sel_ptr),
+      .reg_log_en          (reg_log_en),
+      .reg_log_clr         (reg_log_clr),
+      .reg_log_idx         (reg_log_idx),
+      .log_entry           (log_entry),
+      .log_events          (log_events),
+      .log_lost            (log_lost),
+      .log_missed          (log_missed)
   );
 
   // ==========================================================================
@@ -216,20 +230,39 @@ module uod_reg_fv (
   // ==========================================================================
 
   reg        read_prev;
+  reg        write_prev;
   reg  [7:0] addr_prev;
+  reg  [7:0] wdata_prev;
   reg  [7:0] ec_low_prev;
   reg        ec_snap_valid;
   reg [23:0] ec_snap;
+  reg        entry_snap_valid;
+  reg [63:0] entry_snap;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_prev   <= 1'b0;
+      write_prev  <= 1'b0;
       addr_prev   <= 8'd0;
+      wdata_prev  <= 8'd0;
       ec_low_prev <= 8'd0;
     end else begin
       read_prev   <= reg_req && !reg_wr;
+      write_prev  <= reg_req && reg_wr;
       addr_prev   <= reg_addr;
+      wdata_prev  <= reg_wdata;
       ec_low_prev <= trn_ec[7:0];
+    end
+  end
+
+  // LOG_ENTRY as it was when its low byte was last read, reserved bits 0
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_snap_valid <= 1'b0;
+      entry_snap       <= 64'd0;
+    end else if (reg_req && !reg_wr && reg_addr == UOD_REG_LOG_ENTRY) begin
+      entry_snap_valid <= 1'b1;
+      entry_snap       <= {5'd0, log_entry[58:0]};
     end
   end
 
@@ -245,6 +278,9 @@ module uod_reg_fv (
   end
 
   wire ec_read_done = reg_rvalid && read_prev;
+  wire entry_byte_read = ec_read_done && entry_snap_valid &&
+                         addr_prev > UOD_REG_LOG_ENTRY && addr_prev <= UOD_REG_LOG_ENTRY + 8'd7;
+  wire [2:0] entry_byte = addr_prev[2:0];
 
   // ==========================================================================
   // Properties
@@ -271,6 +307,11 @@ module uod_reg_fv (
                                     reg_t_refi >= UOD_TREFI_MIN &&
                                     reg_ecs_hours >= UOD_ECS_HOURS_MIN &&
                                     reg_ecs_hours <= UOD_ECS_HOURS_MAX);
+      reg_log_clr_pulse : assert property (reg_log_clr == (write_prev &&
+                                                           addr_prev == UOD_REG_LOG_CMD &&
+                                                           wdata_prev[UOD_LOG_CMD_CLEAR]));
+      reg_log_entry_latched : assert property (!entry_byte_read ||
+                                               reg_rdata == entry_snap[8*entry_byte+:8]);
     end
   end
 
@@ -280,6 +321,8 @@ module uod_reg_fv (
       cover_ec_high_changed : cover property (ec_read_done && ec_snap_valid &&
                                               addr_prev == UOD_REG_ECS_EC + 8'd2 &&
                                               trn_ec != ec_snap);
+      cover_entry_top_changed : cover property (entry_byte_read && entry_byte == 3'd7 &&
+                                                log_entry != entry_snap);
     end
   end
 

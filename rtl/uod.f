@@ -3,6 +3,10 @@ rtl/lib/uod_rst_sync.v
 rtl/lib/uod_ram_1r1w.v
 rtl/uod_cmd_spacing.v
 rtl/uod_cmd.v
+rtl/uod_reg_time.v
+rtl/uod_reg_ecc.v
+rtl/uod_reg_maint.v
+rtl/uod_reg_log.v
 rtl/uod_reg.v
 rtl/uod_row.v
 rtl/uod_enc.v

@@ -1,16 +1,15 @@
 // ============================================================================
-// uod_chk_fault_sva.sv : fault register checker, bound into uod_reg
+// uod_chk_fault_sva.sv : fault register checker, bound into uod_reg_ecc
 // ============================================================================
 
 module uod_chk_fault_sva (
     input logic       clk,
     input logic       rst_n,
-    input logic       reg_req,
-    input logic       reg_wr,
+    input logic       reg_write,
+    input logic       reg_read,
     input logic [7:0] reg_addr,
     input logic [7:0] reg_wdata,
-    input logic       reg_rvalid,
-    input logic [7:0] reg_rdata,
+    input logic [7:0] reg_ecc_rdata,
     input logic       chk_wr_fail,
     input logic       chk_rd_fail,
     input logic       reg_chk_fault_wr,
@@ -30,12 +29,11 @@ module uod_chk_fault_sva (
   logic clear;
   int   pulses;
 
-  assign clear = reg_req && reg_wr && reg_addr == UOD_REG_CHK_CMD && reg_wdata[UOD_CHK_CMD_CLEAR];
+  assign clear = reg_write && reg_addr == UOD_REG_CHK_CMD && reg_wdata[UOD_CHK_CMD_CLEAR];
   assign pulses = int'(chk_wr_fail) + int'(chk_rd_fail);
 
-  // Register accesses of the previous cycle, and the count as the low byte's
+  // Register writes of the previous cycle, and the count as the low byte's
   // read latched it
-  logic       read_prev;
   logic       write_prev;
   logic [7:0] addr_prev;
   logic [7:0] wdata_prev;
@@ -43,17 +41,15 @@ module uod_chk_fault_sva (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_prev     <= 1'b0;
       write_prev    <= 1'b0;
       addr_prev     <= '0;
       wdata_prev    <= '0;
       latched_count <= '0;
     end else begin
-      read_prev  <= reg_req && !reg_wr;
-      write_prev <= reg_req && reg_wr;
+      write_prev <= reg_write;
       addr_prev  <= reg_addr;
       wdata_prev <= reg_wdata;
-      if (reg_req && !reg_wr && reg_addr == UOD_REG_CHK_FAULT) latched_count <= reg_chk_fault_cnt;
+      if (reg_read && reg_addr == UOD_REG_CHK_FAULT) latched_count <= reg_chk_fault_cnt;
     end
   end
 
@@ -106,16 +102,18 @@ module uod_chk_fault_sva (
       $stable(reg_chk_tpos))
   else $error("checker test position differs from the last CHK_TPOS write");
 
-  a_read_flags : assert property (reg_rvalid && addr_prev == UOD_REG_CHK_FAULT |->
-      reg_rdata == {6'd0, $past(reg_chk_fault_rd), $past(reg_chk_fault_wr)})
-  else $error("CHK_FAULT low byte read %02x", $sampled(reg_rdata));
+  // The group's read byte is taken in the cycle of the read, and the port
+  // checker covers the stage from there to reg_rdata.
+  a_read_flags : assert property (reg_read && reg_addr == UOD_REG_CHK_FAULT |->
+      reg_ecc_rdata == {6'd0, reg_chk_fault_rd, reg_chk_fault_wr})
+  else $error("CHK_FAULT low byte read %02x", reg_ecc_rdata);
 
-  a_read_count : assert property (reg_rvalid && addr_prev == UOD_REG_CHK_FAULT + 8'd1 |->
-      reg_rdata == $past(latched_count))
-  else $error("CHK_FAULT count byte read %02x, latched %02x", $sampled(reg_rdata),
-              $past(latched_count));
+  a_read_count : assert property (reg_read && reg_addr == UOD_REG_CHK_FAULT + 8'd1 |->
+      reg_ecc_rdata == latched_count)
+  else $error("CHK_FAULT count byte read %02x, latched %02x", reg_ecc_rdata, latched_count);
 
-  a_read_cmd_zero : assert property (reg_rvalid && addr_prev == UOD_REG_CHK_CMD |-> reg_rdata == '0)
+  a_read_cmd_zero : assert property (reg_read && reg_addr == UOD_REG_CHK_CMD |->
+      reg_ecc_rdata == '0)
   else $error("CHK_CMD did not read 0");
 
   // ==========================================================================
@@ -128,4 +126,4 @@ module uod_chk_fault_sva (
 
 endmodule
 
-bind uod_reg uod_chk_fault_sva u_chk_fault_sva (.*);
+bind uod_reg_ecc uod_chk_fault_sva u_chk_fault_sva (.*);

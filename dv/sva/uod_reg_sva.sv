@@ -28,13 +28,24 @@ module uod_reg_sva (
     input logic        reg_ecs_preset,
     input logic        reg_sppr_req,
     input logic        reg_hppr_req,
-    input logic        cmd_org_x4
+    input logic        cmd_org_x4,
+    input logic [ 7:0] reg_read_data,
+    input logic        reg_log_en,
+    input logic        reg_log_clr,
+    input logic [ 3:0] reg_log_idx,
+    input logic [63:0] log_entry,
+    input logic [15:0] log_events,
+    input logic [15:0] log_lost,
+    input logic [15:0] log_missed
 );
 
   /* verilator lint_off UNUSEDPARAM */
+  `include "uod_geom.vh"
   `include "uod_timing.vh"
   `include "uod_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  localparam int ENTRY_USED_W = UOD_LOG_F_TAG + UOD_LOG_TAG_W;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -75,6 +86,10 @@ module uod_reg_sva (
   assert property (!reg_rvalid |-> reg_rdata == '0)
   else $error("reg_rdata not zero without reg_rvalid");
 
+  a_read_stage :
+  assert property (reg_rvalid |-> reg_rdata == $past(reg_read_data))
+  else $error("reg_rdata differs from the read byte of the read's cycle");
+
   a_fixed_id :
   assert property (reg_rvalid && addr_prev == UOD_REG_ID |-> reg_rdata == UOD_ID_VALUE)
   else $error("ID register read a wrong value");
@@ -109,6 +124,90 @@ module uod_reg_sva (
   a_hppr_req :
   assert property (reg_hppr_req == (write_prev && addr_prev == UOD_REG_HPPR_ROW + 8'd2))
   else $error("hard repair request differs from the HPPR_ROW top-byte write");
+
+  // ==========================================================================
+  // Log control and read latches
+  // ==========================================================================
+
+  // Values as the low-byte reads latched them, reset to 0 like the registers
+  logic [63:0] entry_snap;
+  logic [15:0] events_snap;
+  logic [15:0] lost_snap;
+  logic [15:0] missed_snap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_snap  <= '0;
+      events_snap <= '0;
+      lost_snap   <= '0;
+      missed_snap <= '0;
+    end else if (reg_req && !reg_wr) begin
+      if (reg_addr == UOD_REG_LOG_ENTRY) entry_snap <= log_entry;
+      if (reg_addr == UOD_REG_LOG_EVENTS) events_snap <= log_events;
+      if (reg_addr == UOD_REG_LOG_LOST) lost_snap <= log_lost;
+      if (reg_addr == UOD_REG_LOG_MISSED) missed_snap <= log_missed;
+    end
+  end
+
+  logic [63:0] entry_snap_used;
+  assign entry_snap_used = entry_snap & {{(64 - ENTRY_USED_W) {1'b0}}, {ENTRY_USED_W{1'b1}}};
+
+  a_log_clr :
+  assert property (reg_log_clr == (write_prev && addr_prev == UOD_REG_LOG_CMD &&
+      wdata_prev[UOD_LOG_CMD_CLEAR]))
+  else $error("log clear differs from the LOG_CMD write");
+
+  a_log_en :
+  assert property (reg_log_en == ((write_prev && addr_prev == UOD_REG_LOG_CTL) ?
+      wdata_prev[UOD_LOG_CTL_EN] : $past(reg_log_en)))
+  else $error("log enable differs from the last LOG_CTL write");
+
+  a_log_idx :
+  assert property (reg_log_idx == ((write_prev && addr_prev == UOD_REG_LOG_IDX) ?
+      wdata_prev[3:0] : $past(reg_log_idx)))
+  else $error("log slot select differs from the last LOG_IDX write");
+
+  a_log_ctl_read :
+  assert property (reg_rvalid && addr_prev == UOD_REG_LOG_CTL |->
+      reg_rdata == {7'd0, $past(reg_log_en)})
+  else $error("LOG_CTL read %02x", reg_rdata);
+
+  a_log_idx_read :
+  assert property (reg_rvalid && addr_prev == UOD_REG_LOG_IDX |->
+      reg_rdata == {4'd0, $past(reg_log_idx)})
+  else $error("LOG_IDX read %02x", reg_rdata);
+
+  a_log_entry_low :
+  assert property (reg_rvalid && addr_prev == UOD_REG_LOG_ENTRY |->
+      reg_rdata == $past(log_entry[7:0]))
+  else $error("LOG_ENTRY byte 0 differs from the entry of the read's cycle");
+
+  a_log_entry_latched :
+  assert property (reg_rvalid && addr_prev > UOD_REG_LOG_ENTRY &&
+      addr_prev <= UOD_REG_LOG_ENTRY + 8'd7 |->
+      reg_rdata == entry_snap_used[8*(addr_prev-UOD_REG_LOG_ENTRY)+:8])
+  else $error("LOG_ENTRY byte %0d not read from the latch", addr_prev - UOD_REG_LOG_ENTRY);
+
+  a_log_counters :
+  assert property (reg_rvalid |->
+      (addr_prev != UOD_REG_LOG_EVENTS || reg_rdata == $past(log_events[7:0])) &&
+      (addr_prev != UOD_REG_LOG_EVENTS + 8'd1 || reg_rdata == events_snap[15:8]) &&
+      (addr_prev != UOD_REG_LOG_LOST || reg_rdata == $past(log_lost[7:0])) &&
+      (addr_prev != UOD_REG_LOG_LOST + 8'd1 || reg_rdata == lost_snap[15:8]) &&
+      (addr_prev != UOD_REG_LOG_MISSED || reg_rdata == $past(log_missed[7:0])) &&
+      (addr_prev != UOD_REG_LOG_MISSED + 8'd1 || reg_rdata == missed_snap[15:8]))
+  else $error("log counter byte at 0x%02x read %02x", addr_prev, reg_rdata);
+
+  a_log_zero :
+  assert property (reg_rvalid && (addr_prev == UOD_REG_LOG_CMD ||
+      addr_prev == UOD_REG_LOG_IDX + 8'd1 ||
+      (addr_prev > UOD_REG_LOG_MISSED + 8'd1 && addr_prev < UOD_REG_LOG_ENTRY) ||
+      addr_prev > UOD_REG_LOG_ENTRY + 8'd7) |-> reg_rdata == '0)
+  else $error("write-only or undefined address 0x%02x read %02x", addr_prev, reg_rdata);
+
+  c_log_entry_changed :
+  cover property (reg_rvalid && addr_prev == UOD_REG_LOG_ENTRY + 8'd7 &&
+      log_entry != entry_snap);
 
   // ==========================================================================
   // Effective values never below their floors
