@@ -16,6 +16,7 @@ rtl/uod_eccchk.v
 rtl/uod_ecs_pace.v
 rtl/uod_ecs.v
 rtl/uod_trn.v
+rtl/uod_log.v
 rtl/uod_ref_credit.v
 rtl/uod_ref_slot.v
 rtl/uod_ref_laneb.v

@@ -168,6 +168,9 @@ module uod_top (
   wire [ 16:0] reg_hppr_row;
   wire         reg_sppr_clr;
   wire         reg_rpr_err_clr;
+  wire         reg_log_en;
+  wire         reg_log_clr;
+  wire [  3:0] reg_log_idx;
 
   // uod_row
   wire         row_init_done;
@@ -188,6 +191,11 @@ module uod_top (
   wire         row_ram_wr_en;
   wire [  4:0] row_ram_wr_addr;
   wire [143:0] row_ram_wr_data;
+  wire         row_log_ret_valid;
+  wire [  4:0] row_log_ret_bank;
+  wire [  3:0] row_log_ret_mask;
+  wire [ 67:0] row_log_ret_rows;
+  wire [ 19:0] row_log_ret_tags;
 
   // Column datapath
   wire         rmw_rd_valid;
@@ -199,6 +207,11 @@ module uod_top (
   wire [127:0] rmw_wr_data;
   wire [  1:0] rmw_wr_mark;
   wire         rmw_wr_host;
+  wire [ 16:0] rmw_wr_row;
+  wire [  4:0] rmw_log_bank;
+  wire [ 16:0] rmw_log_row;
+  wire [  5:0] rmw_log_col;
+  wire         rmw_log_fwd;
   wire         rmw_ecs_col_gnt;
   wire         enc_inj_done;
   wire         dec_res_valid;
@@ -209,6 +222,7 @@ module uod_top (
   wire [  1:0] dec_res_unk;
   wire [  7:0] dec_res_chk;
   wire [  7:0] dec_res_syn;
+  wire         dec_res_qmark;
   wire [  7:0] dec_last_syn;
   wire [  7:0] dec_last_chk;
   wire         dec_last_corr;
@@ -255,6 +269,12 @@ module uod_top (
   wire [ 16:0] trn_row_row;
   wire [  6:0] trn_rowcnt;
   wire [ 15:0] trn_passcnt;
+
+  // uod_log
+  wire [ 63:0] log_entry;
+  wire [ 15:0] log_events;
+  wire [ 15:0] log_lost;
+  wire [ 15:0] log_missed;
 
   // uod_ref
   wire [ 31:0] ref_busy;
@@ -492,7 +512,14 @@ module uod_top (
       .row_hard_used       (row_hard_used),
       .ref_init_done       (ref_init_done),
       .ref_sel_credit      (ref_sel_credit),
-      .ref_sel_ptr         (ref_sel_ptr)
+      .ref_sel_ptr         (ref_sel_ptr),
+      .reg_log_en          (reg_log_en),
+      .reg_log_clr         (reg_log_clr),
+      .reg_log_idx         (reg_log_idx),
+      .log_entry           (log_entry),
+      .log_events          (log_events),
+      .log_lost            (log_lost),
+      .log_missed          (log_missed)
   );
 
   // ==========================================================================
@@ -546,7 +573,12 @@ module uod_top (
       .row_ram_rd_data  (row_ram_rd_data),
       .row_ram_wr_en    (row_ram_wr_en),
       .row_ram_wr_addr  (row_ram_wr_addr),
-      .row_ram_wr_data  (row_ram_wr_data)
+      .row_ram_wr_data  (row_ram_wr_data),
+      .row_log_ret_valid(row_log_ret_valid),
+      .row_log_ret_bank (row_log_ret_bank),
+      .row_log_ret_mask (row_log_ret_mask),
+      .row_log_ret_rows (row_log_ret_rows),
+      .row_log_ret_tags (row_log_ret_tags)
   );
 
   // ==========================================================================
@@ -588,7 +620,12 @@ module uod_top (
       .rmw_wr_col      (rmw_wr_col),
       .rmw_wr_data     (rmw_wr_data),
       .rmw_wr_mark     (rmw_wr_mark),
-      .rmw_wr_host     (rmw_wr_host)
+      .rmw_wr_host     (rmw_wr_host),
+      .rmw_wr_row      (rmw_wr_row),
+      .rmw_log_bank    (rmw_log_bank),
+      .rmw_log_row     (rmw_log_row),
+      .rmw_log_col     (rmw_log_col),
+      .rmw_log_fwd     (rmw_log_fwd)
   );
 
   uod_enc u_enc (
@@ -636,6 +673,7 @@ module uod_top (
       .dec_res_unk   (dec_res_unk),
       .dec_res_chk   (dec_res_chk),
       .dec_res_syn   (dec_res_syn),
+      .dec_res_qmark (dec_res_qmark),
       .dec_last_syn  (dec_last_syn),
       .dec_last_chk  (dec_last_chk),
       .dec_last_corr (dec_last_corr),
@@ -747,6 +785,49 @@ module uod_top (
       .trn_row_row     (trn_row_row),
       .trn_rowcnt      (trn_rowcnt),
       .trn_passcnt     (trn_passcnt)
+  );
+
+  // ==========================================================================
+  // Errant-address log
+  // ==========================================================================
+
+  uod_log u_log (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .dec_res_valid    (dec_res_valid),
+      .dec_res_src      (dec_res_src),
+      .dec_res_corr     (dec_res_corr),
+      .dec_res_ue       (dec_res_ue),
+      .dec_res_qmark    (dec_res_qmark),
+      .dec_res_syn      (dec_res_syn),
+      .rmw_log_bank     (rmw_log_bank),
+      .rmw_log_row      (rmw_log_row),
+      .rmw_log_col      (rmw_log_col),
+      .rmw_log_fwd      (rmw_log_fwd),
+      .rmw_wr_valid     (rmw_wr_valid),
+      .rmw_wr_bank      (rmw_wr_bank),
+      .rmw_wr_row       (rmw_wr_row),
+      .rmw_wr_col       (rmw_wr_col),
+      .arr_a_valid      (arr_a_valid),
+      .arr_a_op         (arr_a_op),
+      .arr_a_bank       (arr_a_bank),
+      .arr_a_prow       (arr_a_prow),
+      .arr_b_valid      (arr_b_valid),
+      .arr_b_op         (arr_b_op),
+      .arr_b_bank       (arr_b_bank),
+      .arr_b_prow       (arr_b_prow),
+      .row_log_ret_valid(row_log_ret_valid),
+      .row_log_ret_bank (row_log_ret_bank),
+      .row_log_ret_mask (row_log_ret_mask),
+      .row_log_ret_rows (row_log_ret_rows),
+      .row_log_ret_tags (row_log_ret_tags),
+      .reg_log_en       (reg_log_en),
+      .reg_log_clr      (reg_log_clr),
+      .reg_log_idx      (reg_log_idx),
+      .log_entry        (log_entry),
+      .log_events       (log_events),
+      .log_lost         (log_lost),
+      .log_missed       (log_missed)
   );
 
   // ==========================================================================
