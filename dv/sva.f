@@ -9,6 +9,7 @@ dv/sva/uod_eccchk_sva.sv
 dv/sva/uod_chk_fault_sva.sv
 dv/sva/uod_ecs_sva.sv
 dv/sva/uod_trn_sva.sv
+dv/sva/uod_log_sva.sv
 dv/sva/uod_ref_sva.sv
 dv/sva/uod_mit_sva.sv
 dv/sva/uod_formal_props_sva.sv
