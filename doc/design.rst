@@ -300,6 +300,37 @@ its floor. Command pulses (``reg_*_req``, ``reg_*_clr``, ``reg_ecs_preset``,
 ``reg_trn_clear``) last one cycle, in the cycle after the register write that
 caused them. STATUS bit 4 shows ``cmd_org_x4``.
 
+3.9 Errant-address log (uod_log)
+--------------------------------
+
+``uod_log`` takes every decoder result and the array write of the same
+cycle 5, and the ACTs of both array row lanes. It applies an event at the
+end of cycle 6. Its nets are listed below.
+
+==========================  ====  ===========================================
+Net                         Dir   Meaning
+==========================  ====  ===========================================
+dec_res_qmark               in    result is a qualified x4 half mark, with
+                                  ``dec_res_valid``
+rmw_log_bank/row/col        in    bank, logical row and codeword column of
+                                  the result, with ``dec_res_valid``
+rmw_log_fwd                 in    masked-write read that took its old data
+                                  from the write history (gaps 1 to 4)
+rmw_wr_row                  in    logical row of the array write, with
+                                  ``rmw_wr_valid``
+row_log_ret_valid/bank      in    one-cycle retire record for one bank, from
+                                  flops
+row_log_ret_mask/rows/tags  in    for each set bit j, logical row j and the
+                                  tag of its new physical row (17 and 5 bits
+                                  a row)
+reg_log_en                  in    LOG_CTL bit 0 (level)
+reg_log_clr                 in    LOG_CMD clear (pulse)
+reg_log_idx                 in    LOG_IDX
+log_entry                   out   entry of slot ``reg_log_idx`` in the
+                                  LOG_ENTRY layout, combinational
+log_events/lost/missed      out   LOG_EVENTS, LOG_LOST and LOG_MISSED
+==========================  ====  ===========================================
+
 4 x4 Organization
 =================
 
@@ -352,6 +383,7 @@ Ulysses-ODECC Column Datapath and ECC Code                       uod_rmw, uod_en
 Ulysses-ODECC Refresh Scheduler, Slots and Lane B                uod_ref
 Ulysses-ODECC Mitigation Unit                                    uod_mit
 Ulysses-ODECC ECS and Transparency                               uod_ecs, uod_trn
+Ulysses-ODECC Errant-Address Log                                 uod_log
 ===============================================================  =====================
 
 Verification is described in the Ulysses-ODECC Top-Level Test Plan and the
