@@ -28,7 +28,21 @@ module uod_row_sva (
     input logic        row_ram_rd_en,
     input logic        row_ram_wr_en,
     input logic        row_load_last,
-    input logic [ 3:0] row_soft_valid_q [32]
+    input logic [ 3:0] row_soft_valid_q [32],
+    input logic        row_log_ret_valid,
+    input logic [ 4:0] row_log_ret_bank,
+    input logic [ 3:0] row_log_ret_mask,
+    input logic [67:0] row_log_ret_rows,
+    input logic [19:0] row_log_ret_tags,
+    input logic        row_host_act_p2,
+    input logic        row_ecs_gnt_p2,
+    input logic [ 4:0] rpr_bank_r1,
+    input logic [16:0] rpr_soft_row_r1,
+    input logic        rpr_soft_take,
+    input logic        ret_hard_take,
+    input logic        ret_rel_new,
+    input logic        ret_rel_pend_q,
+    input logic        ret_hold_q
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -39,6 +53,10 @@ module uod_row_sva (
 
   localparam int LANE_DELAY = UOD_ROWA_OFS - 2;
   localparam int ECS_WAIT_MAX = 64;
+  localparam int RET_BOUND = 4;
+  localparam int TAG_W = UOD_LOG_TAG_W;
+  localparam logic [TAG_W-1:0] TAG_SOFT_FIRST = {1'b1, 4'(UOD_NUM_HARD)};
+  localparam logic [TAG_W-1:0] TAG_SOFT_LAST = {1'b1, 4'(UOD_NUM_SPARES - 1)};
 
   default clocking cb @(posedge clk);
   endclocking
@@ -117,6 +135,108 @@ module uod_row_sva (
       else $error("soft entries of bank %0d not packed from entry 0", bank);
     end
   endgenerate
+
+  // ==========================================================================
+  // Retire records
+  // ==========================================================================
+
+  function automatic logic tag_ok(logic [TAG_W-1:0] tag);
+    return tag == '0 || (tag[TAG_W-1] && tag[UOD_SPARE_W-1:0] < UOD_NUM_SPARES);
+  endfunction
+
+  // Release accounting. A record that is not a soft or hard retire of the
+  // previous cycle answers the oldest release. Its age runs from its clear, or
+  // from the previous release record, and cycles in which a host ACT or ECS
+  // lookup held the read port, or a soft or hard retire took the output, are
+  // excused from the bound.
+  logic first_prev;
+  logic rel_pulse;
+  logic rel_excuse;
+  int   rel_owed;
+  int   rel_age;
+  int   rel_excused;
+
+  assign rel_pulse  = row_log_ret_valid && !first_prev;
+  assign rel_excuse = row_host_act_p2 || row_ecs_gnt_p2 || rpr_soft_take || ret_hard_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_prev  <= 1'b0;
+      rel_owed    <= 0;
+      rel_age     <= 0;
+      rel_excused <= 0;
+    end else begin
+      first_prev <= rpr_soft_take || ret_hard_take;
+      rel_owed   <= rel_owed + int'(ret_rel_new) - int'(rel_pulse);
+      if (rel_owed == 0 || rel_pulse) begin
+        rel_age     <= 1;
+        rel_excused <= int'(rel_excuse);
+      end else begin
+        rel_age     <= rel_age + 1;
+        rel_excused <= rel_excused + int'(rel_excuse);
+      end
+    end
+  end
+
+  a_ret_mask : assert property (row_log_ret_valid |-> row_log_ret_mask != '0)
+  else $error("retire record with an empty mask");
+
+  a_ret_idle : assert property (!row_log_ret_valid |->
+      row_log_ret_mask == '0 && row_log_ret_rows == '0 && row_log_ret_tags == '0)
+  else $error("retire fields not zero while idle");
+
+  genvar pair;
+  generate
+    for (pair = 0; pair < UOD_NUM_SOFT; pair = pair + 1) begin : g_pair
+      a_ret_tag_legal : assert property (row_log_ret_valid && row_log_ret_mask[pair] |->
+          tag_ok(row_log_ret_tags[pair*TAG_W+:TAG_W]))
+      else $error("retire pair %0d with an illegal tag", pair);
+
+      a_ret_pair_unused : assert property (!row_log_ret_mask[pair] |->
+          row_log_ret_rows[pair*UOD_ROW_W+:UOD_ROW_W] == '0 &&
+          row_log_ret_tags[pair*TAG_W+:TAG_W] == '0)
+      else $error("retire pair %0d outside the mask not zero", pair);
+    end
+  endgenerate
+
+  a_ret_soft : assert property (rpr_soft_take |=> row_log_ret_valid &&
+      row_log_ret_mask == 4'b0001 && row_log_ret_bank == $past(rpr_bank_r1) &&
+      row_log_ret_rows[UOD_ROW_W-1:0] == $past(rpr_soft_row_r1) &&
+      row_log_ret_tags[TAG_W-1:0] >= TAG_SOFT_FIRST && row_log_ret_tags[TAG_W-1:0] <= TAG_SOFT_LAST)
+  else $error("soft repair without its retire record in the next cycle");
+
+  // The hard record goes out two cycles after the acknowledge, with the
+  // programmed entry unless a soft entry of the row wins over it.
+  a_ret_hard : assert property (fuse_prog_ack |-> ##2 row_log_ret_valid &&
+      row_log_ret_mask == 4'b0001 && row_log_ret_bank == $past(fuse_prog_bank, 2) &&
+      row_log_ret_rows[UOD_ROW_W-1:0] == $past(fuse_prog_row, 2) &&
+      (row_log_ret_tags[TAG_W-1:0] == {2'b10, $past(fuse_prog_entry, 2)} ||
+       (row_log_ret_tags[TAG_W-1:0] >= TAG_SOFT_FIRST && row_log_ret_tags[TAG_W-1:0] <= TAG_SOFT_LAST)))
+  else $error("hard repair without its retire record two cycles after the acknowledge");
+
+  a_ret_first_exclusive : assert property (!(rpr_soft_take && ret_hard_take))
+  else $error("soft repair taken in the commit cycle of a hard repair");
+
+  a_ret_release_owed : assert property (rel_pulse |-> rel_owed > 0)
+  else $error("retire record without a repair or release");
+
+  a_ret_release_bound : assert property (rel_owed > 0 |-> rel_age - rel_excused <= RET_BOUND)
+  else $error("release retired %0d cycles after its clear with %0d cycles excused",
+              $sampled(rel_age), $sampled(rel_excused));
+
+  a_ret_release_lost : assert property (!(ret_rel_new && ret_rel_pend_q))
+  else $error("release arrived while another waits for the read port, and is lost");
+
+  c_ret_soft : cover property (row_log_ret_valid && first_prev && $past(rpr_soft_take));
+  c_ret_hard : cover property (row_log_ret_valid && first_prev && $past(ret_hard_take));
+  c_ret_hard_soft_wins : cover property (row_log_ret_valid && $past(ret_hard_take) &&
+      row_log_ret_tags[TAG_W-1:0] >= TAG_SOFT_FIRST);
+  c_ret_release : cover property (rel_pulse);
+  c_ret_release_hard : cover property (rel_pulse && row_log_ret_tags[TAG_W-1:0] != '0 &&
+      row_log_ret_tags[TAG_W-1:0] < TAG_SOFT_FIRST);
+  c_ret_release_pairs : cover property (rel_pulse && $countones(row_log_ret_mask) > 1);
+  c_ret_release_held : cover property (rel_pulse && $past(ret_hold_q));
+  c_ret_release_waited : cover property (rel_pulse && rel_age > RET_BOUND);
 
   // RAM port use
   c_ram_rd_wr : cover property (row_ram_rd_en && row_ram_wr_en);
