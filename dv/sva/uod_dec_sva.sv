@@ -23,6 +23,7 @@ module uod_dec_sva (
     input logic [  1:0] dec_res_unk,
     input logic [  7:0] dec_res_chk,
     input logic [  7:0] dec_res_syn,
+    input logic         dec_res_qmark,
     input logic [  7:0] dec_last_syn,
     input logic [  7:0] dec_last_chk,
     input logic         dec_last_corr,
@@ -183,6 +184,27 @@ module uod_dec_sva (
   a_bypass_unchanged : assert property (host_rvalid && !cmd_org_x4 && bypass |->
       host_rdata == received[UOD_DATA_W-1:0])
   else $error("codeword altered on the read port under bypass");
+
+  // Qualified half mark
+  a_qmark_rule : assert property (!forced_faults && dec_res_valid |->
+      dec_res_qmark == (cmd_org_x4 && ((res_syn == UOD_MARK_LO_SYN && res_fill_lo) ||
+                                       (res_syn == UOD_MARK_HI_SYN && res_fill_hi))))
+  else $error("qualified half mark %b for syndrome %02x", $sampled(dec_res_qmark),
+              $sampled(res_syn));
+
+  a_qmark_one_half : assert property (dec_res_qmark |->
+      dec_res_valid && dec_res_ue && cmd_org_x4 && (dec_res_unk == 2'b01 || dec_res_unk == 2'b10))
+  else $error("qualified half mark without exactly one unknown half");
+
+  a_one_half_qmark : assert property (dec_res_valid && dec_res_ue &&
+      (dec_res_unk == 2'b01 || dec_res_unk == 2'b10) |-> dec_res_qmark)
+  else $error("one unknown half without a qualified half mark");
+
+  a_qmark_idle : assert property (!dec_res_valid |-> !dec_res_qmark)
+  else $error("qualified half mark without a result");
+
+  c_qmark_lo : cover property (dec_res_qmark && dec_res_unk == 2'b01);
+  c_qmark_hi : cover property (dec_res_qmark && dec_res_unk == 2'b10);
 
   c_x4_half_outside_mark : cover property (host_rvalid && cmd_org_x4 && dec_res_ue && !host_rue);
 

@@ -31,6 +31,11 @@ module uod_rmw_sva (
     input logic [127:0] rmw_wr_data,
     input logic [  1:0] rmw_wr_mark,
     input logic         rmw_wr_host,
+    input logic [ 16:0] rmw_wr_row,
+    input logic [  4:0] rmw_log_bank,
+    input logic [ 16:0] rmw_log_row,
+    input logic [  5:0] rmw_log_col,
+    input logic         rmw_log_fwd,
     input logic         rmw_valid_p5,
     input logic [  1:0] rmw_kind_p5,
     input logic [ 15:0] rmw_keep_p5,
@@ -69,6 +74,7 @@ module uod_rmw_sva (
 
   logic [TAG_W-1:0] tag_p3, tag_p4, tag_p5;
   logic wrm_p3, wrm_p4;
+  logic wpath_p3, wpath_p4, wpath_p5;
   logic half_p3, half_p4;
   logic [UOD_MASK_W-1:0] keep_p5;
   logic [UOD_DATA_W-1:0] placed_p5;
@@ -85,6 +91,9 @@ module uod_rmw_sva (
       tag_p5     <= '0;
       wrm_p3     <= 1'b0;
       wrm_p4     <= 1'b0;
+      wpath_p3   <= 1'b0;
+      wpath_p4   <= 1'b0;
+      wpath_p5   <= 1'b0;
       half_p3    <= 1'b0;
       half_p4    <= 1'b0;
       keep_p5    <= '0;
@@ -98,6 +107,9 @@ module uod_rmw_sva (
       tag_p5     <= tag_p4;
       wrm_p3     <= cmd_col_valid_p2 && cmd_col_op_p2 == UOD_COP_WRM;
       wrm_p4     <= wrm_p3;
+      wpath_p3   <= host_wr_p2 && (cmd_col_op_p2 == UOD_COP_WRM || cmd_org_x4);
+      wpath_p4   <= wpath_p3;
+      wpath_p5   <= wpath_p4;
       half_p3    <= cmd_col_half_p2;
       half_p4    <= half_p3;
       prev_x4_wr <= cmd_org_x4 && host_wr_p2;
@@ -269,8 +281,39 @@ module uod_rmw_sva (
   else $error("pending read got no decoder result");
 
   // ==========================================================================
+  // Log address
+  // ==========================================================================
+
+  a_log_address : assert property (rmw_valid_p5 |->
+      {rmw_log_bank, rmw_log_row, rmw_log_col} == tag_p5)
+  else $error("log address is not the address of the slot in cycle 5");
+
+  a_wr_row : assert property (rmw_wr_valid |-> rmw_wr_row == tag_p5[UOD_COL_W+:UOD_ROW_W])
+  else $error("row of the array write is not the row of its slot");
+
+  // The flag follows this checker's own history, and only on the masked-write path
+  a_log_fwd : assert property (rmw_log_fwd == (rmw_valid_p5 && wpath_p5 && forwarded))
+  else
+    $error(
+        "forwarding flag %b, expected %b (masked-write slot %b, forwarded %b)",
+        $sampled(rmw_log_fwd),
+        $sampled(rmw_valid_p5 && wpath_p5 && forwarded),
+        $sampled(wpath_p5),
+        $sampled(forwarded)
+    );
+
+  a_log_fwd_has_read : assert property (rmw_log_fwd |-> dec_res_valid && dec_res_src == UOD_SRC_RMW)
+  else $error("forwarding flag without a masked-write read result");
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
+
+  c_log_fwd_gap1 : cover property (rmw_log_fwd && past_write[1] && past_tag[1] == tag_p5);
+  c_log_fwd_gap4 : cover property (rmw_log_fwd && past_write[4] && past_tag[4] == tag_p5 &&
+                                   !(past_write[1] && past_tag[1] == tag_p5));
+  c_log_fwd_flagged : cover property (rmw_log_fwd && (dec_res_corr || dec_res_ue));
+  c_ecs_forwarded : cover property (rmw_valid_p5 && rmw_kind_p5 == KIND_ECS && forwarded);
 
   c_mark_both_to_lo :
   cover property (read_wr_p5 && old_unk == MARK_BOTH && rmw_wr_mark == MARK_LO);
