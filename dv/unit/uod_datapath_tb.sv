@@ -91,6 +91,12 @@ module uod_datapath_tb;
   logic                   dec_res_corr;
   logic                   dec_res_ue;
   mark_t                  dec_res_unk;
+  logic                   dec_res_qmark;
+  logic  [ UOD_ROW_W-1:0] rmw_wr_row;
+  logic  [UOD_BANK_W-1:0] rmw_log_bank;
+  logic  [ UOD_ROW_W-1:0] rmw_log_row;
+  logic  [ UOD_COL_W-1:0] rmw_log_col;
+  logic                   rmw_log_fwd;
   logic                   host_rvalid;
   data_t                  host_rdata;
   logic                   host_rcorr;
@@ -145,7 +151,12 @@ module uod_datapath_tb;
       .rmw_wr_col      (rmw_wr_col),
       .rmw_wr_data     (rmw_wr_data),
       .rmw_wr_mark     (rmw_wr_mark),
-      .rmw_wr_host     (rmw_wr_host)
+      .rmw_wr_host     (rmw_wr_host),
+      .rmw_wr_row      (rmw_wr_row),
+      .rmw_log_bank    (rmw_log_bank),
+      .rmw_log_row     (rmw_log_row),
+      .rmw_log_col     (rmw_log_col),
+      .rmw_log_fwd     (rmw_log_fwd)
   );
 
   uod_dec u_dec (
@@ -169,6 +180,7 @@ module uod_datapath_tb;
       .dec_res_unk   (dec_res_unk),
       .dec_res_chk   (dec_res_chk),
       .dec_res_syn   (dec_res_syn),
+      .dec_res_qmark (dec_res_qmark),
       .dec_last_syn  (dec_last_syn),
       .dec_last_chk  (dec_last_chk),
       .dec_last_corr (dec_last_corr),
@@ -241,9 +253,15 @@ module uod_datapath_tb;
     return array_mem.exists(key) ? array_mem[key] : '0;
   endfunction
 
+  // Qualified half mark of every codeword the array returns, in read order
+  bit read_qmark_q[$];
+
   // A read and a write of one codeword in the same cycle return the old data.
   always @(posedge clk) begin
     arr_rd_data <= arr_rd_en ? array_get(key_of(int'(arr_rd_bank), int'(arr_rd_col))) : 'x;
+    if (rst_n && arr_rd_en) begin
+      read_qmark_q.push_back(qualified_mark(array_get(key_of(int'(arr_rd_bank), int'(arr_rd_col)))));
+    end
     if (arr_wr_en) begin
       array_mem[key_of(int'(arr_wr_bank), int'(arr_wr_col))] = arr_wr_data;
     end
@@ -333,6 +351,12 @@ module uod_datapath_tb;
     return result;
   endfunction
 
+  // A one-half mark is an uncorrectable result with one half known
+  function automatic bit qualified_mark(input cw_t codeword);
+    decoded_t decoded = model_decode(codeword);
+    return decoded.ue && (decoded.unk == MARK_LO || decoded.unk == MARK_HI);
+  endfunction
+
   // ==========================================================================
   // Scoreboard state
   // ==========================================================================
@@ -347,11 +371,21 @@ module uod_datapath_tb;
   } read_exp_t;
 
   typedef struct {
-    longint due;
-    key_t   key;
-    cw_t    codeword;
-    bit     altered;
+    longint               due;
+    key_t                 key;
+    cw_t                  codeword;
+    bit                   altered;
+    logic [UOD_ROW_W-1:0] row;
   } write_exp_t;
+
+  // Log address of a decoded read, with the forwarding flag of a write on the
+  // masked-write path
+  typedef struct {
+    logic [UOD_BANK_W-1:0] bank;
+    logic [UOD_ROW_W-1:0]  row;
+    logic [UOD_COL_W-1:0]  col;
+    bit                    fwd;
+  } log_exp_t;
 
   typedef struct {
     int  bank;
@@ -377,6 +411,10 @@ module uod_datapath_tb;
   ecs_req_t                               ecs_q                 [    $];
   logic       [UOD_DATA_W+UOD_MASK_W-1:0] wdata_sched           [longint];
   longint                                 inj_done_due          [    $];
+  log_exp_t                               log_sched             [longint];
+  int                                     log_checks = 0;
+  int                                     log_fwd_seen = 0;
+  int                                     log_qmark_seen = 0;
 
   longint                                 cycle = 0;
   int                                     errors = 0;
@@ -494,6 +532,54 @@ module uod_datapath_tb;
         void'(write_q.pop_front());
       end
 
+      // Row of the write at the merge stage, one cycle before the array
+      if (rmw_wr_valid) begin
+        if (write_q.size() == 0 || write_q[0].due != cycle + 1) begin
+          fail("merge-stage write without an expected array write");
+        end else if (rmw_wr_row !== write_q[0].row) begin
+          fail($sformatf("write row %0d, expected %0d", rmw_wr_row, write_q[0].row));
+        end
+      end
+
+      // Log address, forwarding flag and qualified half mark of every result
+      if (dec_res_valid) begin
+        log_exp_t expected_log;
+        bit       expected_qmark;
+        if (!log_sched.exists(cycle) || read_qmark_q.size() == 0) begin
+          fail("decoder result without an expected log address");
+        end else begin
+          expected_log = log_sched[cycle];
+          expected_qmark = read_qmark_q.pop_front();
+          log_sched.delete(cycle);
+          log_checks++;
+          log_fwd_seen += rmw_log_fwd;
+          log_qmark_seen += dec_res_qmark;
+          if (rmw_log_bank !== expected_log.bank || rmw_log_row !== expected_log.row ||
+              rmw_log_col !== expected_log.col || rmw_log_fwd !== expected_log.fwd ||
+              dec_res_qmark !== expected_qmark) begin
+            fail($sformatf(
+                 "log bank %0d row %0d col %0d fwd %b qmark %b, expected %0d %0d %0d %b %b",
+                 rmw_log_bank,
+                 rmw_log_row,
+                 rmw_log_col,
+                 rmw_log_fwd,
+                 dec_res_qmark,
+                 expected_log.bank,
+                 expected_log.row,
+                 expected_log.col,
+                 expected_log.fwd,
+                 expected_qmark
+                 ));
+          end
+        end
+      end else if (rmw_log_fwd || dec_res_qmark) begin
+        fail("forwarding flag or half mark without a decoder result");
+      end
+      if (log_sched.exists(cycle) && !dec_res_valid) begin
+        fail("decoder result missing for an expected log address");
+        log_sched.delete(cycle);
+      end
+
       // Tree checkers. The checker test inverts one bit of every checked
       // codeword, and nothing else may raise a pulse.
       if (chk_wr_fail !== wr_fail_due || chk_rd_fail !== rd_fail_due) begin
@@ -576,12 +662,14 @@ module uod_datapath_tb;
     result.syn  = decoded.syn;
     result.chk  = current[UOD_CW_W-1:UOD_DATA_W];
     ecs_res_q.push_back(result);
+    log_sched[result.due] = '{bank: ecs_col_bank, row: ecs_col_row, col: ecs_col_col, fwd: 1'b0};
     if (!request.stale && decoded.corr && !decoded.ue && !model_bypass) begin
       write_exp_t write;
       write.due      = cycle + 4;
       write.key      = key;
       write.codeword = model_encode(decoded.corrected, MARK_NONE);
       write.altered  = 1'b0;
+      write.row      = ecs_col_row;
       write_q.push_back(write);
       ref_cw[key]   = write.codeword;
       fwd_last[key] = '{cycle: cycle, data: decoded.corrected, mark: MARK_NONE};
@@ -710,6 +798,8 @@ module uod_datapath_tb;
       expected.syn = old.syn;
       expected.chk = codeword[UOD_CW_W-1:UOD_DATA_W];
       read_q.push_back(expected);
+      log_sched[cycle+READ_DUE] = '{bank: cmd_col_bank_p2, row: cmd_col_row_p2,
+                                    col: cmd_col_col_p2, fwd: 1'b0};
     end else begin
       write_exp_t                  write;
       data_t                       old_data;
@@ -725,6 +815,14 @@ module uod_datapath_tb;
       end
       wdata_sched[cycle+WDATA_DUE] = {bus_mask, bus_data};
       keep = keep_of(op, half, mask);
+      if (model_x4 || op == UOD_COP_WRM) begin
+        log_sched[cycle+READ_DUE] = '{
+            bank: cmd_col_bank_p2,
+            row: cmd_col_row_p2,
+            col: cmd_col_col_p2,
+            fwd: fwd_last.exists(key) && cycle - fwd_last[key].cycle <= FWD_WINDOW
+        };
+      end
       old_of(key, old_data, old_unk);
       merged         = merge(old_data, placed_of(half, data), keep);
       mark           = mark_of_write(old_unk, keep);
@@ -733,6 +831,7 @@ module uod_datapath_tb;
       write.key      = key;
       write.codeword = model_encode(merged, mark);
       write.altered  = model_ovr || model_ovr_once || model_inj;
+      write.row      = open_row[bank];
       if (model_ovr || model_ovr_once) write.codeword[UOD_CW_W-1:UOD_DATA_W] = reg_chk_ovr_val;
       model_ovr_once = 1'b0;
       if (model_inj) begin
@@ -1997,6 +2096,8 @@ module uod_datapath_tb;
     write_q.delete();
     ecs_res_q.delete();
     wdata_sched.delete();
+    log_sched.delete();
+    read_qmark_q.delete();
     repeat (3) @(negedge clk);
     // Writes that were in flight are lost, so the model takes the array
     foreach (ref_cw[key]) ref_cw[key] = array_get(key);
@@ -2119,6 +2220,11 @@ module uod_datapath_tb;
     drain();
     check_array();
 
+    $display("log addresses %0d checked, %0d forwarded, %0d qualified half marks", log_checks,
+             log_fwd_seen, log_qmark_seen);
+    if (log_checks < 1000 || log_fwd_seen < 50 || log_qmark_seen < 20) begin
+      fail("fewer log checks, forwarded writes or half marks than planned");
+    end
     $display("%0d checks, %0d errors, %0d cycles", checks, errors, cycle);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
