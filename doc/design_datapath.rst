@@ -371,13 +371,18 @@ uod_rmw_sva      ECS never granted in a host slot, ECS write slot free of host w
                  section 5.1, mark equal to the unknown halves that keep a byte
                  (with the unknown halves taken from the checker's own copy of the
                  history), marks on host writes only, history entries in age
-                 order, every decoder result matched by a pending read
+                 order, every decoder result matched by a pending read, log
+                 address equal to the slot's address in cycle 5, write row equal
+                 to the row of its slot, forwarding flag equal to the checker's
+                 own history match and raised on masked-write slots only
 uod_dec_sva      result three cycles after the read with its tag, flags exclusive,
                  result data always corrected, clean and uncorrectable codewords
                  unchanged, unknown halves as in section 5.2, read port placed and
                  flagged as in section 4, no correction on the x8 port under
                  bypass, capture registers equal to the returned read, host port
-                 zero while idle
+                 zero while idle, qualified half mark exactly for an x4 P_lo or
+                 P_hi syndrome with the fill in the marked half, and then with
+                 one unknown half
 uod_enc_sva      write lane follows the merge stage, written codeword has syndrome
                  zero or the syndrome of its mark, override replaces the whole
                  check byte, one injection per arming, ECS write-backs clean,
@@ -409,6 +414,15 @@ c_x4_halves_gap1         uod_rmw_sva      x4 writes to the two halves of one cod
                                           consecutive cycles
 c_x4_half_outside_mark   uod_dec_sva      x4 read of a known half of an uncorrectable
                                           codeword
+c_log_fwd_gap1           uod_rmw_sva      masked write forwarded from the write one cycle
+                                          earlier
+c_log_fwd_gap4           uod_rmw_sva      masked write forwarded from the write four cycles
+                                          earlier, with no younger match
+c_log_fwd_flagged        uod_rmw_sva      forwarded masked write whose array read was
+                                          corrected or uncorrectable
+c_ecs_forwarded          uod_rmw_sva      ECS read that matches the write history
+c_qmark_lo               uod_dec_sva      qualified low half mark
+c_qmark_hi               uod_dec_sva      qualified high half mark
 c_fault_forced           uod_eccchk_sva   pulse with the checker test off (a forced fault),
                                           one point per instance
 c_fault_by_test          uod_eccchk_sva   pulse under the checker test at a position up to
@@ -423,3 +437,38 @@ the readback of CHK_FAULT through its latch. Its cover points are
 ``c_both_checks_fail``, ``c_count_saturated`` and ``c_clear_meets_pulse``.
 They and ``c_fault_forced`` need top-level tests, and the datapath unit
 testbench reaches ``c_fault_by_test`` only.
+
+12 Log Outputs
+--------------
+
+The datapath gives the errant-address log the address and outcome of every
+decoded array read, and the row of every array write. The ports below are
+valid in cycle 5, together with ``dec_res_*`` of the same slot, and are
+driven from flops or from the cycle-5 slot registers.
+
+===============  ====  =====  ====  ============================================================
+Port             Dir   Width  Unit  Meaning
+===============  ====  =====  ====  ============================================================
+dec_res_qmark    out   1      dec   qualified x4 half mark, with ``dec_res_valid``
+rmw_log_bank     out   5      rmw   bank of the slot whose result is on ``dec_res_*``
+rmw_log_row      out   17     rmw   logical row of that slot (for ECS, the row being scrubbed)
+rmw_log_col      out   6      rmw   codeword index of that slot
+rmw_log_fwd      out   1      rmw   masked write whose old data came from the write history
+rmw_wr_row       out   17     rmw   logical row of the write on ``rmw_wr_valid``
+===============  ====  =====  ====  ============================================================
+
+``dec_res_qmark`` is high when the syndrome is P_lo and data bits 63:0 equal
+the fill, or P_hi and bits 127:64 equal the fill, in x4 only. It is
+registered with the other result flags and is high exactly when
+``dec_res_unk`` has one bit set, so it always comes with ``dec_res_ue``.
+
+The three address ports show the cycle-5 slot registers in every cycle and
+are meaningful only while ``dec_res_valid`` is high. ``rmw_log_fwd`` is the
+forwarding decision of section 6 for a masked write. It is registered in
+cycle 4 from a compare of the slot with history entries 0 to 2 and with the
+write on the merge stage, which become entries 1 to 3 and entry 0 at the
+clock edge, so the log sees a flop instead of the history compare. It is
+low for RD and ECS slots, which are logged whatever the history holds.
+
+``rmw_wr_row`` carries the row of a host write and of an ECS write-back. Its
+bank and codeword index are ``rmw_wr_bank`` and ``rmw_wr_col``.
