@@ -54,10 +54,10 @@ module uod_rmw (
     output wire [ 16:0] rmw_wr_row,
 
     // Errant-address log (cycle 5, with dec_res_*)
-    output wire [  4:0] rmw_log_bank,
-    output wire [ 16:0] rmw_log_row,
-    output wire [  5:0] rmw_log_col,
-    output reg          rmw_log_fwd
+    output wire [ 4:0] rmw_log_bank,
+    output wire [16:0] rmw_log_row,
+    output wire [ 5:0] rmw_log_col,
+    output reg         rmw_log_fwd
 );
 
   // The include files hold more constants than this unit uses.
@@ -328,9 +328,9 @@ module uod_rmw (
   // The forwarding flag is computed a cycle early against the history as it
   // will stand in cycle 5 (the write now on the port becomes entry 0), so the
   // log sees a flop rather than the history compare.
-  wire                  rmw_wpath_p4;
-  wire                  rmw_port_hit_p4;
-  wire [HIST_W-2:0]     rmw_hist_hit_p4;
+  wire              rmw_wpath_p4;
+  wire              rmw_port_hit_p4;
+  wire [HIST_W-2:0] rmw_hist_hit_p4;
 
   assign rmw_wpath_p4 = rmw_valid_p4 &
       ((rmw_kind_p4 == KIND_WRM) | ((rmw_kind_p4 == KIND_WR) & cmd_org_x4));
@@ -355,8 +355,8 @@ module uod_rmw (
   end
 
   assign rmw_log_bank = rmw_bank_p5;
-  assign rmw_log_row = rmw_row_p5;
-  assign rmw_log_col = rmw_col_p5;
+  assign rmw_log_row  = rmw_row_p5;
+  assign rmw_log_col  = rmw_col_p5;
 
   // Flags and source are checked by the bound assertions only.
   wire unused_dec = dec_res_valid ^ (^dec_res_src);

@@ -68,11 +68,11 @@ module uod_row (
     output wire [143:0] row_ram_wr_data,
 
     // Repair retire to the errant-address log
-    output reg         row_log_ret_valid,
-    output reg  [ 4:0] row_log_ret_bank,
-    output reg  [ 3:0] row_log_ret_mask,
-    output reg  [67:0] row_log_ret_rows,
-    output reg  [19:0] row_log_ret_tags
+    output reg        row_log_ret_valid,
+    output reg [ 4:0] row_log_ret_bank,
+    output reg [ 3:0] row_log_ret_mask,
+    output reg [67:0] row_log_ret_rows,
+    output reg [19:0] row_log_ret_tags
 );
 
   // The include files hold more constants than this unit uses.
@@ -520,7 +520,7 @@ module uod_row (
   localparam [UOD_SPARE_W-1:0] SOFT_FIRST = SOFT_BASE[UOD_SPARE_W-1:0];
 
   // Soft repair, in force from the cycle after rpr_soft_take
-  wire [      TAG_W-1:0] ret_soft_tag;
+  wire [TAG_W-1:0] ret_soft_tag;
 
   assign ret_soft_tag = {1'b1, SOFT_FIRST + {{(UOD_SPARE_W - UOD_SOFT_W) {1'b0}}, rpr_soft_next}};
 
@@ -529,7 +529,8 @@ module uod_row (
   wire [UOD_NUM_SOFT-1:0] ret_hard_soft_valid;
   wire [UOD_NUM_SOFT-1:0] ret_hard_soft_hit;
   wire                    ret_hard_take;
-  wire [      TAG_W-1:0] ret_hard_tag;
+  wire [ UOD_SPARE_W-1:0] ret_hard_soft_top;
+  wire [       TAG_W-1:0] ret_hard_tag;
 
   assign ret_hard_take = (rpr_state_q == RPR_COMMIT);
   assign ret_hard_soft_valid = (rpr_clr_r1 & (rpr_bank_r1 == rpr_bank_q)) ? {UOD_NUM_SOFT{1'b0}}
@@ -542,8 +543,8 @@ module uod_row (
     end
   endgenerate
 
-  assign ret_hard_tag = (|ret_hard_soft_hit) ? {1'b1, top_soft(ret_hard_soft_hit)}
-                      : {1'b1, 1'b0, rpr_entry_q};
+  assign ret_hard_soft_top = top_soft(ret_hard_soft_hit);
+  assign ret_hard_tag = (|ret_hard_soft_hit) ? {1'b1, ret_hard_soft_top} : {1'b1, 1'b0, rpr_entry_q};
 
   // Release. The released rows are held, the bank word is read in a cycle
   // that no host ACT or ECS lookup uses, and the rows are compared with it in
@@ -590,24 +591,28 @@ module uod_row (
 
   generate
     for (slot = 0; slot < UOD_NUM_SOFT; slot = slot + 1) begin : g_rel_rows
+      wire [UOD_ROW_W-1:0] rel_soft_row;
+
+      assign rel_soft_row = row_soft_row_q[{rpr_bank_r1, slot[UOD_SOFT_W-1:0]}];
+
       always @(posedge clk) begin
         if (ret_rel_new) begin
-          ret_rel_rows_q[slot*UOD_ROW_W+:UOD_ROW_W] <=
-              row_soft_row_q[{rpr_bank_r1, slot[UOD_SOFT_W-1:0]}];
+          ret_rel_rows_q[slot*UOD_ROW_W+:UOD_ROW_W] <= rel_soft_row;
         end
       end
     end
   endgenerate
 
   // New mapping of every released row
-  wire [  RET_ROWS_W-1:0] ret_rel_rows;
-  wire [  RET_TAGS_W-1:0] ret_rel_tags;
+  wire [RET_ROWS_W-1:0] ret_rel_rows;
+  wire [RET_TAGS_W-1:0] ret_rel_tags;
 
   generate
     for (slot = 0; slot < UOD_NUM_SOFT; slot = slot + 1) begin : g_rel_cmp
-      wire [ UOD_ROW_W-1:0] rel_row;
+      wire [   UOD_ROW_W-1:0] rel_row;
       wire [UOD_NUM_HARD-1:0] rel_hard_hit;
-      wire                  rel_new_hit;
+      wire [ UOD_SPARE_W-1:0] rel_hard_top;
+      wire                    rel_new_hit;
 
       assign rel_row = ret_rel_rows_q[slot*UOD_ROW_W+:UOD_ROW_W];
       assign rel_new_hit = ret_rel_new_q & (ret_rel_new_row_q == rel_row);
@@ -617,11 +622,12 @@ module uod_row (
             (row_ram_rd_data[entry*ENT_W+:UOD_ROW_W] == rel_row);
       end
 
+      assign rel_hard_top = top_hard(rel_hard_hit);
       assign ret_rel_rows[slot*UOD_ROW_W+:UOD_ROW_W] = ret_rel_mask_q[slot] ? rel_row
                                                      : {UOD_ROW_W{1'b0}};
       assign ret_rel_tags[slot*TAG_W+:TAG_W] = !ret_rel_mask_q[slot] ? TAG_NORMAL
                                              : rel_new_hit ? {1'b1, SOFT_FIRST}
-                                             : (|rel_hard_hit) ? {1'b1, top_hard(rel_hard_hit)}
+                                             : (|rel_hard_hit) ? {1'b1, rel_hard_top}
                                              : TAG_NORMAL;
     end
   endgenerate
