@@ -251,8 +251,9 @@ ECS lookups take can delay the record further, and this unit has no fixed
 bound for that case.
 
 Only one release can wait for the read port. A second release with valid
-entries that arrives while the first still waits is lost, and the row
-checker reports it. Register writes carry releases at least two cycles
+entries that arrives while the first still waits, or in the cycle of its
+read, loses or corrupts the record of the first, and the row checker reports
+it. Register writes carry releases at least two cycles
 apart, so this needs the port to be held across the second release.
 
 4 Neighbours
