@@ -170,12 +170,12 @@ module uod_reg_sva (
   a_log_ctl_read :
   assert property (reg_rvalid && addr_prev == UOD_REG_LOG_CTL |->
       reg_rdata == {7'd0, $past(reg_log_en)})
-  else $error("LOG_CTL read %02x", reg_rdata);
+  else $error("LOG_CTL read %02x", $sampled(reg_rdata));
 
   a_log_idx_read :
   assert property (reg_rvalid && addr_prev == UOD_REG_LOG_IDX |->
       reg_rdata == {4'd0, $past(reg_log_idx)})
-  else $error("LOG_IDX read %02x", reg_rdata);
+  else $error("LOG_IDX read %02x", $sampled(reg_rdata));
 
   a_log_entry_low :
   assert property (reg_rvalid && addr_prev == UOD_REG_LOG_ENTRY |->
@@ -186,7 +186,8 @@ module uod_reg_sva (
   assert property (reg_rvalid && addr_prev > UOD_REG_LOG_ENTRY &&
       addr_prev <= UOD_REG_LOG_ENTRY + 8'd7 |->
       reg_rdata == entry_snap_used[8*(addr_prev-UOD_REG_LOG_ENTRY)+:8])
-  else $error("LOG_ENTRY byte %0d not read from the latch", addr_prev - UOD_REG_LOG_ENTRY);
+  else $error("LOG_ENTRY byte %0d not read from the latch",
+              $sampled(addr_prev) - UOD_REG_LOG_ENTRY);
 
   a_log_counters :
   assert property (reg_rvalid |->
@@ -196,14 +197,15 @@ module uod_reg_sva (
       (addr_prev != UOD_REG_LOG_LOST + 8'd1 || reg_rdata == lost_snap[15:8]) &&
       (addr_prev != UOD_REG_LOG_MISSED || reg_rdata == $past(log_missed[7:0])) &&
       (addr_prev != UOD_REG_LOG_MISSED + 8'd1 || reg_rdata == missed_snap[15:8]))
-  else $error("log counter byte at 0x%02x read %02x", addr_prev, reg_rdata);
+  else $error("log counter byte at 0x%02x read %02x", $sampled(addr_prev), $sampled(reg_rdata));
 
   a_log_zero :
   assert property (reg_rvalid && (addr_prev == UOD_REG_LOG_CMD ||
       addr_prev == UOD_REG_LOG_IDX + 8'd1 ||
       (addr_prev > UOD_REG_LOG_MISSED + 8'd1 && addr_prev < UOD_REG_LOG_ENTRY) ||
       addr_prev > UOD_REG_LOG_ENTRY + 8'd7) |-> reg_rdata == '0)
-  else $error("write-only or undefined address 0x%02x read %02x", addr_prev, reg_rdata);
+  else $error("write-only or undefined address 0x%02x read %02x", $sampled(addr_prev),
+              $sampled(reg_rdata));
 
   c_log_entry_changed :
   cover property (reg_rvalid && addr_prev == UOD_REG_LOG_ENTRY + 8'd7 &&

@@ -543,6 +543,9 @@ module uod_ref_model;
     define_reg(UOD_REG_RPR_STAT,    1, KIND_MIXED, 0,                32'h07,       1);
     define_reg(UOD_REG_RPR_SOFT,    1, KIND_RO,    0,                32'h0F,       1);
     define_reg(UOD_REG_RPR_HARD,    1, KIND_RO,    0,                32'hFF,       1);
+    define_reg(UOD_REG_LOG_CTL,     1, KIND_RW,    1,                32'h01,       0);
+    define_reg(UOD_REG_LOG_CMD,     1, KIND_WO,    0,                32'h01,       0);
+    define_reg(UOD_REG_LOG_IDX,     1, KIND_RW,    0,                32'h0F,       0);
   endfunction
 
   function automatic bit [31:0] reg_value(int base);

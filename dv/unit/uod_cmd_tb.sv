@@ -113,6 +113,17 @@ module uod_cmd_tb;
   logic        chk_wr_fail = 1'b0;
   logic        chk_rd_fail = 1'b0;
 
+  // Log stand-in: the entry follows the slot select without a register, as
+  // the log drives it
+  logic [63:0] log_slot                  [16];
+  logic [63:0] log_entry;
+  logic [15:0] log_events = '0;
+  logic [15:0] log_lost = '0;
+  logic [15:0] log_missed = '0;
+
+  initial foreach (log_slot[slot]) log_slot[slot] = '0;
+  always_comb log_entry = log_slot[reg_log_idx];
+
   // Register outputs
   logic [ 7:0] reg_t_min                 [16];
   logic [11:0] reg_t_rfcab;
@@ -156,6 +167,9 @@ module uod_cmd_tb;
   logic [16:0] reg_hppr_row;
   logic        reg_sppr_clr;
   logic        reg_rpr_err_clr;
+  logic        reg_log_en;
+  logic        reg_log_clr;
+  logic [ 3:0] reg_log_idx;
 
   // Command outputs
   logic        cmd_row_valid_p2;
@@ -341,7 +355,14 @@ module uod_cmd_tb;
       .row_hard_used       (row_hard_used),
       .ref_init_done       (ref_init_done),
       .ref_sel_credit      (ref_sel_credit),
-      .ref_sel_ptr         (ref_sel_ptr)
+      .ref_sel_ptr         (ref_sel_ptr),
+      .reg_log_en          (reg_log_en),
+      .reg_log_clr         (reg_log_clr),
+      .reg_log_idx         (reg_log_idx),
+      .log_entry           (log_entry),
+      .log_events          (log_events),
+      .log_lost            (log_lost),
+      .log_missed          (log_missed)
   );
 
   // ==========================================================================
@@ -397,7 +418,7 @@ module uod_cmd_tb;
   logic [ 7:0] m_reset       [256];
   logic [ 7:0] m_val         [256];
   logic [ 7:0] m_stage       [256];
-  logic [31:0] m_latch       [256];
+  logic [63:0] m_latch       [256];
   logic [27:0] m_preset_pos;
 
   // Pulses expected in the current cycle
@@ -410,6 +431,7 @@ module uod_cmd_tb;
   logic        m_hppr_req;
   logic        m_sppr_clr;
   logic        m_rpr_err_clr;
+  logic        m_log_clr;
 
   // Self-checking tree faults
   bit          m_chk_wr;
@@ -421,7 +443,7 @@ module uod_cmd_tb;
   logic [ 7:0] m_read_addr;
 
   task automatic define_reg(input int base, input int bytes, input int kind,
-                            input logic [31:0] reset, input logic [31:0] mask);
+                            input logic [63:0] reset, input logic [63:0] mask);
     for (int index = 0; index < bytes; index++) begin
       m_kind[base+index]  = kind;
       m_base[base+index]  = base;
@@ -498,6 +520,13 @@ module uod_cmd_tb;
     define_reg('h88, 1, KIND_RPR_STAT, 0, 'h07);
     define_reg('h89, 1, KIND_RO, 0, 'h0F);
     define_reg('h8A, 1, KIND_RO, 0, 'hFF);
+    define_reg('h90, 1, KIND_RW, 1, 'h01);
+    define_reg('h91, 1, KIND_WO, 0, 'h01);
+    define_reg('h92, 1, KIND_RW, 0, 'h0F);
+    define_reg('h94, 2, KIND_RO, 0, 'hFFFF);
+    define_reg('h96, 2, KIND_RO, 0, 'hFFFF);
+    define_reg('h98, 2, KIND_RO, 0, 'hFFFF);
+    define_reg('hA0, 8, KIND_RO, 0, 'h07FF_FFFF_FFFF_FFFF);
   end
 
   // ==========================================================================
@@ -606,7 +635,7 @@ module uod_cmd_tb;
     m_chk_rd = 0;
     m_chk_count = 0;
     {m_viol_clr, m_mit_ovf_clr, m_mit_cnt_clr, m_trn_clear, m_ecs_preset} = '0;
-    {m_sppr_req, m_hppr_req, m_sppr_clr, m_rpr_err_clr} = '0;
+    {m_sppr_req, m_hppr_req, m_sppr_clr, m_rpr_err_clr, m_log_clr} = '0;
     m_read_due = 0;
   endtask
 
@@ -808,7 +837,7 @@ module uod_cmd_tb;
   endtask
 
   // Live value of a read-only register, from the stand-ins and the model
-  function automatic logic [31:0] live_value(input int base);
+  function automatic logic [63:0] live_value(input int base);
     logic [31:0] open = '0;
     for (int bank = 0; bank < 32; bank++) open[bank] = m_open[bank];
     case (base)
@@ -839,6 +868,10 @@ module uod_cmd_tb;
       'h88: return {row_init_done, row_rpr_err, row_rpr_busy};
       'h89: return row_soft_used;
       'h8A: return row_hard_used;
+      'h94: return log_events;
+      'h96: return log_lost;
+      'h98: return log_missed;
+      'hA0: return log_slot[m_val['h92][3:0]];
       default: return '0;
     endcase
   endfunction
@@ -898,6 +931,7 @@ module uod_cmd_tb;
     m_hppr_req = write && addr == 'h86;
     m_sppr_clr = write && addr == 'h87 && reg_wdata[0];
     m_rpr_err_clr = write && addr == 'h88 && reg_wdata[1];
+    m_log_clr = write && addr == 'h91 && reg_wdata[0];
 
     if (!(write && addr == 'h30) && enc_inj_done) m_val['h30][2] = 1'b0;
     if (!write) return;
@@ -1004,6 +1038,8 @@ module uod_cmd_tb;
     expect_equal("reg_rpr_bank", reg_rpr_bank, m_val['h80]);
     expect_equal("reg_sppr_row", reg_sppr_row, value_of('h81));
     expect_equal("reg_hppr_row", reg_hppr_row, value_of('h84));
+    expect_equal("reg_log_en", reg_log_en, m_val['h90][0]);
+    expect_equal("reg_log_idx", reg_log_idx, m_val['h92][3:0]);
 
     // Command pulses
     expect_equal("reg_viol_clr", reg_viol_clr, m_viol_clr);
@@ -1015,6 +1051,7 @@ module uod_cmd_tb;
     expect_equal("reg_hppr_req", reg_hppr_req, m_hppr_req);
     expect_equal("reg_sppr_clr", reg_sppr_clr, m_sppr_clr);
     expect_equal("reg_rpr_err_clr", reg_rpr_err_clr, m_rpr_err_clr);
+    expect_equal("reg_log_clr", reg_log_clr, m_log_clr);
   endtask
 
   // One model step per clock edge, on the values of the cycle that ends
@@ -1661,6 +1698,10 @@ module uod_cmd_tb;
     row_hard_used = $urandom;
     ref_sel_credit = $urandom_range(0, 10) - 5;
     ref_sel_ptr = $urandom;
+    log_events = $urandom;
+    log_lost = $urandom;
+    log_missed = $urandom;
+    foreach (log_slot[slot]) log_slot[slot] = {$urandom, $urandom};
   endtask
 
   task automatic test_registers();
@@ -1722,7 +1763,8 @@ module uod_cmd_tb;
 
     // Latches: the low byte takes the whole value, updates meet the read
     for (int round = 0; round < 8; round++) begin
-      int bases[10] = '{'h03, 'h2E, 'h48, 'h4D, 'h4F, 'h68, 'h70, 'h73, 'h76, 'h7A};
+      int bases[14] = '{'h03, 'h2E, 'h48, 'h4D, 'h4F, 'h68, 'h70, 'h73, 'h76, 'h7A, 'h94, 'h96,
+                        'h98, 'hA0};
       foreach (bases[index]) begin
         int base = bases[index];
         regr(base[7:0], data);
@@ -1774,7 +1816,7 @@ module uod_cmd_tb;
     for (int index = 0; index < 200; index++) begin
       reg_req = 1'b1;
       reg_wr = $urandom_range(0, 1);
-      reg_addr = $urandom_range(0, 'h8F);
+      reg_addr = $urandom_range(0, 'hAF);
       reg_wdata = $urandom;
       if (reg_addr == UOD_REG_T_RFCAB + 1 || reg_addr == UOD_REG_T_RFCSB + 1 ||
           reg_addr == UOD_REG_T_RFM + 1 || reg_addr == UOD_REG_T_ECSM + 1)
@@ -2080,6 +2122,165 @@ module uod_cmd_tb;
   endtask
 
   // ==========================================================================
+  // Log registers
+  // ==========================================================================
+
+  localparam logic [63:0] LOG_ENTRY_MASK = 64'h07FF_FFFF_FFFF_FFFF;
+
+  // The write is set up, the pulse checked low in the write's own cycle, high
+  // in the next and low again after.
+  task automatic log_clear(input logic [7:0] data, input bit pulse);
+    regw_now(UOD_REG_LOG_CMD, data);
+    expect_bit("reg_log_clr in the cycle of the LOG_CMD write", reg_log_clr, 1'b0);
+    tick();
+    expect_bit($sformatf("reg_log_clr in the cycle after LOG_CMD 0x%02h", data), reg_log_clr,
+               pulse);
+    tick();
+    expect_bit("reg_log_clr two cycles after the LOG_CMD write", reg_log_clr, 1'b0);
+  endtask
+
+  task automatic expect_entry(input string what, input logic [63:0] value);
+    logic [7:0] data;
+    for (int offset = 0; offset < 8; offset++) begin
+      regr(UOD_REG_LOG_ENTRY + offset[7:0], data);
+      expect_byte($sformatf("%s, LOG_ENTRY byte %0d", what, offset), data,
+                  value[8*offset+:8] & LOG_ENTRY_MASK[8*offset+:8]);
+    end
+  endtask
+
+  task automatic test_log();
+    logic [ 7:0] data;
+    logic [63:0] first;
+    logic [15:0] counts  [3];
+    logic [ 7:0] bases   [3] = '{UOD_REG_LOG_EVENTS, UOD_REG_LOG_LOST, UOD_REG_LOG_MISSED};
+    logic [ 7:0] unused  [4] = '{8'h91, 8'h93, 8'h9A, 8'h9F};
+    $display("test: log");
+
+    // Reset values
+    reset_dut();
+    expect_bit("reg_log_en in reset", reg_log_en, 1'b1);
+    expect_equal("reg_log_idx in reset", reg_log_idx, 4'd0);
+    init_done_now();
+    regr(UOD_REG_LOG_CTL, data);
+    expect_byte("LOG_CTL after reset", data, 8'h01);
+    regr(UOD_REG_LOG_IDX, data);
+    expect_byte("LOG_IDX after reset", data, 8'h00);
+
+    // Enable and slot select, with the unused bits written high
+    regw(UOD_REG_LOG_CTL, 8'hFE);
+    expect_bit("reg_log_en after LOG_CTL 0xFE", reg_log_en, 1'b0);
+    regr(UOD_REG_LOG_CTL, data);
+    expect_byte("LOG_CTL after 0xFE", data, 8'h00);
+    regw(UOD_REG_LOG_CTL, 8'h01);
+    expect_bit("reg_log_en after LOG_CTL 0x01", reg_log_en, 1'b1);
+    for (int slot = 0; slot < 16; slot++) begin
+      regw(UOD_REG_LOG_IDX, {4'hA, slot[3:0]});
+      expect_equal("reg_log_idx", reg_log_idx, slot[3:0]);
+      regr(UOD_REG_LOG_IDX, data);
+      expect_byte("LOG_IDX readback", data, {4'h0, slot[3:0]});
+    end
+
+    // Clear pulse, alone, with bit 0 low, and back to back
+    log_clear(8'h01, 1'b1);
+    log_clear(8'hFE, 1'b0);
+    log_clear(8'hFF, 1'b1);
+    regw(UOD_REG_LOG_CMD, 8'h01);
+    expect_bit("first of two LOG_CMD writes", reg_log_clr, 1'b1);
+    regw(UOD_REG_LOG_CMD, 8'h01);
+    expect_bit("second of two LOG_CMD writes", reg_log_clr, 1'b1);
+    tick();
+    expect_bit("after two LOG_CMD writes", reg_log_clr, 1'b0);
+
+    // A slot select written in one cycle applies to a low-byte read in the next
+    foreach (log_slot[slot]) log_slot[slot] = {$urandom, $urandom} | 64'hF800_0000_0000_0000;
+    for (int slot = 15; slot >= 0; slot -= 5) begin
+      regw(UOD_REG_LOG_IDX, slot[7:0]);
+      expect_entry($sformatf("slot %0d", slot), log_slot[slot]);
+    end
+
+    // Bytes 1 to 7 keep the latched entry while the slot and LOG_IDX move on
+    first = log_slot[4];
+    regw(UOD_REG_LOG_IDX, 8'd4);
+    regr(UOD_REG_LOG_ENTRY, data);
+    expect_byte("LOG_ENTRY byte 0 of slot 4", data, first[7:0]);
+    log_slot[4] = ~first;
+    regw(UOD_REG_LOG_IDX, 8'd9);
+    for (int offset = 1; offset < 8; offset++) begin
+      regr(UOD_REG_LOG_ENTRY + offset[7:0], data);
+      expect_byte($sformatf("latched LOG_ENTRY byte %0d", offset), data,
+                  first[8*offset+:8] & LOG_ENTRY_MASK[8*offset+:8]);
+      log_slot[9] = {$urandom, $urandom};
+    end
+
+    // A slot update in the cycle of the low-byte read: the latch takes the old entry
+    regw(UOD_REG_LOG_IDX, 8'd2);
+    log_slot[2] = 64'h0123_4567_89AB_CDEF;
+    reg_req = 1'b1;
+    reg_wr = 1'b0;
+    reg_addr = UOD_REG_LOG_ENTRY;
+    @(negedge clk);
+    reg_req = 1'b0;
+    log_slot[2] = 64'h0765_4321_0FED_CBA9;
+    expect_byte("LOG_ENTRY byte 0 against an update", reg_rdata, 8'hEF);
+    regr(UOD_REG_LOG_ENTRY + 8'd1, data);
+    expect_byte("LOG_ENTRY byte 1 against an update", data, 8'hCD);
+    regr(UOD_REG_LOG_ENTRY + 8'd7, data);
+    expect_byte("LOG_ENTRY byte 7 against an update", data, 8'h01);
+
+    // Counters: the high byte reads the value of the low byte's read
+    foreach (bases[index]) begin
+      counts[index] = 16'h1234 + 16'(index * 16'h1111);
+      case (index)
+        0: log_events = counts[index];
+        1: log_lost = counts[index];
+        default: log_missed = counts[index];
+      endcase
+      regr(bases[index], data);
+      expect_byte($sformatf("counter 0x%02h low byte", bases[index]), data, counts[index][7:0]);
+      {log_events, log_lost, log_missed} = {3{16'hFFFF}};
+      regr(bases[index] + 8'd1, data);
+      expect_byte($sformatf("counter 0x%02h high byte", bases[index]), data, counts[index][15:8]);
+    end
+
+    // Writes to the read-only registers change nothing, and unused addresses read 0
+    {log_events, log_lost, log_missed} = {16'h0102, 16'h0304, 16'h0506};
+    foreach (bases[index]) begin
+      regw(bases[index], 8'hFF);
+      regw(bases[index] + 8'd1, 8'hFF);
+      regr(bases[index], data);
+      expect_byte("counter after a write", data, 8'(2 * index + 2));
+    end
+    foreach (unused[index]) begin
+      regw(unused[index], 8'hFF);
+      regr(unused[index], data);
+      expect_byte($sformatf("address 0x%02h", unused[index]), data, 8'h00);
+    end
+    for (int addr = 'hA8; addr < 256; addr++) begin
+      regr(addr[7:0], data);
+      expect_byte($sformatf("address 0x%02h", addr), data, 8'h00);
+    end
+
+    // Reset returns the control registers and empties the latches
+    regw(UOD_REG_LOG_CTL, 8'h00);
+    regw(UOD_REG_LOG_IDX, 8'd11);
+    regr(UOD_REG_LOG_ENTRY, data);
+    regr(UOD_REG_LOG_EVENTS, data);
+    reset_dut();
+    init_done_now();
+    regr(UOD_REG_LOG_CTL, data);
+    expect_byte("LOG_CTL after a reset in use", data, 8'h01);
+    regr(UOD_REG_LOG_IDX, data);
+    expect_byte("LOG_IDX after a reset in use", data, 8'h00);
+    regr(UOD_REG_LOG_EVENTS + 8'd1, data);
+    expect_byte("LOG_EVENTS latch after reset", data, 8'h00);
+    for (int offset = 1; offset < 8; offset++) begin
+      regr(UOD_REG_LOG_ENTRY + offset[7:0], data);
+      expect_byte($sformatf("LOG_ENTRY latch byte %0d after reset", offset), data, 8'h00);
+    end
+    tick(4);
+  endtask
+
+  // ==========================================================================
   // Random traffic
   // ==========================================================================
 
@@ -2111,7 +2312,7 @@ module uod_cmd_tb;
       if (pick < 10) begin
         reg_req  = 1'b1;
         reg_wr   = 1'b0;
-        reg_addr = $urandom_range(0, 'h8F);
+        reg_addr = $urandom_range(0, 'hAF);
       end else if (pick < 13) begin
         regw_now(UOD_REG_VIOL, 8'($urandom));
       end else if (pick < 15) begin
@@ -2122,6 +2323,8 @@ module uod_cmd_tb;
         regw_now(UOD_REG_CHK_TEST + $urandom_range(0, 1), 8'($urandom));
       end else if (pick < 18 && $urandom_range(0, 3) == 0) begin
         regw_now(UOD_REG_CHK_CMD, 8'($urandom));
+      end else if (pick < 19) begin
+        regw_now(UOD_REG_LOG_CTL + $urandom_range(0, 2), 8'($urandom));
       end
       if ($urandom_range(0, 99) < 2) extra_busy[$urandom_range(0, 31)] = 1'b1;
       if ($urandom_range(0, 99) < 4) extra_busy = '0;
@@ -2181,7 +2384,7 @@ module uod_cmd_tb;
     tick(4);
 
     if (!(test inside {"registers", "spacing", "drops", "flags", "reset", "strap", "checks",
-                       "random"}))
+                       "log", "random"}))
       test = "all";
     if (test == "all" || test == "registers") test_registers();
     if (test == "all" || test == "spacing") test_spacing();
@@ -2190,6 +2393,7 @@ module uod_cmd_tb;
     if (test == "all" || test == "reset") test_reset();
     if (test == "all" || test == "strap") test_strap();
     if (test == "all" || test == "checks") test_checks();
+    if (test == "all" || test == "log") test_log();
     if (test == "all" || test == "random") test_random();
     tick(10);
 
