@@ -300,6 +300,49 @@ its floor. Command pulses (``reg_*_req``, ``reg_*_clr``, ``reg_ecs_preset``,
 ``reg_trn_clear``) last one cycle, in the cycle after the register write that
 caused them. STATUS bit 4 shows ``cmd_org_x4``.
 
+The register file is split into a port module and four register groups, all
+instantiated inside ``uod_reg``, so ``uod_top`` sees one module. The port
+module decodes each access into a read and a write, and every group decodes
+its own addresses from them. Each group drives a read byte for its own
+addresses and 0 for all others, and the port module ORs the bytes and
+registers the result into ``reg_rdata``. A read therefore returns the state
+at the start of its cycle with ``reg_rvalid`` one cycle later, as before the
+split. The modules are listed in the following table, with their lines of
+logic (non-blank, non-comment lines).
+
+==================  ===================================================  =====
+Module              Registers                                            Lines
+==================  ===================================================  =====
+``uod_reg``         ID, REV, STATUS, OPEN, VIOL, VIOL_FCLASS,            320
+                    VIOL_FBANK, every command pulse except the log
+                    clear, read path
+``uod_reg_time``    T_RCD to T_RTP, T_RFCAB, T_RFCSB, T_RFM, T_ECSM,     312
+                    T_REFI, REF_INIT, REF_SEL, REF_CREDIT, REF_PTR
+``uod_reg_ecc``     ECC_CTL to ECC_LFLAGS, CHK_FAULT, CHK_CMD,           132
+                    CHK_TEST, CHK_TPOS
+``uod_reg_maint``   MIT_CTL to MIT_CMD, ECS_CTL to ECS_PASSCNT,          245
+                    RPR_BANK to RPR_HARD
+``uod_reg_log``     LOG_CTL to LOG_ENTRY, log clear pulse                98
+==================  ===================================================  =====
+
+``log_entry`` is combinational in ``uod_log`` from ``reg_log_idx``, so a
+LOG_IDX write in cycle c is seen by a read of LOG_ENTRY's low byte in cycle
+c+1. ``uod_reg_log`` latches bits 58:8 of the entry on that read and reads
+bits 63:59 as 0. The log registers connect to ``uod_log`` through the nets in
+the following table.
+
+=====================  ==========  ==================================================
+Net                    To          Meaning
+=====================  ==========  ==================================================
+reg_log_en             uod_log     LOG_CTL bit 0 (level, reset 1)
+reg_log_clr            uod_log     LOG_CMD clear (pulse, cycle after the write)
+reg_log_idx[3:0]       uod_log     LOG_IDX slot select (level, reset 0)
+log_entry[63:0]        uod_reg     entry in slot ``reg_log_idx`` (combinational)
+log_events[15:0]       uod_reg     LOG_EVENTS count
+log_lost[15:0]         uod_reg     LOG_LOST count
+log_missed[15:0]       uod_reg     LOG_MISSED count
+=====================  ==========  ==================================================
+
 4 x4 Organization
 =================
 

@@ -102,10 +102,6 @@ which keeps it from failing ``make test``.
        data lines to which an operator of the mutant draw applies, so the
        draw added four rows (two of each class) instead of six. All four are
        killed (Mutation Tests, section 4).
-   * - Register file past the split guide
-     - ``uod_reg.v`` holds about 700 lines of logic with the fault and
-       checker-test registers, past the guide of about 600 lines for one
-       module. It was already past it before them and has not been split.
    * - Equivalence without the control rule
      - The equivalence proofs of ``make eqcheck`` run with the checker's rule
        against pulses on clocks and clears turned off, because with it on the

@@ -163,7 +163,8 @@ were run. Those lines hold only two data lines to which an operator of
 section 2 applies, so the draw could not give three of each class and took
 two of each. Rows M44 to M46 moved with the register-file split from
 ``uod_reg.v`` to ``uod_reg_ecc.v``, which holds the same lines, and only
-their file and line columns changed. The figures come from
+their file and line columns changed, and all three were run again on the
+split files with ``--ids`` and killed. The figures come from
 ``scripts/mutants_run.py`` on the whole table, which is what ``make mutants``
 runs. They are summarized by class in the following table.
 
