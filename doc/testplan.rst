@@ -709,6 +709,12 @@ log_mission              flips in two rows, the worst row found in the log and
                          soft repaired, the row read clean on its spare, old
                          entries kept, an error on the spare logged with its
                          tag, and the release retiring the normal row's entries
+log_timing               LOG_EVENTS read in every cycle around an event (changes
+                         in cycle 7 of the read), LOG_CTL cleared in cycle 5 or 6
+                         of the read, LOG_CMD written 0 to 2 cycles before the
+                         event, counters in cycles 1 and 2 after a clear, and
+                         LOG_ENTRY bytes 1 to 7 from the latch while a masked
+                         write hits the entry. Also in x4
 =======================  ========================================================
 
 9.3 Mapping

@@ -623,6 +623,7 @@ module tb_top;
   `UOD_TEST(log_occurrence)
   `UOD_TEST(log_scan_running)
   `UOD_TEST(log_mission)
+  `UOD_TEST(log_timing)
 `ifndef UOD_GLS
   `UOD_TEST(chk_forced_faults)
   `UOD_TEST(chk_sc1)

@@ -552,3 +552,114 @@
     if (log_slot_of(scan, log_key(BANK_A, ROW_A, 1, 5'h18)) < 0) check_fail("entry of the spare retired at the release");
     u_host.prea();
   endtask
+
+  // ==========================================================================
+  // Cycle of an event, a LOG_CTL change, a clear and the entry latch
+  // ==========================================================================
+  // LOG_EVENTS low byte read every other cycle from the given cycle to
+  // last, each checked by the scoreboard, and the cycle in which its value
+  // first differed from the first read
+  task automatic log_poll_events(longint from, longint last, output longint changed);
+    bit [7:0] first;
+    bit [7:0] data;
+    goto_cycle(from);
+    u_host.regr(UOD_REG_LOG_EVENTS, first);
+    changed = -1;
+    while (u_host.reg_cycle + 2 <= last) begin
+      u_host.regr(UOD_REG_LOG_EVENTS, data);
+      if (data != first && changed < 0) changed = u_host.reg_cycle;
+    end
+  endtask
+
+  // A RD of a flipped codeword, returning its cycle 0
+  task automatic log_errant_read(int bank, int codeword, output longint issued);
+    plant_flip(5'(bank), u_ref.bank_prow[bank], 6'(codeword), $urandom % UOD_CW_W);
+    u_host.rd(3'(bank / 4), 2'(bank % 4), log_col(codeword, 1'b0));
+    issued = u_host.last_cycle;
+  endtask
+
+  task automatic test_log_timing();
+    localparam int BANK = 9;
+    longint   t;
+    longint   changed;
+    int       events;
+    int       missed;
+    bit [7:0] data;
+
+    start_block(2);
+    u_host.act(3'(BANK / 4), 2'(BANK % 4), 17'd60);
+    u_host.drain();
+
+    // An event is seen by a read in cycle 7 of its command, not in cycle 6.
+    // The two passes read in odd and in even cycles.
+    for (int phase = 0; phase < 2; phase++) begin
+      log_errant_read(BANK, phase, t);
+      log_poll_events(t + 1 + phase, t + 12, changed);
+      if (changed != t + 7 + phase)
+        check_fail($sformatf("LOG_EVENTS read in every other cycle from cycle %0d of the read changed in cycle %0d, expected %0d",
+               1 + phase, changed - t, 7 + phase));
+      u_host.drain();
+    end
+
+    // LOG_CTL cleared in cycle 5 of the read disables its event, in cycle 6
+    // it does not
+    for (int offset = 5; offset <= 6; offset++) begin
+      u_host.regr(UOD_REG_LOG_EVENTS, data);
+      events = data;
+      log_read_missed(missed);
+      log_errant_read(BANK, 10 + offset, t);
+      goto_cycle(t + offset);
+      u_host.regw(UOD_REG_LOG_CTL, 8'h00);
+      if (u_host.reg_cycle != t + offset) check_fail($sformatf("LOG_CTL written in cycle %0d of the read, intended %0d",
+                                                               u_host.reg_cycle - t, offset));
+      u_host.drain();
+      u_host.regr(UOD_REG_LOG_EVENTS, data);
+      if (data != 8'(events + ((offset == 6) ? 1 : 0)))
+        check_fail($sformatf("LOG_CTL cleared in cycle %0d of the read: LOG_EVENTS %0d, before %0d", offset, data, events));
+      u_host.regr(UOD_REG_LOG_MISSED, data);
+      if (data != 8'(missed + ((offset == 5) ? 1 : 0)))
+        check_fail($sformatf("LOG_CTL cleared in cycle %0d of the read: LOG_MISSED %0d, before %0d", offset, data, missed));
+      u_host.regw(UOD_REG_LOG_CTL, 8'h01);
+    end
+
+    // A clear written in cycle c empties the log at the end of c+1: the
+    // event of cycle c is lost, those of c+1 and c+2 are kept
+    for (int k = 0; k <= 2; k++) begin
+      log_errant_read(BANK, 20 + k, t);
+      goto_cycle(t + 6 - k);
+      u_host.regw(UOD_REG_LOG_CMD, 8'h01);
+      if (u_host.reg_cycle != t + 6 - k) check_fail($sformatf("LOG_CMD written in cycle %0d of the read, intended %0d",
+                                                              u_host.reg_cycle - t, 6 - k));
+      u_host.drain();
+      u_host.regr(UOD_REG_LOG_EVENTS, data);
+      if (data != ((k == 0) ? 8'd0 : 8'd1))
+        check_fail($sformatf("event applied %0d cycles after the clear write: LOG_EVENTS %0d", k, data));
+    end
+
+    // The clear itself: old counters in cycle c+1, zero from c+2
+    for (int gap = 1; gap <= 2; gap++) begin
+      log_errant_read(BANK, 30 + gap, t);
+      u_host.drain();
+      u_host.regw(UOD_REG_LOG_CMD, 8'h01);
+      t = u_host.reg_cycle;
+      goto_cycle(t + gap);
+      u_host.regr(UOD_REG_LOG_EVENTS, data);
+      if (u_host.reg_cycle != t + gap || (data == 0) != (gap == 2))
+        check_fail($sformatf("LOG_EVENTS read %0d cycles after the clear write: %0d", u_host.reg_cycle - t, data));
+    end
+
+    // Bytes 1 to 7 of LOG_ENTRY come from the latch of the low-byte read
+    // while a hit changes the entry's rank, syndrome and source
+    log_errant_read(BANK, 40, t);
+    log_errant_read(BANK, 41, t);
+    u_host.drain();
+    u_host.regw(UOD_REG_LOG_IDX, 8'(u_ref.log_find(5'(BANK), 17'd60, 6'd40, 5'd0)));
+    u_host.wrm(3'(BANK / 4), 2'(BANK % 4), log_col(40, 1'b0), random_data(), 16'h0F0F);
+    t = u_host.last_cycle;
+    goto_cycle(t + 2);
+    for (int i = 0; i < 8; i++) u_host.regr(UOD_REG_LOG_ENTRY + 8'(i), data);
+    if (u_host.reg_cycle <= t + 6) check_fail("LOG_ENTRY bytes all read before the hit");
+    u_host.drain();
+    for (int i = 0; i < 8; i++) u_host.regr(UOD_REG_LOG_ENTRY + 8'(i), data);
+    u_host.prea();
+  endtask
