@@ -698,9 +698,11 @@ log_full_rate            52 reads at one a cycle across bank groups over 40
 log_occurrence           200 reads of one flip count once, a write-back and a
                          new flip count twice (x8 WRM, x4 WR, ECS write-back),
                          both x4 halves of one codeword count once, a half mark
-                         is no event, a masked write forwarded at gap 4 is no
-                         event, 258 flip and write-back rounds saturate the
-                         count at 255. Also in x4
+                         is no event and P_lo without the fill is an
+                         uncorrectable one, a masked write forwarded at gap 4
+                         is no event, a write-back with the log disabled sets
+                         the written bit, 258 flip and write-back rounds
+                         saturate the count at 255. Also in x4
 log_scan_running         scan under full-rate errant traffic (both counters move),
                          a quiet scan equal to the model, a scan with the log
                          disabled (LOG_MISSED counts 160, no entry moves),

@@ -242,6 +242,7 @@
     bit [127:0] marked;
     bit [27:0]  next_key;
     int         count;
+    int         slot;
     bit         written;
 
     start_block(2);
@@ -286,7 +287,30 @@
       if (scan.events_after != earlier.events_after)
         check_fail($sformatf("reads of a half-marked codeword moved LOG_EVENTS from %0d to %0d", earlier.events_after,
                scan.events_after));
+
+      // P_lo over data that is not the fill is uncorrectable, so an event
+      marked = random_data();
+      plant_word(5'(BANK), 18'd40, 6'd26, {u_ref.check_bits(marked) ^ UOD_MARK_LO_SYN, marked});
+      u_host.rd(3'(BANK / 4), 2'(BANK % 4), log_col(26, 1'b1));
+      u_host.drain();
+      log_scan(scan);
+      slot = log_slot_of(scan, log_key(BANK, 17'd40, 26, 5'd0));
+      if (slot < 0 || !scan.entries[slot][UOD_LOG_F_UE])
+        check_fail("P_lo without the fill not logged as uncorrectable");
     end
+
+    // Written bits are set with the log disabled too
+    address = log_key(BANK, 17'd40, 60, 5'd0);
+    plant_flip(5'(BANK), 18'd40, 6'd60, 33);
+    u_host.rd(3'(BANK / 4), 2'(BANK % 4), log_col(60, 1'b0));
+    u_host.drain();
+    u_host.regw(UOD_REG_LOG_CTL, 8'h00);
+    log_write_back(BANK, 60);
+    u_host.regw(UOD_REG_LOG_CTL, 8'h01);
+    plant_flip(5'(BANK), 18'd40, 6'd60, 34);
+    u_host.rd(3'(BANK / 4), 2'(BANK % 4), log_col(60, 1'b1));
+    u_host.drain();
+    log_expect_count(address, 2, "write-back with the log disabled");
 
     // A write at a gap of 4 forwards into the masked-write path, whose array
     // read of the flipped codeword is then no event
