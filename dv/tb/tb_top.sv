@@ -624,6 +624,7 @@ module tb_top;
   `UOD_TEST(log_occurrence)
   `UOD_TEST(log_scan_running)
   `UOD_TEST(log_mission)
+  `UOD_TEST(log_timing)
   `UOD_TEST(log_repair)
   `UOD_TEST(log_sources)
   `UOD_TEST(log_nonevents)
