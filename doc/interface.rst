@@ -1003,7 +1003,8 @@ The following reads are not events:
   write by forwarding (section 5.3, gaps 1 to 4), because that array read
   returned data that the earlier write replaced.
 
-In x8 every syndrome that matches no column is an event, P included. In x4 a
+An ECS read is an event by its own result, also when a host write to the
+same codeword is in flight. In x8 every syndrome that matches no column is an event, P included. In x4 a
 P_lo or P_hi syndrome without the fill, and P, are events. A read under
 decoder bypass is logged by the flags that the decoder reports, which are
 those of section 5.1 whatever the bypass bit. An x8 WR does not read the
@@ -1090,20 +1091,29 @@ are set while the log is disabled as well.
 
 An event after a repair of its logical row never merges with an entry made
 before the repair. A repair takes effect for the log when the row's mapping
-changes (section 13): at a soft repair, a release of soft entries, or the
-fuse acknowledge of a hard repair. The log applies it by the fourth cycle
-after that, before any read of the new mapping can reach it. From then on
-the entries of that bank and logical row whose tag is the row's new
-physical row read current 0, are never hit again and age and are evicted
-like any other entry.
+changes (section 13): at a soft repair, at a release of soft entries, and at
+the fuse acknowledge of a hard repair. From then on some entries of that bank
+and logical row read current 0 and are never hit again:
+
+* at a soft repair or a hard repair, those whose tag is the row's new
+  physical row,
+* at a release, for each row that a released soft entry mapped, those whose
+  tag is not a soft spare's (tag 0 or 0x10 to 0x17).
+
+Such entries age and are evicted like any other entry. The log applies a soft
+repair or a release by the end of the fourth cycle after the register write
+that commits it, and a hard repair by the end of the second cycle after the
+fuse acknowledge, so a register read in the next cycle sees it. Every read of
+the new mapping needs an ACT of the row after the change, so its event comes
+later.
 
 The tag keeps entries of different physical rows apart. A row that is still
 open on its old physical row when its mapping changes keeps that row until
 it is precharged (section 13), so its events keep hitting the entry of the
 old physical row. The first event after the next ACT of the row carries the
 new tag and makes a new entry. An entry of an old physical row stays current
-until a later repair maps the row back to that physical row (a release of
-soft entries, for example), which marks it as above.
+until a later repair marks it as above, which a repair that maps the row
+back to that physical row always does.
 
 14.6 Registers
 --------------
