@@ -9,7 +9,7 @@ recency rank. An event is compared with all 16 entries in one cycle and the
 log takes one event every cycle, with no queue and no forwarding between
 cycles. Cycle numbers follow the conventions of the microarchitecture, in
 which cycle 5 is the cycle of the decoder result of a host read whose array
-read was in cycle 2. An ECS read is numbered in the same way from its grant.
+read was in cycle 2. An ECS read is numbered as if its grant were cycle 2.
 
 1 Pipeline
 ==========
