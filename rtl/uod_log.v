@@ -37,9 +37,12 @@ module uod_log (
     // Rows whose mapping changed
     input wire        row_log_ret_valid,
     input wire [ 4:0] row_log_ret_bank,
-    input wire [ 3:0] row_log_ret_mask,
-    input wire [67:0] row_log_ret_rows,
-    input wire [19:0] row_log_ret_tags,
+    input wire [16:0] row_log_ret_row,
+    input wire [ 4:0] row_log_ret_tag,
+    input wire        row_log_rel_valid,
+    input wire [ 4:0] row_log_rel_bank,
+    input wire [ 3:0] row_log_rel_mask,
+    input wire [67:0] row_log_rel_rows,
 
     // Registers
     input  wire        reg_log_en,
@@ -210,14 +213,17 @@ module uod_log (
       wire [     BANK_W-1:0] bank = log_key[e*KEY_W+KEY_BANK+:BANK_W];
       wire [      ROW_W-1:0] row = log_key[e*KEY_W+KEY_ROW+:ROW_W];
       wire [      TAG_W-1:0] tag = log_key[e*KEY_W+KEY_TAG+:TAG_W];
-      wire [RETIRE_ROWS-1:0] row_match;
+      wire [RETIRE_ROWS-1:0] rel_match;
+      wire                   soft_tag = tag[TAG_W-1] & tag[TAG_W-2];
 
       for (r = 0; r < RETIRE_ROWS; r = r + 1) begin : g_row
-        assign row_match[r] = row_log_ret_mask[r] &
-            (row == row_log_ret_rows[r*ROW_W+:ROW_W]) & (tag == row_log_ret_tags[r*TAG_W+:TAG_W]);
+        assign rel_match[r] = row_log_rel_mask[r] & (row == row_log_rel_rows[r*ROW_W+:ROW_W]);
       end
 
-      assign log_retire_match[e] = row_log_ret_valid & (bank == row_log_ret_bank) & (|row_match);
+      assign log_retire_match[e] =
+          (row_log_ret_valid & (bank == row_log_ret_bank) & (row == row_log_ret_row) &
+           (tag == row_log_ret_tag)) |
+          (row_log_rel_valid & (bank == row_log_rel_bank) & (|rel_match) & ~soft_tag);
     end
   endgenerate
 

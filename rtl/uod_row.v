@@ -70,9 +70,12 @@ module uod_row (
     // Repair retire to the errant-address log
     output reg        row_log_ret_valid,
     output reg [ 4:0] row_log_ret_bank,
-    output reg [ 3:0] row_log_ret_mask,
-    output reg [67:0] row_log_ret_rows,
-    output reg [19:0] row_log_ret_tags
+    output reg [16:0] row_log_ret_row,
+    output reg [ 4:0] row_log_ret_tag,
+    output reg        row_log_rel_valid,
+    output reg [ 4:0] row_log_rel_bank,
+    output reg [ 3:0] row_log_rel_mask,
+    output reg [67:0] row_log_rel_rows
 );
 
   // The include files hold more constants than this unit uses.
@@ -258,8 +261,6 @@ module uod_row (
   wire                    rpr_soft_take;
   wire                    rpr_hard_take;
   wire                    rpr_rd_gnt_p2;
-  wire                    ret_rel_rd_p2;
-  wire [  UOD_BANK_W-1:0] ret_rel_rd_bank;
   wire [      WORD_W-1:0] rpr_word_ins;
 
   always @(posedge clk or negedge rst_n) begin
@@ -420,14 +421,12 @@ module uod_row (
   reg  [   UOD_ROW_W-1:0] row_look_row_p3;
   reg  [UOD_NUM_SOFT-1:0] row_soft_hit_p3;
 
-  // Host ACTs own the RAM read port, then ECS, then the release read of the
-  // retire sequence, then the repair read. ECS is not granted again until its
+  // Host ACTs own the RAM read port, then ECS, then the repair read. ECS is not granted again until its
   // answer has been seen.
   assign row_host_act_p2 = cmd_row_valid_p2 & (cmd_row_op_p2 == UOD_AOP_ACT);
   assign row_ecs_gnt_p2 = ecs_map_req & row_init_done & ~row_host_act_p2 &
                           ~row_look_ecs_p3 & ~row_ecs_map_valid;
-  assign rpr_rd_gnt_p2 = (rpr_state_q == RPR_READ) & ~row_host_act_p2 & ~row_ecs_gnt_p2 &
-                         ~ret_rel_rd_p2;
+  assign rpr_rd_gnt_p2 = (rpr_state_q == RPR_READ) & ~row_host_act_p2 & ~row_ecs_gnt_p2;
 
   assign row_look_bank_p2 = row_host_act_p2 ? cmd_row_bank_p2 : ecs_map_bank;
   assign row_look_row_p2 = row_host_act_p2 ? cmd_row_row_p2 : ecs_map_row;
@@ -440,10 +439,9 @@ module uod_row (
     end
   endgenerate
 
-  assign row_ram_rd_en = row_host_act_p2 | row_ecs_gnt_p2 | ret_rel_rd_p2 | rpr_rd_gnt_p2;
+  assign row_ram_rd_en = row_host_act_p2 | row_ecs_gnt_p2 | rpr_rd_gnt_p2;
   assign row_ram_rd_addr = row_host_act_p2 ? cmd_row_bank_p2 :
-                           row_ecs_gnt_p2  ? ecs_map_bank    :
-                           ret_rel_rd_p2   ? ret_rel_rd_bank : rpr_bank_q;
+                           row_ecs_gnt_p2  ? ecs_map_bank    : rpr_bank_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -514,9 +512,6 @@ module uod_row (
 
   localparam integer TAG_W = UOD_LOG_TAG_W;
   localparam integer RET_ROWS_W = UOD_NUM_SOFT * UOD_ROW_W;
-  localparam integer RET_TAGS_W = UOD_NUM_SOFT * TAG_W;
-  localparam [TAG_W-1:0] TAG_NORMAL = {TAG_W{1'b0}};
-  localparam [UOD_NUM_SOFT-1:0] RET_FIRST = {{(UOD_NUM_SOFT - 1) {1'b0}}, 1'b1};
   localparam [UOD_SPARE_W-1:0] SOFT_FIRST = SOFT_BASE[UOD_SPARE_W-1:0];
 
   // Soft repair, in force from the cycle after rpr_soft_take
@@ -546,158 +541,66 @@ module uod_row (
   assign ret_hard_soft_top = top_soft(ret_hard_soft_hit);
   assign ret_hard_tag = (|ret_hard_soft_hit) ? {1'b1, ret_hard_soft_top} : {1'b1, 1'b0, rpr_entry_q};
 
-  // Release. The released rows are held, the bank word is read in a cycle
-  // that no host ACT or ECS lookup uses, and the rows are compared with it in
-  // the cycle the word returns. Only one release waits for the port at a time.
-  reg                     ret_rel_pend_q;
-  reg                     ret_rel_flight_q;
-  reg  [  UOD_BANK_W-1:0] ret_rel_bank_q;
-  reg  [UOD_NUM_SOFT-1:0] ret_rel_mask_q;
-  reg  [  RET_ROWS_W-1:0] ret_rel_rows_q;
-  reg                     ret_rel_new_q;
-  reg  [   UOD_ROW_W-1:0] ret_rel_new_row_q;
-
-  reg                     ret_hold_q;
-
-  wire                    ret_rel_new;
-  wire                    ret_rel_ready;
+  // Release. The rows of the released entries go out in the cycle after the
+  // clear on a record of their own, and the log marks their entries on any
+  // physical row outside the soft spares, so no hard-table read is needed. A
+  // soft repair taken with the clear reuses soft entry 0, so the rows are
+  // copied out here before it is overwritten.
+  wire ret_rel_new;
 
   assign ret_rel_new = rpr_clr_r1 & (|row_soft_valid_q[rpr_bank_r1]);
-  assign ret_rel_ready = ~ret_rel_flight_q & ~ret_hold_q;
-  assign ret_rel_rd_p2 = (ret_rel_pend_q | ret_rel_new) & ret_rel_ready &
-                         ~row_host_act_p2 & ~row_ecs_gnt_p2;
-  assign ret_rel_rd_bank = ret_rel_pend_q ? ret_rel_bank_q : rpr_bank_r1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ret_rel_pend_q   <= 1'b0;
-      ret_rel_flight_q <= 1'b0;
-    end else begin
-      ret_rel_pend_q   <= (ret_rel_pend_q | ret_rel_new) & ~ret_rel_rd_p2;
-      ret_rel_flight_q <= ret_rel_rd_p2;
-    end
-  end
-
-  // A soft repair taken with the clear reuses soft entry 0, so the rows are
-  // copied out here before it is overwritten.
-  always @(posedge clk) begin
-    if (ret_rel_new) begin
-      ret_rel_bank_q    <= rpr_bank_r1;
-      ret_rel_mask_q    <= row_soft_valid_q[rpr_bank_r1];
-      ret_rel_new_q     <= rpr_soft_take;
-      ret_rel_new_row_q <= rpr_soft_row_r1;
-    end
-  end
+  wire [RET_ROWS_W-1:0] ret_rel_rows;
 
   generate
     for (slot = 0; slot < UOD_NUM_SOFT; slot = slot + 1) begin : g_rel_rows
-      wire [UOD_ROW_W-1:0] rel_soft_row;
-
-      assign rel_soft_row = row_soft_row_q[{rpr_bank_r1, slot[UOD_SOFT_W-1:0]}];
-
-      always @(posedge clk) begin
-        if (ret_rel_new) begin
-          ret_rel_rows_q[slot*UOD_ROW_W+:UOD_ROW_W] <= rel_soft_row;
-        end
-      end
+      assign ret_rel_rows[slot*UOD_ROW_W+:UOD_ROW_W] = row_soft_valid_q[rpr_bank_r1][slot] ?
+          row_soft_row_q[{rpr_bank_r1, slot[UOD_SOFT_W-1:0]}] : {UOD_ROW_W{1'b0}};
     end
   endgenerate
-
-  // New mapping of every released row
-  wire [RET_ROWS_W-1:0] ret_rel_rows;
-  wire [RET_TAGS_W-1:0] ret_rel_tags;
-
-  generate
-    for (slot = 0; slot < UOD_NUM_SOFT; slot = slot + 1) begin : g_rel_cmp
-      wire [   UOD_ROW_W-1:0] rel_row;
-      wire [UOD_NUM_HARD-1:0] rel_hard_hit;
-      wire [ UOD_SPARE_W-1:0] rel_hard_top;
-      wire                    rel_new_hit;
-
-      assign rel_row = ret_rel_rows_q[slot*UOD_ROW_W+:UOD_ROW_W];
-      assign rel_new_hit = ret_rel_new_q & (ret_rel_new_row_q == rel_row);
-
-      for (entry = 0; entry < UOD_NUM_HARD; entry = entry + 1) begin : g_word
-        assign rel_hard_hit[entry] = row_ram_rd_data[entry*ENT_W+ENT_W-1] &
-            (row_ram_rd_data[entry*ENT_W+:UOD_ROW_W] == rel_row);
-      end
-
-      assign rel_hard_top = top_hard(rel_hard_hit);
-      assign ret_rel_rows[slot*UOD_ROW_W+:UOD_ROW_W] = ret_rel_mask_q[slot] ? rel_row
-                                                     : {UOD_ROW_W{1'b0}};
-      assign ret_rel_tags[slot*TAG_W+:TAG_W] = !ret_rel_mask_q[slot] ? TAG_NORMAL
-                                             : rel_new_hit ? {1'b1, SOFT_FIRST}
-                                             : (|rel_hard_hit) ? {1'b1, rel_hard_top}
-                                             : TAG_NORMAL;
-    end
-  endgenerate
-
-  // Output. A soft or hard retire goes out in the cycle after its change and
-  // never meets the other, because soft repairs are refused while a hard
-  // repair is busy. A release result that meets either waits in the hold.
-  reg  [  UOD_BANK_W-1:0] ret_hold_bank_q;
-  reg  [UOD_NUM_SOFT-1:0] ret_hold_mask_q;
-  reg  [  RET_ROWS_W-1:0] ret_hold_rows_q;
-  reg  [  RET_TAGS_W-1:0] ret_hold_tags_q;
-
-  wire                    ret_first_busy;
-
-  assign ret_first_busy = rpr_soft_take | ret_hard_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ret_hold_q <= 1'b0;
+      row_log_rel_valid <= 1'b0;
+      row_log_rel_bank  <= {UOD_BANK_W{1'b0}};
+      row_log_rel_mask  <= {UOD_NUM_SOFT{1'b0}};
+      row_log_rel_rows  <= {RET_ROWS_W{1'b0}};
+    end else if (ret_rel_new) begin
+      row_log_rel_valid <= 1'b1;
+      row_log_rel_bank  <= rpr_bank_r1;
+      row_log_rel_mask  <= row_soft_valid_q[rpr_bank_r1];
+      row_log_rel_rows  <= ret_rel_rows;
     end else begin
-      ret_hold_q <= ret_first_busy & (ret_hold_q | ret_rel_flight_q);
+      row_log_rel_valid <= 1'b0;
+      row_log_rel_bank  <= {UOD_BANK_W{1'b0}};
+      row_log_rel_mask  <= {UOD_NUM_SOFT{1'b0}};
+      row_log_rel_rows  <= {RET_ROWS_W{1'b0}};
     end
   end
 
-  always @(posedge clk) begin
-    if (ret_rel_flight_q) begin
-      ret_hold_bank_q <= ret_rel_bank_q;
-      ret_hold_mask_q <= ret_rel_mask_q;
-      ret_hold_rows_q <= ret_rel_rows;
-      ret_hold_tags_q <= ret_rel_tags;
-    end
-  end
-
+  // Soft and hard retires go out in the cycle after their change and never
+  // meet, because soft repairs are refused while a hard repair is busy.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_log_ret_valid <= 1'b0;
       row_log_ret_bank  <= {UOD_BANK_W{1'b0}};
-      row_log_ret_mask  <= {UOD_NUM_SOFT{1'b0}};
-      row_log_ret_rows  <= {RET_ROWS_W{1'b0}};
-      row_log_ret_tags  <= {RET_TAGS_W{1'b0}};
+      row_log_ret_row   <= {UOD_ROW_W{1'b0}};
+      row_log_ret_tag   <= {TAG_W{1'b0}};
     end else if (rpr_soft_take) begin
       row_log_ret_valid <= 1'b1;
       row_log_ret_bank  <= rpr_bank_r1;
-      row_log_ret_mask  <= RET_FIRST;
-      row_log_ret_rows  <= {{(RET_ROWS_W - UOD_ROW_W) {1'b0}}, rpr_soft_row_r1};
-      row_log_ret_tags  <= {{(RET_TAGS_W - TAG_W) {1'b0}}, ret_soft_tag};
+      row_log_ret_row   <= rpr_soft_row_r1;
+      row_log_ret_tag   <= ret_soft_tag;
     end else if (ret_hard_take) begin
       row_log_ret_valid <= 1'b1;
       row_log_ret_bank  <= rpr_bank_q;
-      row_log_ret_mask  <= RET_FIRST;
-      row_log_ret_rows  <= {{(RET_ROWS_W - UOD_ROW_W) {1'b0}}, rpr_row_q};
-      row_log_ret_tags  <= {{(RET_TAGS_W - TAG_W) {1'b0}}, ret_hard_tag};
-    end else if (ret_hold_q) begin
-      row_log_ret_valid <= 1'b1;
-      row_log_ret_bank  <= ret_hold_bank_q;
-      row_log_ret_mask  <= ret_hold_mask_q;
-      row_log_ret_rows  <= ret_hold_rows_q;
-      row_log_ret_tags  <= ret_hold_tags_q;
-    end else if (ret_rel_flight_q) begin
-      row_log_ret_valid <= 1'b1;
-      row_log_ret_bank  <= ret_rel_bank_q;
-      row_log_ret_mask  <= ret_rel_mask_q;
-      row_log_ret_rows  <= ret_rel_rows;
-      row_log_ret_tags  <= ret_rel_tags;
+      row_log_ret_row   <= rpr_row_q;
+      row_log_ret_tag   <= ret_hard_tag;
     end else begin
       row_log_ret_valid <= 1'b0;
       row_log_ret_bank  <= {UOD_BANK_W{1'b0}};
-      row_log_ret_mask  <= {UOD_NUM_SOFT{1'b0}};
-      row_log_ret_rows  <= {RET_ROWS_W{1'b0}};
-      row_log_ret_tags  <= {RET_TAGS_W{1'b0}};
+      row_log_ret_row   <= {UOD_ROW_W{1'b0}};
+      row_log_ret_tag   <= {TAG_W{1'b0}};
     end
   end
 

@@ -193,9 +193,12 @@ module uod_top (
   wire [143:0] row_ram_wr_data;
   wire         row_log_ret_valid;
   wire [  4:0] row_log_ret_bank;
-  wire [  3:0] row_log_ret_mask;
-  wire [ 67:0] row_log_ret_rows;
-  wire [ 19:0] row_log_ret_tags;
+  wire [ 16:0] row_log_ret_row;
+  wire [  4:0] row_log_ret_tag;
+  wire         row_log_rel_valid;
+  wire [  4:0] row_log_rel_bank;
+  wire [  3:0] row_log_rel_mask;
+  wire [ 67:0] row_log_rel_rows;
 
   // Column datapath
   wire         rmw_rd_valid;
@@ -576,9 +579,12 @@ module uod_top (
       .row_ram_wr_data  (row_ram_wr_data),
       .row_log_ret_valid(row_log_ret_valid),
       .row_log_ret_bank (row_log_ret_bank),
-      .row_log_ret_mask (row_log_ret_mask),
-      .row_log_ret_rows (row_log_ret_rows),
-      .row_log_ret_tags (row_log_ret_tags)
+      .row_log_ret_row  (row_log_ret_row),
+      .row_log_ret_tag  (row_log_ret_tag),
+      .row_log_rel_valid(row_log_rel_valid),
+      .row_log_rel_bank (row_log_rel_bank),
+      .row_log_rel_mask (row_log_rel_mask),
+      .row_log_rel_rows (row_log_rel_rows)
   );
 
   // ==========================================================================
@@ -818,9 +824,12 @@ module uod_top (
       .arr_b_prow       (arr_b_prow),
       .row_log_ret_valid(row_log_ret_valid),
       .row_log_ret_bank (row_log_ret_bank),
-      .row_log_ret_mask (row_log_ret_mask),
-      .row_log_ret_rows (row_log_ret_rows),
-      .row_log_ret_tags (row_log_ret_tags),
+      .row_log_ret_row  (row_log_ret_row),
+      .row_log_ret_tag  (row_log_ret_tag),
+      .row_log_rel_valid(row_log_rel_valid),
+      .row_log_rel_bank (row_log_rel_bank),
+      .row_log_rel_mask (row_log_rel_mask),
+      .row_log_rel_rows (row_log_rel_rows),
       .reg_log_en       (reg_log_en),
       .reg_log_clr      (reg_log_clr),
       .reg_log_idx      (reg_log_idx),
