@@ -1077,8 +1077,10 @@ whose bank, logical row, column and tag it matches: host WR and WRM in
 x8, every x4 write, and ECS write-backs, each in the cycle in which it is
 on the array write lane (cycle 6 of a host write). The tag of a write is that
 of the physical row open in its bank. A hit adds one to the count, up to 255,
-only when the written bit is set, and then clears the bit. A hit with the
-bit clear leaves the count as it was.
+only when the written bit is set, and then clears the bit, also when the
+count already stands at 255. A hit with the bit clear leaves the count as it
+was. A write sets the written bit of a matching entry whether or not the
+entry is current.
 
 An event and an array write in the same cycle are applied in that order. A
 masked write onto an errant codeword makes its event and its own write-back
@@ -1100,7 +1102,9 @@ and logical row read current 0 and are never hit again:
 * at a release, for each row that a released soft entry mapped, those whose
   tag is not a soft spare's (tag 0 or 0x10 to 0x17).
 
-Such entries age and are evicted like any other entry. The log applies a soft
+A hard repair of a row that a soft entry maps leaves the row on its soft
+spare, and the entries of that spare are marked all the same. Marked entries
+age and are evicted like any other entry. The log applies a soft
 repair or a release by the end of the fourth cycle after the register write
 that commits it, and a hard repair by the end of the second cycle after the
 fuse acknowledge, so a register read in the next cycle sees it. Every read of
@@ -1131,7 +1135,8 @@ then holds that event alone and LOG_EVENTS (or LOG_MISSED) reads 1. An
 array write in cycle c+1 sets no written bit unless it matches the entry
 that the event of that cycle made. A LOG_IDX write in cycle c applies to a
 read of LOG_ENTRY's low byte in cycle c+1 or later, and a read of bytes 1 to
-7 returns the latched entry whatever LOG_IDX and the slot have done since.
+7 returns the latched entry whatever LOG_IDX, the slot or a clear have done
+since.
 Reset empties the log, zeroes its counters, sets LOG_CTL to 1 and LOG_IDX to
 0.
 
