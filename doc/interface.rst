@@ -1210,12 +1210,14 @@ cycle                                            the write (5.6)
 ECC_CTL, ECC_CHK, ECC_POS0 or ECC_POS1 write     host writes whose cycle 0 is
 in cycle c and host writes in flight             c-4 or later take the new value
                                                  (5.4)
-Log event and array write to the same codeword   the event first, then the write
-in one cycle                                     sets the written bit (14.4)
-Log event and the LOG_CMD clear in one cycle     the clear first, then the event
-                                                 (14.6)
-Log event and a LOG_CTL change in one cycle      the event follows the new value
-                                                 (14.6)
+Log event and the write-back of the same read    the event first, then the write
+(a masked-write-path write or an ECS write-back  sets the written bit (14.4).
+of a corrected codeword) in one cycle            No other write to the codeword
+                                                 can land in that cycle
+LOG_CMD clear written in cycle c and a log       the clear first, then the event
+event applied in cycle c+1                       (14.6)
+LOG_CTL write in cycle c and log events          events applied in cycle c+1 or
+                                                 later follow the new value (14.6)
 LOG_IDX write and a LOG_ENTRY read               a low-byte read in the next
                                                  cycle shows the new slot (14.6)
 Read of LOG_ENTRY bytes 1 to 7 while the slot    the latched value, taken at the
