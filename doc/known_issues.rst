@@ -90,13 +90,6 @@ which keeps it from failing ``make test``.
        than 128 weighted XOR cells. The count includes the XORs of the test
        inversion and of the compare, so it shows that the trees are present,
        not that every row of a tree is whole.
-   * - Cycle of a test-mode change not specified
-     - The interface specification, section 5.4, does not say from which
-       host write a change of check-bit override or injection in ECC_CTL
-       applies. The block applies the mode where a write reaches the encoder,
-       in cycle 5 of the write, so a host write issued up to four cycles
-       before the register write can take it. The tests change test modes
-       only with no write in flight.
    * - Fewer mutant rows on the tree checkers
      - The lines that the self-checking trees added or changed hold only two
        data lines to which an operator of the mutant draw applies, so the
@@ -155,3 +148,15 @@ which keeps it from failing ``make test``.
        in the cycle of its read, loses or corrupts the first one's retire
        record. The row checker reports it
        as an assertion failure, and no test reaches it.
+   * - Log above its flop estimate
+     - The plan estimated about 1,000 flops for the errant-address log. The
+       unit holds 1,231: 944 in the 16 entries, 160 in the per-bank tags of
+       the open physical row, which the repair rule needs, 79 in the event
+       and write stage and 48 in the counters (count of the unit synthesized
+       alone, and 34,257 flops in the block against 32,839 before the log,
+       ``make synth``).
+   * - Cycle of the arm-bit clear not specified
+     - The interface specification says that the ECC_CTL arm bit clears when
+       the injected write is issued, but not from which cycle a read of
+       ECC_CTL returns it clear. ``ecc_mode_offsets`` reads it only after the
+       writes have drained.
