@@ -84,6 +84,8 @@ puts "#### report checkers"
 foreach instance {u_chk_wr u_chk_rd} {
     report_checks -path_count 3 -to [get_pins -hierarchical $instance/*/D]
 }
+puts "#### report log"
+report_checks -path_count 1 -to [get_pins -hierarchical u_log.*/D]
 puts "#### report end"
 
 write_netlist $netlist
