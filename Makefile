@@ -220,7 +220,7 @@ SYN_LIBS      := $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.
                  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
                  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
                  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-SYN_REPORTS   := results cells area memories timing checkers
+SYN_REPORTS   := results cells area memories timing checkers log
 SYN_LATCHES   := D[HL]Lx[0-9]
 
 # Tree checkers, kept as modules of their own. Each reduces 136 codeword bits
