@@ -63,8 +63,7 @@ in this order:
 1. a host ACT in its cycle 2;
 2. an ECS lookup, once the fuse load has ended, and not while a previous answer
    is in flight;
-3. the word read of a release of soft entries (section 3.4);
-4. the word read of a hard repair (section 3.3).
+3. the word read of a hard repair (section 3.3).
 
 An ECS lookup granted in cycle g is answered in cycle g+2 with the mapping in
 force in cycle g. The requester may drop the request in the answer cycle.
@@ -172,8 +171,7 @@ Soft repair or clear in force           host ACTs that arrive on the row lane in
 ``row_rpr_err`` cleared                 w+3, unless set in the same cycle
 ``row_rpr_busy`` rises (hard repair)    w+3
 ``fuse_prog_req`` rises                 w+5 at the earliest, later while host
-                                        ACTs, ECS lookups or a release read hold
-                                        the read port
+                                        ACTs or ECS lookups hold the read port
 Hard entry in force                     host ACTs that arrive on the row lane in
                                         cycle k or later, ECS lookups granted in
                                         cycle k+2 or later
@@ -186,26 +184,43 @@ mapping of a soft repair, and one that arrives in cycle k-1 or earlier uses
 the old mapping of a hard repair. ``row_soft_used`` and ``row_hard_used`` show
 the entries of the bank that ``reg_rpr_bank`` selected one cycle earlier.
 
-3.4 Retire records
-------------------
+3.4 Retire and release records
+------------------------------
 
-Every change of a row's mapping is reported to the errant-address log as a
-retire record, so that the log can stop merging events of the row's new
-physical row into entries made before the change. A record is one cycle with
-``row_log_ret_valid`` high and names a bank and up to four pairs of logical
-row and tag. The tag is the physical row that the logical row maps to after
-the change: 0 for its own normal row and 0x10 + s for spare row s. The ports
-are listed below, all driven from flops and zero while
-``row_log_ret_valid`` is low.
+Every change of a row's mapping is reported to the errant-address log, so
+that the log can stop merging events of the row's new physical row into
+entries made before the change. A soft or hard repair is sent as a retire
+record, and a release of soft entries as a release record of its own. Each
+record is one cycle with its valid bit high. All ports are driven from flops
+and are zero while their valid bit is low.
+
+A retire record names one bank, logical row and tag. The tag is the physical
+row that the logical row maps to after the change, 0x10 + s for spare row s.
+The retire ports are listed below.
 
 ==================  ====  =====  =============================================
 Port                Dir   Width  Meaning
 ==================  ====  =====  =============================================
-row_log_ret_valid   out   1      record in this cycle
-row_log_ret_bank    out   5      bank of every pair
-row_log_ret_mask    out   4      pair j is valid when bit j is set
-row_log_ret_rows    out   68     logical row of pair j in bits 17j+16 to 17j
-row_log_ret_tags    out   20     tag of pair j in bits 5j+4 to 5j
+row_log_ret_valid   out   1      retire record in this cycle
+row_log_ret_bank    out   5      bank of the repaired row
+row_log_ret_row     out   17     logical row that was repaired
+row_log_ret_tag     out   5      tag of the row's new mapping
+==================  ====  =====  =============================================
+
+A release record names a bank and the rows of the soft entries that were
+valid before the release. It carries no tags. The log marks the entries of
+those rows whose tag is not a soft spare's, because a soft repair carried out
+in the same cycle may already map a released row again. The release ports are
+listed below.
+
+==================  ====  =====  =============================================
+Port                Dir   Width  Meaning
+==================  ====  =====  =============================================
+row_log_rel_valid   out   1      release record in this cycle
+row_log_rel_bank    out   5      bank whose soft entries were released
+row_log_rel_mask    out   4      bit j set when soft entry j was valid
+row_log_rel_rows    out   68     row of soft entry j in bits 17j+16 to 17j,
+                                 zero where bit j of the mask is clear
 ==================  ====  =====  =============================================
 
 The records of the three kinds of change are given below, where w is the
@@ -213,48 +228,29 @@ cycle of the register write and k the cycle of the fuse acknowledge. A
 refused request and a release of a bank with no valid soft entry make no
 record.
 
-======================================  ===========================  =========================================  ===================
-Change                                  Pairs                        Tag                                        Record
-======================================  ===========================  =========================================  ===================
-Soft repair of row r into soft entry j  pair 0, row r                0x18 + j                                   w+3
-Hard repair of row r into hard entry i  pair 0, row r                0x18 + j for the highest valid soft entry  k+2
-                                                                     j that maps r, else 0x10 + i
-Release of the soft entries of a bank   pair j for every valid soft  0x10 + i for the highest valid hard entry  w+4 at the earliest
-                                        entry j, with its row        i that maps the row, else 0, and 0x18
-                                                                     when a soft repair carried out in the
-                                                                     same cycle takes the row
-======================================  ===========================  =========================================  ===================
+======================================  =================  =========================================  ======
+Change                                  Record             Tag                                        Cycle
+======================================  =================  =========================================  ======
+Soft repair of row r into soft entry j  retire, row r      0x18 + j                                   w+3
+Hard repair of row r into hard entry i  retire, row r      0x18 + j for the highest valid soft entry  k+2
+                                                           j that maps r, else 0x10 + i
+Release of the soft entries of a bank   release, the rows  none                                       w+3
+                                        of every valid
+                                        soft entry
+======================================  =================  =========================================  ======
 
-A release needs the bank's hard word, which only the table RAM holds. In
-cycle w+2, when the release is carried out, the rows and valid bits of the
-released entries are copied into a holding register, because a soft repair
-in the same cycle overwrites soft entry 0. The word is read in the first
-cycle from w+2 in which the read port is free of host ACTs and ECS lookups
-(section 1.3), the rows are compared with it in the cycle it returns, and the
-record leaves one cycle later. A soft or hard record has the output first,
-so a release record that meets one waits in a hold register for as many
-cycles as such records take. The word read of a hard repair also waits for a
-release read.
+Each record leaves in the cycle after its change, with no table read and no
+hold register. The release rows are taken from the soft table in the cycle of
+the release, because a soft repair in the same cycle overwrites soft entry 0.
+A release that meets a hard commit of the same bank has already removed the
+soft entries by the time the hard tag is chosen, so the hard record then
+carries the hard spare's tag. Soft and hard records never meet, because soft
+repairs are refused while a hard repair is busy. Retire and release records
+use separate ports, so a release can go out in the same cycle as a soft
+record and releases in consecutive cycles each get their own record.
 
-The interface specification requires a record within 4 cycles of the
-change of mapping. A soft
-record comes 1 cycle after its change (cycle w+2) and a hard record 2 cycles
-after the acknowledge. A release record comes 2 cycles after the release
-when the read port is free in cycle w+2, and within 4 cycles when the port is
-free in one of cycles w+2 to w+4 and no soft or hard record takes the
-output. The read port is never taken from a host ACT or an ECS lookup, so
-the release record is late by one cycle for each further cycle that they
-hold the port. ECS is granted at most one cycle in three, so the read is
-issued by the second of two consecutive cycles without a host ACT. A run of
-host ACTs lasts at most 32 cycles, but runs separated by single cycles that
-ECS lookups take can delay the record further, and this unit has no fixed
-bound for that case.
-
-Only one release can wait for the read port. A second release with valid
-entries that arrives while the first still waits, or in the cycle of its
-read, loses or corrupts the record of the first, and the row checker reports
-it. Register writes carry releases at least two cycles
-apart, so this needs the port to be held across the second release.
+The interface specification requires the log to apply a soft repair or a
+release by the end of cycle w+4 and a hard repair by the end of cycle k+2.
 
 4 Neighbours
 ============
@@ -315,17 +311,19 @@ counter fields. Its expected values come from a model of the rules above.
 It checks the mapping of every hard and soft entry of every bank, the lane A
 order, the fuse load timing, ECS answers under bursts of host ACTs, the
 neighbours at both ends of both regions, every refused-request case, the
-repair timing boundaries of section 3.3, every retire record of section 3.4
-(bank, mask, rows and tags from its own model, and the cycle from its own
-record of the read port's use), the count rules of section 5.2 on
+repair timing boundaries of section 3.3, every retire and release record of
+section 3.4 (fields and cycle from its own model, including releases in
+consecutive cycles and a release in the cycle of a soft repair), the count
+rules of section 5.2 on
 both lanes at once, and resets in mid-load, in mid-traffic and during a
 program. The bound checkers ``uod_row_sva`` and ``uod_act_sva`` check the
 lane A order, the fuse and ECS handshakes, the packing of the soft entries,
-the counter write-back and the retire records. The records are checked for a
-non-empty mask, legal tags, zero fields outside the mask, a soft record in
-the cycle after its repair, a hard record two cycles after the acknowledge, no
-record without a change, and a release record within 4 cycles of its release
-less the cycles in which host ACTs, ECS lookups or other records held the
-port or the output. Cover points reach a record of each kind, a hard record
-behind a soft entry, a release with a hard tag, with several pairs, held
-behind another record and delayed past the bound.
+the counter write-back and the records of section 3.4. A retire record is
+checked for a legal tag, a soft record in the cycle after its repair with the
+tag of the entry it takes, a hard record two cycles after the acknowledge, and
+no record without a repair. A release record is checked to come exactly one
+cycle after a clear of a bank with valid soft entries, with bank, mask and
+rows equal to the soft table before the release. Idle fields and rows outside
+the mask must be zero. Cover points reach a soft record, a hard record, a hard
+record behind a soft entry, a release, a release of several rows, releases in
+consecutive cycles and a release in the cycle of a soft record.

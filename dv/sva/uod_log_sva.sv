@@ -17,9 +17,12 @@ module uod_log_sva (
     input logic         rmw_wr_valid,
     input logic         row_log_ret_valid,
     input logic [  4:0] row_log_ret_bank,
-    input logic [  3:0] row_log_ret_mask,
-    input logic [ 67:0] row_log_ret_rows,
-    input logic [ 19:0] row_log_ret_tags,
+    input logic [ 16:0] row_log_ret_row,
+    input logic [  4:0] row_log_ret_tag,
+    input logic         row_log_rel_valid,
+    input logic [  4:0] row_log_rel_bank,
+    input logic [  3:0] row_log_rel_mask,
+    input logic [ 67:0] row_log_rel_rows,
     input logic         reg_log_en,
     input logic         reg_log_clr,
     input logic [  3:0] reg_log_idx,
@@ -121,15 +124,17 @@ module uod_log_sva (
     return 1'b0;
   endfunction
 
-  // Entries whose bank, row and tag a retire record names
+  // Entries that a retire or a release marks. A retire names bank, row and
+  // tag. A release names bank and rows and spares the soft spares' entries,
+  // because those rows may have been mapped again in the same cycle.
   function automatic logic [15:0] retired(logic [527:0] key);
     logic [15:0] hit;
     for (int i = 0; i < Entries; i++) begin
-      hit[i] = 1'b0;
+      hit[i] = row_log_ret_valid && key[i*KeyW+28+:5] == row_log_ret_bank &&
+          key[i*KeyW+11+:17] == row_log_ret_row && key[i*KeyW+:5] == row_log_ret_tag;
       for (int j = 0; j < 4; j++) begin
-        if (row_log_ret_valid && row_log_ret_mask[j] && key[i*KeyW+28+:5] == row_log_ret_bank &&
-            key[i*KeyW+11+:17] == row_log_ret_rows[j*17+:17] &&
-            key[i*KeyW+:5] == row_log_ret_tags[j*5+:5])
+        if (row_log_rel_valid && row_log_rel_mask[j] && key[i*KeyW+28+:5] == row_log_rel_bank &&
+            key[i*KeyW+11+:17] == row_log_rel_rows[j*17+:17] && !(key[i*KeyW+4] && key[i*KeyW+3]))
           hit[i] = 1'b1;
       end
     end
@@ -198,8 +203,13 @@ module uod_log_sva (
   else $error("entries changed without an event or a clear");
 
   a_current_drop :
-  assert property (!logged_p6 && !reg_log_clr && !row_log_ret_valid |=> $stable(log_current))
+  assert property (!logged_p6 && !reg_log_clr && !row_log_ret_valid && !row_log_rel_valid |=>
+      $stable(log_current))
   else $error("current bit changed without an event, retire or clear");
+
+  a_retire_marks :
+  assert property (1'b1 |=> (log_current & $past(retired(log_key) & ~log_take_p6)) == '0)
+  else $error("entry named by a retire or release still current");
 
   a_written_by_write :
   assert property (!$past(write_p6) |-> (log_written & ~$past(log_written)) == '0)

@@ -31,18 +31,19 @@ module uod_row_sva (
     input logic [ 3:0] row_soft_valid_q [32],
     input logic        row_log_ret_valid,
     input logic [ 4:0] row_log_ret_bank,
-    input logic [ 3:0] row_log_ret_mask,
-    input logic [67:0] row_log_ret_rows,
-    input logic [19:0] row_log_ret_tags,
-    input logic        row_host_act_p2,
-    input logic        row_ecs_gnt_p2,
+    input logic [16:0] row_log_ret_row,
+    input logic [ 4:0] row_log_ret_tag,
+    input logic        row_log_rel_valid,
+    input logic [ 4:0] row_log_rel_bank,
+    input logic [ 3:0] row_log_rel_mask,
+    input logic [67:0] row_log_rel_rows,
+    input logic [16:0] row_soft_row_q  [128],
+    input logic        rpr_clr_r1,
     input logic [ 4:0] rpr_bank_r1,
     input logic [16:0] rpr_soft_row_r1,
     input logic        rpr_soft_take,
     input logic        ret_hard_take,
-    input logic        ret_rel_new,
-    input logic        ret_rel_pend_q,
-    input logic        ret_hold_q
+    input logic        ret_rel_new
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -53,7 +54,6 @@ module uod_row_sva (
 
   localparam int LANE_DELAY = UOD_ROWA_OFS - 2;
   localparam int ECS_WAIT_MAX = 64;
-  localparam int RET_BOUND = 4;
   localparam int TAG_W = UOD_LOG_TAG_W;
   localparam logic [TAG_W-1:0] TAG_SOFT_FIRST = {1'b1, 4'(UOD_NUM_HARD)};
   localparam logic [TAG_W-1:0] TAG_SOFT_LAST = {1'b1, 4'(UOD_NUM_SPARES - 1)};
@@ -140,103 +140,110 @@ module uod_row_sva (
   // Retire records
   // ==========================================================================
 
-  function automatic logic tag_ok(logic [TAG_W-1:0] tag);
-    return tag == '0 || (tag[TAG_W-1] && tag[UOD_SPARE_W-1:0] < UOD_NUM_SPARES);
+  function automatic logic soft_tag(logic [TAG_W-1:0] tag);
+    return tag >= TAG_SOFT_FIRST && tag <= TAG_SOFT_LAST;
   endfunction
 
-  // Release accounting. A record that is not a soft or hard retire of the
-  // previous cycle answers the oldest release. Its age runs from its clear, or
-  // from the previous release record, and cycles in which a host ACT or ECS
-  // lookup held the read port, or a soft or hard retire took the output, are
-  // excused from the bound.
-  logic first_prev;
-  logic rel_pulse;
-  logic rel_excuse;
-  int   rel_owed;
-  int   rel_age;
-  int   rel_excused;
+  // Soft and hard retires
+  logic [UOD_NUM_SOFT-1:0] soft_before;
+  logic                    first_prev;
 
-  assign rel_pulse  = row_log_ret_valid && !first_prev;
-  assign rel_excuse = row_host_act_p2 || row_ecs_gnt_p2 || rpr_soft_take || ret_hard_take;
+  assign soft_before = rpr_clr_r1 ? '0 : row_soft_valid_q[rpr_bank_r1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_prev  <= 1'b0;
-      rel_owed    <= 0;
-      rel_age     <= 0;
-      rel_excused <= 0;
+      first_prev <= 1'b0;
     end else begin
       first_prev <= rpr_soft_take || ret_hard_take;
-      rel_owed   <= rel_owed + int'(ret_rel_new) - int'(rel_pulse);
-      if (rel_owed == 0 || rel_pulse) begin
-        rel_age     <= 1;
-        rel_excused <= int'(rel_excuse);
-      end else begin
-        rel_age     <= rel_age + 1;
-        rel_excused <= rel_excused + int'(rel_excuse);
-      end
     end
   end
 
-  a_ret_mask : assert property (row_log_ret_valid |-> row_log_ret_mask != '0)
-  else $error("retire record with an empty mask");
-
   a_ret_idle : assert property (!row_log_ret_valid |->
-      row_log_ret_mask == '0 && row_log_ret_rows == '0 && row_log_ret_tags == '0)
+      row_log_ret_bank == '0 && row_log_ret_row == '0 && row_log_ret_tag == '0)
   else $error("retire fields not zero while idle");
 
-  genvar pair;
-  generate
-    for (pair = 0; pair < UOD_NUM_SOFT; pair = pair + 1) begin : g_pair
-      a_ret_tag_legal : assert property (row_log_ret_valid && row_log_ret_mask[pair] |->
-          tag_ok(row_log_ret_tags[pair*TAG_W+:TAG_W]))
-      else $error("retire pair %0d with an illegal tag", pair);
+  a_ret_tag_legal : assert property (row_log_ret_valid |->
+      row_log_ret_tag[TAG_W-1] && row_log_ret_tag[UOD_SPARE_W-1:0] < UOD_NUM_SPARES)
+  else $error("retire record with an illegal tag");
 
-      a_ret_pair_unused : assert property (!row_log_ret_mask[pair] |->
-          row_log_ret_rows[pair*UOD_ROW_W+:UOD_ROW_W] == '0 &&
-          row_log_ret_tags[pair*TAG_W+:TAG_W] == '0)
-      else $error("retire pair %0d outside the mask not zero", pair);
-    end
-  endgenerate
+  a_ret_has_repair : assert property (row_log_ret_valid |-> first_prev)
+  else $error("retire record without a soft or hard repair in the previous cycle");
 
+  // A soft repair takes the lowest free entry, so its tag follows the count of
+  // entries left after any clear of the same cycle.
   a_ret_soft : assert property (rpr_soft_take |=> row_log_ret_valid &&
-      row_log_ret_mask == 4'b0001 && row_log_ret_bank == $past(rpr_bank_r1) &&
-      row_log_ret_rows[UOD_ROW_W-1:0] == $past(rpr_soft_row_r1) &&
-      row_log_ret_tags[TAG_W-1:0] >= TAG_SOFT_FIRST && row_log_ret_tags[TAG_W-1:0] <= TAG_SOFT_LAST)
+      row_log_ret_bank == $past(rpr_bank_r1) && row_log_ret_row == $past(rpr_soft_row_r1) &&
+      row_log_ret_tag == TAG_SOFT_FIRST + TAG_W'($past($countones(soft_before))))
   else $error("soft repair without its retire record in the next cycle");
 
   // The hard record goes out two cycles after the acknowledge, with the
   // programmed entry unless a soft entry of the row wins over it.
   a_ret_hard : assert property (fuse_prog_ack |-> ##2 row_log_ret_valid &&
-      row_log_ret_mask == 4'b0001 && row_log_ret_bank == $past(fuse_prog_bank, 2) &&
-      row_log_ret_rows[UOD_ROW_W-1:0] == $past(fuse_prog_row, 2) &&
-      (row_log_ret_tags[TAG_W-1:0] == {2'b10, $past(fuse_prog_entry, 2)} ||
-       (row_log_ret_tags[TAG_W-1:0] >= TAG_SOFT_FIRST && row_log_ret_tags[TAG_W-1:0] <= TAG_SOFT_LAST)))
+      row_log_ret_bank == $past(fuse_prog_bank, 2) && row_log_ret_row == $past(fuse_prog_row, 2) &&
+      (row_log_ret_tag == {2'b10, $past(fuse_prog_entry, 2)} || soft_tag(row_log_ret_tag)))
   else $error("hard repair without its retire record two cycles after the acknowledge");
 
   a_ret_first_exclusive : assert property (!(rpr_soft_take && ret_hard_take))
   else $error("soft repair taken in the commit cycle of a hard repair");
 
-  a_ret_release_owed : assert property (rel_pulse |-> rel_owed > 0)
-  else $error("retire record without a repair or release");
+  // Release model
+  logic                              rel_due;
+  logic [            UOD_BANK_W-1:0] rel_bank_exp;
+  logic [          UOD_NUM_SOFT-1:0] rel_mask_exp;
+  logic [UOD_NUM_SOFT*UOD_ROW_W-1:0] rel_rows_exp;
+  logic [UOD_NUM_SOFT*UOD_ROW_W-1:0] rel_rows_now;
 
-  a_ret_release_bound : assert property (rel_owed > 0 |-> rel_age - rel_excused <= RET_BOUND)
-  else $error("release retired %0d cycles after its clear with %0d cycles excused",
-              $sampled(rel_age), $sampled(rel_excused));
+  assign rel_due = rpr_clr_r1 && row_soft_valid_q[rpr_bank_r1] != '0;
 
-  a_ret_release_lost : assert property (!(ret_rel_new && ret_rel_pend_q))
-  else $error("release arrived while another waits for the read port, and is lost");
+  always_comb begin
+    for (int slot = 0; slot < UOD_NUM_SOFT; slot++) begin
+      rel_rows_now[slot*UOD_ROW_W+:UOD_ROW_W] = row_soft_valid_q[rpr_bank_r1][slot] ?
+          row_soft_row_q[rpr_bank_r1*UOD_NUM_SOFT+slot] : '0;
+    end
+  end
 
-  c_ret_soft : cover property (row_log_ret_valid && first_prev && $past(rpr_soft_take));
-  c_ret_hard : cover property (row_log_ret_valid && first_prev && $past(ret_hard_take));
+  always_ff @(posedge clk) begin
+    if (rel_due) begin
+      rel_bank_exp <= rpr_bank_r1;
+      rel_mask_exp <= row_soft_valid_q[rpr_bank_r1];
+      rel_rows_exp <= rel_rows_now;
+    end
+  end
+
+  a_rel_new : assert property (ret_rel_new == rel_due)
+  else $error("release start disagrees with the clear and the soft table");
+
+  a_rel_pulse : assert property (rel_due |=> row_log_rel_valid)
+  else $error("release with a valid soft entry not sent in the next cycle");
+
+  a_rel_has_clear : assert property (row_log_rel_valid |-> $past(rel_due))
+  else $error("release record without a clear of a bank with soft entries");
+
+  a_rel_fields : assert property (row_log_rel_valid |-> row_log_rel_bank == rel_bank_exp &&
+      row_log_rel_mask == rel_mask_exp && row_log_rel_rows == rel_rows_exp)
+  else $error("release record differs from the soft table before the clear");
+
+  a_rel_idle : assert property (!row_log_rel_valid |->
+      row_log_rel_bank == '0 && row_log_rel_mask == '0 && row_log_rel_rows == '0)
+  else $error("release fields not zero while idle");
+
+  genvar pair;
+  generate
+    for (pair = 0; pair < UOD_NUM_SOFT; pair = pair + 1) begin : g_pair
+      a_rel_pair_unused : assert property (!row_log_rel_mask[pair] |->
+          row_log_rel_rows[pair*UOD_ROW_W+:UOD_ROW_W] == '0)
+      else $error("release pair %0d outside the mask not zero", pair);
+    end
+  endgenerate
+
+  c_ret_soft : cover property (row_log_ret_valid && $past(rpr_soft_take));
+  c_ret_hard : cover property (row_log_ret_valid && $past(ret_hard_take));
   c_ret_hard_soft_wins : cover property (row_log_ret_valid && $past(ret_hard_take) &&
-      row_log_ret_tags[TAG_W-1:0] >= TAG_SOFT_FIRST);
-  c_ret_release : cover property (rel_pulse);
-  c_ret_release_hard : cover property (rel_pulse && row_log_ret_tags[TAG_W-1:0] != '0 &&
-      row_log_ret_tags[TAG_W-1:0] < TAG_SOFT_FIRST);
-  c_ret_release_pairs : cover property (rel_pulse && $countones(row_log_ret_mask) > 1);
-  c_ret_release_held : cover property (rel_pulse && $past(ret_hold_q));
-  c_ret_release_waited : cover property (rel_pulse && rel_age > RET_BOUND);
+      soft_tag(row_log_ret_tag));
+  c_rel : cover property (row_log_rel_valid);
+  c_rel_rows : cover property (row_log_rel_valid && $countones(row_log_rel_mask) > 1);
+  c_rel_back_to_back : cover property (row_log_rel_valid && $past(row_log_rel_valid));
+  c_rel_with_soft : cover property (row_log_rel_valid && row_log_ret_valid);
 
   // RAM port use
   c_ram_rd_wr : cover property (row_ram_rd_en && row_ram_wr_en);

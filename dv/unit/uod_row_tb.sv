@@ -17,7 +17,6 @@ module uod_row_tb;
   localparam int SPARE_LAST = UOD_NUM_SPARES - 1;
   localparam int NORMAL_LAST = UOD_NUM_ROWS - 1;
   localparam int RET_ROWS_W = UOD_NUM_SOFT * UOD_ROW_W;
-  localparam int RET_TAGS_W = UOD_NUM_SOFT * UOD_LOG_TAG_W;
 
   typedef logic [UOD_PROW_W-1:0] prow_t;
   typedef logic [UOD_ROW_W-1:0] row_t;
@@ -105,9 +104,12 @@ module uod_row_tb;
 
   logic                        row_log_ret_valid;
   logic  [     UOD_BANK_W-1:0] row_log_ret_bank;
-  logic  [   UOD_NUM_SOFT-1:0] row_log_ret_mask;
-  logic  [ RET_ROWS_W-1:0]     row_log_ret_rows;
-  logic  [ RET_TAGS_W-1:0]     row_log_ret_tags;
+  logic  [      UOD_ROW_W-1:0] row_log_ret_row;
+  logic  [  UOD_LOG_TAG_W-1:0] row_log_ret_tag;
+  logic                        row_log_rel_valid;
+  logic  [     UOD_BANK_W-1:0] row_log_rel_bank;
+  logic  [   UOD_NUM_SOFT-1:0] row_log_rel_mask;
+  logic  [     RET_ROWS_W-1:0] row_log_rel_rows;
 
   logic                        mit_a_track_hit = 1'b0;
   logic  [      UOD_CNT_W-1:0] mit_a_track_cnt = '0;
@@ -201,9 +203,12 @@ module uod_row_tb;
       .row_ram_wr_data  (row_ram_wr_data),
       .row_log_ret_valid(row_log_ret_valid),
       .row_log_ret_bank (row_log_ret_bank),
-      .row_log_ret_mask (row_log_ret_mask),
-      .row_log_ret_rows (row_log_ret_rows),
-      .row_log_ret_tags (row_log_ret_tags)
+      .row_log_ret_row  (row_log_ret_row),
+      .row_log_ret_tag  (row_log_ret_tag),
+      .row_log_rel_valid(row_log_rel_valid),
+      .row_log_rel_bank (row_log_rel_bank),
+      .row_log_rel_mask (row_log_rel_mask),
+      .row_log_rel_rows (row_log_rel_rows)
   );
 
   uod_act u_act (
@@ -283,10 +288,10 @@ module uod_row_tb;
   int n_ret_soft = 0;
   int n_ret_hard = 0;
   int n_ret_hard_soft = 0;
-  int n_ret_release = 0;
-  int n_ret_behind = 0;
-  int n_ret_late = 0;
-  int ret_latency_max = 0;
+  int n_rel = 0;
+  int n_rel_rows = 0;
+  int n_rel_back = 0;
+  int n_rel_with_soft = 0;
 
   // ==========================================================================
   // Reference model of the repair tables
@@ -317,9 +322,8 @@ module uod_row_tb;
 
   model_event_t events[$];
 
-  // Expected retire records. Soft and hard records are due in the cycle in
-  // which the table shows the change. A release is due in the cycle after
-  // its clear, and its pulse cycle depends on the table read port.
+  // Expected retire and release records, each due in the cycle in which the
+  // table shows its change
   typedef enum int {
     RET_SOFT,
     RET_HARD,
@@ -332,14 +336,12 @@ module uod_row_tb;
     int                      bank;
     logic [UOD_NUM_SOFT-1:0] mask;
     logic [RET_ROWS_W-1:0]   rows;
-    logic [RET_TAGS_W-1:0]   tags;
+    tag_t                    tag;
   } ret_exp_t;
 
   ret_exp_t ret_first_q[$];
   ret_exp_t ret_release_q[$];
-  bit ret_first_at[int];
-  bit ecs_grant_at[int];
-  int ret_release_last = 0;
+  int rel_last = NEVER;
 
   logic model_err = 1'b0;
   int release_cycle = NEVER;
@@ -409,8 +411,7 @@ module uod_row_tb;
     events.delete();
     ret_first_q.delete();
     ret_release_q.delete();
-    ret_first_at.delete();
-    ret_release_last = 0;
+    rel_last = NEVER;
     model_err = 1'b0;
     load_last_cycle = NEVER;
     busy_from = NEVER;
@@ -427,7 +428,7 @@ module uod_row_tb;
     foreach (events[index]) begin
       model_event_t item = events[index];
       ret_exp_t record;
-      record = '{due: at, kind: RET_SOFT, bank: item.bank, mask: '0, rows: '0, tags: '0};
+      record = '{due: at, kind: RET_SOFT, bank: item.bank, mask: '0, rows: '0, tag: '0};
       if (item.due < at) fail("model event left behind");
       if (item.due != at) begin
         later.push_back(item);
@@ -447,16 +448,14 @@ module uod_row_tb;
           EV_SOFT_SET: begin
             model_soft_v[item.bank][item.entry] = 1'b1;
             model_soft_r[item.bank][item.entry] = item.row;
-            record.mask = 1;
             record.rows[UOD_ROW_W-1:0] = item.row;
-            record.tags[UOD_LOG_TAG_W-1:0] = prow_tag(spare_prow(UOD_NUM_HARD + item.entry));
+            record.tag = prow_tag(spare_prow(UOD_NUM_HARD + item.entry));
             made.push_back(record);
           end
           default: begin
             model_hard_v[item.bank][item.entry] = 1'b1;
             model_hard_r[item.bank][item.entry] = item.row;
             record.kind = RET_HARD;
-            record.mask = 1;
             record.rows[UOD_ROW_W-1:0] = item.row;
             made.push_back(record);
           end
@@ -465,36 +464,13 @@ module uod_row_tb;
     end
     events = later;
 
-    // Tags of the new mapping, once every change of this cycle is in
+    // A hard record names the mapping once every change of this cycle is in.
     foreach (made[index]) begin
       ret_exp_t record = made[index];
-      for (int entry = 0; entry < UOD_NUM_SOFT; entry++) begin
-        if (record.mask[entry] && record.kind != RET_SOFT) begin
-          record.tags[entry*UOD_LOG_TAG_W+:UOD_LOG_TAG_W] =
-              prow_tag(model_map(record.bank, record.rows[entry*UOD_ROW_W+:UOD_ROW_W]));
-        end
-      end
+      if (record.kind == RET_HARD) record.tag = prow_tag(model_map(record.bank, record.rows[UOD_ROW_W-1:0]));
       if (record.kind == RET_RELEASE) ret_release_q.push_back(record);
       else ret_first_q.push_back(record);
     end
-  endfunction
-
-  // A release reads the hard word in the first cycle from the cycle of its
-  // clear, and not before the previous release has gone out, in which no
-  // host ACT or ECS lookup holds the read port. It goes out two cycles later,
-  // after any soft or hard retire of that cycle. NEVER while that read cycle
-  // is not yet known (ECS grants are seen two cycles late).
-  function automatic int release_pulse(input ret_exp_t record, input int now);
-    int start = (record.due - 1 > ret_release_last) ? record.due - 1 : ret_release_last;
-    int pulse;
-    for (int read = start; read <= now - 2; read++) begin
-      if (!host_act_at.exists(read) && !ecs_grant_at.exists(read)) begin
-        pulse = read + 2;
-        while (ret_first_at.exists(pulse)) pulse++;
-        return pulse;
-      end
-    end
-    return NEVER;
   endfunction
 
   function automatic void check_retire(input int now);
@@ -507,52 +483,82 @@ module uod_row_tb;
     if (ret_first_q.size() > 0 && ret_first_q[0].due == now) begin
       expected = ret_first_q.pop_front();
       have = 1'b1;
-    end else if (ret_release_q.size() > 0 && release_pulse(ret_release_q[0], now) <= now) begin
-      expected = ret_release_q.pop_front();
-      have = 1'b1;
-      ret_release_last = now;
-      if (now - (expected.due - 1) > ret_latency_max) ret_latency_max = now - (expected.due - 1);
-      if (now - (expected.due - 1) > 4) n_ret_late++;
     end
 
     if (row_log_ret_valid !== 1'b1) begin
       if (row_log_ret_valid !== 1'b0) fail("retire valid unknown");
       if (have) fail($sformatf("retire of kind %0d bank %0d missing", expected.kind, expected.bank));
+      else if (row_log_ret_bank !== '0 || row_log_ret_row !== '0 || row_log_ret_tag !== '0)
+        fail("retire fields not zero without a pulse");
       return;
     end
     if (!have) begin
-      fail($sformatf("retire pulse not expected, bank %0d mask %b", row_log_ret_bank,
-                     row_log_ret_mask));
+      fail($sformatf("retire pulse not expected, bank %0d row %0d tag %h", row_log_ret_bank,
+                     row_log_ret_row, row_log_ret_tag));
       return;
     end
-    if (row_log_ret_bank !== 5'(expected.bank) || row_log_ret_mask !== expected.mask ||
-        row_log_ret_rows !== expected.rows || row_log_ret_tags !== expected.tags) begin
+    if (row_log_ret_bank !== 5'(expected.bank) || row_log_ret_row !== expected.rows[UOD_ROW_W-1:0] ||
+        row_log_ret_tag !== expected.tag) begin
       fail($sformatf(
-           "retire kind %0d: bank %0d mask %b rows %h tags %h, expected %0d %b %h %h",
+           "retire kind %0d: bank %0d row %0d tag %h, expected %0d %0d %h",
            expected.kind,
            row_log_ret_bank,
-           row_log_ret_mask,
-           row_log_ret_rows,
-           row_log_ret_tags,
+           row_log_ret_row,
+           row_log_ret_tag,
            expected.bank,
-           expected.mask,
-           expected.rows,
-           expected.tags
+           expected.rows[UOD_ROW_W-1:0],
+           expected.tag
            ));
     end
-    case (expected.kind)
-      RET_SOFT: n_ret_soft++;
-      RET_HARD: begin
-        n_ret_hard++;
-        if (expected.tags[UOD_LOG_TAG_W-1:0] >= tag_t'(16 + UOD_NUM_HARD)) n_ret_hard_soft++;
-      end
-      default: begin
-        n_ret_release++;
-        for (int entry = 0; entry < UOD_NUM_SOFT; entry++) begin
-          if (expected.tags[entry*UOD_LOG_TAG_W+:UOD_LOG_TAG_W] != 0) n_ret_behind++;
-        end
-      end
-    endcase
+    if (expected.kind == RET_SOFT) begin
+      n_ret_soft++;
+    end else begin
+      n_ret_hard++;
+      if (expected.tag >= tag_t'(16 + UOD_NUM_HARD)) n_ret_hard_soft++;
+    end
+  endfunction
+
+  function automatic void check_release(input int now);
+    ret_exp_t expected;
+    logic have = 1'b0;
+    while (ret_release_q.size() > 0 && ret_release_q[0].due < now) begin
+      fail("release record left behind");
+      void'(ret_release_q.pop_front());
+    end
+    if (ret_release_q.size() > 0 && ret_release_q[0].due == now) begin
+      expected = ret_release_q.pop_front();
+      have = 1'b1;
+    end
+
+    if (row_log_rel_valid !== 1'b1) begin
+      if (row_log_rel_valid !== 1'b0) fail("release valid unknown");
+      if (have) fail($sformatf("release of bank %0d missing", expected.bank));
+      else if (row_log_rel_bank !== '0 || row_log_rel_mask !== '0 || row_log_rel_rows !== '0)
+        fail("release fields not zero without a pulse");
+      return;
+    end
+    if (!have) begin
+      fail($sformatf("release pulse not expected, bank %0d mask %b", row_log_rel_bank,
+                     row_log_rel_mask));
+      return;
+    end
+    if (row_log_rel_bank !== 5'(expected.bank) || row_log_rel_mask !== expected.mask ||
+        row_log_rel_rows !== expected.rows) begin
+      fail($sformatf(
+           "release: bank %0d mask %b rows %h, expected %0d %b %h",
+           row_log_rel_bank,
+           row_log_rel_mask,
+           row_log_rel_rows,
+           expected.bank,
+           expected.mask,
+           expected.rows
+           ));
+    end
+    n_rel++;
+    if ($countones(expected.mask) > 1) n_rel_rows++;
+    if (rel_last == now - 1) n_rel_back++;
+    if (row_log_ret_valid === 1'b1 && expected.bank == int'(row_log_ret_bank)) n_rel_with_soft++;
+    rel_last = now;
   endfunction
 
   // Repair requests are decided in the cycle after their pulse, against the
@@ -572,7 +578,6 @@ module uod_row_tb;
       end else begin
         events.push_back(model_event_t
 '{at + 1, EV_SOFT_SET, bank, next_entry(8'(soft_now), UOD_NUM_SOFT), soft_row});
-        ret_first_at[at+1] = 1'b1;
       end
     end
     if (hard_req) begin
@@ -747,7 +752,7 @@ module uod_row_tb;
       ref_lb_reset = 1'b0;
       if (arr_a_valid || arr_a_cnt_wvalid || arr_b_cnt_wvalid || fuse_load_req || fuse_prog_req ||
           row_ecs_map_valid || row_init_done || row_rpr_busy || row_rpr_err || act_perr_cnt != 0 ||
-          row_log_ret_valid) begin
+          row_log_ret_valid || row_log_rel_valid) begin
         fail("output active in reset");
       end
     end else begin
@@ -808,7 +813,6 @@ module uod_row_tb;
                ));
         end
         if (host_act_at.exists(now - 2)) fail("ECS lookup granted in a host ACT cycle");
-        ecs_grant_at[now-2] = 1'b1;
         if (now - 2 > ecs_start) n_ecs_waits++;
         n_ecs_answers++;
         ecs_answered = 1'b1;
@@ -837,6 +841,7 @@ module uod_row_tb;
       // Model state for this cycle, then the requests registered last cycle
       apply_events(now);
       check_retire(now);
+      check_release(now);
       // Entry valid bits of the selected bank, read straight from the tables
       if (model_init(now - 1) && row_hard_used !== hard_bits(int'(reg_rpr_bank))) begin
         fail($sformatf(
@@ -906,7 +911,6 @@ module uod_row_tb;
           image_v[prog_bank][prog_entry] = 1'b1;
           image_r[prog_bank][prog_entry] = prog_row;
           events.push_back(model_event_t'{now + 2, EV_HARD_SET, prog_bank, prog_entry, prog_row});
-          ret_first_at[now+2] = 1'b1;
           busy_until = now + 1;
           n_programs++;
         end else begin
@@ -1369,9 +1373,8 @@ module uod_row_tb;
     idle(10);
 
     // Retire records: a hard repair behind a soft entry, then releases of
-    // banks with hard entries behind their soft ones, each met by host ACTs
-    // that hold the table read port for a few cycles
-    $display("phase at cycle %0d: Retire records under host ACTs and ECS lookups", cycle);
+    // banks with hard entries behind their soft ones, met by host ACTs
+    $display("phase at cycle %0d: Retire and release records under host ACTs", cycle);
     hard_repair(10, image_r[10][1]);
     idle(4);
     wait_idle_repair();
@@ -1385,6 +1388,16 @@ module uod_row_tb;
     soft_clear(11);
     soft_repair(11, 17'd9);
     idle(8);
+
+    // Back-to-back releases, the last of an empty bank
+    soft_repair(12, 17'd20);
+    soft_repair(13, 17'd21);
+    soft_repair(13, 17'd22);
+    idle(2);
+    soft_clear(12);
+    soft_clear(13);
+    soft_clear(13);
+    idle(4);
 
     // Neighbours at both ends of both regions
     $display("phase at cycle %0d: Neighbours at both ends of both regions", cycle);
@@ -1482,15 +1495,15 @@ module uod_row_tb;
              n_act_a, n_act_b, n_act_both, n_perr, n_perr_hit, n_saturated);
     $display("reset ACTs %0d, repair errors %0d, programs %0d, loads %0d, neighbour checks %0d",
              n_reset_acts, n_rpr_errors, n_programs, n_loads, n_nbr_checks);
-    $display("retires soft %0d, hard %0d (behind a soft entry %0d), release %0d (pairs on a spare %0d)",
-             n_ret_soft, n_ret_hard, n_ret_hard_soft, n_ret_release, n_ret_behind);
-    $display("release pulses later than 4 cycles after the clear %0d, latest %0d cycles",
-             n_ret_late, ret_latency_max);
+    $display("retires soft %0d, hard %0d (behind a soft entry %0d)", n_ret_soft, n_ret_hard,
+             n_ret_hard_soft);
+    $display("releases %0d (several rows %0d, back to back %0d, with a soft repair %0d)", n_rel,
+             n_rel_rows, n_rel_back, n_rel_with_soft);
     if (n_lane_checks < 1000 || n_spare_acts < 100 || n_ecs_answers < 100 || n_ecs_waits < 10 ||
         n_act_both < 300 || n_perr < 100 || n_perr_hit < 20 || n_saturated < 50 ||
         n_reset_acts < 50 || n_rpr_errors < 8 || n_programs < 3 || n_loads < 3 ||
-        n_ret_soft < 20 || n_ret_hard < 4 || n_ret_hard_soft < 1 || n_ret_release < 10 ||
-        n_ret_behind < 3) begin
+        n_ret_soft < 20 || n_ret_hard < 4 || n_ret_hard_soft < 1 || n_rel < 10 || n_rel_rows < 3 ||
+        n_rel_back < 1 || n_rel_with_soft < 1) begin
       fail("a test phase ran fewer checks than planned");
     end
     if (failures == 0) $display("TEST PASSED");
