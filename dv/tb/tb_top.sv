@@ -528,6 +528,7 @@ module tb_top;
 `include "uod_tests_chk.sv"
 `include "uod_tests_log.sv"
 `include "uod_tests_log_edge.sv"
+`include "uod_tests_log_ecs.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -630,6 +631,7 @@ module tb_top;
   `UOD_TEST(log_nonevents)
   `UOD_TEST(log_same_cycle)
   `UOD_TEST(log_reset)
+  `UOD_TEST(log_ecs_spare)
   `UOD_TEST(ecc_mode_offsets)
 `ifndef UOD_GLS
   `UOD_TEST(chk_forced_faults)
