@@ -717,6 +717,14 @@ log_timing               LOG_EVENTS read in every cycle around an event (changes
                          event, counters in cycles 1 and 2 after a clear, and
                          LOG_ENTRY bytes 1 to 7 from the latch while a masked
                          write hits the entry. Also in x4
+log_ecs_spare            one ECSM each, from a preset position, over a flip on
+                         soft spare 8, on the hard spare of a fuse-programmed
+                         repair and on a normal row: each entry has source 2,
+                         the logical row and column and the tag of the row
+                         read (0x18, 0x10 plus the hard entry, 0), with no
+                         entry under another tag. A host read of a new flip
+                         on each spare hits the ECS entry as a second
+                         occurrence. Also in x4
 =======================  ========================================================
 
 9.3 Mapping
