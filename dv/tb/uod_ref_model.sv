@@ -30,6 +30,11 @@ module uod_ref_model;
   localparam int ENCODE_OFS    = 5;
   localparam int LOG_EVENT_OFS = 4;
 
+  // From a repair register write, and from the fuse acknowledge of a hard
+  // repair, to the cycle by whose end the log has taken the new mapping
+  localparam int LOG_SOFT_OFS  = 4;
+  localparam int LOG_HARD_OFS  = 2;
+
   // Mark syndromes of the specification, by unknown halves (bit 0 low half,
   // bit 1 high half), and the fill of a half-marked half
   localparam bit [7:0]  MARK_LO_SYN   = 8'h84;
@@ -203,7 +208,8 @@ module uod_ref_model;
     LOG_CLEAR,
     LOG_EVENT,
     LOG_WRITE,
-    LOG_REPAIR
+    LOG_REPAIR,
+    LOG_RELEASE
   } log_kind_e;
 
   typedef struct {
@@ -389,7 +395,7 @@ module uod_ref_model;
     string log_names[$];
     log_names = '{"log_hit", "log_miss_empty", "log_evict", "log_count_saturated", "log_written_set",
                   "log_written_cleared", "log_event_with_clear", "log_event_disabled", "log_retire",
-                  "log_forwarded_no_event", "log_qmark_no_event"};
+                  "log_retire_release", "log_forwarded_no_event", "log_qmark_no_event"};
     names = '{"read_clean", "read_corrected", "read_uncorrectable", "read_bypass",
               "wrm_onto_corrected", "wrm_poison", "wrm_full_mask_onto_uncorrectable",
               "check_override_write", "inject_one_bit", "inject_two_bits",
@@ -1487,17 +1493,39 @@ module uod_ref_model;
     log_push(action);
   endfunction
 
-  // A mapping change retires the entries of the row's new physical row. The
-  // log takes it by the fourth cycle after the change, so it is applied
-  // then and the current bit of those entries is not compared before.
+  // A soft or hard repair retires the entries of the row's new physical row.
+  // The log takes a soft repair by the fourth cycle after the register write
+  // and a hard repair by the second cycle after the fuse acknowledge, so the
+  // action is applied then and the current bit is not compared before.
   function automatic void log_repair(longint c, bit [4:0] bank, bit [16:0] row, bit [17:0] old_prow);
     log_action_t action;
     if (map_row(bank, row) == old_prow) return;
-    action       = log_blank(c + LOG_EVENT_OFS, LOG_REPAIR);
+    action       = log_blank(c, LOG_REPAIR);
     action.bank  = bank;
     action.row   = row;
     action.tag   = tag_of(map_row(bank, row));
     log_push(action);
+  endfunction
+
+  // A release retires every entry of a released row whose tag is not a soft
+  // spare's, whatever the row maps to afterwards
+  function automatic void log_release(longint c, bit [4:0] bank, bit [16:0] row);
+    log_action_t action;
+    action       = log_blank(c, LOG_RELEASE);
+    action.bank  = bank;
+    action.row   = row;
+    log_push(action);
+  endfunction
+
+  function automatic bit soft_tag(bit [4:0] tag);
+    return tag[4] && tag[3:0] >= UOD_NUM_HARD;
+  endfunction
+
+  // Whether a repair or release action marks an entry
+  function automatic bit log_marks(log_action_t action, log_entry_t entry);
+    if (!entry.valid || entry.bank != action.bank || entry.row != action.row) return 0;
+    if (action.kind == LOG_RELEASE) return !soft_tag(entry.tag);
+    return action.kind == LOG_REPAIR && entry.tag == action.tag;
   endfunction
 
   // Array port hooks of the array model. A read that is no host command's
@@ -1648,9 +1676,8 @@ module uod_ref_model;
           end
       default:
         foreach (log_slots[i])
-          if (log_slots[i].valid && log_slots[i].current && log_slots[i].bank == action.bank &&
-              log_slots[i].row == action.row && log_slots[i].tag == action.tag) begin
-            cover_hit("log_retire");
+          if (log_slots[i].current && log_marks(action, log_slots[i])) begin
+            cover_hit(action.kind == LOG_RELEASE ? "log_retire_release" : "log_retire");
             log_slots[i].current = 0;
           end
     endcase
@@ -1684,9 +1711,7 @@ module uod_ref_model;
     bit [63:0] care;
     care = '1;
     foreach (log_queue[i])
-      if (log_queue[i].kind == LOG_REPAIR && log_queue[i].cycle >= r && entry.valid &&
-          entry.bank == log_queue[i].bank && entry.row == log_queue[i].row && entry.tag == log_queue[i].tag)
-        care[UOD_LOG_F_CURRENT] = 1'b0;
+      if (log_queue[i].cycle >= r && log_marks(log_queue[i], entry)) care[UOD_LOG_F_CURRENT] = 1'b0;
     return care;
   endfunction
 
@@ -1934,19 +1959,13 @@ module uod_ref_model;
     old_prow                = map_row(bank, row);
     soft_valid[bank][entry] = 1;
     soft_row[bank][entry]   = row;
-    log_repair(t, bank, row, old_prow);
+    log_repair(t + LOG_SOFT_OFS, bank, row, old_prow);
   endfunction
 
   function automatic void release_soft(bit [4:0] bank, longint t);
-    bit [16:0] rows [$];
-    bit [17:0] old_prows [$];
     for (int j = 0; j < UOD_NUM_SOFT; j++)
-      if (soft_valid[bank][j]) begin
-        rows.push_back(soft_row[bank][j]);
-        old_prows.push_back(map_row(bank, soft_row[bank][j]));
-      end
+      if (soft_valid[bank][j]) log_release(t + LOG_SOFT_OFS, bank, soft_row[bank][j]);
     for (int j = 0; j < UOD_NUM_SOFT; j++) soft_valid[bank][j] = 0;
-    foreach (rows[i]) log_repair(t, bank, rows[i], old_prows[i]);
   endfunction
 
   // A hard repair becomes live when the fuse model acknowledges it
@@ -1974,7 +1993,7 @@ module uod_ref_model;
     hard_valid[bank][entry] = 1;
     hard_row[bank][entry]   = row;
     hard_busy               = 0;
-    log_repair(tb_top.cycle, bank, row, old_prow);
+    log_repair(tb_top.cycle + LOG_HARD_OFS, bank, row, old_prow);
   endfunction
 
   function automatic bit [3:0] soft_map(bit [4:0] bank);

@@ -119,6 +119,14 @@
         edge_slots[i].current = 0;
   endfunction
 
+  // A release marks every entry of the released row outside the soft spares
+  function automatic void edge_release(bit [4:0] bank, bit [16:0] row);
+    for (int i = 0; i < UOD_LOG_ENTRIES; i++)
+      if (edge_slots[i].valid && edge_slots[i].bank == bank && edge_slots[i].row == row &&
+          !(edge_slots[i].tag[4] && edge_slots[i].tag[3:0] >= UOD_NUM_HARD))
+        edge_slots[i].current = 0;
+  endfunction
+
   function automatic bit [63:0] edge_word(int slot);
     bit [63:0] word;
     word = '0;
@@ -319,11 +327,11 @@
     edge_check("error on spare 8");
 
     // Release with the row open on spare 8: its read still hits slot 1, and
-    // slot 0, of the normal row that the release maps back, reads current 0
+    // slot 0, of the normal row, reads current 0
     u_host.regw(UOD_REG_RPR_BANK, 8'(BANK));
     u_host.regw(UOD_REG_RPR_CMD, 8'h01);
     edge_read(BANK, COL);
-    edge_repair(5'(BANK), ROW, edge_tag({1'b0, ROW}));
+    edge_release(5'(BANK), ROW);
     settle_repair();
     edge_check("release with the row open");
 
@@ -365,6 +373,24 @@
     act_expect(BANK, ROW, spare_row(8), "second soft repair");
     edge_read(BANK, COL);
     edge_check("second soft repair");
+
+    // Release with the row open on spare 8 while the hard entry is live. The
+    // entries of the normal row (slot 2) and of the hard spare (slot 3) read
+    // current 0, although the row now maps to the hard spare. Slot 4, of
+    // spare 8, stays current and the open row still hits it.
+    u_host.regw(UOD_REG_RPR_BANK, 8'(BANK));
+    u_host.regw(UOD_REG_RPR_CMD, 8'h01);
+    edge_read(BANK, COL);
+    edge_release(5'(BANK), ROW);
+    settle_repair();
+    edge_check("release with a hard entry live");
+
+    // The error still on the hard spare then makes a new entry
+    u_host.pre(bg, ba);
+    prow = u_ref.map_row(5'(BANK), ROW);
+    act_expect(BANK, ROW, prow, "release to the hard spare");
+    edge_read(BANK, COL);
+    edge_check("error on the hard spare after the release");
     u_host.pre(bg, ba);
   endtask
 
