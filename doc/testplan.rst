@@ -94,9 +94,9 @@ as stated, and a change of the specification changes the testbench.
   an injected write is not given. The model clears it at the end of the
   write's encoder cycle (cycle 5), and leaves the bit out of the compare
   while an armed write is in flight and for two cycles after the clear.
-* A repair reaches the log by the fourth cycle after the mapping change. The
-  model applies it in that fourth cycle, and leaves the current bit of the
-  entries it retires out of the compare before then.
+* A repair reaches the log within a window (section 14.5 of the
+  specification). The model marks the entries at the last cycle of the
+  window and leaves their current bit out of the compare before then.
 * The phase of the refresh timer is not given. The phase test finds the tick
   from the first change of REF_CREDIT and places its REFABs at least 60
   cycles from it.
@@ -676,6 +676,13 @@ the logical row that the repair mirror gives for the physical row open in
 the bank. A masked write whose array read is followed within four cycles by
 an ECS write-back of its codeword makes no event.
 
+A soft or hard repair marks the entries of the row whose tag is the row's
+new physical row. A release marks, for each row that a released soft entry
+mapped, every entry whose tag is not a soft spare's (tag 0 or 0x10 to
+0x17). The marks are applied at the end of the fourth cycle after the
+register write for a soft repair or a release, and at the end of the second
+cycle after the fuse acknowledge for a hard repair.
+
 Host writes take check-bit override and injection in their encoder cycle
 (cycle 5), from the register values written up to the cycle before, as in
 section 5.4 of the specification.
@@ -686,7 +693,11 @@ section 5.4 of the specification.
 The log tests are listed below. The scan task ``log_scan`` reads LOG_EVENTS
 and LOG_LOST, every slot through LOG_IDX and LOG_ENTRY in ascending byte
 order, and the two counters again, and the scoreboard checks every byte
-against the model.
+against the model. The edge tests (log_repair to log_reset) also keep an
+expected log of their own, worked step by step from section 14 of the
+specification, and compare both the block and the model with it at every
+check. Tests marked x4 have a second line with ``+org_x4=1`` in the test
+list.
 
 =======================  ========================================================
 Test                     Checks
@@ -694,7 +705,7 @@ Test                     Checks
 log_full_rate            52 reads at one a cycle across bank groups over 40
                          codewords with single flips and four flagged pairs:
                          LOG_EVENTS 52, LOG_LOST 24, the last 16 addresses read
-                         with ranks by recency, ue by syndrome. Also in x4
+                         with ranks by recency, ue by syndrome. x4
 log_occurrence           200 reads of one flip count once, a write-back and a
                          new flip count twice (x8 WRM, x4 WR, ECS write-back),
                          both x4 halves of one codeword count once, a half mark
@@ -702,7 +713,7 @@ log_occurrence           200 reads of one flip count once, a write-back and a
                          uncorrectable one, a masked write forwarded at gap 4
                          is no event, a write-back with the log disabled sets
                          the written bit, 258 flip and write-back rounds
-                         saturate the count at 255. Also in x4
+                         saturate the count at 255. x4
 log_scan_running         scan under full-rate errant traffic (both counters move),
                          a quiet scan equal to the model, a scan with the log
                          disabled (LOG_MISSED counts 160, no entry moves),
@@ -710,13 +721,48 @@ log_scan_running         scan under full-rate errant traffic (both counters move
 log_mission              flips in two rows, the worst row found in the log and
                          soft repaired, the row read clean on its spare, old
                          entries kept, an error on the spare logged with its
-                         tag, and the release retiring the normal row's entries
+                         tag, and the release marking the normal row's entries
+                         current 0. x4
 log_timing               LOG_EVENTS read in every cycle around an event (changes
                          in cycle 7 of the read), LOG_CTL cleared in cycle 5 or 6
                          of the read, LOG_CMD written 0 to 2 cycles before the
                          event, counters in cycles 1 and 2 after a clear, and
                          LOG_ENTRY bytes 1 to 7 from the latch while a masked
-                         write hits the entry. Also in x4
+                         write hits the entry. x4
+log_repair               soft repair, release, hard repair and a second soft
+                         repair of a logged row, each committed with the row
+                         open: reads before the precharge hit the old physical
+                         row's entry, the first error after the next ACT makes
+                         an entry with the new tag. A release with a hard entry
+                         live marks the entries of tag 0 and of the hard spare,
+                         keeps the soft spare's entry current, and the error
+                         left on the hard spare then makes a new entry
+log_sources              host read (source 0), x8 and x4 masked writes and x4 WR
+                         onto a flip (source 1) with the written bit set in the
+                         event's cycle, an x8 WR as no event, a second masked
+                         write onto a poisoned codeword forwarded at gaps 1 to
+                         4 (no event) and read from the array at gap 5, an ECS
+                         pass over row 0 (source 2) with write-backs. x4
+log_nonevents            planted qualified half marks and a clean codeword as no
+                         event, a mark written over a double error (the write is
+                         an event, the reads are not), P_lo without the fill and
+                         P as events, and reads under bypass logged by the
+                         decoder's flags. x4
+log_same_cycle           LOG_CMD clear 0 to 2 cycles around an event and a write
+                         with no event in the cycle of the clear, LOG_CTL set and
+                         cleared one cycle before, in and after an event, a
+                         masked write's event and own write-back, a write
+                         landing one cycle before and after a hit, LOG_IDX then
+                         the low byte in the next cycle, and the entry latch
+                         across an event. x8 only
+log_reset                reset with entries present and errant reads in flight,
+                         the empty log, LOG_CTL 1 and LOG_IDX 0 in the first
+                         accepted cycle, a refused RD to a closed bank with no
+                         event, and the first errant read after the reset
+ecc_mode_offsets         ECC_CTL, ECC_CHK and ECC_POS0 written from 6 cycles
+                         before to 1 cycle after a host write's cycle 0: the
+                         write takes the new value from c-4 on, and an injection
+                         that it does not take goes to the next write. x4
 =======================  ========================================================
 
 9.3 Mapping
@@ -746,7 +792,10 @@ log_written_set, log_written_cleared    written bit set by an array write, clear
                                         counted occurrence
 log_event_with_clear                    event in the cycle in which a clear empties the log
 log_event_disabled                      event with LOG_CTL bit 0 low
-log_retire                              entry retired by a repair of its row
+log_retire                              entry marked current 0 by a soft or hard repair
+                                        of its row
+log_retire_release                      entry marked current 0 by a release of the soft
+                                        entries
 log_forwarded_no_event                  masked write whose array read found an error but
                                         which took its old data by forwarding
 log_qmark_no_event                      x4 read of a qualified half mark
