@@ -361,11 +361,14 @@ rmw_log_fwd                 in    masked-write read that took its old data
                                   from the write history (gaps 1 to 4)
 rmw_wr_row                  in    logical row of the array write, with
                                   ``rmw_wr_valid``
-row_log_ret_valid/bank      in    one-cycle retire record for one bank, from
-                                  flops
-row_log_ret_mask/rows/tags  in    for each set bit j, logical row j and the
-                                  tag of its new physical row (17 and 5 bits
-                                  a row)
+row_log_ret_valid/bank      in    one-cycle retire record of a soft or hard
+                                  repair, from flops
+row_log_ret_row/tag         in    the repaired logical row and the tag of its
+                                  new physical row
+row_log_rel_valid/bank      in    one-cycle record of a release of soft
+                                  entries, from flops
+row_log_rel_mask/rows       in    for each set bit j, the logical row that
+                                  soft entry j mapped (17 bits a row)
 reg_log_en                  in    LOG_CTL bit 0 (level)
 reg_log_clr                 in    LOG_CMD clear (pulse)
 reg_log_idx                 in    LOG_IDX

@@ -137,13 +137,15 @@ cycle 5 or earlier.
 5.3 Retire
 ----------
 
-``uod_row`` sends a retire record when the mapping of up to four rows of one
-bank changes. For each mask bit j the record carries a logical row and the
-tag of its new physical row. Every valid entry of that bank whose row and
-tag equal those of a set bit has ``current`` cleared. The retire is applied
-in the cycle it arrives, before the event of that cycle, so that event makes
-a new entry. A retired entry keeps its place in the ranks and is evicted
-like any other.
+``uod_row`` sends two kinds of record. A retire record of a soft or hard
+repair carries the bank, the logical row and the tag of its new physical
+row, and every valid entry with that bank, row and tag has ``current``
+cleared. A release record carries the bank and, for each mask bit j, the
+row that soft entry j mapped, and every valid entry of that bank and one of
+those rows has ``current`` cleared unless its tag is a soft spare's (bits 4
+and 3 both set). Both are applied in the cycle they arrive, before the event
+of that cycle, so that event makes a new entry. A marked entry keeps its
+place in the ranks and is evicted like any other.
 
 5.4 Counters
 ------------

@@ -132,22 +132,6 @@ which keeps it from failing ``make test``.
        8 cycles before the clear up to the first read after it. The exact
        cycle rule is checked in the ECS unit testbench and by its bound
        checker.
-   * - Release retire record bound depends on read-port traffic
-     - A release of soft entries reads the bank's hard word through the table
-       read port, which host ACTs and ECS lookups keep. Its retire record
-       meets the 4-cycle bound of the interface specification, section 14.5,
-       only when the port is free in one of the three cycles from the
-       release, and is otherwise late by one cycle for each cycle that they
-       hold it, with no fixed limit in the row unit (Ulysses-ODECC Row
-       Mapping, Repair and Activation Counting, section 3.4). The row
-       testbench saw records up to 6 cycles after the release under host ACT
-       bursts.
-   * - Second release while one waits for the read port
-     - Only one release can wait for the table read port. A second release
-       with valid soft entries that arrives while the first still waits, or
-       in the cycle of its read, loses or corrupts the first one's retire
-       record. The row checker reports it
-       as an assertion failure, and no test reaches it.
    * - Log above its flop estimate
      - The plan estimated about 1,000 flops for the errant-address log. The
        unit holds 1,231: 944 in the 16 entries, 160 in the per-bank tags of
