@@ -325,6 +325,9 @@ same form. No finding eased a requirement.
      - An event after a repair of its row takes effect never merges with an
        entry from before the repair. Entries carry the tag of the physical
        row of their events, a repair marks the entries of the row's new
-       physical row as no longer current, and old entries stay readable.
+       physical row as no longer current (a release, those outside the soft
+       spares), and old entries stay readable.
      - top ``log_repair`` (soft repair, hard repair, release back to the
-       old mapping, a row still open on its old mapping)
+       old mapping, a row still open on its old mapping), ``log_mission``
+       (repair of a logged row by SPPR_ROW), ``log_ecs_spare`` (ECS errors
+       on spare rows under their own tags)
