@@ -164,7 +164,16 @@ section 2 applies, so the draw could not give three of each class and took
 two of each. Rows M44 to M46 moved with the register-file split from
 ``uod_reg.v`` to ``uod_reg_ecc.v``, which holds the same lines, and only
 their file and line columns changed, and all three were run again on the
-split files with ``--ids`` and killed. The figures come from
+split files with ``--ids`` and killed. For the errant-address log, a draw
+limited to the lines that the log, the register-file split and the log's
+feeds in ``uod_rmw``, ``uod_dec`` and ``uod_row`` added or changed since the
+release 1.3 commit added M48 to M57, five of each class, committed before
+they were run. The rows on ``uod_log`` ran the top-level test
+``log_full_rate``, which ``--top-test`` named. Nine of the ten were killed at
+their first run with ``--ids``. M52, which drops the spare bit of the tag of
+a lane B activation, survived, because no ECS read of a spare row reached
+the log in that test. The new test ``log_ecs_spare`` checks the tag of ECS
+events on spare rows, M52 now names it, and it is killed. The figures come from
 ``scripts/mutants_run.py`` on the whole table, which is what ``make mutants``
 runs. They are summarized by class in the following table.
 
