@@ -12,27 +12,32 @@ against a 2,500 ps clock (400 MHz). The table below gives the figures that
 =================================  ========================
 Figure                             Value
 =================================  ========================
-Cells                              203,636
-Registers                          32,839
-Area                               30,205.4 um\ :sup:`2`
-Worst setup slack, clock ``clk``   +59.2 ps
+Cells                              214,664
+Registers                          34,257
+Area                               31,867.2 um\ :sup:`2`
+Worst setup slack, clock ``clk``   +49.8 ps
 Total negative setup slack         0 ps
 =================================  ========================
 
 The constraints (``syn/uod_top.sdc``) define one clock, so every timed path
 falls in the single path group of ``clk``. This covers register to register
 paths as well as paths from the inputs and to the outputs, whose external
-delays are 30 % of the period. The worst path runs from the lane B counter
-write of the activation unit (``act_b_upd_valid``) through the aggressor
-table lookup of the mitigation unit into ``mit_a_index_s1``. The x4 datapath
-and the tree checkers are not on it.
+delays are 30 % of the period. The worst path runs from the step state of a
+bank of the mitigation unit (``mit_step_state`` of bank 11) through the
+choice of the lane B request into ``mit_lb_prow``. The x4 datapath, the tree
+checkers and the errant-address log are not on it. The worst path into the
+log runs from its cycle-6 event key (``log_ev_key_p6``) through the 16
+address compares and the rank of the hit into ``log_rank``, with a slack of
++518.6 ps, which ``make synth`` reports on its own (``log.rpt``). The log
+holds 1,418 more registers than release 1.3 and 11,028 more cells, of which
+1,231 registers are its own.
 
 2 Conditions
 ============
 
 Slacks are setup slacks with ideal clocks and with wire loads estimated from
 fan-out, before placement. Synthesis also estimates the slack after layout,
-which was met by 8 ps in the same run. The routed slack of section 3 is far
+which was met by 7 ps in the same run. The routed slack of section 3 is far
 larger, so this estimate is pessimistic for this block.
 
 The libraries are the ASAP7 RVT standard cells at the SS corner (NLDM
@@ -62,14 +67,14 @@ parasitics extracted from the routing. The table below gives the figures that
 =============================  ==============  ==============
 Figure                         WC              BC
 =============================  ==============  ==============
-Cells, without fillers         232,944         232,944
-Area                           32,355.4 um2    32,355.4 um2
-Setup WNS                      +635.7 ps       +1,236.6 ps
+Cells, without fillers         247,473         247,473
+Area                           34,297.9 um2    34,297.9 um2
+Setup WNS                      +610.3 ps       +1,228.8 ps
 Setup TNS                      0 ps            0 ps
-Hold WNS                       +48.9 ps        +17.8 ps
+Hold WNS                       +52.7 ps        +14.7 ps
 Hold TNS                       0 ps            0 ps
-Recovery WNS                   +905.9 ps       +1,709.8 ps
-Removal WNS                    +242.0 ps       +113.2 ps
+Recovery WNS                   +1,293.8 ps     +1,905.6 ps
+Removal WNS                    +172.1 ps       +82.2 ps
 Unrouted nets                  0               0
 Router DRC violations          0               0
 =============================  ==============  ==============
@@ -110,9 +115,9 @@ and XNOR2 cells carry an extra timing arc that the slow corner's cells lack,
 and the flow skips it with a warning. The conditional arcs of both corners
 are timed as usual.
 
-The run took about 29 minutes with synthesis on eight threads of a heavily
-loaded machine, of which detailed routing took 88 s, with a peak memory of
-3.7 GB. The kept checker modules are placed and routed with the rest of the
+The run took about 12 minutes with synthesis on six threads of a loaded
+machine, of which the flow's stages took 478 s and detailed routing 62 s,
+with a peak memory of 3.8 GB. It passed at the first attempt. The kept checker modules are placed and routed with the rest of the
 block. The netlist is the one of section 1,
 which synthesis wrote in the same ``make pnr`` call.
 
@@ -136,12 +141,13 @@ removed are allowed for. The results are given in the table below.
 ==============================  =======  =============  ==========  ==========
 Netlist                         Cells    Register bits  Result      Proof time
 ==============================  =======  =============  ==========  ==========
-Synthesized                     203,636  32,839         equivalent  347 s
-Routed, layout of section 3     225,358  32,839         equivalent  282 s
+Synthesized                     214,664  34,257         equivalent  2,076 s
+Routed, layout of section 3     239,268  34,257         equivalent  248 s
 ==============================  =======  =============  ==========  ==========
 
 One run of ``make eqcheck``, in the build folder of the layout of section 3,
-proved both netlists on eight threads of a heavily loaded machine. Its
+proved both netlists on six threads of a heavily loaded machine, which made
+the first proof slow. Its
 synthesis wrote a netlist identical to the one that was laid out. The cell
 counts of the routed netlist leave out the tap cells, which the flow's
 netlist does not contain, and include the four macros.
@@ -170,7 +176,8 @@ synthesized netlist in the simulator, one after another on the netlist of one
 synthesis run. Each name must be a top-level test of the test list, and any
 plusargs of its own follow the name. The list holds ``wrm_flip_example``,
 ``rw_stream``, ``x4_rw_stream+org_x4=1``, which runs the x4 test with the
-strap plusarg, and the checker test ``chk_selftest``. Every run is judged by
+strap plusarg, the checker test ``chk_selftest`` and the log test
+``log_full_rate``. Every run is judged by
 the test runner's judge and must also print the count of cycles in which the
 control outputs were checked. The target fails if any run fails, and
 ``build/gls/summary.txt`` gives the result of each. The netlist is compiled
@@ -198,16 +205,19 @@ The gate-level runs are given in the table below.
 ==========================  ====  ======  ======  ===============
 Test                        Seed  Result  Cycles  Gate-level time
 ==========================  ====  ======  ======  ===============
-``wrm_flip_example``        1     pass    9,202   10.6 s
-``rw_stream``               1     pass    12,002  13.6 s
-``x4_rw_stream`` (x4)       1     pass    10,251  10.9 s
-``chk_selftest``            1     pass    9,936   11.9 s
+``wrm_flip_example``        1     pass    9,202   8.2 s
+``rw_stream``               1     pass    12,002  9.5 s
+``x4_rw_stream`` (x4)       1     pass    10,251  8.3 s
+``chk_selftest``            1     pass    9,936   9.2 s
+``log_full_rate``           1     pass    6,321   7.2 s
 ==========================  ====  ======  ======  ===============
 
-The control outputs were known in all 9,193, 11,993, 10,242 and 9,927 cycles
-after reset. ``rw_stream`` measured 1.000 codewords per cycle and
+The control outputs were known in all 9,193, 11,993, 10,242, 9,927 and
+6,312 cycles after reset. ``rw_stream`` measured 1.000 codewords per cycle and
 ``x4_rw_stream`` 1.000 bursts per cycle on the netlist, and ``chk_selftest``
-checked 451 register reads and 181 host reads. The gate-level times are
+checked 451 register reads and 181 host reads. ``log_full_rate`` logged
+52 errant reads issued in 52 cycles and checked 465 register reads, the
+scan of the log among them, against the model. The gate-level times are
 wall-clock times of the simulator's compile and run in one ``make gls`` call
 on a shared machine. That call synthesized the block again and wrote a
 netlist identical to the one laid out in section 3.
@@ -247,19 +257,18 @@ The figures that ``make synth`` measured are given in the table below.
 ============  =========  =====  =====  =====  ==========  ============
 Instance      Module     Cells  XOR2   XNOR2  Full adder  Weighted XOR
 ============  =========  =====  =====  =====  ==========  ============
-``u_chk_wr``  variant    518    86     37     140         403
-``u_chk_rd``  base       513    69     56     142         409
+``u_chk_wr``  variant    507    75     69     143         430
+``u_chk_rd``  base       501    82     69     144         439
 ============  =========  =====  =====  =====  ==========  ============
 
 The two instances came out unlike, so the netlist holds the module
 ``uod_eccchk`` for the read checker and a variant of it for the write
-checker. Together they hold 1,031 cells. The block as a whole grew by 1,465
-cells over release 1.2 (202,171 cells), which includes the new outputs of the
-encoder and the decoder and the new registers.
+checker. Together they hold 1,008 cells. They held 1,031 cells in release
+1.3, when the block had 203,636 cells.
 
 The paths into the checkers are met with over 1 ns to spare. The worst ends
-at the fault register of ``u_chk_wr`` with a slack of +1,020.4 ps and the
-worst of ``u_chk_rd`` with +1,035.3 ps. Both start at ``CHK_TPOS`` in the
+at the fault register of ``u_chk_wr`` with a slack of +1,029.7 ps and the
+worst of ``u_chk_rd`` with +1,073.4 ps. Both start at ``CHK_TPOS`` in the
 register unit and pass through the decode of the test position.
 
 Sections 4 and 5 were run on the kept hierarchy: ``make eqcheck`` proved
