@@ -328,20 +328,8 @@ Module              Registers                                            Lines
 ``log_entry`` is combinational in ``uod_log`` from ``reg_log_idx``, so a
 LOG_IDX write in cycle c is seen by a read of LOG_ENTRY's low byte in cycle
 c+1. ``uod_reg_log`` latches bits 58:8 of the entry on that read and reads
-bits 63:59 as 0. The log registers connect to ``uod_log`` through the nets in
-the following table.
-
-=====================  ==========  ==================================================
-Net                    To          Meaning
-=====================  ==========  ==================================================
-reg_log_en             uod_log     LOG_CTL bit 0 (level, reset 1)
-reg_log_clr            uod_log     LOG_CMD clear (pulse, cycle after the write)
-reg_log_idx[3:0]       uod_log     LOG_IDX slot select (level, reset 0)
-log_entry[63:0]        uod_reg     entry in slot ``reg_log_idx`` (combinational)
-log_events[15:0]       uod_reg     LOG_EVENTS count
-log_lost[15:0]         uod_reg     LOG_LOST count
-log_missed[15:0]       uod_reg     LOG_MISSED count
-=====================  ==========  ==================================================
+bits 63:59 as 0. The nets between the log registers and ``uod_log`` are
+listed in section 3.9.
 
 3.9 Errant-address log (uod_log)
 --------------------------------
