@@ -133,12 +133,11 @@ which keeps it from failing ``make test``.
        cycle rule is checked in the ECS unit testbench and by its bound
        checker.
    * - Log above its flop estimate
-     - The plan estimated about 1,000 flops for the errant-address log. The
-       unit holds 1,231: 944 in the 16 entries, 160 in the per-bank tags of
-       the open physical row, which the repair rule needs, 79 in the event
-       and write stage and 48 in the counters (count of the unit synthesized
-       alone, and 34,257 flops in the block against 32,839 before the log,
-       ``make synth``).
+     - The errant-address log was estimated at about 1,000 flops. The
+       netlist of ``make synth`` holds 1,230 in ``uod_log``, of the 1,231 of
+       the RTL: 944 in the 16 entries, 160 in the per-bank tags of the open
+       physical row, which the repair rule needs, 79 in the event and write
+       stage and 48 in the counters.
    * - Cycle of the arm-bit clear not specified
      - The interface specification says that the ECC_CTL arm bit clears when
        the injected write is issued, but not from which cycle a read of

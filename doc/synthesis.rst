@@ -30,7 +30,7 @@ log runs from its cycle-6 event key (``log_ev_key_p6``) through the 16
 address compares and the rank of the hit into ``log_rank``, with a slack of
 +518.6 ps, which ``make synth`` reports on its own (``log.rpt``). The log
 holds 1,418 more registers than release 1.3 and 11,028 more cells, of which
-1,231 registers are its own.
+1,230 registers are its own.
 
 2 Conditions
 ============

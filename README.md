@@ -71,6 +71,10 @@ rows to spares.
   counter in snapshot registers.
 - Soft repair (4 entries per bank) and fuse-loaded hard repair (8 entries per
   bank) with fuse programming.
+- Errant-address log of the last 16 codeword addresses at which a decoded
+  read found an error, with a recency rank, an occurrence count that tells a
+  repeating fault from a transient one, and entries kept apart across
+  repairs, readable slot by slot while it runs.
 
 ## Repository
 
@@ -97,7 +101,7 @@ the following targets in order:
 | `make coverage-report` | line, branch and cover-point coverage of the Verilator runs of `make test` |
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `formal/` |
-| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, 42 rows |
+| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, 52 rows |
 
 `make synth`, `make pnr`, `make eqcheck`, `make gls`, `make coverage` and
 `make ecs-full` run outside CI. `make pnr` lays out the whole block in one
@@ -131,10 +135,51 @@ and in Verilator.
 | Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.6 % lines, 97.2 % branches, 132 of 140 cover points hit and 8 excluded with their reasons (69 of bound checkers, 71 of the testbench) | `make coverage-report` after `make test` |
 | Stuck-at faults on the encoder's check bits, the decoder's syndrome bits, the array write register and the result bus | reported by a check on the first access that each alters | 576 of 576 in x8 and 576 of 576 in x4, each on its first altering access (`chk_forced_faults`) | `make test` |
 | Cells of the two tree checkers | about 1,500 | 1,031 (518 write check, 513 read check), kept as modules with 403 and 409 weighted XOR cells | `make synth` |
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +59.2 ps, 203,636 cells, 32,839 flops, area 30,205 um2 | `make synth` |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +49.8 ps, 214,664 cells, 34,257 flops, area 31,867 um2 | `make synth` |
 | Layout of the whole block at 2.5 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | all met, see the release table below | `make pnr` |
+| Errant-address log at full read rate across bank groups | one event per cycle, none lost, x8 and x4 | 52 errant reads issued in 52 cycles, all 52 logged, the 24 oldest of 40 addresses evicted and the 16 newest in rank order, in x8 and x4 (`log_full_rate`) | `make test` |
+| Log and its counters against the reference model | equal after every test that reads them | equal in every read of the 11 log tests, x8 and x4 lines | `make test` |
+| Flops of the errant-address log | about 1,000 (estimate) | 1,230 in the netlist (of 34,257), listed in the known issues | `make synth` |
 | Formal proofs | pass | 7 jobs, 26 properties, all pass (24 unbounded, 2 to a depth of 40 cycles), the two tree checks among them | `make formal` |
 | One-line RTL mutants | at most 2 waived | 42 rows: 37 killed, 4 proved equivalent, 1 waived with its reason; the 4 rows drawn on the lines of the fill and the 4 on the tree checkers all killed | `make mutants` |
+
+## Release 1.4
+
+Release 1.4 adds the errant-address log (interface specification, section
+14). Every decoded array read whose result is corrected, or uncorrectable
+other than a qualified x4 half mark, is an event: host reads, the old-codeword
+reads of masked and x4 writes, and ECS reads. The new unit ``uod_log`` takes
+one event per cycle in cycle 6 and compares it with all 16 entries at once.
+A hit makes the entry the newest, a miss fills an empty slot or replaces the
+oldest. An entry counts occurrences, not reads: a hit adds one only after an
+array write to its codeword. Entries carry the tag of the physical row of
+their events, and a repair marks the entries of the row's new physical row,
+so an error on a healthy spare never merges with the history of the row it
+replaced. The registers are LOG_CTL, LOG_CMD, LOG_IDX, LOG_EVENTS, LOG_LOST,
+LOG_MISSED and LOG_ENTRY at 0x90 to 0xA7, and ``sw/uod_regs.h`` holds them.
+The register file is split into a port module and four register groups,
+none past 320 lines of logic. No latency, rate or write offset changed.
+
+The log holds 1,230 flops in the netlist, above the estimate of about 1,000 (listed in the
+known issues). Its worst path, from the event key through the compares and
+the rank update, has +518.6 ps of slack at the slow corner before layout
+(`make synth`). The release sign-off ran outside CI on the RTL of this
+release and gave the figures below.
+
+| Check | Requirement | WC (slow) | BC (fast) | Target that measured it |
+|---|---|---|---|---|
+| Setup slack at 2.5 ns after layout | not negative | +610.3 ps, TNS 0 | +1,228.8 ps, TNS 0 | `make pnr` |
+| Hold slack after layout | not negative | +52.7 ps, TNS 0 | +14.7 ps, TNS 0 | `make pnr` |
+| Recovery and removal of the synchronized reset | not negative | +1,293.8 ps and +172.1 ps | +1,905.6 ps and +82.2 ps | `make pnr` |
+| Unrouted nets and router DRC violations | none | 0 and 0 | 0 and 0 | `make pnr` |
+| Cells without fillers, and area | | 247,473 cells, 34,298 um2 | same layout | `make pnr` |
+
+| Check | Requirement | Result | Target that measured it |
+|---|---|---|---|
+| Synthesized netlist against the RTL | proved equal | equivalent, 2,076 s | `make eqcheck` |
+| Routed netlist against the RTL | proved equal | equivalent, 248 s | `make eqcheck` |
+| Synthesized netlist under top-level tests | passes its checks | `wrm_flip_example`, `rw_stream` at 1.000 codeword per cycle, `x4_rw_stream` at 1.000 burst per cycle, `chk_selftest` and the log's `log_full_rate` pass | `make gls` |
+| Control outputs of the netlist started from unknown values | known from the first cycle after reset | known in every cycle of the five runs | `make gls` |
 
 ## Release 1.3
 
