@@ -310,9 +310,14 @@ def main():
 
     benches = sorted({test.bench for test in tests})
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        # Builds share the cores, and runs take the cores that they free.
-        build_jobs = max(1, args.jobs // len(benches))
-        builds = {pool.submit(build_verilator, bench, build_jobs, args): bench
+        # Builds share the cores, and runs take the cores that they free. The
+        # top-level bench is by far the largest build and sets the wall time,
+        # so it takes half of the cores and the unit benches share the rest.
+        unit_benches = [bench for bench in benches if bench != TOP_BENCH]
+        top_jobs = max(1, args.jobs // 2) if TOP_BENCH in benches else 0
+        unit_jobs = max(1, (args.jobs - top_jobs) // max(1, len(unit_benches)))
+        builds = {pool.submit(build_verilator, bench,
+                              top_jobs if bench == TOP_BENCH else unit_jobs, args): bench
                   for bench in benches}
         runs = []
         if args.simulators == "all":
