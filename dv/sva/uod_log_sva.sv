@@ -39,6 +39,7 @@ module uod_log_sva (
     input logic [ 63:0] log_rank,
     input logic [127:0] log_count,
     input logic [ 15:0] log_take_p6,
+    input logic [ 15:0] log_fill_p6,
     input logic         log_apply_hit_p6,
     input logic         log_apply_miss_p6,
     input logic         log_full_p6
@@ -207,8 +208,17 @@ module uod_log_sva (
       $stable(log_current))
   else $error("current bit changed without an event, retire or clear");
 
+  // The marked entries are held in a register of the checker, because a
+  // function that reads the retire inputs itself is not sampled by $past.
+  logic [15:0] marked_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) marked_q <= '0;
+    else marked_q <= retired(log_key) & ~log_take_p6 & ~log_fill_p6;
+  end
+
   a_retire_marks :
-  assert property (1'b1 |=> (log_current & $past(retired(log_key) & ~log_take_p6)) == '0)
+  assert property ((log_current & marked_q) == '0)
   else $error("entry named by a retire or release still current");
 
   a_written_by_write :
