@@ -132,7 +132,7 @@ and in Verilator.
 | Activations of a row before its victims are refreshed | at most T+8 | at most T+8 (worst `t8_ecs_cursor` at T+8, `alert_two_banks` T+7, `hammer_t8` T+1; unit bench worst T+6) | `make test` |
 | Alert after the host ACT that makes a row hot | within 10 cycles | at most 7 cycles (`uod_mit_tb`) | `make test` |
 | Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 11 minutes of simulation | `make ecs-full` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.6 % lines, 97.2 % branches, 132 of 140 cover points hit and 8 excluded with their reasons (69 of bound checkers, 71 of the testbench) | `make coverage-report` after `make test` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | release 1.3: 98.6 % lines, 97.2 % branches, 132 of 140 cover points hit and 8 excluded with their reasons. Release 1.4 adds 49 cover points, 4 of them excluded with their reasons at the top level because a unit testbench hits them; `make ci` checks the floor and every point on each run | `make coverage-report` after `make test` |
 | Stuck-at faults on the encoder's check bits, the decoder's syndrome bits, the array write register and the result bus | reported by a check on the first access that each alters | 576 of 576 in x8 and 576 of 576 in x4, each on its first altering access (`chk_forced_faults`) | `make test` |
 | Cells of the two tree checkers | about 1,500 | 1,031 (518 write check, 513 read check), kept as modules with 403 and 409 weighted XOR cells | `make synth` |
 | Setup slack at 2.5 ns, slow corner, before layout | not negative | +49.8 ps, 214,664 cells, 34,257 flops, area 31,867 um2 | `make synth` |
@@ -141,7 +141,7 @@ and in Verilator.
 | Log and its counters against the reference model | equal after every test that reads them | equal in every read of the 11 log tests, x8 and x4 lines | `make test` |
 | Flops of the errant-address log | about 1,000 (estimate) | 1,230 in the netlist (of 34,257), listed in the known issues | `make synth` |
 | Formal proofs | pass | 7 jobs, 26 properties, all pass (24 unbounded, 2 to a depth of 40 cycles), the two tree checks among them | `make formal` |
-| One-line RTL mutants | at most 2 waived | 42 rows: 37 killed, 4 proved equivalent, 1 waived with its reason; the 4 rows drawn on the lines of the fill and the 4 on the tree checkers all killed | `make mutants` |
+| One-line RTL mutants | at most 2 waived | 52 rows: the 42 rows of release 1.3 as measured on it (37 killed, 4 proved equivalent, 1 waived with its reason), and the 10 rows drawn on the log's lines all killed, run by row (M52 by the new test `log_ecs_spare` after it survived `log_full_rate`) | `make mutants` |
 
 ## Release 1.4
 
