@@ -32,7 +32,9 @@ minima, flags violations, and drops the commands that it cannot execute.
 =================
 
 The block has one clock, ``clk``, at 400 MHz (2.5 ns). The fuse and register
-ports are synchronous to it. There is no other clock domain.
+ports are synchronous to it. There is no other clock domain. The temperature
+input ``temp_code`` comes from the sensor's own oscillator and is
+synchronized inside the block (section 15.1).
 
 ``rst_n`` is active low. It is asserted asynchronously and released through a
 two-stage synchronizer inside the block, so the block leaves reset on the
@@ -62,8 +64,9 @@ organization leaves every codeword and its mark (section 5.3) as they were.
 3 Ports
 =======
 
-Every port is synchronous to ``clk``. Inputs are sampled on the rising edge
-and outputs are driven from flops except where the table says otherwise.
+Every port except ``temp_code`` is synchronous to ``clk``. Inputs are sampled
+on the rising edge and outputs are driven from flops except where the table
+says otherwise.
 
 =====================  ====  =====  ===========================================
 Port                   Dir   Width  Description
@@ -71,6 +74,8 @@ Port                   Dir   Width  Description
 clk                    in    1      400 MHz clock
 rst_n                  in    1      reset, active low
 org_x4                 in    1      organization strap, 0 x8, 1 x4
+temp_code              in    3      temperature range, Gray code,
+                                    asynchronous (section 15.1)
 host_row_valid         in    1      row lane command valid
 host_row_op            in    3      row lane opcode (table 4.1)
 host_row_bg            in    3      bank group
@@ -717,6 +722,20 @@ Addr     Name          Bytes   Type   Reset        Fields
 0x96     LOG_LOST      2       RO     0            addresses evicted, saturating
 0x98     LOG_MISSED    2       RO     0            events while disabled, saturating
 0xA0     LOG_ENTRY     8       RO     0            entry in slot LOG_IDX (section 14.2)
+0xB0     TEMP_CTL      1       RW     0            7 force software range, 2:0 software
+                                                   range (section 15)
+0xB2     TEMP_STAT     5       RO     see 15.4     2:0 accepted range, 3 rise waiting,
+                                                   6:4 range in use, 18:8 T_eff in
+                                                   force, 34:24 effective proactive
+                                                   threshold in force
+0xB8     TEMP_SCALE0   1       RW     0x0F         3:0 scale s of range 0
+0xB9     TEMP_SCALE1   1       RW     0x0F         3:0 scale s of range 1
+0xBA     TEMP_SCALE2   1       RW     0x0F         3:0 scale s of range 2
+0xBB     TEMP_SCALE3   1       RW     0x0F         3:0 scale s of range 3
+0xBC     TEMP_SCALE4   1       RW     0x0F         3:0 scale s of range 4
+0xBD     TEMP_SCALE5   1       RW     0x0F         3:0 scale s of range 5
+0xBE     TEMP_SCALE6   1       RW     0x0F         3:0 scale s of range 6
+0xBF     TEMP_SCALE7   1       RW     0x0F         3:0 scale s of range 7
 =======  ============  ======  =====  ===========  ====================================
 
 The effective value of a minimum or slot length is the larger of the
@@ -878,8 +897,10 @@ mitigation step writes 1, because it is itself an activation.
 11.2 Alert and back-off
 -----------------------
 
-A row becomes hot when its count reaches T - 2r, where T is MIT_THR and r the
-blast radius (1 or 2). The margin of 2r absorbs the victim refreshes that a
+A row becomes hot when its count reaches T - 2r, where T is the effective
+threshold T_eff of section 15 and r the blast radius (1 or 2). With every
+TEMP_SCALE register at its reset value and MIT_THR at least 10 + 4r, T_eff
+equals MIT_THR. The margin of 2r absorbs the victim refreshes that a
 waiting hot row can receive from its neighbours' steps, so that the bound of
 section 11.4 holds. The alert rises at most 10 cycles after the host ACT that
 makes a row hot (cycle 0 of the ACT to the cycle in which ``alert`` is high),
@@ -1154,7 +1175,165 @@ entry is read twice. Software that needs a frozen picture clears LOG_CTL
 bit 0 before the scan, and events in the meantime are counted in
 LOG_MISSED.
 
-15 Concurrent Requests
+15 Temperature Scaling
+======================
+
+Cells disturb more easily when hot, so the alert threshold falls with
+temperature. The die's sensor supplies a range code, and software programs a
+scale for each range. The block derives from MIT_THR, MIT_PTHR, the blast
+radius and the scale of the range in use an effective alert threshold T_eff
+and an effective proactive threshold, which mitigation uses in place of the
+programmed values (section 11).
+
+15.1 Temperature input
+----------------------
+
+``temp_code`` carries the sensor's range, 0 the coolest and 7 the hottest, in
+Gray code. The sensor runs from its own oscillator, so the code can change at
+any time relative to ``clk``. Each bit passes through a two-flop synchronizer.
+The synchronized code S follows the pin after two rising edges of ``clk``,
+or three when the pin changes close to an edge, and a pin that changes more
+than one bit at once can show an intermediate code in S for one cycle.
+
+A filter accepts a code only after S has held it for 16 consecutive cycles.
+When S first shows a value v in cycle k and holds it through cycle k+15, the
+accepted range is v from cycle k+16. A value that S holds for fewer than 16
+cycles is never accepted, and the filter restarts its count whenever S
+changes. Gray code alone does not make a step of more than one range safe,
+and the filter covers that case. The accepted range, the synchronizer flops
+and the filter reset to 0. After reset ends, S shows the pin from the third
+cycle, so a steady pin is accepted in cycle 18 after reset at the latest.
+
+TEMP_CTL bit 7 selects the software range, TEMP_CTL bits 2:0, in place of the
+accepted range, for hosts that read temperature elsewhere and for tests. The
+filter keeps running on the pin while the software range is selected, so
+clearing bit 7 returns at once to the range that the filter has accepted by
+then. The range in use is the software range in a cycle whose TEMP_CTL bit 7
+is set and the accepted range otherwise.
+
+15.2 Effective thresholds
+-------------------------
+
+TEMP_SCALE0 to TEMP_SCALE7 hold a 4-bit scale s for each range, with the
+factor (s+1)/16. With r the blast radius, MIT_THR the programmed threshold,
+MIT_PTHR the programmed proactive threshold and s the scale of the range in
+use, the block computes:
+
+=====================  ===================================================
+Value                  Definition
+=====================  ===================================================
+T_eff                  max(10 + 4r, floor(MIT_THR x (s+1) / 16))
+hot threshold H        T_eff - 2r
+window W               max(0, MIT_THR - 2r - MIT_PTHR)
+scaled window Ws       floor(W x (s+1) / 16), but 1 when W is at least 1
+                       and the product gives 0
+proactive threshold P  max(0, H - Ws)
+=====================  ===================================================
+
+A row is hot at a count of H or more (section 11.2). A REF slot starts a
+proactive step for a bank whose highest entry is below H and at or above P.
+A counter field with bad parity is replaced by the larger of T_eff and the
+tracked count, plus one (section 11.1). The window is scaled rather than the
+proactive threshold itself, because the hot threshold's margin of 2r does not
+scale and a scaled MIT_PTHR could reach H and leave no window at all.
+
+The table below gives worked examples.
+
+========  ========  ===  ===  =====  ====  ===  ===  ===
+MIT_THR   MIT_PTHR  r    s    T_eff  H     W    Ws   P
+========  ========  ===  ===  =====  ====  ===  ===  ===
+1024      768       2    15   1024   1020  252  252  768
+1024      768       2    7    512    508   252  126  382
+1024      768       2    0    64     60    252  15   45
+64        56        2    7    32     28    4    2    26
+64        56        2    3    18     14    4    1    13
+200       150       1    3    50     48    48   12   36
+200       198       2    0    18     14    0    0    14
+========  ========  ===  ===  =====  ====  ===  ===  ===
+
+In the fifth row the product gives 16, which the floor 10 + 4r raises to 18,
+and the scaled window 4 x 4 / 16 = 1 needs no raising. In the last row W is 0,
+so the proactive threshold equals H and no proactive step runs, as with
+MIT_PTHR at or above the hot threshold in earlier releases.
+
+With every TEMP_SCALE register at its reset value 15 and MIT_THR at least
+10 + 4r (the minimum that section 11.2 requires), T_eff is MIT_THR, H is
+MIT_THR - 2r and P is MIT_PTHR when MIT_PTHR is below H, so the block behaves
+as in earlier releases.
+
+15.3 Change rule and timing
+---------------------------
+
+The block computes a candidate set (T_eff, H, P) every cycle in a pipeline of
+two registered stages, the products and then the candidate. The set in force
+is what mitigation uses and TEMP_STAT shows. In every cycle the candidate is
+compared with the set in force:
+
+* A candidate whose H is at or below the H in force replaces the set in force
+  at the end of the cycle. A lowering, whatever its cause, therefore takes
+  effect at once, and tracked rows at or above the new H are hot from the
+  next cycle.
+* A candidate whose H is above the H in force replaces it only at the end of
+  a cycle in which ``alert`` is low and no bank has pending work (MIT_PEND
+  reads 0). Until then TEMP_STAT bit 3 (rise waiting) is set. An episode
+  therefore never sees its threshold rise.
+
+The rule compares hot thresholds, so for a fixed radius it compares T_eff. A
+radius change from 1 to 2 with T_eff unchanged lowers H by 2 and takes effect
+at once. T_eff, H and P always change together in one cycle. The candidate
+is recomputed every cycle, so a rise that is still waiting when a lower
+candidate arrives is replaced by it, and nothing is queued.
+
+The latencies are counted from the cycle in which the cause is first visible
+to the pipeline. The set in force changes in the cycle after the decision,
+and TEMP_STAT shows it from that cycle.
+
+==============================================  ==============================
+Cause                                           Set in force from
+==============================================  ==============================
+S first shows v in cycle k and holds it for 16  cycle k+19 (decision in cycle
+cycles                                          k+18)
+Write in cycle w to TEMP_CTL, a TEMP_SCALE      cycle w+4 (decision in cycle
+register, MIT_CTL, or the highest byte of       w+3)
+MIT_THR or MIT_PTHR
+==============================================  ==============================
+
+A lowering raises ``alert`` in the cycle after the lower set is in force when
+a tracked row's count is at or above the new H. A rise that waits is in force
+from the cycle after the first quiet cycle at or after its decision cycle.
+
+15.4 Registers and reset
+------------------------
+
+TEMP_CTL and the TEMP_SCALE registers are ordinary RW registers (section
+8.1). TEMP_STAT is read only and latched on its low byte like every
+read-only multi-byte register. Its fields are listed below.
+
+=====  ======================================================================
+Bits   Field
+=====  ======================================================================
+2:0    accepted range, from the filter, whatever TEMP_CTL selects
+3      rise waiting: the candidate's H is above the H in force
+6:4    range in use
+18:8   T_eff in force
+34:24  proactive threshold P in force
+=====  ======================================================================
+
+Reset sets TEMP_CTL to 0, every TEMP_SCALE register to 15, the accepted range
+to 0 and the set in force to T_eff = H = P = 2047. The first candidate
+computed from the registers is a lowering, so from the third cycle after
+reset ends the set in force is the one that the registers give. Row commands
+are refused until the fuse load and the counter sweep end (section 2), which
+is far later, so no activation sees the reset values.
+
+15.5 Bound
+----------
+
+With T_eff constant, the bound of section 11.4 holds with T = T_eff under the
+same host rule: no row exceeds T_eff + 8 activations before its victims are
+refreshed.
+
+16 Concurrent Requests
 ======================
 
 The cases below are where two requests meet on one bank, codeword, register
@@ -1226,6 +1405,18 @@ Log event and a repair of its row                an event of the old physical
                                                  row hits the old entry, one of
                                                  the new physical row makes a
                                                  new entry (14.5)
+Range acceptance and a write to TEMP_SCALE,      the candidate two cycles
+MIT_THR, MIT_PTHR, MIT_CTL or TEMP_CTL in one    later uses both, and the set
+cycle                                            changes once, by the rule of
+                                                 15.3 applied to the whole set
+A waiting rise becoming allowed and a lowering   the candidate of that cycle
+in one cycle                                     decides, so the lower set is
+                                                 in force and the rise is gone
+                                                 (15.3)
+TEMP_CTL bit 7 set or cleared while the filter   the filter keeps counting on
+counts                                           the pin, and the range in use
+                                                 follows bit 7 from the cycle
+                                                 after the write (15.1)
 Repair commit and a host ACT to the same bank    the ACT in the cycle of the
                                                  register write or earlier uses
                                                  the old mapping

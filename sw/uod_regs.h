@@ -313,4 +313,25 @@
 #define UOD_LOG_TAG_MASK          0x1Fu
 #define UOD_LOG_TAG_SPARE         0x10u
 
+/* Temperature scaling */
+#define UOD_REG_TEMP_CTL          0xB0u
+#define UOD_REG_TEMP_STAT         0xB2u
+/* TEMP_SCALE0 to TEMP_SCALE7, one byte per range */
+#define UOD_REG_TEMP_SCALE0       0xB8u
+
+#define UOD_TEMP_RANGES           8u
+#define UOD_TEMP_STAT_BYTES       5u
+#define UOD_TEMP_CTL_FORCE        7
+#define UOD_TEMP_CTL_RANGE        0
+#define UOD_TEMP_SCALE_RESET      15u
+
+/* TEMP_STAT fields, bit positions in the 40-bit value */
+#define UOD_TEMP_F_ACCEPTED       0
+#define UOD_TEMP_F_RISE           3
+#define UOD_TEMP_F_RANGE          4
+#define UOD_TEMP_F_TEFF           8
+#define UOD_TEMP_F_PTHR           24
+#define UOD_TEMP_RANGE_MASK       0x07u
+#define UOD_TEMP_THR_MASK         0x7FFu
+
 #endif /* UOD_REGS_H */

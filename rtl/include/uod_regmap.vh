@@ -158,3 +158,21 @@ localparam integer UOD_LOG_F_COL       = 26;
 localparam integer UOD_LOG_F_ROW       = 32;
 localparam integer UOD_LOG_F_BANK      = 49;
 localparam integer UOD_LOG_F_TAG       = 54;
+
+// Temperature scaling
+localparam [7:0] UOD_REG_TEMP_CTL    = 8'hB0;
+localparam [7:0] UOD_REG_TEMP_STAT   = 8'hB2;
+localparam [7:0] UOD_REG_TEMP_SCALE0 = 8'hB8;
+
+localparam integer UOD_TEMP_RANGES       = 8;
+localparam integer UOD_TEMP_STAT_BYTES   = 5;
+localparam integer UOD_TEMP_CTL_FORCE    = 7;
+localparam integer UOD_TEMP_CTL_RANGE    = 0;
+localparam integer UOD_TEMP_SCALE_RESET  = 15;
+
+// TEMP_STAT fields, bit positions in the 40-bit value
+localparam integer UOD_TEMP_F_ACCEPTED   = 0;
+localparam integer UOD_TEMP_F_RISE       = 3;
+localparam integer UOD_TEMP_F_RANGE      = 4;
+localparam integer UOD_TEMP_F_TEFF       = 8;
+localparam integer UOD_TEMP_F_PTHR       = 24;
