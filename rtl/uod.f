@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/lib/uod_rst_sync.v
+rtl/lib/uod_sync.v
 rtl/lib/uod_ram_1r1w.v
 rtl/uod_cmd_spacing.v
 rtl/uod_cmd.v
@@ -7,6 +8,7 @@ rtl/uod_reg_time.v
 rtl/uod_reg_ecc.v
 rtl/uod_reg_maint.v
 rtl/uod_reg_log.v
+rtl/uod_reg_temp.v
 rtl/uod_reg.v
 rtl/uod_row.v
 rtl/uod_enc.v
@@ -21,6 +23,7 @@ rtl/uod_ref_credit.v
 rtl/uod_ref_slot.v
 rtl/uod_ref_laneb.v
 rtl/uod_ref.v
+rtl/uod_temp.v
 rtl/uod_act.v
 rtl/uod_mit_bank.v
 rtl/uod_mit_pick.v

@@ -27,8 +27,8 @@ module uod_act (
     input wire        mit_b_track_hit,
     input wire [10:0] mit_b_track_cnt,
 
-    // Configuration
-    input wire [10:0] reg_mit_thr,
+    // Effective threshold and counter clear
+    input wire [10:0] temp_t_eff,
     input wire        reg_mit_cnt_clr,
 
     // Counter write-back
@@ -113,15 +113,15 @@ module uod_act (
   wire [UOD_CNT_W-1:0] act_b_next_s1;
 
   assign act_a_perr_s1 = ^arr_a_cnt_rdata;
-  assign act_a_floor_s1 = (mit_a_track_hit && (mit_a_track_cnt > reg_mit_thr)) ? mit_a_track_cnt
-                                                                                : reg_mit_thr;
+  assign act_a_floor_s1 = (mit_a_track_hit && (mit_a_track_cnt > temp_t_eff)) ? mit_a_track_cnt
+                                                                              : temp_t_eff;
   assign act_a_base_s1 = act_a_perr_s1 ? act_a_floor_s1 : arr_a_cnt_rdata[UOD_CNT_W-1:0];
   assign act_a_next_s1 = sat_inc(act_a_base_s1);
 
   // A counter-reset ACT discards the field, so its parity is not checked.
   assign act_b_perr_s1 = ^arr_b_cnt_rdata & ~act_b_reset_s1;
-  assign act_b_floor_s1 = (mit_b_track_hit && (mit_b_track_cnt > reg_mit_thr)) ? mit_b_track_cnt
-                                                                                : reg_mit_thr;
+  assign act_b_floor_s1 = (mit_b_track_hit && (mit_b_track_cnt > temp_t_eff)) ? mit_b_track_cnt
+                                                                              : temp_t_eff;
   assign act_b_base_s1 = act_b_perr_s1 ? act_b_floor_s1 : arr_b_cnt_rdata[UOD_CNT_W-1:0];
   assign act_b_next_s1 = act_b_reset_s1 ? {{(UOD_CNT_W - 1) {1'b0}}, 1'b1} : sat_inc(act_b_base_s1);
 

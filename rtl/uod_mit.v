@@ -53,9 +53,12 @@ module uod_mit (
     input  wire [17:0] row_nbr_prow_p2,
     input  wire [ 3:0] row_nbr_valid,
 
+    // Thresholds in force, from temperature scaling
+    input wire [10:0] temp_hot_thr,
+    input wire [10:0] temp_hot_thr_next,
+    input wire [10:0] temp_pro_thr,
+
     // Registers
-    input wire [10:0] reg_mit_thr,
-    input wire [10:0] reg_mit_pthr,
     input wire        reg_mit_radius2,
     input wire [ 7:0] reg_mit_bolim,
     input wire [15:0] reg_mit_hold,
@@ -81,29 +84,22 @@ module uod_mit (
   localparam integer NUM_BANKS = UOD_NUM_BANKS;
   localparam integer INDEX_W = 5;
 
-  // Pending work starts this many counts below T: one per victim refresh
-  // that a hot row can still take before its own step.
-  localparam [UOD_CNT_W-1:0] MARGIN_RADIUS1 = 11'd2;
-  localparam [UOD_CNT_W-1:0] MARGIN_RADIUS2 = 11'd4;
-
   localparam [2:0] OP_VICTIM_M2 = 3'd0;
   localparam [2:0] OP_VICTIM_M1 = 3'd1;
   localparam [2:0] OP_VICTIM_P1 = 3'd2;
   localparam [2:0] OP_VICTIM_P2 = 3'd3;
 
   // ==========================================================================
-  // Internal threshold
+  // Hot threshold
   // ==========================================================================
 
-  reg [UOD_CNT_W-1:0] mit_threshold;
-  wire [UOD_CNT_W-1:0] mit_margin = reg_mit_radius2 ? MARGIN_RADIUS2 : MARGIN_RADIUS1;
-  wire [UOD_CNT_W-1:0] mit_threshold_next = (reg_mit_thr > mit_margin) ? reg_mit_thr - mit_margin :
-                                  {{(UOD_CNT_W - 1) {1'b0}}, 1'b1};
+  // The hot flags of the entries are registered against the D input of the
+  // threshold register, so the two inputs must stay one register apart.
+  wire [UOD_CNT_W-1:0] mit_threshold;
+  wire [UOD_CNT_W-1:0] mit_threshold_next;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mit_threshold <= {UOD_CNT_W{1'b1}};
-    else mit_threshold <= mit_threshold_next;
-  end
+  assign mit_threshold      = temp_hot_thr;
+  assign mit_threshold_next = temp_hot_thr_next;
 
   // ==========================================================================
   // Lookups (cycle a) and their pipeline to the update (cycle a+2)
@@ -232,7 +228,7 @@ module uod_mit (
           .rst_n             (rst_n),
           .mit_threshold     (mit_threshold),
           .mit_threshold_next(mit_threshold_next),
-          .reg_mit_pthr      (reg_mit_pthr),
+          .mit_pro_threshold (temp_pro_thr),
           .reg_mit_radius2   (reg_mit_radius2),
           .mit_valid_s0      (mit_a_select_s0[g] | mit_b_select_s0[g]),
           .mit_prow_s0       (mit_b_select_s0[g] ? arr_b_prow : arr_a_prow),

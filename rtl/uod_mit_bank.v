@@ -9,7 +9,7 @@ module uod_mit_bank (
     // Thresholds
     input wire [10:0] mit_threshold,
     input wire [10:0] mit_threshold_next,
-    input wire [10:0] reg_mit_pthr,
+    input wire [10:0] mit_pro_threshold,
     input wire        reg_mit_radius2,
 
     // Lookup of an ACT on either lane (cycle a)
@@ -108,7 +108,7 @@ module uod_mit_bank (
   generate
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
       assign mit_entry_wave_hot[e] = mit_entry_hot[e] & mit_entry_wave[e];
-      assign mit_entry_proact[e] = mit_entry_count[e] >= reg_mit_pthr;
+      assign mit_entry_proact[e] = mit_entry_count[e] >= mit_pro_threshold;
       assign mit_best_keys[e*KEY_W+:KEY_W] = {
         mit_entry_wave_hot[e],
         mit_entry_wave_hot[e] & (mit_entry_layer[e] == mit_serve_layer),
@@ -394,7 +394,7 @@ module uod_mit_bank (
 
   assign mit_step_take = mit_best_found & (
       (mit_step_kind == UOD_MJOB_RFM) | mit_best_hot |
-      ((mit_step_kind == UOD_MJOB_PROACT) & (mit_best_count >= reg_mit_pthr)));
+      ((mit_step_kind == UOD_MJOB_PROACT) & (mit_best_count >= mit_pro_threshold)));
 
   always @* begin
     case (mit_step_op)

@@ -129,7 +129,17 @@ module uod_reg (
     input  wire [63:0] log_entry,
     input  wire [15:0] log_events,
     input  wire [15:0] log_lost,
-    input  wire [15:0] log_missed
+    input  wire [15:0] log_missed,
+
+    // Temperature scaling
+    output wire        reg_temp_force,
+    output wire [ 2:0] reg_temp_range,
+    output wire [31:0] reg_temp_scale,
+    input  wire [ 2:0] temp_range_acc,
+    input  wire [ 2:0] temp_range_use,
+    input  wire        temp_rise_wait,
+    input  wire [10:0] temp_t_eff,
+    input  wire [10:0] temp_pro_thr
 );
 
   // The include files hold more constants than this unit uses.
@@ -180,6 +190,7 @@ module uod_reg (
   wire [BYTE_W-1:0] reg_ecc_rdata;
   wire [BYTE_W-1:0] reg_maint_rdata;
   wire [BYTE_W-1:0] reg_log_rdata;
+  wire [BYTE_W-1:0] reg_temp_rdata;
 
   uod_reg_time u_time (
       .clk               (clk),
@@ -303,6 +314,24 @@ module uod_reg (
       .reg_log_rdata(reg_log_rdata)
   );
 
+  uod_reg_temp u_temp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reg_write     (reg_write),
+      .reg_read      (reg_read),
+      .reg_addr      (reg_addr),
+      .reg_wdata     (reg_wdata),
+      .reg_temp_force(reg_temp_force),
+      .reg_temp_range(reg_temp_range),
+      .reg_temp_scale(reg_temp_scale),
+      .temp_range_acc(temp_range_acc),
+      .temp_range_use(temp_range_use),
+      .temp_rise_wait(temp_rise_wait),
+      .temp_t_eff    (temp_t_eff),
+      .temp_pro_thr  (temp_pro_thr),
+      .reg_temp_rdata(reg_temp_rdata)
+  );
+
   // ==========================================================================
   // Command pulses
   // ==========================================================================
@@ -371,7 +400,7 @@ module uod_reg (
   wire [BYTE_W-1:0] reg_read_data;
 
   assign reg_read_data = reg_status_rdata | reg_time_rdata | reg_ecc_rdata | reg_maint_rdata |
-                         reg_log_rdata;
+                         reg_log_rdata | reg_temp_rdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

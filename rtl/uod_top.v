@@ -9,6 +9,9 @@ module uod_top (
     // Organization strap
     input  wire         org_x4,
 
+    // Temperature sensor range, Gray code, asynchronous to clk
+    input  wire [  2:0] temp_code,
+
     // Host row lane
     input  wire         host_row_valid,
     input  wire [  2:0] host_row_op,
@@ -171,6 +174,9 @@ module uod_top (
   wire         reg_log_en;
   wire         reg_log_clr;
   wire [  3:0] reg_log_idx;
+  wire         reg_temp_force;
+  wire [  2:0] reg_temp_range;
+  wire [ 31:0] reg_temp_scale;
 
   // uod_row
   wire         row_init_done;
@@ -278,6 +284,15 @@ module uod_top (
   wire [ 15:0] log_events;
   wire [ 15:0] log_lost;
   wire [ 15:0] log_missed;
+
+  // uod_temp
+  wire [  2:0] temp_range_acc;
+  wire [  2:0] temp_range_use;
+  wire         temp_rise_wait;
+  wire [ 10:0] temp_t_eff;
+  wire [ 10:0] temp_hot_thr;
+  wire [ 10:0] temp_hot_thr_next;
+  wire [ 10:0] temp_pro_thr;
 
   // uod_ref
   wire [ 31:0] ref_busy;
@@ -522,7 +537,15 @@ module uod_top (
       .log_entry           (log_entry),
       .log_events          (log_events),
       .log_lost            (log_lost),
-      .log_missed          (log_missed)
+      .log_missed          (log_missed),
+      .reg_temp_force      (reg_temp_force),
+      .reg_temp_range      (reg_temp_range),
+      .reg_temp_scale      (reg_temp_scale),
+      .temp_range_acc      (temp_range_acc),
+      .temp_range_use      (temp_range_use),
+      .temp_rise_wait      (temp_rise_wait),
+      .temp_t_eff          (temp_t_eff),
+      .temp_pro_thr        (temp_pro_thr)
   );
 
   // ==========================================================================
@@ -897,6 +920,31 @@ module uod_top (
   );
 
   // ==========================================================================
+  // Temperature scaling
+  // ==========================================================================
+
+  uod_temp u_temp (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .temp_code        (temp_code),
+      .reg_temp_force   (reg_temp_force),
+      .reg_temp_range   (reg_temp_range),
+      .reg_temp_scale   (reg_temp_scale),
+      .reg_mit_thr      (reg_mit_thr),
+      .reg_mit_pthr     (reg_mit_pthr),
+      .reg_mit_radius2  (reg_mit_radius2),
+      .alert            (alert),
+      .mit_pending      (mit_pending),
+      .temp_range_acc   (temp_range_acc),
+      .temp_range_use   (temp_range_use),
+      .temp_rise_wait   (temp_rise_wait),
+      .temp_t_eff       (temp_t_eff),
+      .temp_hot_thr     (temp_hot_thr),
+      .temp_hot_thr_next(temp_hot_thr_next),
+      .temp_pro_thr     (temp_pro_thr)
+  );
+
+  // ==========================================================================
   // Activation counting and mitigation
   // ==========================================================================
 
@@ -918,7 +966,7 @@ module uod_top (
       .mit_a_track_cnt (mit_a_track_cnt),
       .mit_b_track_hit (mit_b_track_hit),
       .mit_b_track_cnt (mit_b_track_cnt),
-      .reg_mit_thr     (reg_mit_thr),
+      .temp_t_eff      (temp_t_eff),
       .reg_mit_cnt_clr (reg_mit_cnt_clr),
       .arr_a_cnt_wvalid(arr_a_cnt_wvalid),
       .arr_a_cnt_wbank (arr_a_cnt_wbank),
@@ -978,8 +1026,9 @@ module uod_top (
       .row_nbr_prow_p1  (row_nbr_prow_p1),
       .row_nbr_prow_p2  (row_nbr_prow_p2),
       .row_nbr_valid    (row_nbr_valid),
-      .reg_mit_thr      (reg_mit_thr),
-      .reg_mit_pthr     (reg_mit_pthr),
+      .temp_hot_thr     (temp_hot_thr),
+      .temp_hot_thr_next(temp_hot_thr_next),
+      .temp_pro_thr     (temp_pro_thr),
       .reg_mit_radius2  (reg_mit_radius2),
       .reg_mit_bolim    (reg_mit_bolim),
       .reg_mit_hold     (reg_mit_hold),

@@ -33,3 +33,14 @@ set_output_delay -clock clk -min $io_delay_min [all_outputs]
 # synchronized release is timed as an ordinary register path, so the port
 # itself carries no timing requirement.
 set_false_path -from [get_ports rst_n]
+
+# ----------------------------------------------------------------------------
+# Temperature code
+# ----------------------------------------------------------------------------
+
+# temp_code comes from the sensor's own oscillator and drives only the first
+# flop of its two-flop synchronizer, so no path from the pin can meet a clk
+# edge and the path is cut. The port keeps its input delays above. Skew
+# between the bits needs no bound, because the range filter accepts a code
+# only after 16 stable cycles.
+set_false_path -from [get_ports {temp_code[*]}]

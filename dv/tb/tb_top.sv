@@ -100,6 +100,10 @@ module tb_top;
   logic [  7:0] reg_wdata;
   logic         reg_rvalid;
   logic [  7:0] reg_rdata;
+  logic [  2:0] temp_code;
+
+  // Sensor range held at the coolest code
+  assign temp_code = 3'd0;
 
   // Start state, printed so that runs from a random start can be compared
   initial #0.25ns $display("start state: host_rdata %h", host_rdata);
@@ -108,6 +112,7 @@ module tb_top;
       .clk              (clk),
       .rst_n            (rst_n),
       .org_x4           (org_x4),
+      .temp_code        (temp_code),
       .host_row_valid   (host_row_valid),
       .host_row_op      (host_row_op),
       .host_row_bg      (host_row_bg),
