@@ -45,7 +45,12 @@ module uod_reg_fv (
     input logic [63:0] log_entry,
     input logic [15:0] log_events,
     input logic [15:0] log_lost,
-    input logic [15:0] log_missed
+    input logic [15:0] log_missed,
+    input logic [ 2:0] temp_range_acc,
+    input logic [ 2:0] temp_range_use,
+    input logic        temp_rise_wait,
+    input logic [10:0] temp_t_eff,
+    input logic [10:0] temp_pro_thr
 );
 
   `include "uod_timing.vh"
@@ -110,6 +115,9 @@ module uod_reg_fv (
   wire        reg_log_en;
   wire        reg_log_clr;
   wire [ 3:0] reg_log_idx;
+  wire        reg_temp_force;
+  wire [ 2:0] reg_temp_range;
+  wire [31:0] reg_temp_scale;
 
   uod_reg dut (
       .clk                 (clk),
@@ -213,7 +221,15 @@ module uod_reg_fv (
       .log_entry           (log_entry),
       .log_events          (log_events),
       .log_lost            (log_lost),
-      .log_missed          (log_missed)
+      .log_missed          (log_missed),
+      .reg_temp_force      (reg_temp_force),
+      .reg_temp_range      (reg_temp_range),
+      .reg_temp_scale      (reg_temp_scale),
+      .temp_range_acc      (temp_range_acc),
+      .temp_range_use      (temp_range_use),
+      .temp_rise_wait      (temp_rise_wait),
+      .temp_t_eff          (temp_t_eff),
+      .temp_pro_thr        (temp_pro_thr)
   );
 
   // ==========================================================================

@@ -34,6 +34,7 @@ module uod_mit_sva (
     input logic        reg_mit_ovf_clr,
     input logic        reg_mit_cnt_clr,
     input logic [10:0] mit_threshold,
+    input logic [10:0] mit_threshold_next,
     input logic        alert,
     input logic [31:0] mit_pending,
     input logic        mit_bo_viol_valid,
@@ -137,6 +138,26 @@ module uod_mit_sva (
       arr_b_prow, UOD_CNT_WB_OFS
   ))
   else $error("lane B update without its ACT");
+
+  // Hot threshold one register behind its D input, which the entries' hot
+  // flags are registered against
+  logic        threshold_prev_valid;
+  logic [10:0] threshold_next_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      threshold_prev_valid <= 1'b0;
+      threshold_next_prev  <= '0;
+    end else begin
+      threshold_prev_valid <= 1'b1;
+      threshold_next_prev  <= mit_threshold_next;
+    end
+  end
+
+  a_threshold_register :
+  assert property (threshold_prev_valid |-> mit_threshold == threshold_next_prev)
+  else $error("hot threshold %0d differs from its D input %0d of the cycle before",
+              $sampled(mit_threshold), $sampled(threshold_next_prev));
 
   // Alert
   a_alert_on_hot :

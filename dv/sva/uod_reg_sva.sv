@@ -36,7 +36,15 @@ module uod_reg_sva (
     input logic [63:0] log_entry,
     input logic [15:0] log_events,
     input logic [15:0] log_lost,
-    input logic [15:0] log_missed
+    input logic [15:0] log_missed,
+    input logic        reg_temp_force,
+    input logic [ 2:0] reg_temp_range,
+    input logic [31:0] reg_temp_scale,
+    input logic [ 2:0] temp_range_acc,
+    input logic [ 2:0] temp_range_use,
+    input logic        temp_rise_wait,
+    input logic [10:0] temp_t_eff,
+    input logic [10:0] temp_pro_thr
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -203,13 +211,87 @@ module uod_reg_sva (
   assert property (reg_rvalid && (addr_prev == UOD_REG_LOG_CMD ||
       addr_prev == UOD_REG_LOG_IDX + 8'd1 ||
       (addr_prev > UOD_REG_LOG_MISSED + 8'd1 && addr_prev < UOD_REG_LOG_ENTRY) ||
-      addr_prev > UOD_REG_LOG_ENTRY + 8'd7) |-> reg_rdata == '0)
+      (addr_prev > UOD_REG_LOG_ENTRY + 8'd7 && addr_prev < UOD_REG_TEMP_CTL)) |->
+      reg_rdata == '0)
   else $error("write-only or undefined address 0x%02x read %02x", $sampled(addr_prev),
               $sampled(reg_rdata));
 
   c_log_entry_changed :
   cover property (reg_rvalid && addr_prev == UOD_REG_LOG_ENTRY + 8'd7 &&
       log_entry != entry_snap);
+
+  // ==========================================================================
+  // Temperature registers and the TEMP_STAT latch
+  // ==========================================================================
+
+  localparam logic [7:0] TEMP_STAT_LAST = UOD_REG_TEMP_STAT + UOD_TEMP_STAT_BYTES - 1;
+  localparam logic [7:0] TEMP_SCALE_LAST = UOD_REG_TEMP_SCALE0 + UOD_TEMP_RANGES - 1;
+
+  logic [39:0] temp_stat_live;
+  logic [39:0] temp_stat_snap;
+  logic [ 2:0] scale_index_prev;
+  logic [31:0] scale_prev;
+
+  assign temp_stat_live = {
+    5'd0, temp_pro_thr, 5'd0, temp_t_eff, 1'b0, temp_range_use, temp_rise_wait, temp_range_acc
+  };
+  assign scale_index_prev = addr_prev[2:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) temp_stat_snap <= '0;
+    else if (reg_req && !reg_wr && reg_addr == UOD_REG_TEMP_STAT) temp_stat_snap <= temp_stat_live;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scale_prev <= {UOD_TEMP_RANGES{4'(UOD_TEMP_SCALE_RESET)}};
+    else scale_prev <= reg_temp_scale;
+  end
+
+  a_temp_ctl :
+  assert property ({reg_temp_force, reg_temp_range} == ((write_prev &&
+      addr_prev == UOD_REG_TEMP_CTL) ? {wdata_prev[UOD_TEMP_CTL_FORCE],
+      wdata_prev[UOD_TEMP_CTL_RANGE+:3]} : $past({reg_temp_force, reg_temp_range})))
+  else $error("TEMP_CTL outputs differ from the last TEMP_CTL write");
+
+  a_temp_scale :
+  assert property (write_prev && addr_prev >= UOD_REG_TEMP_SCALE0 &&
+      addr_prev <= TEMP_SCALE_LAST |->
+      reg_temp_scale[4*scale_index_prev+:4] == wdata_prev[3:0])
+  else $error("TEMP_SCALE%0d differs from its write", $sampled(scale_index_prev));
+
+  a_temp_scale_kept :
+  assert property (!(write_prev && addr_prev >= UOD_REG_TEMP_SCALE0 &&
+      addr_prev <= TEMP_SCALE_LAST) |-> $stable(reg_temp_scale))
+  else $error("a TEMP_SCALE register changed without a write");
+
+  a_temp_ctl_read :
+  assert property (reg_rvalid && addr_prev == UOD_REG_TEMP_CTL |->
+      reg_rdata == {$past(reg_temp_force), 4'd0, $past(reg_temp_range)})
+  else $error("TEMP_CTL read %02x", $sampled(reg_rdata));
+
+  a_temp_scale_read :
+  assert property (reg_rvalid && addr_prev >= UOD_REG_TEMP_SCALE0 &&
+      addr_prev <= TEMP_SCALE_LAST |->
+      reg_rdata == {4'd0, scale_prev[4*scale_index_prev+:4]})
+  else $error("TEMP_SCALE%0d read %02x", $sampled(scale_index_prev), $sampled(reg_rdata));
+
+  a_temp_stat_low :
+  assert property (reg_rvalid && addr_prev == UOD_REG_TEMP_STAT |->
+      reg_rdata == $past(temp_stat_live[7:0]))
+  else $error("TEMP_STAT byte 0 differs from the state of the read's cycle");
+
+  a_temp_stat_latched :
+  assert property (reg_rvalid && addr_prev > UOD_REG_TEMP_STAT &&
+      addr_prev <= TEMP_STAT_LAST |->
+      reg_rdata == temp_stat_snap[8*(addr_prev-UOD_REG_TEMP_STAT)+:8])
+  else $error("TEMP_STAT byte %0d not read from the latch",
+              $sampled(addr_prev) - UOD_REG_TEMP_STAT);
+
+  a_temp_zero :
+  assert property (reg_rvalid && (addr_prev == UOD_REG_TEMP_CTL + 8'd1 ||
+      (addr_prev > TEMP_STAT_LAST && addr_prev < UOD_REG_TEMP_SCALE0) ||
+      addr_prev > TEMP_SCALE_LAST) |-> reg_rdata == '0)
+  else $error("undefined address 0x%02x read %02x", $sampled(addr_prev), $sampled(reg_rdata));
 
   // ==========================================================================
   // Effective values never below their floors

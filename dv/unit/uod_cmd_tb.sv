@@ -124,6 +124,13 @@ module uod_cmd_tb;
   initial foreach (log_slot[slot]) log_slot[slot] = '0;
   always_comb log_entry = log_slot[reg_log_idx];
 
+  // Temperature unit stand-in
+  logic [ 2:0] temp_range_acc = '0;
+  logic [ 2:0] temp_range_use = '0;
+  logic        temp_rise_wait = 1'b0;
+  logic [10:0] temp_t_eff = '0;
+  logic [10:0] temp_pro_thr = '0;
+
   // Register outputs
   logic [ 7:0] reg_t_min                 [16];
   logic [11:0] reg_t_rfcab;
@@ -170,6 +177,9 @@ module uod_cmd_tb;
   logic        reg_log_en;
   logic        reg_log_clr;
   logic [ 3:0] reg_log_idx;
+  logic        reg_temp_force;
+  logic [ 2:0] reg_temp_range;
+  logic [31:0] reg_temp_scale;
 
   // Command outputs
   logic        cmd_row_valid_p2;
@@ -362,7 +372,15 @@ module uod_cmd_tb;
       .log_entry           (log_entry),
       .log_events          (log_events),
       .log_lost            (log_lost),
-      .log_missed          (log_missed)
+      .log_missed          (log_missed),
+      .reg_temp_force      (reg_temp_force),
+      .reg_temp_range      (reg_temp_range),
+      .reg_temp_scale      (reg_temp_scale),
+      .temp_range_acc      (temp_range_acc),
+      .temp_range_use      (temp_range_use),
+      .temp_rise_wait      (temp_rise_wait),
+      .temp_t_eff          (temp_t_eff),
+      .temp_pro_thr        (temp_pro_thr)
   );
 
   // ==========================================================================
@@ -527,6 +545,9 @@ module uod_cmd_tb;
     define_reg('h96, 2, KIND_RO, 0, 'hFFFF);
     define_reg('h98, 2, KIND_RO, 0, 'hFFFF);
     define_reg('hA0, 8, KIND_RO, 0, 'h07FF_FFFF_FFFF_FFFF);
+    define_reg('hB0, 1, KIND_RW, 0, 'h87);
+    define_reg('hB2, 5, KIND_RO, 0, 'h07_FF07_FF7F);
+    for (int index = 0; index < 8; index++) define_reg('hB8 + index, 1, KIND_RW, 15, 'h0F);
   end
 
   // ==========================================================================
@@ -872,6 +893,10 @@ module uod_cmd_tb;
       'h96: return log_lost;
       'h98: return log_missed;
       'hA0: return log_slot[m_val['h92][3:0]];
+      'hB2: begin
+        return {temp_pro_thr, 5'b00000, temp_t_eff, 1'b0, temp_range_use, temp_rise_wait,
+                temp_range_acc};
+      end
       default: return '0;
     endcase
   endfunction
@@ -1040,6 +1065,11 @@ module uod_cmd_tb;
     expect_equal("reg_hppr_row", reg_hppr_row, value_of('h84));
     expect_equal("reg_log_en", reg_log_en, m_val['h90][0]);
     expect_equal("reg_log_idx", reg_log_idx, m_val['h92][3:0]);
+    expect_equal("reg_temp_force", reg_temp_force, m_val['hB0][7]);
+    expect_equal("reg_temp_range", reg_temp_range, m_val['hB0][2:0]);
+    for (int index = 0; index < 8; index++)
+      expect_equal($sformatf("reg_temp_scale %0d", index), reg_temp_scale[4*index+:4],
+                   m_val['hB8+index][3:0]);
 
     // Command pulses
     expect_equal("reg_viol_clr", reg_viol_clr, m_viol_clr);
@@ -1702,6 +1732,9 @@ module uod_cmd_tb;
     log_lost = $urandom;
     log_missed = $urandom;
     foreach (log_slot[slot]) log_slot[slot] = {$urandom, $urandom};
+    {temp_rise_wait, temp_range_use, temp_range_acc} = 7'($urandom);
+    temp_t_eff = 11'($urandom);
+    temp_pro_thr = 11'($urandom);
   endtask
 
   task automatic test_registers();
@@ -1763,8 +1796,8 @@ module uod_cmd_tb;
 
     // Latches: the low byte takes the whole value, updates meet the read
     for (int round = 0; round < 8; round++) begin
-      int bases[14] = '{'h03, 'h2E, 'h48, 'h4D, 'h4F, 'h68, 'h70, 'h73, 'h76, 'h7A, 'h94, 'h96,
-                        'h98, 'hA0};
+      int bases[15] = '{'h03, 'h2E, 'h48, 'h4D, 'h4F, 'h68, 'h70, 'h73, 'h76, 'h7A, 'h94, 'h96,
+                        'h98, 'hA0, 'hB2};
       foreach (bases[index]) begin
         int base = bases[index];
         regr(base[7:0], data);
@@ -1816,7 +1849,7 @@ module uod_cmd_tb;
     for (int index = 0; index < 200; index++) begin
       reg_req = 1'b1;
       reg_wr = $urandom_range(0, 1);
-      reg_addr = $urandom_range(0, 'hAF);
+      reg_addr = $urandom_range(0, 'hBF);
       reg_wdata = $urandom;
       if (reg_addr == UOD_REG_T_RFCAB + 1 || reg_addr == UOD_REG_T_RFCSB + 1 ||
           reg_addr == UOD_REG_T_RFM + 1 || reg_addr == UOD_REG_T_ECSM + 1)
@@ -2256,6 +2289,7 @@ module uod_cmd_tb;
       expect_byte($sformatf("address 0x%02h", unused[index]), data, 8'h00);
     end
     for (int addr = 'hA8; addr < 256; addr++) begin
+      if (m_kind[addr] != KIND_NONE) continue;
       regr(addr[7:0], data);
       expect_byte($sformatf("address 0x%02h", addr), data, 8'h00);
     end
@@ -2312,7 +2346,7 @@ module uod_cmd_tb;
       if (pick < 10) begin
         reg_req  = 1'b1;
         reg_wr   = 1'b0;
-        reg_addr = $urandom_range(0, 'hAF);
+        reg_addr = $urandom_range(0, 'hBF);
       end else if (pick < 13) begin
         regw_now(UOD_REG_VIOL, 8'($urandom));
       end else if (pick < 15) begin

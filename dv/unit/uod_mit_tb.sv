@@ -66,6 +66,9 @@ module uod_mit_tb;
   logic [ 3:0] row_nbr_valid;
   logic [10:0] reg_mit_thr = 11'd200;
   logic [10:0] reg_mit_pthr = 11'd150;
+  logic [10:0] temp_hot_thr;
+  logic [10:0] temp_hot_thr_next;
+  logic [10:0] temp_pro_thr;
   logic        reg_mit_radius2 = 1'b1;
   logic [ 7:0] reg_mit_bolim = 8'd8;
   logic [15:0] reg_mit_hold = 16'd64;
@@ -124,8 +127,9 @@ module uod_mit_tb;
       .row_nbr_prow_p1  (row_nbr_prow_p1),
       .row_nbr_prow_p2  (row_nbr_prow_p2),
       .row_nbr_valid    (row_nbr_valid),
-      .reg_mit_thr      (reg_mit_thr),
-      .reg_mit_pthr     (reg_mit_pthr),
+      .temp_hot_thr     (temp_hot_thr),
+      .temp_hot_thr_next(temp_hot_thr_next),
+      .temp_pro_thr     (temp_pro_thr),
       .reg_mit_radius2  (reg_mit_radius2),
       .reg_mit_bolim    (reg_mit_bolim),
       .reg_mit_hold     (reg_mit_hold),
@@ -140,6 +144,39 @@ module uod_mit_tb;
       .mit_ovf_flag     (mit_ovf_flag),
       .mit_ovf_cnt      (mit_ovf_cnt)
   );
+
+  // ==========================================================================
+  // Thresholds in force, as the temperature unit gives them
+  // ==========================================================================
+
+  // Every scale is at its reset value 15, so T_eff is MIT_THR above its floor
+  // of 10 + 4r, and the proactive window is not scaled.
+  function automatic int hot_of(logic [10:0] thr, logic radius2);
+    int margin = radius2 ? 4 : 2;
+    int t_eff = int'(thr) > 10 + 2 * margin ? int'(thr) : 10 + 2 * margin;
+    return t_eff - margin;
+  endfunction
+
+  function automatic int pro_of(logic [10:0] thr, logic [10:0] pthr, logic radius2);
+    int margin = radius2 ? 4 : 2;
+    int window = int'(thr) - margin - int'(pthr);
+    int hot = hot_of(thr, radius2);
+    if (window < 0) window = 0;
+    return hot > window ? hot - window : 0;
+  endfunction
+
+  // The hot threshold register and its D input, both reset to 2047
+  assign temp_hot_thr_next = 11'(hot_of(reg_mit_thr, reg_mit_radius2));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      temp_hot_thr <= '1;
+      temp_pro_thr <= '1;
+    end else begin
+      temp_hot_thr <= temp_hot_thr_next;
+      temp_pro_thr <= 11'(pro_of(reg_mit_thr, reg_mit_pthr, reg_mit_radius2));
+    end
+  end
 
   // ==========================================================================
   // Physical neighbours, as row mapping computes them
@@ -221,8 +258,11 @@ module uod_mit_tb;
   logic          m_hot_bank[NB];
 
   function automatic int thr_int();
-    int margin = reg_mit_radius2 ? 4 : 2;
-    return int'(reg_mit_thr) > margin ? int'(reg_mit_thr) - margin : 1;
+    return hot_of(reg_mit_thr, reg_mit_radius2);
+  endfunction
+
+  function automatic int pro_int();
+    return pro_of(reg_mit_thr, reg_mit_pthr, reg_mit_radius2);
   endfunction
 
   function automatic int m_find(int bank, logic [17:0] prow);
@@ -536,7 +576,7 @@ module uod_mit_tb;
     got_vict[bank].delete();
     got_reset[bank] = 1'b0;
     take = best >= 0 && (kind == UOD_MJOB_RFM || m_cnt[bank][best] >= thr_int() ||
-                         (kind == UOD_MJOB_PROACT && m_cnt[bank][best] >= int'(reg_mit_pthr)));
+                         (kind == UOD_MJOB_PROACT && m_cnt[bank][best] >= pro_int()));
     exp_step[bank] = take;
     if (!take) return;
     if (m_hot(bank, best) && m_wave[bank][best]) begin
@@ -673,7 +713,7 @@ module uod_mit_tb;
       if (mit_pending[b] !== m_any_hot(b))
         fail($sformatf("pending of bank %0d is %0b, model %0b", b, mit_pending[b], m_any_hot(b)));
       if (mit_any[b] !== (best >= 0)) fail($sformatf("any of bank %0d is %0b", b, mit_any[b]));
-      if (mit_proact[b] !== (best >= 0 && m_cnt[b][best] >= int'(reg_mit_pthr)))
+      if (mit_proact[b] !== (best >= 0 && m_cnt[b][best] >= pro_int()))
         fail($sformatf("proact of bank %0d is %0b", b, mit_proact[b]));
     end
 

@@ -115,7 +115,7 @@ module uod_row_tb;
   logic  [      UOD_CNT_W-1:0] mit_a_track_cnt = '0;
   logic                        mit_b_track_hit = 1'b0;
   logic  [      UOD_CNT_W-1:0] mit_b_track_cnt = '0;
-  logic  [      UOD_CNT_W-1:0] reg_mit_thr = UOD_MIT_THR_RST;
+  logic  [      UOD_CNT_W-1:0] temp_t_eff = UOD_MIT_THR_RST;
   logic                        reg_mit_cnt_clr = 1'b0;
 
   logic                        act_a_upd_valid;
@@ -229,7 +229,7 @@ module uod_row_tb;
       .mit_a_track_cnt (mit_a_track_cnt),
       .mit_b_track_hit (mit_b_track_hit),
       .mit_b_track_cnt (mit_b_track_cnt),
-      .reg_mit_thr     (reg_mit_thr),
+      .temp_t_eff     (temp_t_eff),
       .reg_mit_cnt_clr (reg_mit_cnt_clr),
       .arr_a_cnt_wvalid(arr_a_cnt_wvalid),
       .arr_a_cnt_wbank (arr_a_cnt_wbank),
@@ -653,9 +653,9 @@ module uod_row_tb;
         3
     ))
       0: resp.tracked = UOD_CNT_MAX;
-      1: resp.tracked = reg_mit_thr + $urandom_range(8);
+      1: resp.tracked = temp_t_eff + $urandom_range(8);
       2: resp.tracked = $urandom_range(UOD_CNT_MAX);
-      default: resp.tracked = reg_mit_thr - $urandom_range(8);
+      default: resp.tracked = temp_t_eff - $urandom_range(8);
     endcase
     if (!pend.valid) resp.field = $urandom_range(4095);
     return resp;
@@ -820,9 +820,9 @@ module uod_row_tb;
 
       // Counter writes and parity errors
       check_write("A", resp_a, arr_a_cnt_wvalid, arr_a_cnt_wbank, arr_a_cnt_wdata, act_a_upd_valid,
-                  act_a_upd_bank, act_a_upd_prow, act_a_upd_cnt, reg_mit_thr);
+                  act_a_upd_bank, act_a_upd_prow, act_a_upd_cnt, temp_t_eff);
       check_write("B", resp_b, arr_b_cnt_wvalid, arr_b_cnt_wbank, arr_b_cnt_wdata, act_b_upd_valid,
-                  act_b_upd_bank, act_b_upd_prow, act_b_upd_cnt, reg_mit_thr);
+                  act_b_upd_bank, act_b_upd_prow, act_b_upd_cnt, temp_t_eff);
       if (act_b_upd_valid && act_b_upd_reset !== resp_b.reset) fail("lane B reset flag wrong");
       if (resp_a.valid) n_act_a++;
       if (resp_b.valid) n_act_b++;
@@ -1430,10 +1430,10 @@ module uod_row_tb;
         case ($urandom_range(
             4
         ))
-          0: reg_mit_thr = UOD_CNT_MAX;
-          1: reg_mit_thr = '0;
-          2: reg_mit_thr = UOD_MIT_THR_RST;
-          default: reg_mit_thr = UOD_CNT_W'($urandom_range(UOD_CNT_MAX));
+          0: temp_t_eff = UOD_CNT_MAX;
+          1: temp_t_eff = '0;
+          2: temp_t_eff = UOD_MIT_THR_RST;
+          default: temp_t_eff = UOD_CNT_W'($urandom_range(UOD_CNT_MAX));
         endcase
       end else begin
         tick();
