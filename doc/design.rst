@@ -265,8 +265,8 @@ table, from ``uod_mit``), and drives the counter write and the update event
 in cycle a+2, both from flops.
 
 New count, in this order: a counter-reset ACT (``ref_lb_reset``) writes 1;
-a field with bad parity becomes max(T, tracked count) + 1 and increments
-``act_perr_cnt``; otherwise the count plus 1, saturating at 2,047. The field
+a field with bad parity becomes max(T, tracked count) + 1, with T the
+``temp_t_eff`` in force from ``uod_temp``, and increments ``act_perr_cnt``; otherwise the count plus 1, saturating at 2,047. The field
 is written with correct parity.
 
 ``act_a_upd_*`` and ``act_b_upd_*`` carry bank, physical row and the new
@@ -280,6 +280,9 @@ count to ``uod_mit`` (lane A is host, lane B is maintenance).
 each step's rows, requests lane B operations for running steps, and drives
 the alert. It counts host ACTs per bank from lane A while the alert is high
 and reports a host ACT beyond ``reg_mit_bolim`` with ``mit_bo_viol_*``.
+Its hot and proactive thresholds are the values in force from ``uod_temp``
+(``temp_hot_thr``, ``temp_hot_thr_next`` and ``temp_pro_thr``), and it
+returns ``alert`` and ``mit_pending`` to ``uod_temp`` for the change rule.
 
 3.7 ECS and transparency (uod_ecs, uod_trn)
 -------------------------------------------
@@ -300,7 +303,7 @@ its floor. Command pulses (``reg_*_req``, ``reg_*_clr``, ``reg_ecs_preset``,
 ``reg_trn_clear``) last one cycle, in the cycle after the register write that
 caused them. STATUS bit 4 shows ``cmd_org_x4``.
 
-The register file is split into a port module and four register groups, all
+The register file is split into a port module and five register groups, all
 instantiated inside ``uod_reg``, so ``uod_top`` sees one module. The port
 module decodes each access into a read and a write, and every group decodes
 its own addresses from them. Each group drives a read byte for its own
@@ -313,7 +316,7 @@ logic (non-blank, non-comment lines).
 ==================  ===================================================  =====
 Module              Registers                                            Lines
 ==================  ===================================================  =====
-``uod_reg``         ID, REV, STATUS, OPEN, VIOL, VIOL_FCLASS,            320
+``uod_reg``         ID, REV, STATUS, OPEN, VIOL, VIOL_FCLASS,            346
                     VIOL_FBANK, every command pulse except the log
                     clear, read path
 ``uod_reg_time``    T_RCD to T_RTP, T_RFCAB, T_RFCSB, T_RFM, T_ECSM,     312
@@ -323,6 +326,7 @@ Module              Registers                                            Lines
 ``uod_reg_maint``   MIT_CTL to MIT_CMD, ECS_CTL to ECS_PASSCNT,          245
                     RPR_BANK to RPR_HARD
 ``uod_reg_log``     LOG_CTL to LOG_ENTRY, log clear pulse                98
+``uod_reg_temp``    TEMP_CTL, TEMP_STAT, TEMP_SCALE0 to TEMP_SCALE7      101
 ==================  ===================================================  =====
 
 ``log_entry`` is combinational in ``uod_log`` from ``reg_log_idx``, so a

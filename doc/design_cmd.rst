@@ -261,6 +261,27 @@ RPR_CMD bit 0                        ``reg_sppr_clr``          ``uod_row``
 RPR_STAT bit 1                       ``reg_rpr_err_clr``       ``uod_row``
 ===================================  ========================  ==================
 
+2.7 Temperature registers
+-------------------------
+
+TEMP_CTL and TEMP_SCALE0 to TEMP_SCALE7 are held in the register group
+``uod_reg_temp`` and go to ``uod_temp`` as the levels below, from the cycle
+after the write. MIT_THR, MIT_PTHR and MIT_CTL also go to ``uod_temp``, which
+derives the thresholds in force that ``uod_mit`` and ``uod_act`` use.
+
+======================  ===========================================================
+Output                  Register
+======================  ===========================================================
+``reg_temp_force``      TEMP_CTL bit 7
+``reg_temp_range``      TEMP_CTL bits 2:0
+``reg_temp_scale``      TEMP_SCALEi bits 3:0 in bits 4i+3:4i, reset 15 each
+======================  ===========================================================
+
+TEMP_STAT is assembled from ``temp_range_acc``, ``temp_rise_wait``,
+``temp_range_use``, ``temp_t_eff`` and ``temp_pro_thr`` and read through a
+latch like every read-only multi-byte register (section 2.2). The latch holds
+bits 34:8, and bits 7, 23:19 and 39:35 read 0.
+
 3 Verification
 ==============
 
@@ -286,6 +307,14 @@ dispatch come from the column bits of the table in section 1.7. Its cover
 point ``c_org_pin_moved`` counts cycles in which the pin differs from the
 captured value. ``uod_reg_sva`` asserts that STATUS bit 4 returns the
 captured organization of the read cycle.
+
+The temperature inputs of ``uod_reg`` are stand-ins that take random values
+with the other status inputs, and the model reads TEMP_STAT from them. The
+registers test covers TEMP_CTL, the TEMP_SCALE registers and the TEMP_STAT
+latch with the other registers, and the random traffic reads them.
+``uod_reg_sva`` asserts the TEMP_CTL and TEMP_SCALE outputs against the last
+write, their read values, the TEMP_STAT low byte and latch, and that the
+undefined addresses around them read 0.
 
 =============  ==============================================================
 Test           Content

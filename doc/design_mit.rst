@@ -47,16 +47,44 @@ lookup, carried for two cycles, and not from a read of the entry. This is
 exact because of the two-cycle spacing, and the bound checker compares the
 two on every hit.
 
-2 Pending Threshold
-===================
+2 Thresholds
+============
 
-Pending work starts below the alert threshold T (MIT_THR). The pending
-threshold is T\ :sub:`p` = T - 2r, where r is the blast radius (1 or 2), so
-T - 2 with radius 1 and T - 4 with radius 2. The margin is the number of
-victim refreshes that a hot row can still receive from its neighbours' steps
-before its own step (section 7). T\ :sub:`p` is registered one cycle after a
-change of MIT_THR or MIT_CTL. The alert, the MIT_PEND bits and the overflow
-rules all use T\ :sub:`p`.
+Pending work starts below the alert threshold T, which is the effective
+threshold T_eff that the temperature unit ``uod_temp`` derives from MIT_THR
+and the scale of the range in use (interface specification, section 15).
+The pending threshold is T\ :sub:`p` = T - 2r, where r is the blast radius
+(1 or 2), so T - 2 with radius 1 and T - 4 with radius 2. The margin is the
+number of victim refreshes that a hot row can still receive from its
+neighbours' steps before its own step (section 7). The alert, the MIT_PEND
+bits and the overflow rules all use T\ :sub:`p`.
+
+``uod_mit`` holds no threshold register of its own and does no arithmetic on
+the thresholds. It takes the values in force from ``uod_temp``, as listed
+below.
+
+=====================  ==============================================================
+Input                  Meaning
+=====================  ==============================================================
+temp_hot_thr           T\ :sub:`p` in force (the hot threshold H), from a register
+temp_hot_thr_next      D input of that register, combinational
+temp_pro_thr           proactive threshold P in force, from a register
+=====================  ==============================================================
+
+Every entry's hot flag is registered from its count compared with
+``temp_hot_thr_next``, so that in every cycle the flags equal the compare
+with ``temp_hot_thr`` (section 3). A lower threshold therefore makes the
+tracked rows at or above it hot in the cycle in which it is in force, and
+the alert rises in the next cycle. The mitigation checker asserts that
+``temp_hot_thr`` follows ``temp_hot_thr_next`` by one register. The set in
+force changes by the rule of the specification's section 15.3, which keeps a
+rise waiting while the alert is high or any bank has pending work, so a
+threshold never rises under a running episode. With every TEMP_SCALE
+register at its reset value the values are those of earlier releases,
+T\ :sub:`p` = MIT_THR - 2r and P = MIT_PTHR while MIT_PTHR is below
+T\ :sub:`p`. A register write in cycle w now takes effect from cycle w+4,
+where the hot threshold took it from cycle w+2 and the proactive compare
+from cycle w+1 in earlier releases.
 
 3 Steps
 =======
@@ -73,7 +101,7 @@ fits in one cycle. Among equal keys the lower entry index wins. The entries are 
 
 A step of kind ``UOD_MJOB_RFM`` takes the first entry whatever its count.
 ``UOD_MJOB_PENDING`` takes it only if it is hot. ``UOD_MJOB_PROACT`` takes it
-if it is hot or at least MIT_PTHR. Otherwise no step is run and the bank
+if it is hot or at least the proactive threshold P in force. Otherwise no step is run and the bank
 stops being busy after the two selection cycles. Choosing a hot wave entry
 makes its layer the one being served, and a step gives its own victims the
 other layer bit. The wave of victim refreshes is therefore served one layer
@@ -144,7 +172,7 @@ Output                    Meaning
 ========================  ============================================================
 ``alert``                 section 4
 ``mit_pending[b]``        bank b holds a hot entry or runs a step of a hot aggressor
-``mit_proact[b]``         the first-ranked entry of bank b is at or above MIT_PTHR
+``mit_proact[b]``         the first-ranked entry of bank b is at or above P
 ``mit_any[b]``            bank b holds any entry
 ``mit_step_busy[b]``      section 3
 ``mit_*_track_hit/cnt``   tracked count of the lane's ACT, cycle a+1
@@ -154,7 +182,7 @@ Output                    Meaning
 =======
 
 With alert threshold T, no row exceeds T + 8 activations before its victims
-are refreshed, under these conditions:
+are refreshed, under these conditions, where T is T_eff and stays constant:
 
 * the host keeps ACTs to one bank at least tRC (20 cycles) apart, sends no
   command to a bank inside its slot, and issues at most 8 ACTs per bank
@@ -236,7 +264,8 @@ R2-5    A hot row takes a list entry or any free or cold   ``case5_list_overflow
 ===============
 
 The unit testbench ``uod_mit_tb`` drives both lanes, stands in for the
-counter unit and the slot scheduler, computes the neighbours as row mapping
+counter unit, the slot scheduler and the temperature unit at the reset
+scales (section 2), computes the neighbours as row mapping
 does, and keeps a model of the array with true activation counts and its own
 model of the entries, the ranking and the step choice. It checks every
 tracked count, every step's aggressor and victims, the lane B row timing, the

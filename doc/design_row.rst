@@ -273,8 +273,8 @@ ignored. For an ACT in cycle a, the array returns the counter field in cycle
 a+1, together with ``mit_*_track_hit`` and ``mit_*_track_cnt`` from the
 aggressor table. In cycle a+2 the block drives ``arr_*_cnt_wvalid`` with the
 bank and the new field, and ``act_*_upd_*`` with bank, physical row and new
-count, all from flops. The threshold T is ``reg_mit_thr`` as it is in cycle
-a+1.
+count, all from flops. The threshold T is ``temp_t_eff``, the T_eff in force
+from ``uod_temp``, as it is in cycle a+1.
 
 5.2 New count
 -------------

@@ -38,6 +38,11 @@ rows to spares.
                   |   +---------+
                   +-->| uod_act |<-- counter fields of lanes A and B
                       +---------+
+                           ^
+                           | T_eff, and the thresholds to uod_mit
+                      +----------+
+                      | uod_temp |<-- temp_code (sensor range)
+                      +----------+
 ```
 
 ## Features
