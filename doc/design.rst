@@ -418,6 +418,7 @@ Ulysses-ODECC Refresh Scheduler, Slots and Lane B                uod_ref
 Ulysses-ODECC Mitigation Unit                                    uod_mit
 Ulysses-ODECC ECS and Transparency                               uod_ecs, uod_trn
 Ulysses-ODECC Errant-Address Log                                 uod_log
+Ulysses-ODECC Temperature Scaling                                uod_temp, uod_sync
 ===============================================================  =====================
 
 Verification is described in the Ulysses-ODECC Top-Level Test Plan and the

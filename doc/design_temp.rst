@@ -1,0 +1,260 @@
+=====================================
+Ulysses-ODECC Temperature Scaling
+=====================================
+
+``uod_temp`` turns the die's temperature range and the mitigation registers
+into the effective alert threshold T_eff, the hot threshold H and the
+proactive threshold P that mitigation uses, as the Ulysses-ODECC Interface
+Specification, section 15, defines them. The range code is synchronized and
+filtered, the range in use selects a scale, and a pipeline of two registered
+stages computes a candidate set every cycle. The set in force takes the
+candidate under the change rule, and the three values always change in the
+same cycle.
+
+1 Pipeline
+==========
+
+The stages are listed below. Cycle c is the first cycle in which the range in
+use and the registers hold the values that the candidate is computed from.
+For a code that S first shows in cycle k, c is k+16. For a register write in
+cycle w, c is w+1.
+
+=====  ========================================================================
+Cycle  Step
+=====  ========================================================================
+c      range select, scale lookup, window W, and the two products of 11 by 5
+       bits, registered (stage 1)
+c+1    quotients, floor, H, scaled window Ws and P, registered as the
+       candidate (stage 2)
+c+2    candidate compared with the set in force, and the set in force loaded
+       at the end of the cycle when the change rule allows
+c+3    new set in force seen by ``uod_mit``, ``uod_act`` and TEMP_STAT
+=====  ========================================================================
+
+A settled code is therefore in force from cycle k+19 and a register write
+from cycle w+4, as section 15.3 of the specification requires.
+
+2 Ports
+=======
+
+The ports of the unit are listed below. Every input but ``temp_code`` is
+driven from a flop in ``uod_reg`` or ``uod_mit``.
+
+=====================  ===  =====  ==============================================
+Port                   Dir  Bits   Use
+=====================  ===  =====  ==============================================
+``temp_code``          in   3      sensor range in Gray code, asynchronous
+``reg_temp_force``     in   1      TEMP_CTL bit 7, software range selected
+``reg_temp_range``     in   3      TEMP_CTL bits 2:0, software range
+``reg_temp_scale``     in   32     TEMP_SCALEi in bits 4i+3:4i
+``reg_mit_thr``        in   11     MIT_THR
+``reg_mit_pthr``       in   11     MIT_PTHR
+``reg_mit_radius2``    in   1      blast radius 2
+``alert``              in   1      alert of ``uod_mit``
+``mit_pending``        in   32     banks with pending work (MIT_PEND)
+``temp_range_acc``     out  3      accepted range, registered
+``temp_range_use``     out  3      range in use, combinational
+``temp_rise_wait``     out  1      candidate H above the H in force,
+                                   combinational
+``temp_t_eff``         out  11     T_eff in force, registered
+``temp_hot_thr``       out  11     H in force, registered
+``temp_hot_thr_next``  out  11     D input of the H register, combinational
+``temp_pro_thr``       out  11     P in force, registered
+=====================  ===  =====  ==============================================
+
+3 Synchronizer and Filter
+=========================
+
+Each bit of ``temp_code`` passes through its own two-flop synchronizer in the
+wrapper ``uod_sync``, so the synchronized code S can show an intermediate
+code for one cycle when the pin changes several bits at once. The code is
+not decoded from Gray code, because the filter compares codes for equality
+only.
+
+The filter holds the code it is counting (``temp_seen``), a 4-bit count
+(``temp_held``) and the accepted range. In a cycle whose S differs from
+``temp_seen``, the code is taken and the count cleared. Otherwise the count
+steps up and saturates at 15. The count is 14 in the sixteenth cycle of an
+unchanged S, and that cycle loads S into the accepted range. A code that S
+shows in cycle k and holds through cycle k+15 is therefore accepted from
+cycle k+16, and a code held for fewer than 16 cycles never reaches the
+accepted range.
+
+4 Range Select
+==============
+
+The range in use is the software range when ``reg_temp_force`` is set and
+the accepted range otherwise. It is combinational, so a write of TEMP_CTL
+selects the range in the next cycle and a cleared bit 7 returns at once to
+the range that the filter has accepted by then. The filter keeps running
+while the software range is selected.
+
+5 Arithmetic
+============
+
+The factor (s+1)/16 is a multiply by a 5-bit value and a shift right by 4,
+so no divider is needed. Both products are at most 2047 x 16 = 32,752 and
+are held in 15 bits. The quotient of MIT_THR x (s+1) is registered as its 11
+high bits. The window product is registered whole, because its low bits
+decide the raise of Ws.
+
+The values are formed as listed below, with r the blast radius of the
+stage.
+
+========  ==================================================================
+Value     Logic
+========  ==================================================================
+W         MIT_THR - MIT_PTHR - 2r in 13 bits, 0 when negative (stage 1)
+T_eff     the larger of 10 + 4r and the threshold's quotient (stage 2)
+H         T_eff - 2r (stage 2)
+Ws        quotient of the window product, with bit 0 set when the quotient
+          is 0 and the product is not (stage 2)
+P         H - Ws, or 0 when Ws is at or above H (stage 2)
+========  ==================================================================
+
+A window of 1 or more gives a product of 1 or more, because the factor is at
+least 1, so a nonzero product with a zero quotient is exactly the case that
+section 15.2 raises to 1. The radius is registered in stage 1 with the
+products, so that a candidate is always computed from one radius.
+
+6 Change Rule
+=============
+
+The candidate is compared with the set in force every cycle. A candidate
+whose H is at or below the H in force is applied at the end of the cycle.
+Otherwise it is applied only at the end of a cycle with ``alert`` low and
+``mit_pending`` zero, and ``temp_rise_wait`` is set. The three registers of
+the set in force load together from the candidate, so they never hold values
+of two candidates.
+
+``temp_hot_thr_next`` is the D input of the H register. ``uod_mit`` compares
+it with the count of every table entry to form the registered hot bits, so
+the logic in front of it is kept to one 11-bit compare of two flops, the
+quiet term (``alert`` and the OR of the 32 ``mit_pending`` bits, all flops)
+and a two-way multiplexer.
+
+The rule compares H alone, as the specification does. A candidate with the
+same H is therefore applied at once even when its T_eff or P is higher. This
+happens after a write of MIT_PTHR that narrows the window, which raises P,
+and after a change of radius from 1 to 2 while the floor holds T_eff, which
+raises T_eff by 2 with H unchanged (a quotient of 16 gives T_eff 16 and H 14
+with r = 1, and T_eff 18 and H 14 with r = 2).
+
+7 Reset
+=======
+
+Every flop of the unit is reset, to the values listed below.
+
+=====================================  ======  ===============================
+Flops                                  Bits    Reset value
+=====================================  ======  ===============================
+synchronizer                           6       0
+filter code, count and accepted range  10      0
+stage 1 valid, products and radius     28      0
+candidate T_eff, H and P               33      2047 each
+set in force T_eff, H and P            33      2047 each
+=====================================  ======  ===============================
+
+The RTL declares these 110 flops. The stage 1 valid flop is set in the first
+cycle after reset, and the candidate keeps its reset value until stage 1 is
+valid. With cycle 0 the cycle in which reset ends, the candidate computed
+from the registers appears in cycle 2, where it is a lowering of the reset
+set, and the set in force is the one the registers give from cycle 3. Before
+that, the candidate equals the set in force, so ``temp_rise_wait`` reads 0.
+
+8 Timing
+========
+
+Stage 1 holds the longest path of the unit. It runs from the TEMP_CTL flops
+through the range multiplexer, the scale multiplexer of 8 inputs and the
+increment of the scale into both multipliers. The subtraction and clamp of W
+run beside the scale lookup. Stage 2 is a compare and multiplexer for the
+floor followed by two subtractions of 11 bits and a clamp. The path into
+``temp_hot_thr_next`` starts at flops and has the depth given in section 6.
+
+9 Assertions
+============
+
+The checker ``uod_temp_sva`` is bound into ``uod_temp``. It keeps its own
+count of the cycles for which S has held its value and the radius with which
+the candidate and the set in force were computed, and checks the properties
+below.
+
+=====================  ======================================================
+Property               Check
+=====================  ======================================================
+a_filter_late          a code that S has shown for 16 cycles is the accepted
+                       range in the next cycle
+a_filter_early         the accepted range changes only to a code that S has
+                       shown for 16 cycles or more
+a_range_use            range in use equal to the software or accepted range
+                       as TEMP_CTL bit 7 selects
+a_cand_reset           candidate at 2047 until stage 1 is valid
+a_cand_formula         candidate equal to the formula of section 15.2 over
+                       the registers and range in use of two cycles before
+a_cand_hot             candidate H equal to its T_eff - 2r
+a_cand_pro             candidate P at or below its H
+a_cand_floor           candidate T_eff at or above 10 + 4r
+a_next_hot             H in force equal to ``temp_hot_thr_next`` of the
+                       cycle before
+a_change_together      any change of the set in force loads the whole
+                       candidate of the cycle before
+a_lower_at_once        a candidate H at or below the H in force is applied
+a_quiet_applies        the candidate is applied after a quiet cycle
+a_no_rise_busy         H in force never rises after a cycle with the alert
+                       or pending work
+a_rise_wait            ``temp_rise_wait`` equal to the compare of the
+                       candidate H with the H in force
+a_live_reset           set in force at 2047 until a computed candidate is
+                       applied
+a_live_hot             H in force equal to T_eff - 2r
+a_live_pro             P in force at or below H
+a_live_floor           T_eff in force at or above 10 + 4r
+=====================  ======================================================
+
+The checker also holds the cover points below.
+
+======================  =====================================================
+Cover point             Event
+======================  =====================================================
+c_temp_filter_reject    S leaves a code that it held for fewer than 16
+                        cycles and that is not the accepted range
+c_temp_filter_accept    accepted range changes
+c_temp_forced_range     software range selected and different from the
+                        accepted range
+c_temp_lower_applied    candidate H below the H in force
+c_temp_rise_waiting     candidate H above the H in force with the alert or
+                        pending work
+c_temp_rise_applied     waiting rise followed by a quiet cycle
+c_temp_floor_clamp      threshold quotient below 10 + 4r in stage 1
+c_temp_window_kept      window product below 16 and not 0, raised to 1
+======================  =====================================================
+
+10 Unit Testbench
+=================
+
+``uod_temp_tb`` drives the unit with its own cycle model of section 15 of
+the specification, which samples the pin at every edge, and compares S, the
+accepted range, the range in use, the rise-waiting bit, the set in force and
+``temp_hot_thr_next`` in every cycle. Its tests are listed below, and the
+test list runs them all with seeds 1 and 2.
+
+=============  ================================================================
+Test           Content
+=============  ================================================================
+examples       the seven worked examples of section 15.2 through the software
+               range, each checked against the table in cycle w+4
+filter         pin steps at random phases of the clock, some with the bits
+               changed a cycle apart, glitches of every length from 1 to 15
+               cycles, and the cycles k+16 and k+19 of each step measured
+force          software range selected and released during a filter count,
+               before and after the acceptance
+change_rule    lowerings under the alert or pending work, rises held by each
+               and applied after the first quiet cycle, a waiting rise
+               replaced by a lower candidate, and radius changes both ways
+reset          reset in mid-filter, and reset with a rise waiting
+random         40,000 cycles of random registers, pin, software range, alert
+               and pending work
+sweep          every MIT_THR at every scale and both radii, one a cycle, with
+               MIT_PTHR drawn near the hot threshold
+=============  ================================================================
