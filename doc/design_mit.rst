@@ -297,7 +297,15 @@ Test                        max_over_T      alert latency       Case
 ``hammer32``                -4              7                   all 32 banks
 ``radius1_random``          -2              7                   radius 1, lane B
                                                                 back-pressure
+``lowering``                -8              -1                  lower threshold in
+                                                                force (section 2)
 ==========================  ==============  ==================  =====================
+
+The ``lowering`` test tracks three rows, lowers MIT_THR at the stand-in so
+that one row is at the new hot threshold, and checks that the threshold, the
+bank's pending bit and the alert change in the cycles given in section 2 with
+no ACT to the rows, and that the pending step then mitigates that row. It was
+added with the temperature unit and run with seeds 1 and 2.
 
 The target is the specification's limit of T + 8, so every max_over_T must
 be 8 or less. These figures are from the unit testbench only. The top-level

@@ -1283,6 +1283,47 @@ module uod_mit_tb;
     report("radius1_random");
   endtask
 
+  // A lower threshold in force makes the tracked rows at or above it hot at
+  // once. With the value decided in cycle d, the threshold and the entries'
+  // hot flags change at the end of d, and the alert and the bank's pending
+  // bit are high in cycle d+2, with no ACT to the rows.
+  task automatic t_lowering();
+    int thr = 300;
+    int low = 160;
+    begin_test("lowering");
+    do_reset(thr, 1'b1);
+    rfm_auto = 1'b0;
+    preload(6, 18'd2000, 150);
+    preload(6, 18'd2001, 160);
+    preload(6, 18'd2002, 100);
+    act(6, 18'd2000);
+    act(6, 18'd2001);
+    act(6, 18'd2002);
+    wait_quiet();
+    if (alert || mit_pending != '0) fail("alert or pending work before the lowering");
+
+    // Lower away from the cycles in which the engine compares bank 6 with the
+    // model, so that the compare never falls in the cycles of the change
+    while (cyc % 64 < 16 || cyc % 64 > 40) @(posedge clk);
+    reg_mit_thr <= 11'(low);
+    @(posedge clk);
+    #1;
+    if (int'(temp_hot_thr) != hot_of(11'(low), 1'b1))
+      fail($sformatf("hot threshold %0d in cycle d+1", temp_hot_thr));
+    if (mit_pending[6] || alert) fail("pending work or alert in cycle d+1");
+    @(posedge clk);
+    #1;
+    if (!alert) fail("alert low in cycle d+2");
+    if (mit_pending != 32'd1 << 6) fail($sformatf("pending banks %08h in cycle d+2", mit_pending));
+
+    // The pending step takes the row above the new threshold
+    step(6, UOD_MJOB_PENDING);
+    wait_quiet();
+    if (get_field(6, 18'd2001) != 1) fail("row above the new threshold not mitigated");
+    if (get_field(6, 18'd2000) != 152) fail("row 2000 is not at its count plus one refresh");
+    report("lowering");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1321,6 +1362,7 @@ module uod_mit_tb;
     if (only == "all" || only == "adversarial") t_adversarial(12);
     if (only == "all" || only == "hammer32") t_hammer32();
     if (only == "all" || only == "radius1_random") t_radius1_random();
+    if (only == "all" || only == "lowering") t_lowering();
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
