@@ -13,3 +13,4 @@ dv/sva/uod_log_sva.sv
 dv/sva/uod_ref_sva.sv
 dv/sva/uod_mit_sva.sv
 dv/sva/uod_formal_props_sva.sv
+dv/sva/uod_temp_fv_sva.sv
