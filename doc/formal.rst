@@ -64,14 +64,35 @@ ecs_checked_at_position     ``uod_ecs``         smtbmc bitwuzla       40 (bounde
 ecs_pos_step                ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    51 s
 wr_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    10 s
 rd_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    38 s
+temp_sync_two_flops         ``uod_temp``        abc pdr               unbounded        PASS    176 s
+temp_filter_held            ``uod_temp``        abc pdr               unbounded        PASS    176 s
+temp_filter_accepts         ``uod_temp``        abc pdr               unbounded        PASS    176 s
+temp_range_select           ``uod_temp``        abc pdr               unbounded        PASS    176 s
+temp_no_rise_busy           ``uod_temp``        abc pdr               unbounded        PASS    176 s
+temp_change_to_candidate    ``uod_temp``        abc pdr               unbounded        PASS    176 s
+temp_lower_at_once          ``uod_temp``        abc pdr               unbounded        PASS    176 s
+temp_rise_when_quiet        ``uod_temp``        abc pdr               unbounded        PASS    176 s
+temp_rise_flag              ``uod_temp``        abc pdr               unbounded        PASS    176 s
+temp_hot_next               ``uod_temp``        abc pdr               unbounded        PASS    176 s
+temp_cand_t_eff             ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    100 s
+temp_cand_hot               ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    100 s
+temp_cand_pro               ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    100 s
+temp_set_hot_margin         ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    100 s
+temp_set_t_eff_floor        ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    100 s
+temp_set_pro_below_hot      ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    100 s
 ==========================  ==================  ====================  ===============  ======  ======
 
 The two tree-check proofs are
-k-inductions that closed within 5 and 7 cycles. The PDR proofs take no depth.
-Properties of one unit are proved in one job and share its time. The unit of
-the last two rows is the checker with the encoder or the decoder in front of
-it (section 3.7). All seven jobs, with their cover tasks, took about 2 min
-15 s in one run of ``make formal``. The slot-window
+k-inductions that closed within 5 and 7 cycles, and the temperature
+arithmetic one with a depth of 6. The PDR proofs take no depth.
+Properties of one unit are proved in one job and share its time, except that
+the temperature job has two prove tasks with a time each (section 3.8). The
+unit of the two tree-check rows is the checker with the encoder or the decoder
+in front of it (section 3.7). The seven jobs before the temperature job, with
+their cover tasks, took about 2 min 15 s in one run of ``make formal``. All
+eight took 10 min 40 s in a later run on a shared machine under heavy load,
+in which the seven took 3.6 to 8 times their listed times. The times of the
+temperature job come from that run. The slot-window
 property is not in the table, because its job is not part of ``make formal``
 and has no proof. Its runs are given in section 3.6.
 
@@ -269,6 +290,61 @@ over up to 136 bits, which the clauses of PDR cannot hold, and PDR had not
 finished the write job after 2.5 minutes. The checker compares two XOR trees
 of different shape over the same bits, which Bitwuzla settles in seconds.
 
+3.8 Temperature scaling
+-----------------------
+
+The harness ``uod_temp_fv`` holds ``uod_temp`` with every input free in every
+cycle: the sensor pin, TEMP_CTL, the eight scales, MIT_THR, MIT_PTHR, the
+radius, ``alert`` and ``mit_pending``. The properties are those of the bound
+checker ``uod_temp_fv_sva``, which the harness reads with the unit, so the
+proof and the simulation check the same text. Each is a clocked assertion of
+one expression with the reset as its disable condition.
+
+The harness keeps its own two flops per bit on the pin and checks that the
+synchronized code S equals them (``temp_sync_two_flops``). The checker
+counts the cycles for which S has held its value. The accepted range changes
+only to a value that S held in each of the 16 previous cycles
+(``temp_filter_held``), and a value that S has held for 16 cycles is the
+accepted range (``temp_filter_accepts``). The range in use is the software
+range while TEMP_CTL bit 7 is set and the accepted range otherwise
+(``temp_range_select``).
+
+The change rule of the interface specification, section 15.3, is checked
+against the candidate registers of the unit. The hot threshold in force
+never rises after a cycle in which ``alert`` was high or a pending bit was
+set (``temp_no_rise_busy``). When the set in force changes, all three values
+equal the candidate of the previous cycle (``temp_change_to_candidate``). A
+candidate whose H is at or below the H in force is in force in the next cycle
+(``temp_lower_at_once``), and so is a rise after a quiet cycle
+(``temp_rise_when_quiet``). The rise-waiting bit is the compare of the
+candidate's H with the H in force (``temp_rise_flag``), and
+``temp_hot_thr_next`` is the next H in force (``temp_hot_next``).
+
+The checker delays MIT_THR, MIT_PTHR, the radius and the scale of the range
+in use by two cycles and computes the formula of section 15.2 from them. The
+candidate T_eff, H and P equal that result from the third cycle after reset
+on (``temp_cand_t_eff``, ``temp_cand_hot``, ``temp_cand_pro``). The checker
+also keeps the radius of the candidate that was last taken into force. H in
+force is T_eff - 2r for that radius (``temp_set_hot_margin``), T_eff in force
+is at least 10 + 4r (``temp_set_t_eff_floor``), and P in force is at most H
+(``temp_set_pro_below_hot``). The first two exempt the reset set
+(T_eff = H = P = 2047) until the first candidate computed from the
+registers is in force.
+
+The arithmetic holds for every 11-bit MIT_THR and MIT_PTHR, both radii and
+all 16 scales, with no bound on the values. The task ``arith`` proves these
+six properties by k-induction on Bitwuzla with a depth of 6 cycles, which is
+enough because two cycles fix the candidate from the values that the checker
+delays. The task ``prove`` proves the other ten by PDR. Progress of a waiting
+rise is a property of one cycle (``temp_rise_when_quiet``), so it is proved
+unbounded and needs no depth. The latencies of the table in section 15.3
+(k+19 and w+4) follow from the filter, select, arithmetic and change-rule
+properties taken together, and are not stated as a property of their own.
+
+The cover task reaches an accepted range of 7, a rise that waited three busy
+cycles and was then applied, a lowering in a busy cycle, a candidate T_eff
+raised to its floor, a scaled window raised to 1 and a candidate P of 0.
+
 4 Input Assumptions
 ===================
 
@@ -293,6 +369,7 @@ uod_eccchk_rd_fv    one reset at the start, organization constant over the trace
 uod_ref_window_fv   one reset at the start, slots only after the sweep and never to a
                     busy bank, slot lengths constant and at or above their floors,
                     requesters that keep the requester contract (section 3.6)
+uod_temp_fv         one reset at the start
 ==================  ===================================================================
 
 5 Simulation Checkers
@@ -323,6 +400,15 @@ whose write saw neither the override nor the injection armed in its merge
 cycle and whose checker saw its test bit low, and ``rd_check_quiet`` only for
 a pulse whose checker saw its test bit low. Tests that force a fault into
 the datapath give the plusarg ``UOD_CHK_FORCED`` and are exempt.
+
+The temperature checker ``dv/sva/uod_temp_fv_sva.sv`` is the file that the
+proof of section 3.8 reads, bound into ``uod_temp`` in the same way, so its
+properties need no second copy. It takes S from the synchronizer's output,
+which the proof checks against two flops on the pin. ``temp_sync_two_flops``
+is the one property of the harness itself and has no simulation twin,
+because a testbench may move the pin in the time step of a clock edge, where
+a second pair of flops in the checker could sample it differently from the
+unit.
 
 Every top-level test of the test list is compiled with ``dv/sva.f``, which
 binds these checkers, so ``make test`` runs them in both simulators on every
@@ -359,11 +445,32 @@ Unit               Fault                                                   Faile
                    half's
 ``uod_dec``        corrected check bit 128 left uncorrected                rd_check_quiet
 ``uod_dec``        data bit 0 left uncorrected in x4                       rd_check_quiet
+``uod_temp``       filter accepts a code held for 15 cycles                temp_filter_held
+``uod_temp``       filter accepts a code held for 17 cycles                temp_filter_accepts
+``uod_temp``       software range select ignored                           temp_range_select
+``uod_temp``       quiet test reads pending bits 15:0 only                 temp_no_rise_busy
+``uod_temp``       P in force taken from stage 1 instead of the candidate  temp_change_to_candidate,
+                                                                           temp_lower_at_once
+``uod_temp``       strict compare for a lowering (equal H waits)           temp_rise_flag
+``uod_temp``       a rise never applied, even in a quiet cycle             temp_rise_when_quiet
+``uod_temp``       rise-waiting bit taken from the apply term              temp_rise_flag
+``uod_temp``       next H always the candidate's                           temp_hot_next
+``uod_temp``       scaled window of 1 to 15 left at 0                      temp_cand_pro
+``uod_temp``       margin of stage 2 from the current radius instead       temp_cand_hot,
+                   of the delayed one                                      temp_cand_pro
+``uod_temp``       scale taken for the accepted range instead of the       temp_cand_t_eff,
+                   range in use                                            temp_cand_hot,
+                                                                           temp_cand_pro
+``uod_temp``       floor of radius 2 set to 14                             temp_cand_t_eff,
+                                                                           temp_cand_hot,
+                                                                           temp_cand_pro
+``uod_sync``       one flop per bit instead of two                         temp_sync_two_flops
 =================  ======================================================  =======================
 
-The last fault survives because a go in the cycle in which a preset lands is
-declined, so the loaded column is never used. This was found by reading the
-RTL and was not proved with an equivalence checker. The first fault of
+The ``uod_ecs`` fault with no failed property survives because a go in the
+cycle in which a preset lands is declined, so the loaded column is never
+used. This was found by reading the RTL and was not proved with an
+equivalence checker. The first fault of
 ``uod_rmw`` was also run in the top-level test wrm_gap_sweep, and the third
 in the datapath unit bench, and the forwarding checker failed in both. The
 slot-window fault was run with the job of task ``bmc_short`` at a depth of
@@ -371,6 +478,12 @@ slot-window fault was run with the job of task ``bmc_short`` at a depth of
 checks failed in the base case of its prove task with a trace from reset, the
 write faults at step 4 and the read faults at step 6. The checker fault was
 also run in the top-level test ``rw_stream``, and ``wr_check_quiet`` failed.
+
+Each fault of ``uod_temp`` and ``uod_sync`` failed with a trace from reset,
+in the task that holds its property, between steps 2 and 20. PDR names the
+first property that it finds broken, so a fault in the task ``prove`` can
+break more properties than its row lists. The base case of ``arith`` names
+every property broken in its failing step.
 
 7 Limits
 ========
@@ -396,3 +509,15 @@ also run in the top-level test ``rw_stream``, and ``wr_check_quiet`` failed.
 * The tree-check harnesses repeat the wiring of the two checker instances in
   ``uod_top`` and do not read ``uod_top`` itself, so a change of that wiring
   must be copied into them.
+* The temperature proof models the synchronizer as two flops that sample the
+  pin at each clock edge. Metastability and the third edge that section 15.1
+  of the interface specification allows are not modelled. The pin is free in every cycle, so S can take any
+  sequence of codes, intermediate codes included, and the filter properties
+  hold for all of them.
+* The temperature proof covers ``uod_temp`` alone. Its wiring into
+  ``uod_mit``, ``uod_act`` and ``uod_reg`` and the bound of section 15.5 of
+  the interface specification are left to simulation.
+* The temperature checker reads the unit's candidate registers and
+  synchronizer output by name (``temp_cand_t_eff_s2``, ``temp_cand_hot_s2``,
+  ``temp_cand_pro_s2``, ``temp_code_sync``), so a rename in ``uod_temp`` must
+  be copied into it.
