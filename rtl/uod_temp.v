@@ -62,7 +62,7 @@ module uod_temp (
   localparam [THR_W-1:0] THR_ZERO = {THR_W{1'b0}};
 
   // ==========================================================================
-  // Synchronizer and filter
+  // Synchronizer, Gray decode and filter
   // ==========================================================================
 
   wire [RANGE_W-1:0] temp_code_sync;
@@ -76,13 +76,20 @@ module uod_temp (
       .sync_out(temp_code_sync)
   );
 
-  // temp_seen is the code being counted and temp_held the cycles it has been
+  // Gray decode
+  wire [RANGE_W-1:0] temp_range_sync;
+
+  assign temp_range_sync[2] = temp_code_sync[2];
+  assign temp_range_sync[1] = temp_code_sync[2] ^ temp_code_sync[1];
+  assign temp_range_sync[0] = temp_code_sync[2] ^ temp_code_sync[1] ^ temp_code_sync[0];
+
+  // temp_seen is the range being counted and temp_held the cycles it has been
   // held before the current one.
   reg  [ RANGE_W-1:0] temp_seen;
   reg  [FILTER_W-1:0] temp_held;
   reg  [ RANGE_W-1:0] temp_accepted;
 
-  wire                temp_same = temp_code_sync == temp_seen;
+  wire                temp_same = temp_range_sync == temp_seen;
   wire                temp_settle = temp_same & (temp_held == FILTER_LAST);
 
   always @(posedge clk or negedge rst_n) begin
@@ -92,12 +99,12 @@ module uod_temp (
       temp_accepted <= {RANGE_W{1'b0}};
     end else begin
       if (!temp_same) begin
-        temp_seen <= temp_code_sync;
+        temp_seen <= temp_range_sync;
         temp_held <= {FILTER_W{1'b0}};
       end else if (temp_held != FILTER_MAX) begin
         temp_held <= temp_held + 1'b1;
       end
-      if (temp_settle) temp_accepted <= temp_code_sync;
+      if (temp_settle) temp_accepted <= temp_range_sync;
     end
   end
 

@@ -13,7 +13,7 @@ module uod_temp_fv_sva (
     input logic        reg_mit_radius2,
     input logic        alert,
     input logic [31:0] mit_pending,
-    input logic [ 2:0] temp_code_sync,
+    input logic [ 2:0] temp_range_sync,
     input logic [ 2:0] temp_range_acc,
     input logic [ 2:0] temp_range_use,
     input logic        temp_rise_wait,
@@ -40,21 +40,21 @@ module uod_temp_fv_sva (
   assign quiet = !alert && mit_pending == 32'd0;
 
   // ==========================================================================
-  // Run of the synchronized code
+  // Run of the synchronized range
   // ==========================================================================
 
-  // run_code and run_len describe S, the synchronizer's output, up to the
-  // previous cycle.
-  logic [2:0] run_code;
+  // run_range and run_len describe the range decoded from S, the
+  // synchronizer's output, up to the previous cycle.
+  logic [2:0] run_range;
   logic [4:0] run_len;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_code <= 3'd0;
-      run_len  <= 5'd0;
+      run_range <= 3'd0;
+      run_len   <= 5'd0;
     end else begin
-      run_code <= temp_code_sync;
-      if (temp_code_sync != run_code || run_len == 5'd0) begin
+      run_range <= temp_range_sync;
+      if (temp_range_sync != run_range || run_len == 5'd0) begin
         run_len <= 5'd1;
       end else if (run_len != FILTER_CYCLES) begin
         run_len <= run_len + 5'd1;
@@ -232,13 +232,13 @@ module uod_temp_fv_sva (
   temp_filter_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    temp_range_acc == acc_prev ||
-                   (run_code == temp_range_acc && run_len == FILTER_CYCLES))
-  else $error("accepted range changed to a code held fewer than 16 cycles");
+                   (run_range == temp_range_acc && run_len == FILTER_CYCLES))
+  else $error("accepted range changed to a range held fewer than 16 cycles");
 
   temp_filter_accepts :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   run_len != FILTER_CYCLES || temp_range_acc == run_code)
-  else $error("code held 16 cycles not accepted");
+                   run_len != FILTER_CYCLES || temp_range_acc == run_range)
+  else $error("range held 16 cycles not accepted");
 
   temp_range_select :
   assert property (@(posedge clk) disable iff (!rst_n) temp_range_use == range_use)

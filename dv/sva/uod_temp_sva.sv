@@ -21,6 +21,7 @@ module uod_temp_sva (
     input logic [10:0] temp_hot_thr_next,
     input logic [10:0] temp_pro_thr,
     input logic [ 2:0] temp_code_sync,
+    input logic [ 2:0] temp_range_sync,
     input logic        temp_valid_s1,
     input logic [10:0] temp_thr_scaled_s1,
     input logic        temp_radius2_s1,
@@ -64,28 +65,28 @@ module uod_temp_sva (
   endfunction
 
   // ==========================================================================
-  // Run length of the synchronized code
+  // Run length of the synchronized range
   // ==========================================================================
 
-  // code_last and run_last describe the value that S showed up to the last
+  // range_last and run_last describe the range that S showed up to the last
   // cycle and for how many cycles. Reset counts as the start of a run of 0.
-  logic [2:0] code_last;
+  logic [2:0] range_last;
   logic [4:0] run_last;
   logic [4:0] run_now;
 
   always_comb begin
-    if (temp_code_sync != code_last) run_now = 5'd1;
+    if (temp_range_sync != range_last) run_now = 5'd1;
     else if (run_last == 5'(RunMax)) run_now = run_last;
     else run_now = run_last + 5'd1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      code_last <= 3'd0;
-      run_last  <= 5'd0;
+      range_last <= 3'd0;
+      run_last   <= 5'd0;
     end else begin
-      code_last <= temp_code_sync;
-      run_last  <= run_now;
+      range_last <= temp_range_sync;
+      run_last   <= run_now;
     end
   end
 
@@ -143,11 +144,16 @@ module uod_temp_sva (
   end
 
   // ==========================================================================
-  // Filter and range select
+  // Decode, filter and range select
   // ==========================================================================
 
+  // Encoding the range again must give the synchronized code
+  a_range_decode :
+  assert property (temp_code_sync == (temp_range_sync ^ (temp_range_sync >> 1)))
+  else $error("synchronized range is not the Gray decode of the synchronized code");
+
   a_filter_late :
-  assert property (run_now == 5'(FilterLen) |=> temp_range_acc == $past(temp_code_sync))
+  assert property (run_now == 5'(FilterLen) |=> temp_range_acc == $past(temp_range_sync))
   else $error("code held for 16 cycles not accepted in the next cycle");
 
   a_filter_early :
@@ -156,7 +162,7 @@ module uod_temp_sva (
   ) |-> $past(
       run_now
   ) >= 5'(FilterLen) && temp_range_acc == $past(
-      temp_code_sync
+      temp_range_sync
   ))
   else $error("accepted range changed without 16 equal synchronized cycles");
 
@@ -241,7 +247,7 @@ module uod_temp_sva (
   // ==========================================================================
 
   c_temp_filter_reject :
-  cover property (temp_code_sync != code_last && code_last != temp_range_acc &&
+  cover property (temp_range_sync != range_last && range_last != temp_range_acc &&
                   run_last < 5'(FilterLen));
 
   c_temp_filter_accept :

@@ -115,6 +115,25 @@ module uod_temp_tb;
   endfunction
 
   // ==========================================================================
+  // Gray code of the sensor range, section 15.1
+  // ==========================================================================
+
+  function automatic logic [2:0] gray_of(logic [2:0] range);
+    return range ^ (range >> 1);
+  endfunction
+
+  // Bit i of the range is the XOR of code bits i and above
+  function automatic logic [2:0] range_of(logic [2:0] code);
+    logic [2:0] range;
+    for (int i = 0; i < 3; i++) range[i] = ^(code >> i);
+    return range;
+  endfunction
+
+  function automatic int bits_changed(logic [2:0] from, logic [2:0] to);
+    return $countones(gray_of(from) ^ gray_of(to));
+  endfunction
+
+  // ==========================================================================
   // Cycle model
   // ==========================================================================
 
@@ -154,6 +173,8 @@ module uod_temp_tb;
   int             n_rise_waited = 0;
   int             n_rise_applied = 0;
   int             n_accepts = 0;
+  int             n_multi_bit_steps = 0;
+  int             n_skewed_steps = 0;
 
   task automatic fail(string msg);
     errors++;
@@ -208,7 +229,10 @@ module uod_temp_tb;
       return;
     end
     if (u_dut.temp_code_sync !== m_sync)
-      fail($sformatf("synchronized code %0d, expected %0d", u_dut.temp_code_sync, m_sync));
+      fail($sformatf("synchronized code %b, expected %b", u_dut.temp_code_sync, m_sync));
+    if (u_dut.temp_range_sync !== range_of(m_sync))
+      fail($sformatf("synchronized range %0d, expected %0d", u_dut.temp_range_sync, range_of(m_sync)
+           ));
     if (temp_range_acc !== m_accepted)
       fail($sformatf("accepted range %0d, expected %0d", temp_range_acc, m_accepted));
     if (temp_range_use !== use_range)
@@ -236,10 +260,10 @@ module uod_temp_tb;
       if (m_cand.hot < m_live.hot && busy) n_lower_busy++;
       if (m_cand.hot > m_live.hot && busy) n_rise_waited++;
       if (m_cand.hot > m_live.hot && !busy) n_rise_applied++;
-      if (run_now == FILTER_LEN && m_sync != m_accepted) n_accepts++;
+      if (run_now == FILTER_LEN && range_of(m_sync) != m_accepted) n_accepts++;
 
       // Next cycle
-      if (run_now >= FILTER_LEN) m_accepted = m_sync;
+      if (run_now >= FILTER_LEN) m_accepted = range_of(m_sync);
       m_sync_last = m_sync;
       m_run_last = run_now;
       m_sync = m_first;
@@ -274,27 +298,29 @@ module uod_temp_tb;
     return 2 + $urandom % (PERIOD - 4);
   endfunction
 
-  // Changes the pin at a random phase of the current cycle, so that the edge
-  // ending it samples the new code. Returns that cycle.
-  task automatic pin_set(logic [2:0] code, output int changed_cyc);
+  // Changes the pin to the Gray code of a range at a random phase of the
+  // current cycle, so that the edge ending it samples the new code. Returns
+  // that cycle.
+  task automatic pin_set(logic [2:0] range, output int changed_cyc);
     changed_cyc = cyc;
     #(phase() - 1);
-    temp_code = code;
+    temp_code = gray_of(range);
   endtask
 
-  // Holds the pin at a code for a number of edges from a random phase, then
+  // Holds the pin at a range for a number of edges from a random phase, then
   // returns to where it was.
-  task automatic pin_glitch(logic [2:0] code, int cycles);
-    logic [2:0] prior = temp_code;
+  task automatic pin_glitch(logic [2:0] range, int cycles);
+    logic [2:0] prior = range_of(temp_code);
     int changed;
-    pin_set(code, changed);
+    pin_set(range, changed);
     next_cycle(cycles);
     pin_set(prior, changed);
   endtask
 
   // Changes one bit in the current cycle and the others in the next, so
   // that S shows an intermediate code for one cycle.
-  task automatic pin_skewed(logic [2:0] code, output int last_cyc);
+  task automatic pin_skewed(logic [2:0] range, output int last_cyc);
+    logic [2:0] code = gray_of(range);
     logic [2:0] flip = temp_code ^ code;
     int first_bit = -1;
     for (int b = 0; b < 3; b++) if (flip[b] && first_bit < 0) first_bit = b;
@@ -332,6 +358,19 @@ module uod_temp_tb;
   function automatic logic [2:0] other_range(logic [2:0] a, logic [2:0] b);
     logic [2:0] r;
     do r = 3'($urandom); while (r == a || r == b);
+    return r;
+  endfunction
+
+  // A range one step away, whose code differs in one bit
+  function automatic logic [2:0] next_range(logic [2:0] from);
+    if (from == 3'd0 || (from != 3'd7 && $urandom % 2 == 0)) return from + 3'd1;
+    return from - 3'd1;
+  endfunction
+
+  // A range whose code differs in two or three bits
+  function automatic logic [2:0] far_range(logic [2:0] from);
+    logic [2:0] r;
+    do r = 3'($urandom); while (bits_changed(from, r) < 2);
     return r;
   endfunction
 
@@ -442,8 +481,34 @@ module uod_temp_tb;
     settle();
   endtask
 
-  // Steps of the pin at random phases, glitches of 1 to 15 cycles, skewed
-  // multi-bit changes, and the latencies k+16 and k+19
+  // Every range held on the pin as its Gray code, in random order, with a
+  // different scale in each TEMP_SCALE register
+  task automatic t_ranges();
+    logic [2:0] order[$];
+    begin_test("ranges");
+    reg_mit_thr  = 11'd1024;
+    reg_mit_pthr = 11'd900;
+    quiet_ranges();
+    for (int r = 0; r < RANGES; r++) order.push_back(3'(r));
+    order.shuffle();
+    foreach (order[i]) begin
+      int changed;
+      int scale = scale_of(reg_temp_scale, int'(order[i]));
+      thr_set_t expected = formula(reg_mit_thr, reg_mit_pthr, reg_mit_radius2, scale);
+      pin_set(order[i], changed);
+      settle(SETTLE_LAT + 4);
+      if (temp_range_acc != order[i] || temp_range_use != order[i])
+        fail($sformatf(
+             "pin %b accepted as range %0d, expected %0d", temp_code, temp_range_acc, order[i]));
+      if (dut_set() != expected)
+        fail($sformatf("range %0d, scale %0d: set in force %s", order[i], scale, set_text(dut_set())
+             ));
+    end
+  endtask
+
+  // Steps of the pin at random phases, glitches of 1 to 15 cycles, jumps
+  // that change several code bits at once or a cycle apart, and the
+  // latencies k+16 and k+19
   task automatic t_filter(int steps);
     begin_test("filter");
     reg_mit_thr  = 11'd1024;
@@ -451,7 +516,9 @@ module uod_temp_tb;
     quiet_ranges();
     for (int i = 0; i < steps; i++) begin
       logic [2:0] from = temp_range_acc;
-      logic [2:0] to = other_range(from, from);
+      logic [2:0] to;
+      logic skewed;
+      thr_set_t expected;
       int order[$];
       int pin_cyc;
       int k;
@@ -468,8 +535,33 @@ module uod_temp_tb;
       if (ev_acc_cyc != acc_before || temp_range_acc != from)
         fail("a glitch of fewer than 16 cycles was accepted");
 
-      // The step
-      if ($urandom % 3 == 0) begin
+      // The step, by turns to the next range, a far range with the bits a
+      // cycle apart, a far range at once, and any range
+      case (i % 4)
+        0: begin
+          to = next_range(from);
+          skewed = 1'b0;
+        end
+        1: begin
+          to = far_range(from);
+          skewed = 1'b1;
+        end
+        2: begin
+          to = far_range(from);
+          skewed = 1'b0;
+        end
+        default: begin
+          to = other_range(from, from);
+          skewed = $urandom % 3 == 0;
+        end
+      endcase
+      if (bits_changed(from, to) > 1) begin
+        n_multi_bit_steps++;
+        if (skewed) n_skewed_steps++;
+      end
+      expected =
+          formula(reg_mit_thr, reg_mit_pthr, reg_mit_radius2, scale_of(reg_temp_scale, int'(to)));
+      if (skewed) begin
         pin_skewed(to, pin_cyc);
       end else begin
         pin_set(to, pin_cyc);
@@ -482,7 +574,14 @@ module uod_temp_tb;
         fail($sformatf("S showed %0d in cycle %0d, accepted in cycle %0d", to, k, ev_acc_cyc));
       if (ev_live_cyc != k + SETTLE_LAT)
         fail($sformatf("S showed %0d in cycle %0d, in force from cycle %0d", to, k, ev_live_cyc));
+      if (dut_set() != expected)
+        fail($sformatf(
+             "range %0d: set in force %s, expected %s", to, set_text(dut_set()), set_text(expected)
+             ));
     end
+    if (n_multi_bit_steps == 0 || n_skewed_steps == 0)
+      fail("no step changed several code bits, at once and a cycle apart");
+    $display("METRIC temp_multi_bit_steps %0d test=%s", n_multi_bit_steps, test_name);
     $display("METRIC temp_accept_latency %0d test=%s", ev_acc_cyc - ev_sync_cyc, test_name);
     $display("METRIC temp_in_force_latency %0d test=%s", ev_live_cyc - ev_sync_cyc, test_name);
   endtask
@@ -724,6 +823,7 @@ module uod_temp_tb;
     next_cycle(RESET_LAT + 2);
 
     if (only == "all" || only == "examples") t_examples();
+    if (only == "all" || only == "ranges") t_ranges();
     if (only == "all" || only == "filter") t_filter(40);
     if (only == "all" || only == "force") t_force(30);
     if (only == "all" || only == "change_rule") t_change_rule(30);
