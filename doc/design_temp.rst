@@ -66,19 +66,32 @@ Port                   Dir  Bits   Use
 =========================
 
 Each bit of ``temp_code`` passes through its own two-flop synchronizer in the
-wrapper ``uod_sync``, so the synchronized code S can show an intermediate
-code for one cycle when the pin changes several bits at once. The code is
-not decoded from Gray code, because the filter compares codes for equality
-only.
+wrapper ``uod_sync``, so the synchronized code S (``temp_code_sync``) can
+show an intermediate code for one cycle when the pin changes several bits at
+once. S is decoded from Gray code to the binary range ``temp_range_sync`` by
+XOR gates in the same cycle, as listed below, with g the bits of S.
 
-The filter holds the code it is counting (``temp_seen``), a 4-bit count
-(``temp_held``) and the accepted range. In a cycle whose S differs from
-``temp_seen``, the code is taken and the count cleared. Otherwise the count
-steps up and saturates at 15. The count is 14 in the sixteenth cycle of an
-unchanged S, and that cycle loads S into the accepted range. A code that S
-shows in cycle k and holds through cycle k+15 is therefore accepted from
-cycle k+16, and a code held for fewer than 16 cycles never reaches the
-accepted range.
+=====  ==============
+Bit    Range bit
+=====  ==============
+2      g2
+1      g2 ^ g1
+0      g2 ^ g1 ^ g0
+=====  ==============
+
+The decode is one to one, so the filter counts the same runs as it would on
+the code, and the accepted range register holds the binary range that
+TEMP_STAT and the scale select read. The decode adds no register and no
+cycle.
+
+The filter holds the range it is counting (``temp_seen``), a 4-bit count
+(``temp_held``) and the accepted range. In a cycle whose decoded range
+differs from ``temp_seen``, the range is taken and the count cleared.
+Otherwise the count steps up and saturates at 15. The count is 14 in the
+sixteenth cycle of an unchanged S, and that cycle loads the decoded range
+into the accepted range. A code that S shows in cycle k and holds through
+cycle k+15 is therefore accepted as its range from cycle k+16, and a code
+held for fewer than 16 cycles never reaches the accepted range.
 
 4 Range Select
 ==============
@@ -171,22 +184,25 @@ increment of the scale into both multipliers. The subtraction and clamp of W
 run beside the scale lookup. Stage 2 is a compare and multiplexer for the
 floor followed by two subtractions of 11 bits and a clamp. The path into
 ``temp_hot_thr_next`` starts at flops and has the depth given in section 6.
+The Gray decode puts two XOR levels between the synchronizer and the
+filter's compare.
 
 9 Assertions
 ============
 
 The checker ``uod_temp_sva`` is bound into ``uod_temp``. It keeps its own
-count of the cycles for which S has held its value and the radius with which
-the candidate and the set in force were computed, and checks the properties
-below.
+count of the cycles for which the decoded range has held its value and the
+radius with which the candidate and the set in force were computed, and
+checks the properties below.
 
 =====================  ======================================================
 Property               Check
 =====================  ======================================================
-a_filter_late          a code that S has shown for 16 cycles is the accepted
+a_range_decode         decoded range, encoded again in Gray code, equal to S
+a_filter_late          a decoded range held for 16 cycles is the accepted
                        range in the next cycle
-a_filter_early         the accepted range changes only to a code that S has
-                       shown for 16 cycles or more
+a_filter_early         the accepted range changes only to a decoded range
+                       held for 16 cycles or more
 a_range_use            range in use equal to the software or accepted range
                        as TEMP_CTL bit 7 selects
 a_cand_reset           candidate at 2047 until stage 1 is valid
@@ -217,8 +233,9 @@ The checker also holds the cover points below.
 ======================  =====================================================
 Cover point             Event
 ======================  =====================================================
-c_temp_filter_reject    S leaves a code that it held for fewer than 16
-                        cycles and that is not the accepted range
+c_temp_filter_reject    the decoded range leaves a range that it held for
+                        fewer than 16 cycles and that is not the accepted
+                        range
 c_temp_filter_accept    accepted range changes
 c_temp_forced_range     software range selected and different from the
                         accepted range
@@ -235,18 +252,28 @@ c_temp_window_kept      window product below 16 and not 0, raised to 1
 
 ``uod_temp_tb`` drives the unit with its own cycle model of section 15 of
 the specification, which samples the pin at every edge, and compares S, the
-accepted range, the range in use, the rise-waiting bit, the set in force and
-``temp_hot_thr_next`` in every cycle. Its tests are listed below, and the
-test list runs them all with seeds 1 and 2.
+decoded range, the accepted range, the range in use, the rise-waiting bit,
+the set in force and ``temp_hot_thr_next`` in every cycle. The bench drives
+the pin with the Gray code of a range, and its model decodes S by its own
+function. Its tests are listed below, and the test list runs them all with
+seeds 1 and 2.
 
 =============  ================================================================
 Test           Content
 =============  ================================================================
 examples       the seven worked examples of section 15.2 through the software
                range, each checked against the table in cycle w+4
-filter         pin steps at random phases of the clock, some with the bits
-               changed a cycle apart, glitches of every length from 1 to 15
-               cycles, and the cycles k+16 and k+19 of each step measured
+ranges         each of the eight ranges held on the pin in random order, with a
+               different scale in every TEMP_SCALE register, and the accepted
+               range, the range in use and the set in force checked for each
+filter         pin steps at random phases of the clock, glitches of every
+               length from 1 to 15 cycles, and the cycles k+16 and k+19 of
+               each step measured. One step in four goes to the next range,
+               one in four to a range whose code differs in two or three bits
+               with the bits changed a cycle apart, one in four to such a
+               range with the bits changed at once, and one in four to any
+               range. The set in force is checked against the scale of the
+               new range
 force          software range selected and released during a filter count,
                before and after the acceptance
 change_rule    lowerings under the alert or pending work, rises held by each

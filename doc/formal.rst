@@ -302,10 +302,10 @@ one expression with the reset as its disable condition.
 
 The harness keeps its own two flops per bit on the pin and checks that the
 synchronized code S equals them (``temp_sync_two_flops``). The checker
-counts the cycles for which S has held its value. The accepted range changes
-only to a value that S held in each of the 16 previous cycles
-(``temp_filter_held``), and a value that S has held for 16 cycles is the
-accepted range (``temp_filter_accepts``). The range in use is the software
+counts the cycles for which the range decoded from S (``temp_range_sync``)
+has held its value. The accepted range changes only to a range held in each
+of the 16 previous cycles (``temp_filter_held``), and a range held for 16
+cycles is the accepted range (``temp_filter_accepts``). The range in use is the software
 range while TEMP_CTL bit 7 is set and the accepted range otherwise
 (``temp_range_select``).
 
@@ -403,8 +403,9 @@ the datapath give the plusarg ``UOD_CHK_FORCED`` and are exempt.
 
 The temperature checker ``dv/sva/uod_temp_fv_sva.sv`` is the file that the
 proof of section 3.8 reads, bound into ``uod_temp`` in the same way, so its
-properties need no second copy. It takes S from the synchronizer's output,
-which the proof checks against two flops on the pin. ``temp_sync_two_flops``
+properties need no second copy. It takes the range from the unit's Gray
+decode of the synchronizer's output, whose input the proof checks against
+two flops on the pin. ``temp_sync_two_flops``
 is the one property of the harness itself and has no simulation twin,
 because a testbench may move the pin in the time step of a clock edge, where
 a second pair of flops in the checker could sample it differently from the
@@ -517,7 +518,12 @@ every property broken in its failing step.
 * The temperature proof covers ``uod_temp`` alone. Its wiring into
   ``uod_mit``, ``uod_act`` and ``uod_reg`` and the bound of section 15.5 of
   the interface specification are left to simulation.
-* The temperature checker reads the unit's candidate registers and
-  synchronizer output by name (``temp_cand_t_eff_s2``, ``temp_cand_hot_s2``,
-  ``temp_cand_pro_s2``, ``temp_code_sync``), so a rename in ``uod_temp`` must
-  be copied into it.
+* The temperature proof takes the range from the unit's own Gray decode
+  (``temp_range_sync``), so the decode itself is not proved. A decode that
+  passes the code through unchanged still passes the proof. The simulation
+  checker ``uod_temp_sva`` asserts the decode (``a_range_decode``), and the
+  unit testbench checks it against a model of its own.
+* The temperature checker and harness read the unit's candidate registers,
+  synchronizer output and decoded range by name (``temp_cand_t_eff_s2``,
+  ``temp_cand_hot_s2``, ``temp_cand_pro_s2``, ``temp_code_sync``,
+  ``temp_range_sync``), so a rename in ``uod_temp`` must be copied into them.
