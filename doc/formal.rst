@@ -65,6 +65,7 @@ ecs_pos_step                ``uod_ecs``         smtbmc bitwuzla       40 (bounde
 wr_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    10 s
 rd_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    38 s
 temp_sync_two_flops         ``uod_temp``        abc pdr               unbounded        PASS    176 s
+temp_range_gray             ``uod_temp``        abc pdr               unbounded        PASS    176 s
 temp_filter_held            ``uod_temp``        abc pdr               unbounded        PASS    176 s
 temp_filter_accepts         ``uod_temp``        abc pdr               unbounded        PASS    176 s
 temp_range_select           ``uod_temp``        abc pdr               unbounded        PASS    176 s
@@ -301,8 +302,9 @@ proof and the simulation check the same text. Each is a clocked assertion of
 one expression with the reset as its disable condition.
 
 The harness keeps its own two flops per bit on the pin and checks that the
-synchronized code S equals them (``temp_sync_two_flops``). The checker
-counts the cycles for which the range decoded from S (``temp_range_sync``)
+synchronized code S equals them (``temp_sync_two_flops``), and that the
+decoded range is the range whose Gray code is S (``temp_range_gray``). The
+checker counts the cycles for which the range decoded from S (``temp_range_sync``)
 has held its value. The accepted range changes only to a range held in each
 of the 16 previous cycles (``temp_filter_held``), and a range held for 16
 cycles is the accepted range (``temp_filter_accepts``). The range in use is the software
@@ -405,8 +407,8 @@ The temperature checker ``dv/sva/uod_temp_fv_sva.sv`` is the file that the
 proof of section 3.8 reads, bound into ``uod_temp`` in the same way, so its
 properties need no second copy. It takes the range from the unit's Gray
 decode of the synchronizer's output, whose input the proof checks against
-two flops on the pin. ``temp_sync_two_flops``
-is the one property of the harness itself and has no simulation twin,
+two flops on the pin. ``temp_sync_two_flops`` and ``temp_range_gray``
+are the properties of the harness itself and have no simulation twin,
 because a testbench may move the pin in the time step of a clock edge, where
 a second pair of flops in the checker could sample it differently from the
 unit.
@@ -465,6 +467,7 @@ Unit               Fault                                                   Faile
 ``uod_temp``       floor of radius 2 set to 14                             temp_cand_t_eff,
                                                                            temp_cand_hot,
                                                                            temp_cand_pro
+``uod_temp``       synchronized code taken as the range, no Gray decode    temp_range_gray
 ``uod_sync``       one flop per bit instead of two                         temp_sync_two_flops
 =================  ======================================================  =======================
 
@@ -518,11 +521,6 @@ every property broken in its failing step.
 * The temperature proof covers ``uod_temp`` alone. Its wiring into
   ``uod_mit``, ``uod_act`` and ``uod_reg`` and the bound of section 15.5 of
   the interface specification are left to simulation.
-* The temperature proof takes the range from the unit's own Gray decode
-  (``temp_range_sync``), so the decode itself is not proved. A decode that
-  passes the code through unchanged still passes the proof. The simulation
-  checker ``uod_temp_sva`` asserts the decode (``a_range_decode``), and the
-  unit testbench checks it against a model of its own.
 * The temperature checker and harness read the unit's candidate registers,
   synchronizer output and decoded range by name (``temp_cand_t_eff_s2``,
   ``temp_cand_hot_s2``, ``temp_cand_pro_s2``, ``temp_code_sync``,

@@ -71,6 +71,8 @@ module uod_temp_fv (
   always @(posedge clk) begin
     if (rst_n) begin
       temp_sync_two_flops : assert property (dut.temp_code_sync == sync_stages[5:3]);
+      temp_range_gray : assert property ((dut.temp_range_sync ^ (dut.temp_range_sync >> 1)) ==
+                                         sync_stages[5:3]);
     end
   end
 
