@@ -1201,8 +1201,11 @@ accepted range is v from cycle k+16. A value that S holds for fewer than 16
 cycles is never accepted, and the filter restarts its count whenever S
 changes. Gray code alone does not make a step of more than one range safe,
 and the filter covers that case. The accepted range, the synchronizer flops
-and the filter reset to 0. After reset ends, S shows the pin from the third
-cycle, so a steady pin is accepted in cycle 18 after reset at the latest.
+and the filter reset to 0. Cycles after reset are counted with cycle 1 as
+the first cycle after reset ends, in which the register port accepts its
+first access (section 2). S shows a steady pin from cycle 3, so a steady pin
+other than range 0 is accepted from cycle 19, and the set in force follows it
+from cycle 22.
 
 TEMP_CTL bit 7 selects the software range, TEMP_CTL bits 2:0, in place of the
 accepted range, for hosts that read temperature elsewhere and for tests. The
@@ -1321,8 +1324,9 @@ Bits   Field
 
 Reset sets TEMP_CTL to 0, every TEMP_SCALE register to 15, the accepted range
 to 0 and the set in force to T_eff = H = P = 2047. The first candidate
-computed from the registers is a lowering, so from the third cycle after
-reset ends the set in force is the one that the registers give. Row commands
+computed from the registers is a lowering, so from cycle 4 after reset
+(counted as in section 15.1) the set in force is the one that the registers
+give, and a read of TEMP_STAT in cycles 1 to 3 returns 2047 for T_eff and P. Row commands
 are refused until the fuse load and the counter sweep end (section 2), which
 is far later, so no activation sees the reset values.
 
