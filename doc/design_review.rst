@@ -331,3 +331,51 @@ same form. No finding eased a requirement.
        old mapping, a row still open on its old mapping), ``log_mission``
        (repair of a logged row by SPPR_ROW), ``log_ecs_spare`` (ECS errors
        on spare rows under their own tags)
+
+6 Temperature-Scaled Thresholds
+===============================
+
+The plan of temperature scaling was reviewed in the same way before its
+design work, by a reviewer who had no part in it. The table below lists the
+findings. No finding eased a requirement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run that covers it
+   * - TS-1
+     - Radius 2, a lowering from T1 = 200 to T2 = 100. Thirteen rows stand
+       at 195 and 12 of them are tracked. The lowering makes all 12 hot,
+       back-off ACTs onto untracked rows above the new hot threshold fill
+       the pending list, and the 13th row overflows and is tracked only in a
+       later episode, ending above T1 + 8. The plan claimed that the
+       overflow flag reports every row left untracked.
+     - high
+     - Not closed by more storage. An 8-entry hot spill per bank (about
+       7.5 kbit) was proposed and not adopted, because victim refreshes in
+       the episode can make any number of untracked rows hot, so no fixed
+       size closes the case. T_eff + 8 holds with T_eff constant. The
+       interface specification (section 15.5) derives the bound across a
+       lowering and states what the overflow flag and count report and what
+       they do not. The known issues list the weakness.
+     - top ``temp_lowering_worst`` (the example above and the case of 12
+       entries just below the old hot threshold with 8 back-off ACTs onto
+       new rows, measured maxima printed beside the derived bound),
+       ``temp_bound_scales`` (T_eff + 8 at two scales, one at the floor,
+       radius 1 and 2)
+   * - TS-2
+     - MIT_THR 64, radius 2, MIT_PTHR 56. At scale 7 both the hot and the
+       proactive threshold land on 28, so no proactive step ever runs and
+       every aggressor must raise the alert.
+     - medium
+     - The width of the proactive window (hot threshold minus MIT_PTHR) is
+       scaled, kept at least 1, and subtracted from the effective hot
+       threshold. The two effective thresholds change together.
+     - top ``temp_proactive`` (scale 7 and scale 3), ``temp_arith``
+       (worked examples), unit ``uod_temp_tb`` and the temperature proof
+       (candidate against the formula)
