@@ -100,6 +100,7 @@ module tb_top;
   logic [  7:0] reg_wdata;
   logic         reg_rvalid;
   logic [  7:0] reg_rdata;
+  logic [  2:0] temp_code;
 
   // Start state, printed so that runs from a random start can be compared
   initial #0.25ns $display("start state: host_rdata %h", host_rdata);
@@ -187,7 +188,8 @@ module tb_top;
       .reg_addr       (reg_addr),
       .reg_wdata      (reg_wdata),
       .reg_rvalid     (reg_rvalid),
-      .reg_rdata      (reg_rdata)
+      .reg_rdata      (reg_rdata),
+      .temp_code      (temp_code)
   );
 
   uod_array_model u_array (
@@ -529,6 +531,7 @@ module tb_top;
 `include "uod_tests_log.sv"
 `include "uod_tests_log_edge.sv"
 `include "uod_tests_log_ecs.sv"
+`include "uod_tests_temp.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -633,6 +636,12 @@ module tb_top;
   `UOD_TEST(log_reset)
   `UOD_TEST(log_ecs_spare)
   `UOD_TEST(ecc_mode_offsets)
+  `UOD_TEST(temp_sensor)
+  `UOD_TEST(temp_forced)
+  `UOD_TEST(temp_arith)
+  `UOD_TEST(temp_change_rule)
+  `UOD_TEST(temp_same_cycle)
+  `UOD_TEST(temp_reset)
 `ifndef UOD_GLS
   `UOD_TEST(chk_forced_faults)
   `UOD_TEST(chk_sc1)

@@ -30,7 +30,9 @@ module uod_host_bfm (
     output logic [  7:0] reg_addr,
     output logic [  7:0] reg_wdata,
     input  logic         reg_rvalid,
-    input  logic [  7:0] reg_rdata
+    input  logic [  7:0] reg_rdata,
+
+    output logic [  2:0] temp_code
 );
 
 `include "uod_ops.vh"
@@ -39,6 +41,7 @@ module uod_host_bfm (
 `include "uod_timing.vh"
 
   localparam realtime RELEASE_DELAY = 0.2ns;
+  localparam int      CLK_PS        = 2500;
 
   // Settings
   bit         inject;
@@ -53,6 +56,7 @@ module uod_host_bfm (
   longint     col_cycle;
   longint     reg_cycle;
   bit [143:0] write_data [longint];
+  longint     temp_cycle;
 
   // Outcome of the last command
   bit         last_executed;
@@ -102,6 +106,8 @@ module uod_host_bfm (
     reg_wr          = 0;
     reg_addr        = '0;
     reg_wdata       = '0;
+    temp_code       = '0;
+    temp_cycle      = 0;
   end
 
   // --------------------------------------------------------------------------
@@ -178,10 +184,14 @@ module uod_host_bfm (
     bit         check;
   } col_req_t;
 
+  // A request with burst set stands for that many accesses of burst_ops in
+  // consecutive cycles, where an idle one leaves the port idle for a cycle
   typedef struct {
     bit         write;
+    bit         idle;
     bit [7:0]   addr;
     bit [7:0]   data;
+    int         burst;
   } reg_req_t;
 
   row_req_t   row_queue [$];
@@ -195,6 +205,11 @@ module uod_host_bfm (
   longint     reg_done;
   bit [7:0]   reg_result [longint];
   int         flushes;
+
+  // Accesses of bursts, and the read data and first cycle of the last one
+  reg_req_t   burst_ops [$];
+  bit [7:0]   burst_data [$];
+  longint     burst_first;
 
   initial begin
     row_asked = 0;
@@ -240,8 +255,10 @@ module uod_host_bfm (
     reg_req_t request;
     longint   ticket;
     request.write = write;
+    request.idle  = 1'b0;
     request.addr  = addr;
     request.data  = data;
+    request.burst = 0;
     reg_queue.push_back(request);
     reg_asked++;
     ticket = reg_asked;
@@ -388,6 +405,11 @@ module uod_host_bfm (
         reg_done++;
         continue;
       end
+      if (q.burst > 0) begin
+        run_burst(q.burst);
+        reg_done++;
+        continue;
+      end
       reg_cycle = cycle;
       reg_req   = 1'b1;
       reg_wr    = q.write;
@@ -415,6 +437,93 @@ module uod_host_bfm (
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Register bursts
+  // --------------------------------------------------------------------------
+  // Called by the register driver at the falling edge of the first cycle.
+  // The data of a read is taken at the end of the next cycle, while the
+  // next access is already on the port.
+  task automatic run_burst(int count);
+    reg_req_t op;
+    bit [7:0] expected;
+    bit [7:0] care;
+    bit       was_read;
+
+    burst_data.delete();
+    burst_first = cycle;
+    was_read    = 0;
+    for (int i = 0; i < count; i++) begin
+      op        = burst_ops.pop_front();
+      reg_cycle = cycle;
+      reg_req   = !op.idle;
+      reg_wr    = op.write;
+      reg_addr  = op.addr;
+      reg_wdata = op.data;
+      if (!op.idle && op.write) tb_top.u_ref.reg_write(op.addr, op.data, cycle);
+      else if (!op.idle && !tb_top.u_ref.in_reset && cycle >= tb_top.u_ref.accept_from) begin
+        tb_top.u_ref.reg_read(op.addr, cycle, expected, care);
+        tb_top.u_sb.expect_reg(cycle, op.addr, expected, care);
+      end
+
+      @(posedge clk);
+      if (i > 0) burst_data.push_back(was_read ? reg_rdata : 8'd0);
+      was_read = !op.idle && !op.write;
+      #RELEASE_DELAY;
+      reg_req = 1'b0;
+      if (i < count - 1) @(negedge clk);
+    end
+    reg_wr    = 1'($urandom);
+    reg_addr  = 8'($urandom);
+    reg_wdata = 8'($urandom);
+    @(posedge clk);
+    burst_data.push_back(was_read ? reg_rdata : 8'd0);
+    #RELEASE_DELAY;
+  endtask
+
+  task automatic reg_burst(reg_req_t ops [$]);
+    reg_req_t request;
+    longint   ticket;
+    foreach (ops[i]) burst_ops.push_back(ops[i]);
+    request       = ops[0];
+    request.burst = ops.size();
+    reg_queue.push_back(request);
+    reg_asked++;
+    ticket = reg_asked;
+    wait (reg_done >= ticket);
+  endtask
+
+  function automatic reg_req_t read_op(bit [7:0] addr);
+    return '{write: 1'b0, idle: 1'b0, addr: addr, data: 8'd0, burst: 0};
+  endfunction
+
+  function automatic reg_req_t write_op(bit [7:0] addr, bit [7:0] data);
+    return '{write: 1'b1, idle: 1'b0, addr: addr, data: data, burst: 0};
+  endfunction
+
+  function automatic reg_req_t idle_op();
+    return '{write: 1'b0, idle: 1'b1, addr: 8'd0, data: 8'd0, burst: 0};
+  endfunction
+
+  // A burst that a test builds access by access, then runs
+  reg_req_t   plan [$];
+
+  function automatic void plan_read(bit [7:0] addr);
+    plan.push_back(read_op(addr));
+  endfunction
+
+  function automatic void plan_write(bit [7:0] addr, bit [7:0] data);
+    plan.push_back(write_op(addr, data));
+  endfunction
+
+  function automatic void plan_idle(int cycles);
+    for (int i = 0; i < cycles; i++) plan.push_back(idle_op());
+  endfunction
+
+  task automatic plan_run();
+    reg_burst(plan);
+    plan.delete();
+  endtask
+
   task automatic regw(bit [7:0] addr, bit [7:0] data);
     bit [7:0] unused;
     reg_issue(1'b1, addr, data, unused);
@@ -436,6 +545,82 @@ module uod_host_bfm (
       regr(addr + 8'(i), b);
       data[8*i +: 8] = b;
     end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Temperature sensor and TEMP_STAT
+  // --------------------------------------------------------------------------
+  // The pin changes at a time after a rising edge of clk and never on one.
+  // temp_cycle is the cycle in which the last bit changed.
+
+  function automatic bit [2:0] range_to_gray(bit [2:0] range);
+    return range ^ (range >> 1);
+  endfunction
+
+  // Every bit at once, phase_ps (1 to 2499) after the next rising edge
+  task automatic temp_set(bit [2:0] range, int phase_ps);
+    int skew [3];
+    skew = '{phase_ps, phase_ps, phase_ps};
+    temp_set_skewed(range_to_gray(range), skew);
+  endtask
+
+  // Each bit of a code at its own time after the next rising edge. A time
+  // past one period lands in a later cycle, so the bits can straddle an edge.
+  task automatic temp_set_skewed(bit [2:0] code, int bit_ps [3]);
+    int     order [3];
+    int     elapsed;
+    int     swap;
+    order = '{0, 1, 2};
+    for (int i = 0; i < 3; i++) begin
+      if (bit_ps[i] <= 0 || bit_ps[i] % CLK_PS == 0)
+        $fatal(1, "host: sensor bit %0d changes %0d ps after an edge, on an edge", i, bit_ps[i]);
+      for (int j = 0; j < 2 - i; j++)
+        if (bit_ps[order[j]] > bit_ps[order[j + 1]]) begin
+          swap         = order[j];
+          order[j]     = order[j + 1];
+          order[j + 1] = swap;
+        end
+    end
+    elapsed = 0;
+    @(posedge clk);
+    foreach (order[k]) begin
+      #((bit_ps[order[k]] - elapsed) * 1ps);
+      elapsed              = bit_ps[order[k]];
+      temp_code[order[k]] = code[order[k]];
+    end
+    temp_cycle = cycle;
+  endtask
+
+  // A pulse of another range inside one cycle, which no edge samples
+  task automatic temp_pulse(bit [2:0] range, int start_ps, int width_ps);
+    bit [2:0] held;
+    if (start_ps <= 0 || start_ps + width_ps >= CLK_PS) $fatal(1, "host: sensor pulse crosses an edge");
+    held = temp_code;
+    @(posedge clk);
+    #(start_ps * 1ps);
+    temp_code = range_to_gray(range);
+    #(width_ps * 1ps);
+    temp_code  = held;
+    temp_cycle = cycle;
+  endtask
+
+  // TEMP_STAT latched by its low byte in cycle at and read in the four cycles
+  // after it
+  task automatic temp_stat_read(output bit [39:0] value, output longint at);
+    reg_req_t ops [$];
+    for (int i = 0; i < UOD_TEMP_STAT_BYTES; i++) ops.push_back(read_op(UOD_REG_TEMP_STAT + 8'(i)));
+    reg_burst(ops);
+    at = burst_first;
+    for (int i = 0; i < UOD_TEMP_STAT_BYTES; i++) value[8*i +: 8] = burst_data[i];
+  endtask
+
+  // TEMP_STAT's low byte in count consecutive cycles from cycle first
+  task automatic temp_stat_poll(int count, output bit [7:0] lows [$], output longint first);
+    reg_req_t ops [$];
+    for (int i = 0; i < count; i++) ops.push_back(read_op(UOD_REG_TEMP_STAT));
+    reg_burst(ops);
+    first = burst_first;
+    lows  = burst_data;
   endtask
 
   // --------------------------------------------------------------------------
@@ -516,6 +701,7 @@ module uod_host_bfm (
     row_queue.delete();
     col_queue.delete();
     reg_queue.delete();
+    burst_ops.delete();
     write_data.delete();
   endfunction
 

@@ -667,6 +667,10 @@ module uod_ref_model;
     define_reg(UOD_REG_LOG_LOST,    2, KIND_RO,    0,                32'hFFFF,     1);
     define_reg(UOD_REG_LOG_MISSED,  2, KIND_RO,    0,                32'hFFFF,     1);
     define_reg(UOD_REG_LOG_ENTRY,   8, KIND_RO,    0,                32'hFFFFFFFF, 1);
+    define_reg(UOD_REG_TEMP_CTL,    1, KIND_RW,    0,                32'h87,       0);
+    define_reg(UOD_REG_TEMP_STAT,   5, KIND_RO,    0,                32'hFFFFFFFF, 1);
+    for (int i = 0; i < UOD_TEMP_RANGES; i++)
+      define_reg(UOD_REG_TEMP_SCALE0 + 8'(i), 1, KIND_RW, UOD_TEMP_SCALE_RESET, 32'h0F, 0);
   endfunction
 
   function automatic bit [31:0] reg_value(int base);
@@ -677,6 +681,218 @@ module uod_ref_model;
     int v;
     v = reg_value(base);
     return (v > floor_value) ? v : floor_value;
+  endfunction
+
+  // ==========================================================================
+  // Temperature scaling
+  // ==========================================================================
+  localparam int TEMP_HOLD      = 16;
+  localparam int TEMP_THR_RESET = 2047;
+
+  // MIT_PEND can lead alert by a few cycles after an ACT makes a row hot or a
+  // lowering takes effect. The model does not see MIT_PEND, so a rise that
+  // would apply in such a cycle is kept as two possible sets in force until
+  // they agree again, and TEMP_STAT fields that differ are not compared.
+  localparam int TEMP_PEND_SPAN = 12;
+
+  typedef struct packed {
+    int t_eff;
+    int hot;
+    int pro;
+  } temp_set_t;
+
+  // Registers as the block sees them in one cycle
+  typedef struct packed {
+    bit [10:0] thr;
+    bit [10:0] pthr;
+    bit        radius2;
+    bit        force_sw;
+    bit [2:0]  range;
+    bit [31:0] scales;
+  } temp_view_t;
+
+  temp_view_t temp_view;
+  bit [2:0]   temp_sync_first;
+  bit [2:0]   temp_sync;
+  longint     temp_sync_since;
+  bit [2:0]   temp_accepted;
+  temp_set_t  temp_product;
+  temp_set_t  temp_cand;
+  temp_set_t  temp_force [$];
+  longint     temp_last_act;
+  longint     temp_last_lower;
+  bit         temp_acts_seen;
+  longint     temp_set_changes;
+  bit [39:0]  temp_latch;
+  bit [39:0]  temp_latch_care;
+
+  function automatic bit [2:0] gray_to_range(bit [2:0] code);
+    return {code[2], code[2] ^ code[1], code[2] ^ code[1] ^ code[0]};
+  endfunction
+
+  // Effective thresholds (interface specification, section 15.2)
+  function automatic temp_set_t temp_compute(int thr, int pthr, bit radius2, int scale);
+    temp_set_t set;
+    int        r;
+    int        window;
+    int        scaled;
+    r         = radius2 ? 2 : 1;
+    set.t_eff = thr * (scale + 1) / 16;
+    if (set.t_eff < 10 + 4 * r) set.t_eff = 10 + 4 * r;
+    set.hot = set.t_eff - 2 * r;
+    window  = thr - 2 * r - pthr;
+    if (window < 0) window = 0;
+    scaled = window * (scale + 1) / 16;
+    if (window >= 1 && scaled == 0) scaled = 1;
+    set.pro = set.hot - scaled;
+    if (set.pro < 0) set.pro = 0;
+    return set;
+  endfunction
+
+  function automatic bit [31:0] temp_reg(int base, bit from_reset);
+    return from_reset ? reset_of[base] & mask_of[base] : reg_value(base);
+  endfunction
+
+  function automatic temp_view_t temp_view_read(bit from_reset);
+    temp_view_t v;
+    v.thr      = 11'(temp_reg(UOD_REG_MIT_THR, from_reset));
+    v.pthr     = 11'(temp_reg(UOD_REG_MIT_PTHR, from_reset));
+    v.radius2  = temp_reg(UOD_REG_MIT_CTL, from_reset) & 1;
+    v.force_sw = temp_reg(UOD_REG_TEMP_CTL, from_reset) >> UOD_TEMP_CTL_FORCE;
+    v.range    = 3'(temp_reg(UOD_REG_TEMP_CTL, from_reset));
+    for (int i = 0; i < UOD_TEMP_RANGES; i++)
+      v.scales[4*i +: 4] = 4'(temp_reg(UOD_REG_TEMP_SCALE0 + i, from_reset));
+    return v;
+  endfunction
+
+  function automatic temp_set_t temp_of_view(temp_view_t v, bit [2:0] range);
+    return temp_compute(v.thr, v.pthr, v.radius2, v.scales[4*range +: 4]);
+  endfunction
+
+  function automatic bit [2:0] temp_range_use();
+    return temp_view.force_sw ? temp_view.range : temp_accepted;
+  endfunction
+
+  function automatic void temp_reset();
+    temp_view       = temp_view_read(1'b1);
+    temp_sync_first = '0;
+    temp_sync       = '0;
+    temp_sync_since = tb_top.cycle;
+    temp_accepted   = '0;
+    temp_product    = temp_of_view(temp_view, 3'd0);
+    temp_cand       = temp_product;
+    temp_force.delete();
+    temp_force.push_back('{TEMP_THR_RESET, TEMP_THR_RESET, TEMP_THR_RESET});
+    temp_last_act   = -1000;
+    temp_last_lower = -1000;
+    temp_acts_seen  = 0;
+  endfunction
+
+  // Change rule (section 15.3) on the candidate of cycle c, for each set
+  // that may be in force
+  function automatic void temp_decide(longint c);
+    temp_set_t next [$];
+    bit        known;
+    bit        quiet;
+    bit        seen;
+
+    quiet = (tb_top.alert === 1'b0);
+    // A lowering can make a row hot only once some row has been activated
+    known = (tb_top.alert === 1'b1) ||
+            (quiet && c - temp_last_act > TEMP_PEND_SPAN &&
+             (!temp_acts_seen || c - temp_last_lower > TEMP_PEND_SPAN));
+    foreach (temp_force[i]) begin
+      if (temp_cand.hot < temp_force[i].hot) temp_last_lower = c + 1;
+      if (temp_cand.hot <= temp_force[i].hot || (known && quiet)) next.push_back(temp_cand);
+      else begin
+        next.push_back(temp_force[i]);
+        if (!known) next.push_back(temp_cand);
+      end
+    end
+    // The candidate of the first cycle after reset ends is not given
+    if (c == accept_from) next = '{temp_force[0], temp_cand};
+
+    if (next[0] != temp_force[0]) temp_set_changes++;
+    temp_force.delete();
+    foreach (next[i]) begin
+      seen = 0;
+      foreach (temp_force[j]) if (temp_force[j] == next[i]) seen = 1;
+      if (!seen) temp_force.push_back(next[i]);
+    end
+  endfunction
+
+  // One clock edge, at the end of cycle c
+  function automatic void temp_step(longint c);
+    bit [2:0] accepted_next;
+
+    if (in_reset || tb_top.rst_n !== 1'b1 || c < accept_from) begin
+      temp_reset();
+      return;
+    end
+    if ((tb_top.arr_a_valid === 1'b1 && tb_top.arr_a_op == UOD_AOP_ACT) ||
+        (tb_top.arr_b_valid === 1'b1 && tb_top.arr_b_op == UOD_AOP_ACT)) begin
+      temp_last_act  = c;
+      temp_acts_seen = 1;
+    end
+    temp_decide(c);
+
+    // Products of this cycle's registers and range, then the candidate
+    temp_cand    = temp_product;
+    temp_product = temp_of_view(temp_view, temp_range_use());
+
+    // Filter on S, then the two synchronizer flops
+    accepted_next = temp_accepted;
+    if (c - temp_sync_since + 1 >= TEMP_HOLD) accepted_next = gray_to_range(temp_sync);
+    if (temp_sync_first != temp_sync) temp_sync_since = c + 1;
+    temp_sync       = temp_sync_first;
+    temp_sync_first = tb_top.temp_code;
+    temp_accepted   = accepted_next;
+
+    // Register writes of cycle c reach the unit in the next cycle
+    temp_view = temp_view_read(1'b0);
+  endfunction
+
+  always @(posedge tb_top.clk) temp_step(tb_top.cycle);
+
+  // TEMP_STAT in the current cycle, and the fields the model is sure of
+  function automatic void temp_stat(output bit [39:0] v, output bit [39:0] care);
+    v    = '0;
+    care = '1;
+    v[UOD_TEMP_F_ACCEPTED +: 3] = temp_accepted;
+    v[UOD_TEMP_F_RISE]          = temp_cand.hot > temp_force[0].hot;
+    v[UOD_TEMP_F_RANGE +: 3]    = temp_range_use();
+    v[UOD_TEMP_F_TEFF +: 11]    = 11'(temp_force[0].t_eff);
+    v[UOD_TEMP_F_PTHR +: 11]    = 11'(temp_force[0].pro);
+    foreach (temp_force[i]) begin
+      if ((temp_cand.hot > temp_force[i].hot) != v[UOD_TEMP_F_RISE]) care[UOD_TEMP_F_RISE] = 1'b0;
+      if (temp_force[i].t_eff != temp_force[0].t_eff) care[UOD_TEMP_F_TEFF +: 11] = '0;
+      if (temp_force[i].pro != temp_force[0].pro) care[UOD_TEMP_F_PTHR +: 11] = '0;
+    end
+  endfunction
+
+  // Values of given settings, and of the set in force, for the tests
+  function automatic int temp_t_eff_of(int thr, int pthr, bit radius2, int scale);
+    temp_set_t set;
+    set = temp_compute(thr, pthr, radius2, scale);
+    return set.t_eff;
+  endfunction
+
+  function automatic int temp_pro_of(int thr, int pthr, bit radius2, int scale);
+    temp_set_t set;
+    set = temp_compute(thr, pthr, radius2, scale);
+    return set.pro;
+  endfunction
+
+  function automatic int temp_force_t_eff();
+    return temp_force[0].t_eff;
+  endfunction
+
+  function automatic int temp_force_hot();
+    return temp_force[0].hot;
+  endfunction
+
+  function automatic bit temp_known();
+    return temp_force.size() == 1;
   endfunction
 
   // ==========================================================================
@@ -727,6 +943,9 @@ module uod_ref_model;
     last_arm_clear      = -1000;
     chk_reset();
     log_reset();
+    temp_reset();
+    temp_latch      = '0;
+    temp_latch_care = '1;
   endfunction
 
   // The organization is taken from the strap at the end of the first cycle
@@ -755,6 +974,7 @@ module uod_ref_model;
     errors           = 0;
     reads_predicted  = 0;
     writes_predicted = 0;
+    temp_set_changes = 0;
     in_reset         = 1;
     accept_from      = 0;
     init_unknown     = 1;
@@ -1837,6 +2057,17 @@ module uod_ref_model;
       end
       data = log_latch[8*index +: 8];
       care = log_latch_care[8*index +: 8];
+      return;
+    end
+
+    // TEMP_STAT is 40 bits wide
+    if (base == UOD_REG_TEMP_STAT) begin
+      if (index == 0) begin
+        if (t != tb_top.cycle) fail($sformatf("TEMP_STAT read for cycle %0d predicted in cycle %0d", t, tb_top.cycle));
+        temp_stat(temp_latch, temp_latch_care);
+      end
+      data = temp_latch[8*index +: 8];
+      care = temp_latch_care[8*index +: 8];
       return;
     end
 
