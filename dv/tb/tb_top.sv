@@ -109,6 +109,7 @@ module tb_top;
       .clk              (clk),
       .rst_n            (rst_n),
       .org_x4           (org_x4),
+      .temp_code        (temp_code),
       .host_row_valid   (host_row_valid),
       .host_row_op      (host_row_op),
       .host_row_bg      (host_row_bg),
