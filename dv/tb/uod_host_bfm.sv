@@ -566,6 +566,7 @@ module uod_host_bfm (
 
   // Each bit of a code at its own time after the next rising edge. A time
   // past one period lands in a later cycle, so the bits can straddle an edge.
+  // A code equal to the pin leaves temp_cycle as it was.
   task automatic temp_set_skewed(bit [2:0] code, int bit_ps [3]);
     int     order [3];
     int     elapsed;
@@ -585,10 +586,12 @@ module uod_host_bfm (
     @(posedge clk);
     foreach (order[k]) begin
       #((bit_ps[order[k]] - elapsed) * 1ps);
-      elapsed              = bit_ps[order[k]];
-      temp_code[order[k]] = code[order[k]];
+      elapsed = bit_ps[order[k]];
+      if (temp_code[order[k]] != code[order[k]]) begin
+        temp_code[order[k]] = code[order[k]];
+        temp_cycle          = cycle;
+      end
     end
-    temp_cycle = cycle;
   endtask
 
   // A pulse of another range inside one cycle, which no edge samples

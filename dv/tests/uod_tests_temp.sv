@@ -723,8 +723,10 @@
       for (int i = 0; i < UOD_TEMP_STAT_BYTES; i++) seen[pass][8*i +: 8] = u_host.burst_data[bytes - 1 + latch + i];
       t_new = temp_t_of(u_ref.temp_range_use());
       p_new = temp_p_of(u_ref.temp_range_use());
-      u_host.regw_n(base, bytes, old_value);
+      // The pin first, so that in an episode the old set stays in force
       u_host.temp_set(3'(from), temp_phase());
+      repeat (TEMP_SETTLE) @(posedge clk);
+      u_host.regw_n(base, bytes, old_value);
       repeat (TEMP_SETTLE) @(posedge clk);
     end
     p_old = seen[0][UOD_TEMP_F_PTHR +: 11];
