@@ -555,6 +555,7 @@
   localparam int TEMP_ALERT_HOLD = 600;
   localparam int TEMP_EPISODE_B  = 13;
   localparam int TEMP_TRACKED_B  = 4;
+  localparam int TEMP_PARITY_B   = 6;
 
   // MIT_THR 200, MIT_PTHR 150, radius 2 and a long alert hold, with range 0
   // at the given scale and range 1 at scale 7
@@ -584,6 +585,9 @@
     longint    accepted_at;
     longint    pend_at;
     int        p_low;
+    bit [31:0] errors_before;
+    bit [31:0] errors_after;
+    bit [11:0] field;
 
     temp_rule_setup(15);
 
@@ -681,6 +685,23 @@
     $display("tb: lower set in force from cycle %0d in mid-episode, bank %0d pending from cycle %0d",
              accepted_at + TEMP_ACC_SET, TEMP_TRACKED_B, pend_at);
     if (alert !== 1'b1) check_fail("alert fell in mid-episode");
+    temp_service();
+    temp_alert_fall(cycle, 2 * TEMP_ALERT_HOLD, fell);
+
+    // A counter field with bad parity on an untracked row takes T_eff in
+    // force plus one
+    u_host.regr_n(UOD_REG_ACT_PERRCNT, 2, errors_before);
+    u_alert.threshold = 100;
+    u_array.field_poke(5'(TEMP_PARITY_B), 18'd900, 12'h800);
+    hammer_row(TEMP_PARITY_B, 900, 1);
+    repeat (8) @(posedge clk);
+    field = u_array.field_peek(5'(TEMP_PARITY_B), 18'd900);
+    if (field != u_array.make_field(101))
+      check_fail($sformatf("field %h after a parity error with T_eff 100, expected count 101", field));
+    u_host.regr_n(UOD_REG_ACT_PERRCNT, 2, errors_after);
+    if (errors_after != errors_before + 1)
+      check_fail($sformatf("ACT_PERRCNT went from %0d to %0d, expected one more", errors_before, errors_after));
+    $display("tb: parity error with T_eff 100 in force: field count %0d", field[10:0]);
     temp_service();
     temp_alert_fall(cycle, 2 * TEMP_ALERT_HOLD, fell);
     temp_recording = 0;
