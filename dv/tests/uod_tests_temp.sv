@@ -921,8 +921,9 @@
     if (accepted_at != u_ref.accept_from + 18)
       check_fail($sformatf("pin accepted in cycle %0d after reset, expected %0d (R+20)", accepted_at,
                            u_ref.accept_from + 18));
-    $display("tb: reset: TEMP_STAT %s in cycle R+2, pin accepted again in cycle R+%0d", temp_text(seen),
-             accepted_at - u_ref.accept_from + 2);
+    if (accepted_at >= 0)
+      $display("tb: reset: TEMP_STAT %s in cycle R+2, pin accepted again in cycle R+%0d", temp_text(seen),
+               accepted_at - u_ref.accept_from + 2);
     u_host.regw(UOD_REG_T_REFI, 8'hFF);
     u_host.regw(UOD_REG_T_REFI + 1, 8'hFF);
     wait_init();
