@@ -779,7 +779,9 @@ module uod_ref_model;
     temp_sync       = '0;
     temp_sync_since = tb_top.cycle;
     temp_accepted   = '0;
-    temp_product    = temp_of_view(temp_view, 3'd0);
+    // The pipeline holds the reset set until the registers reach it, so the
+    // registers' set is in force from cycle 4 after reset (section 15.4)
+    temp_product    = '{TEMP_THR_RESET, TEMP_THR_RESET, TEMP_THR_RESET};
     temp_cand       = temp_product;
     temp_force.delete();
     temp_force.push_back('{TEMP_THR_RESET, TEMP_THR_RESET, TEMP_THR_RESET});
@@ -809,9 +811,6 @@ module uod_ref_model;
         if (!known) next.push_back(temp_cand);
       end
     end
-    // The candidate of the first cycle after reset ends is not given
-    if (c == accept_from) next = '{temp_force[0], temp_cand};
-
     if (next[0] != temp_force[0]) temp_set_changes++;
     temp_force.delete();
     foreach (next[i]) begin

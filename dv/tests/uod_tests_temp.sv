@@ -930,12 +930,15 @@
     check_viol(6'h08, "ACT in the first cycle after reset ends");
     clear_viol();
 
-    // The set of the reset registers in force from the third cycle after
-    // reset ends
+    // The reset set reads in cycle 3 after reset and the registers' set from
+    // cycle 4, counting the first cycle after reset ends as cycle 1
     temp_move(3);
     temp_reset_pass(2, 0, seen, accepted_at);
-    temp_expect(seen, 0, 0, 0, 1024, 768, "third cycle after reset ends");
-    $display("tb: reset: TEMP_STAT %s in cycle R+4", temp_text(seen));
+    temp_expect(seen, 0, 0, 0, 2047, 2047, "cycle 3 after reset");
+    temp_move(3);
+    temp_reset_pass(3, 0, seen, accepted_at);
+    temp_expect(seen, 0, 0, 0, 1024, 768, "cycle 4 after reset");
+    $display("tb: reset: TEMP_STAT %s in cycle R+5", temp_text(seen));
     u_host.regw(UOD_REG_T_REFI, 8'hFF);
     u_host.regw(UOD_REG_T_REFI + 1, 8'hFF);
     wait_init();
