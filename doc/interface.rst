@@ -1333,6 +1333,79 @@ With T_eff constant, the bound of section 11.4 holds with T = T_eff under the
 same host rule: no row exceeds T_eff + 8 activations before its victims are
 refreshed.
 
+A lowering does not undo the counts that rows gathered under the higher
+threshold, so the bound across a lowering is weaker. The derivation below uses
+the host rule of section 11.4 with B = 8 host ACTs per bank after the alert
+rises, a lowering of T_eff from T1 to T2 with hot thresholds H1 = T1 - 2r and
+H2 = T2 - 2r, and both T1 and T2 at least 10 + 4r. Each bank tracks rows in an
+aggressor table of E = 12 entries, and its mitigation job keeps the victims
+that it finds hot in a pending list of L = 6 entries, which the job mitigates
+before it ends. A tracked hot row stays tracked until its own step, and the
+table takes no victim. A hot row that the host activates while every table
+entry is hot takes a list entry. An activation of a hot row that finds room in
+neither is an overflow: the row stays untracked, MIT_STAT bit 0 is set and
+MIT_OVFCNT counts one. V is the number of overflows of one row since the
+lowering.
+
+The bound is given below, with the value for r = 2, T1 = 200 and T2 = 100.
+
+======================================================  ===============  =======
+Row                                                     Bound            Example
+======================================================  ===============  =======
+any row, T_eff constant                                 T_eff + B        108
+tracked at the lowering                                 T1 + B           208
+untracked at the lowering, tracked at its first         T1 + 2B + 2r     220
+activation after the episode of the lowering
+any row across a lowering                               T1 + B + V       208 + V
+======================================================  ===============  =======
+
+Rows hot at the change. With no overflow under T1, an untracked row holds
+fewer than H1 activations and a tracked row at most T1 + B. At the lowering
+every table entry at or above H2 becomes hot at once, up to all E entries of a
+bank, and so does any number of untracked rows whose counts lie from H2 to
+H1 - 1. The block does not know the untracked ones until they are activated.
+
+Tracked rows. Before its own step the episode gives a tracked row at most B
+host ACTs and at most one victim activation from each of its 2r neighbours,
+because a neighbour that was reset to 1 reaches at most 1 + B + 2r within the
+episode, which is below H2. A row tracked at the lowering with at most H1 - 1
+activations therefore ends at T1 + B - 1 or less, and a row already hot under
+T1 at T1 + B or less, as in section 11.4.
+
+Rows left untracked. While all E table entries are hot, the first L host ACTs
+onto untracked hot rows take the list entries, and each of the remaining B - L
+ACTs of the episode can be an overflow. A job can also fill the list with hot
+victims of its own steps, and then all B host ACTs of the episode can be
+overflows. Steps of the row's neighbours that activate it while the list is
+full add at most 2r overflows. Within the episode of the lowering, V is
+therefore at most B + 2r, and the row ends the episode with at most
+H1 - 1 + B + 2r activations.
+
+The later episode. When the alert falls no tracked row is hot, and the host
+ACTs of one episode make at most B + 1 table entries hot, which is fewer than
+E. The row's next host ACT therefore finds a table entry, and a victim
+activation finds a list entry unless the list is full. From the activation
+that tracks it, the row gathers at most 1 + B + 2r activations before its
+step, which gives T1 + 2B + 2r when that activation is its first after the
+episode of the lowering. In general every activation of an untracked row at or
+above H2 is an overflow, which gives T1 + B + V.
+
+No bound in T1, T2, r, B, E and L alone follows from these rules. The list is
+sized for a constant threshold, where the victims that a job finds hot sit
+within 2r activations of H and are mitigated highest count first. Untracked
+rows left by a lowering can hold any counts from H2 to H1 - 1, so a job that
+runs through them can fill its list in a later episode and leave a hot victim
+untracked again, and V has no fixed limit. The rise of MIT_OVFCNT since the
+lowering bounds V, and while MIT_OVFCNT does not rise after the episode of the
+lowering, no row exceeds T1 + 2B + 2r.
+
+The overflow flag and MIT_OVFCNT report each activation of a hot row that
+found no room, one count each, also when one row overflows repeatedly. They do
+not report a row at or above H2 that is never activated after the lowering,
+because it gains no activations and stays below H1. With several changes of
+T_eff, T1 is the highest value in force since the row's victims were last
+refreshed.
+
 16 Concurrent Requests
 ======================
 
