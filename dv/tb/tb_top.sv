@@ -519,6 +519,7 @@ module tb_top;
 `include "uod_tests_ecc.sv"
 `include "uod_tests_traffic.sv"
 `include "uod_tests_mit.sv"
+`include "uod_tests_temp_bound.sv"
 `include "uod_tests_ecs.sv"
 `include "uod_tests_repair.sv"
 `include "uod_tests_cover.sv"
@@ -579,6 +580,9 @@ module tb_top;
   `UOD_TEST(alert_two_banks)
   `UOD_TEST(t8_ecs_cursor)
   `UOD_TEST(backoff_violation)
+  `UOD_TEST(temp_bound_scales)
+  `UOD_TEST(temp_lowering_worst)
+  `UOD_TEST(temp_proactive)
   `UOD_TEST(ecs_auto_example)
   `UOD_TEST(ecs_wrm_example)
   `UOD_TEST(ecs_manual)
