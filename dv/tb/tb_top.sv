@@ -102,9 +102,6 @@ module tb_top;
   logic [  7:0] reg_rdata;
   logic [  2:0] temp_code;
 
-  // Sensor range held at the coolest code
-  assign temp_code = 3'd0;
-
   // Start state, printed so that runs from a random start can be compared
   initial #0.25ns $display("start state: host_rdata %h", host_rdata);
 
@@ -192,7 +189,8 @@ module tb_top;
       .reg_addr       (reg_addr),
       .reg_wdata      (reg_wdata),
       .reg_rvalid     (reg_rvalid),
-      .reg_rdata      (reg_rdata)
+      .reg_rdata      (reg_rdata),
+      .temp_code      (temp_code)
   );
 
   uod_array_model u_array (
@@ -535,6 +533,7 @@ module tb_top;
 `include "uod_tests_log.sv"
 `include "uod_tests_log_edge.sv"
 `include "uod_tests_log_ecs.sv"
+`include "uod_tests_temp.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -642,6 +641,12 @@ module tb_top;
   `UOD_TEST(log_reset)
   `UOD_TEST(log_ecs_spare)
   `UOD_TEST(ecc_mode_offsets)
+  `UOD_TEST(temp_sensor)
+  `UOD_TEST(temp_forced)
+  `UOD_TEST(temp_arith)
+  `UOD_TEST(temp_change_rule)
+  `UOD_TEST(temp_same_cycle)
+  `UOD_TEST(temp_reset)
 `ifndef UOD_GLS
   `UOD_TEST(chk_forced_faults)
   `UOD_TEST(chk_sc1)
