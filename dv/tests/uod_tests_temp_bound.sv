@@ -210,6 +210,13 @@
     u_host.service_alert();
   endtask
 
+  // The host may send a last RFM just before the alert falls. With nothing
+  // pending it mitigates the highest entry, so a later step is checked only
+  // after that slot has ended.
+  task automatic bound_slot_drain();
+    repeat (UOD_TRFM_RST + 10) @(posedge clk);
+  endtask
+
   task automatic bound_expect_alert(string where);
     repeat (12) @(posedge clk);
     if (alert !== 1'b1) check_fail($sformatf("%s: no alert after the lowering", where));
@@ -263,6 +270,7 @@
                            u_array.true_count(5'(BOUND_BANK), 18'(last), BOUND_R), HOT1 - 1 + BOUND_B - BOUND_L));
 
     // Its later episode: the ACT that tracks it and eight back-off ACTs
+    bound_slot_drain();
     since = cycle;
     hammer_row(BOUND_BANK, last, 1 + BOUND_B);
     other_max = u_array.true_count(5'(BOUND_BANK), 18'(last), BOUND_R);
@@ -293,6 +301,7 @@
     // The two rows left untracked, each tracked at its next ACT
     other_max = 0;
     for (int i = BOUND_L; i < BOUND_B; i++) begin
+      bound_slot_drain();
       since = cycle;
       extra = (i == BOUND_B - 1) ? BOUND_B : 0;
       hammer_row(BOUND_BANK, bound_row(4, i), 1 + extra);
