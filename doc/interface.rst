@@ -1375,8 +1375,8 @@ T1 at T1 + B or less, as in section 11.4.
 Rows left untracked. While all E table entries are hot, the first L host ACTs
 onto untracked hot rows take the list entries, and each of the remaining B - L
 ACTs of the episode can be an overflow. A job can also fill the list with hot
-victims of its own steps, and then all B host ACTs of the episode can be
-overflows. Steps of the row's neighbours that activate it while the list is
+victims of its own steps, so the derivation allows all B host ACTs of the
+episode to be overflows. Steps of the row's neighbours that activate it while the list is
 full add at most 2r overflows. Within the episode of the lowering, V is
 therefore at most B + 2r, and the row ends the episode with at most
 H1 - 1 + B + 2r activations.
