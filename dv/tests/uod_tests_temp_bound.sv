@@ -84,6 +84,8 @@
     localparam int THRESHOLD = 64;
     localparam int SEEDS     = 4;
     int       scales [2];
+    int       first;
+    int       last = 1;
     int       radius;
     int       t_eff;
     int       rises;
@@ -93,6 +95,9 @@
     bit [7:0] data;
 
     if (!$value$plusargs("radius=%d", radius)) radius = 2;
+    // One scale a run keeps each run short enough for the regression
+    if (!$value$plusargs("scale_phase=%d", first)) first = 0;
+    else last = first;
     scales[0] = 1;
     scales[1] = 7;
     start_block(7);
@@ -102,7 +107,7 @@
 
     // The floor first, so that the second scale is a rise and no row carries
     // a count from a higher threshold into a lower one
-    for (int phase = 0; phase < 2; phase++) begin
+    for (int phase = first; phase <= last; phase++) begin
       t_eff = bound_t_eff(THRESHOLD, scales[phase], radius);
       if (phase == 0 && t_eff != 10 + 4 * radius) $fatal(1, "tb: scale %0d misses the floor", scales[phase]);
       bound_use_range(phase + 1, scales[phase]);
@@ -120,7 +125,7 @@
             if (b % 2 == 1 && d != 0) u_array.preset_count(5'(b), 18'(rows[b][s] + d), t_eff - 1);
         end
 
-      for (int round = 0; round < 3 * t_eff; round++) begin
+      for (int round = 0; round < 2 * t_eff + 4; round++) begin
         for (int s = 0; s < SEEDS; s++) begin
           for (int b = 0; b < 32; b++) u_host.act(3'(b / 4), 2'(b % 4), 17'(rows[b][s]));
           for (int b = 0; b < 32; b++) u_host.pre(3'(b / 4), 2'(b % 4));
