@@ -1301,6 +1301,10 @@ register, MIT_CTL, or the highest byte of       w+3)
 MIT_THR or MIT_PTHR
 ==============================================  ==============================
 
+In releases before 1.5 a MIT_THR or MIT_CTL write reached the hot threshold
+from cycle w+2 and a MIT_PTHR write the proactive compare from cycle w+1,
+and a rise took effect at once.
+
 A lowering raises ``alert`` in the cycle after the lower set is in force when
 a tracked row's count is at or above the new H. A rise that waits is in force
 from the cycle after the first quiet cycle at or after its decision cycle.

@@ -104,7 +104,8 @@ which keeps it from failing ``make test``.
    * - Gate-level simulation of few tests
      - ``make gls`` runs the tests listed in ``GLS_TESTS`` on the synthesized
        netlist, without timing. Only ``wrm_flip_example``, ``rw_stream``,
-       ``x4_rw_stream`` and ``chk_selftest`` have been run on a netlist. The
+       ``x4_rw_stream``, ``chk_selftest`` and ``log_full_rate`` have been run
+       on a netlist. The
        forced-fault tests and the fault pulse monitor name nets inside the
        block and cannot run there.
    * - ECS counts predicted by the ECS tests
@@ -138,6 +139,33 @@ which keeps it from failing ``make test``.
        the RTL: 944 in the 16 entries, 160 in the per-bank tags of the open
        physical row, which the repair rule needs, 79 in the event and write
        stage and 48 in the counters.
+   * - Bound across a lowering of T_eff
+     - T_eff + 8 holds while T_eff is constant. Across a lowering from T1 to
+       T2 the interface specification (section 15.5) gives T1 + 8 for rows
+       tracked at the lowering, T1 + 2B + 2r for an untracked row tracked at
+       its first activation after the lowering's episode, and T1 + B + V in
+       general, where V is the number of times the row was activated while
+       hot and found no room in the table or the pending list. V is reported
+       by MIT_OVFCNT but has no limit in terms of T1, T2, r, B and the table
+       and list sizes alone, because untracked rows left above the new hot
+       threshold can fill a later job's list. A row above the new hot
+       threshold that is never activated is not reported. No fixed number of
+       extra entries closes this, and the block keeps the released table
+       and list sizes.
+   * - Worst case across a lowering not built
+     - ``temp_lowering_worst`` measures 206 activations (T1 + B + V with
+       V = 2 gives 210) on the 13-row example and 195 on the case of new
+       rows. No test builds the case of T1 + 2B + 2r = 220, which needs all 8
+       back-off ACTs of the lowering's episode to overflow while the job's
+       own victims fill the list, and no test shows V rising in a later
+       episode. Both are derived by reasoning only.
+   * - Temperature proof of the unit alone
+     - The formal proof covers ``uod_temp`` with every input free. Its
+       wiring into the mitigation, counter and register units and the
+       bounds of section 15.5 of the interface specification are checked in
+       simulation only, and metastability of the synchronizer flops is not
+       modelled. A pin change that the synchronizer takes after three edges
+       instead of two does not occur in the zero-delay simulations.
    * - Cycle of the arm-bit clear not specified
      - The interface specification says that the ECC_CTL arm bit clears when
        the injected write is issued, but not from which cycle a read of

@@ -808,3 +808,111 @@ log_forwarded_no_event                  masked write whose array read found an e
                                         which took its old data by forwarding
 log_qmark_no_event                      x4 read of a qualified half mark
 ======================================  ===================================================
+
+10 Temperature Scaling
+======================
+
+10.1 Model
+----------
+
+The reference model keeps the temperature path of the Ulysses-ODECC
+Interface Specification, section 15, cycle by cycle: two synchronizer flops
+on the pin, the 16-cycle filter on the decoded range, the range in use, the
+product and candidate stages and the change rule, with the reset set held
+in the pipeline until the registers reach it. It predicts every TEMP_STAT
+read through the low-byte latch. The model takes ``alert`` from the pin but
+cannot see MIT_PEND, so where a rise could apply within 12 cycles of an ACT
+or a lowering it keeps both possible sets in force and leaves the fields in
+which they differ unchecked. The host BFM drives the pin at any phase of the
+clock (``temp_set``), with a separate delay per bit (``temp_set_skewed``),
+and for a stay of a given length (``temp_pulse``).
+
+The bound tests measure activations with the array model's own counts and
+compare them with T_eff + 8 and with the bounds of section 15.5 of the
+specification, printed beside the measured maximum.
+
+10.2 Tests
+----------
+
+The temperature tests are listed below.
+
+=======================  ========================================================
+Test                     Checks
+=======================  ========================================================
+temp_sensor              pin changes at random phases, steps of one range, jumps
+                         of several ranges, three-bit changes skewed across an
+                         edge so that S shows an intermediate code for one
+                         cycle, stays of 0, 1, 5 and 15 cycles ignored, a stay
+                         of 16 accepted, acceptance 16 cycles and the set in
+                         force 19 cycles after S settles, a distinct T_eff for
+                         every range
+temp_forced              TEMP_CTL bit 7 on and off, also during a filter count,
+                         with the low byte read in every cycle
+temp_arith               TEMP_STAT T_eff and P for the worked examples of
+                         section 15.2 and random MIT_THR, MIT_PTHR, radius and
+                         scale, the set in force from cycle w+4 of each write
+temp_change_rule         a lowering in mid-episode raises the alert in the cycle
+                         after it is in force, a rise in an episode waits with
+                         TEMP_STAT bit 3 set and applies in the cycle after the
+                         first quiet cycle, the parity replacement takes the
+                         T_eff in force
+temp_same_cycle          writes of MIT_THR, MIT_PTHR, MIT_CTL and the scales in
+                         the cycle of an acceptance, a waiting rise made
+                         allowed in the cycle of a lowering
+temp_reset               reset with the filter counting and with a rise waiting,
+                         TEMP_STAT in the first cycles after reset, the pin
+                         accepted again, an ACT in the first cycle after reset
+                         refused, one line from a random start state
+temp_bound_scales        T_eff + 8 under hammering of 4 rows in every one of
+                         the 32 banks at scale 1 (the floor 10 + 4r) and
+                         scale 7, radius 1 and 2, one scale a line
+temp_lowering_worst      the 13-row lowering from 200 to 100 at radius 2 with 6
+                         back-off ACTs onto untracked rows and 2 onto the 13th,
+                         and its later episode; 12 entries below the old hot
+                         threshold with 8 back-off ACTs onto new rows; maxima
+                         against the bounds of section 15.5, the overflow flag
+                         and count
+temp_proactive           MIT_THR 64, radius 2, MIT_PTHR 56 at scale 7 and 3: a
+                         row at P gets a proactive step in a REFAB slot with no
+                         alert, a row at P - 1 none
+=======================  ========================================================
+
+The unit testbench ``uod_temp_tb`` checks the unit against a model of its
+own: every MIT_THR at every scale and radius, the worked examples, every
+range on the pin, glitches of 1 to 15 cycles, the software range during a
+filter count, the change rule with alert and pending work driven by the
+bench, and reset in mid-filter and with a rise waiting.
+
+10.3 Mapping
+------------
+
+The findings of the temperature review map to the tests below.
+
+=====  ======================================================  ==========================================
+Id     Case                                                    Test
+=====  ======================================================  ==========================================
+TS-1   bound across a lowering, and what the overflow          temp_lowering_worst, temp_bound_scales
+       count reports
+TS-2   proactive window kept after scaling                     temp_proactive, temp_arith, uod_temp_tb
+=====  ======================================================  ==========================================
+
+10.4 Cover points
+-----------------
+
+The bound checker ``uod_temp_sva`` counts the cover points below, at the top
+level and in the unit testbench.
+
+======================================  ===================================================
+Cover point                             Event
+======================================  ===================================================
+c_temp_filter_reject                    a range held by S for fewer than 16 cycles
+c_temp_filter_accept                    a new range accepted
+c_temp_forced_range                     the software range in use and different from the
+                                        accepted one
+c_temp_lower_applied                    a lower hot threshold put in force
+c_temp_rise_waiting                     a higher candidate held back by alert or pending
+                                        work
+c_temp_rise_applied                     a waiting rise put in force in a quiet cycle
+c_temp_floor_clamp                      a scaled MIT_THR below 10 + 4r raised to the floor
+c_temp_window_kept                      a scaled window of 0 raised to 1
+======================================  ===================================================
