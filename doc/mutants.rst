@@ -173,20 +173,24 @@ they were run. The rows on ``uod_log`` ran the top-level test
 their first run with ``--ids``. M52, which drops the spare bit of the tag of
 a lane B activation, survived, because no ECS read of a spare row reached
 the log in that test. The new test ``log_ecs_spare`` checks the tag of ECS
-events on spare rows, M52 now names it, and it is killed. The figures come from
+events on spare rows, M52 now names it, and it is killed. For temperature
+scaling, a draw limited to the lines that it added or changed since the
+release 1.4 commit added M58 to M65, four of each class, committed before
+they were run. Seven fell on ``uod_temp`` and one on the synchronizer
+wrapper, and all eight ran the unit testbench ``uod_temp_tb`` and were
+killed at their first run with ``--ids``. The figures come from
 ``scripts/mutants_run.py`` on the whole table, which is what ``make mutants``
 runs. They are summarized by class in the following table.
 
 =========  ====  ======  ==========  ======  ========
 Class      Rows  Killed  Equivalent  Waived  Survived
 =========  ====  ======  ==========  ======  ========
-control    21    20      0           1       0
-data       21    17      4           0       0
-all        42    37      4           1       0
+control    30    29      0           1       0
+data       30    26      4           0       0
+all        60    55      4           1       0
 =========  ====  ======  ==========  ======  ========
 
-The rows fell on the units as in the following table. No row fell on
-``rtl/lib``.
+The rows fell on the units as in the following table.
 
 ==========  ========================  ====  ======  =====================
 Unit        Test                      Rows  Killed  Not killed
@@ -198,11 +202,15 @@ uod_ecs     uod_ecs_tb ecs_unit       4     3       M20
 uod_act     uod_row_tb row_unit       3     3
 uod_row     uod_row_tb row_unit       2     2
 uod_trn     uod_ecs_tb ecs_unit       1     1
-uod_rmw     uod_datapath_tb datapath  5     5
+uod_rmw     uod_datapath_tb datapath  7     7
 uod_dec     uod_datapath_tb datapath  2     2
 uod_enc     uod_datapath_tb datapath  1     1
-uod_reg     uod_cmd_tb cmd_unit       3     3
+uod_reg     uod_cmd_tb cmd_unit       6     6
 uod_eccchk  uod_datapath_tb datapath  1     1
+uod_log     top log_full_rate,        5     5
+            top log_ecs_spare
+uod_temp    uod_temp_tb temp_unit     7     7
+lib         uod_temp_tb temp_unit     1     1
 ==========  ========================  ====  ======  =====================
 
 Every kill is a failed check of the bench or of a bound checker. No row
