@@ -12,32 +12,34 @@ against a 2,500 ps clock (400 MHz). The table below gives the figures that
 =================================  ========================
 Figure                             Value
 =================================  ========================
-Cells                              214,664
-Registers                          34,257
-Area                               31,867.2 um\ :sup:`2`
-Worst setup slack, clock ``clk``   +49.8 ps
+Cells                              215,061
+Registers                          34,411
+Area                               31,975.0 um\ :sup:`2`
+Worst setup slack, clock ``clk``   +178.3 ps
 Total negative setup slack         0 ps
 =================================  ========================
 
 The constraints (``syn/uod_top.sdc``) define one clock, so every timed path
 falls in the single path group of ``clk``. This covers register to register
 paths as well as paths from the inputs and to the outputs, whose external
-delays are 30 % of the period. The worst path runs from the step state of a
-bank of the mitigation unit (``mit_step_state`` of bank 11) through the
-choice of the lane B request into ``mit_lb_prow``. The x4 datapath, the tree
-checkers and the errant-address log are not on it. The worst path into the
-log runs from its cycle-6 event key (``log_ev_key_p6``) through the 16
-address compares and the rank of the hit into ``log_rank``, with a slack of
-+518.6 ps, which ``make synth`` reports on its own (``log.rpt``). The log
-holds 1,418 more registers than release 1.3 and 11,028 more cells, of which
-1,230 registers are its own.
+delays are 30 % of the period. The worst path runs from the lane B
+update of the counter unit (``act_b_upd_valid``) through the table lookup of
+the mitigation unit into ``mit_a_track_cnt``. The x4 datapath, the tree
+checkers, the errant-address log and the temperature unit are not on it. The
+worst path into the log runs from its cycle-6 event key (``log_ev_key_p6``)
+through the 16 address compares and the rank of the hit into ``log_rank``,
+with a slack of +658.6 ps, which ``make synth`` reports on its own
+(``log.rpt``). Release 1.5 adds 154 registers and 397 cells to release 1.4
+(214,664 cells and 34,257 registers), about 110 of the registers in the
+temperature unit and the rest in its register group.
 
 2 Conditions
 ============
 
 Slacks are setup slacks with ideal clocks and with wire loads estimated from
 fan-out, before placement. Synthesis also estimates the slack after layout,
-which was met by 7 ps in the same run. The routed slack of section 3 is far
+which was met by 46 ps in the same run, on a path from the hot threshold
+in force (``temp_live_hot``) into the mitigation unit's lookup. The routed slack of section 3 is far
 larger, so this estimate is pessimistic for this block.
 
 The libraries are the ASAP7 RVT standard cells at the SS corner (NLDM
@@ -67,14 +69,14 @@ parasitics extracted from the routing. The table below gives the figures that
 =============================  ==============  ==============
 Figure                         WC              BC
 =============================  ==============  ==============
-Cells, without fillers         247,473         247,473
-Area                           34,297.9 um2    34,297.9 um2
-Setup WNS                      +610.3 ps       +1,228.8 ps
+Cells, without fillers         247,319         247,319
+Area                           34,348.8 um2    34,348.8 um2
+Setup WNS                      +550.7 ps       +1,204.0 ps
 Setup TNS                      0 ps            0 ps
-Hold WNS                       +52.7 ps        +14.7 ps
+Hold WNS                       +42.5 ps        +16.4 ps
 Hold TNS                       0 ps            0 ps
-Recovery WNS                   +1,293.8 ps     +1,905.6 ps
-Removal WNS                    +172.1 ps       +82.2 ps
+Recovery WNS                   +1,135.4 ps     +1,785.8 ps
+Removal WNS                    +181.3 ps       +86.3 ps
 Unrouted nets                  0               0
 Router DRC violations          0               0
 =============================  ==============  ==============
@@ -98,8 +100,10 @@ table above and fails the target on any of the following:
   reason,
 - a missing report, metric or corner, or a line that it cannot read.
 
-The only exception is the false path from ``rst_n``, which reaches the
-asynchronous clear of the reset synchronizer alone. The internal reset is
+The exceptions are the false path from ``rst_n``, which reaches the
+asynchronous clear of the reset synchronizer alone, and the false path from
+``temp_code``, which reaches the first flop of its synchronizer alone and
+comes from the sensor's own oscillator. The internal reset is
 timed from the resizer after global placement on. Before that step the reset
 net is not buffered, so the recovery and removal checks are cut during the
 floorplan and global placement only (``syn/async_checks_off.tcl``), and the
@@ -115,8 +119,8 @@ and XNOR2 cells carry an extra timing arc that the slow corner's cells lack,
 and the flow skips it with a warning. The conditional arcs of both corners
 are timed as usual.
 
-The run took about 12 minutes with synthesis on six threads of a loaded
-machine, of which the flow's stages took 478 s and detailed routing 62 s,
+The run took about 11 minutes with synthesis on eight threads of a loaded
+machine, of which the flow's stages took 506 s and detailed routing 43 s,
 with a peak memory of 3.8 GB. It passed at the first attempt. The kept checker modules are placed and routed with the rest of the
 block. The netlist is the one of section 1,
 which synthesis wrote in the same ``make pnr`` call.
@@ -141,13 +145,12 @@ removed are allowed for. The results are given in the table below.
 ==============================  =======  =============  ==========  ==========
 Netlist                         Cells    Register bits  Result      Proof time
 ==============================  =======  =============  ==========  ==========
-Synthesized                     214,664  34,257         equivalent  2,076 s
-Routed, layout of section 3     239,268  34,257         equivalent  248 s
+Synthesized                     215,061  34,411         equivalent  139 s
+Routed, layout of section 3     239,094  34,411         equivalent  599 s
 ==============================  =======  =============  ==========  ==========
 
 One run of ``make eqcheck``, in the build folder of the layout of section 3,
-proved both netlists on six threads of a heavily loaded machine, which made
-the first proof slow. Its
+proved both netlists on a loaded machine. Its
 synthesis wrote a netlist identical to the one that was laid out. The cell
 counts of the routed netlist leave out the tap cells, which the flow's
 netlist does not contain, and include the four macros.
@@ -205,17 +208,17 @@ The gate-level runs are given in the table below.
 ==========================  ====  ======  ======  ===============
 Test                        Seed  Result  Cycles  Gate-level time
 ==========================  ====  ======  ======  ===============
-``wrm_flip_example``        1     pass    9,202   8.2 s
-``rw_stream``               1     pass    12,002  9.5 s
-``x4_rw_stream`` (x4)       1     pass    10,251  8.3 s
-``chk_selftest``            1     pass    9,936   9.2 s
-``log_full_rate``           1     pass    6,321   7.2 s
+``wrm_flip_example``        1     pass    9,202   9.9 s
+``rw_stream``               1     pass    12,002  12.5 s
+``x4_rw_stream`` (x4)       1     pass    10,251  10.4 s
+``chk_selftest``            1     pass    9,898   9.3 s
+``log_full_rate``           1     pass    6,321   6.5 s
 ==========================  ====  ======  ======  ===============
 
-The control outputs were known in all 9,193, 11,993, 10,242, 9,927 and
+The control outputs were known in all 9,193, 11,993, 10,242, 9,889 and
 6,312 cycles after reset. ``rw_stream`` measured 1.000 codewords per cycle and
 ``x4_rw_stream`` 1.000 bursts per cycle on the netlist, and ``chk_selftest``
-checked 451 register reads and 181 host reads. ``log_full_rate`` logged
+checked 451 register reads and 180 host reads. ``log_full_rate`` logged
 52 errant reads issued in 52 cycles and checked 465 register reads, the
 scan of the log among them, against the model. The gate-level times are
 wall-clock times of the simulator's compile and run in one ``make gls`` call

@@ -80,6 +80,11 @@ rows to spares.
   read found an error, with a recency rank, an occurrence count that tells a
   repeating fault from a transient one, and entries kept apart across
   repairs, readable slot by slot while it runs.
+- Temperature-scaled alert thresholds: the die sensor's Gray-coded range on
+  ``temp_code``, synchronized and filtered over 16 cycles, or a range set by
+  software, selects one of eight scales of MIT_THR and of the proactive
+  window. A lower threshold takes effect at once, and a higher one waits
+  until no episode is running.
 
 ## Repository
 
@@ -106,7 +111,7 @@ the following targets in order:
 | `make coverage-report` | line, branch and cover-point coverage of the Verilator runs of `make test` |
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `formal/` |
-| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, 52 rows |
+| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, 60 rows |
 
 `make synth`, `make pnr`, `make eqcheck`, `make gls`, `make coverage` and
 `make ecs-full` run outside CI. `make pnr` lays out the whole block in one
@@ -135,18 +140,62 @@ and in Verilator.
 | x4: double-bit patterns returned wrong without a flag on a half read, codewords whose halves each differ from the fill in two or more bits | at most 1,536 of 9,180 | 1,536, the miscorrected ones (`scripts/ecc_tables.py`; `x4_double_sweep` over all 9,180 patterns at the top level) | `make test` |
 | x4: limit of half marks, more patterns silent on a codeword whose low or high half equals the fill, or a half one bit from it | stated limit | 3 (low half) and 7 (high half), at most 1 (`scripts/ecc_tables.py`, `x4_fill_residual`); listed in the known issues | `make test` |
 | Activations of a row before its victims are refreshed | at most T+8 | at most T+8 (worst `t8_ecs_cursor` at T+8, `alert_two_banks` T+7, `hammer_t8` T+1; unit bench worst T+6) | `make test` |
+| Activations of a row under a scaled threshold T_eff, hammering on all 32 banks | at most T_eff + 8 | 14 (T_eff 14, the floor at radius 1), 19 (18, floor at radius 2), 32 and 33 (32, scale 7, radius 1 and 2) (`temp_bound_scales`) | `make test` |
+| Temperature range settled on the synchronized input to T_eff in force | within 20 cycles | 19 cycles, accepted after 16 (`temp_sensor`, `uod_temp_tb`) | `make test` |
+| Activations across a lowering of T_eff from 200 to 100, radius 2 | within the specification's derived bound (interface specification, section 15.5) | 13-row example: the 13th row 206, against T1 + 2B + 2r = 220 for its case and T1 + B + V = 210 with its 2 overflows counted, the 12 rows tracked at the lowering 195 against T1 + B = 208; case of new rows: 195 in all, the new rows 105 (`temp_lowering_worst`) | `make test` |
+| Proactive window after scaling | never empty while MIT_PTHR is below the hot threshold | a row at P gets a proactive step at scales 7 and 3 of MIT_THR 64, MIT_PTHR 56, radius 2 (`temp_proactive`); P against the formula for every MIT_THR, MIT_PTHR, scale and radius (temperature proof) | `make test`, `make formal` |
 | Alert after the host ACT that makes a row hot | within 10 cycles | at most 7 cycles (`uod_mit_tb`) | `make test` |
 | Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 11 minutes of simulation | `make ecs-full` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | release 1.3: 98.6 % lines, 97.2 % branches, 132 of 140 cover points hit and 8 excluded with their reasons. Release 1.4 adds 49 cover points, 4 of them excluded with their reasons at the top level because a unit testbench hits them; `make ci` checks the floor and every point on each run | `make coverage-report` after `make test` |
 | Stuck-at faults on the encoder's check bits, the decoder's syndrome bits, the array write register and the result bus | reported by a check on the first access that each alters | 576 of 576 in x8 and 576 of 576 in x4, each on its first altering access (`chk_forced_faults`) | `make test` |
 | Cells of the two tree checkers | about 1,500 | 1,031 (518 write check, 513 read check), kept as modules with 403 and 409 weighted XOR cells | `make synth` |
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +49.8 ps, 214,664 cells, 34,257 flops, area 31,867 um2 | `make synth` |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +178.3 ps, 215,061 cells, 34,411 flops, area 31,975 um2 | `make synth` |
 | Layout of the whole block at 2.5 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | all met, see the release table below | `make pnr` |
 | Errant-address log at full read rate across bank groups | one event per cycle, none lost, x8 and x4 | 52 errant reads issued in 52 cycles, all 52 logged, the 24 oldest of 40 addresses evicted and the 16 newest in rank order, in x8 and x4 (`log_full_rate`) | `make test` |
 | Log and its counters against the reference model | equal after every test that reads them | equal in every read of the 11 log tests, x8 and x4 lines | `make test` |
 | Flops of the errant-address log | about 1,000 (estimate) | 1,230 in the netlist (of 34,257), listed in the known issues | `make synth` |
-| Formal proofs | pass | 7 jobs, 26 properties, all pass (24 unbounded, 2 to a depth of 40 cycles), the two tree checks among them | `make formal` |
-| One-line RTL mutants | at most 2 waived | 52 rows: the 42 rows of release 1.3 as measured on it (37 killed, 4 proved equivalent, 1 waived with its reason), and the 10 rows drawn on the log's lines all killed, run by row (M52 by the new test `log_ecs_spare` after it survived `log_full_rate`) | `make mutants` |
+| Formal proofs | pass | 8 jobs, 43 properties, all pass (41 unbounded, 2 to a depth of 40 cycles), the two tree checks and the temperature unit's filter, change rule and arithmetic among them | `make formal` |
+| One-line RTL mutants | at most 2 waived | 60 rows: 55 killed, 4 proved equivalent, 1 waived with its reason; the 8 rows drawn on the lines of temperature scaling all killed | `make mutants` |
+
+## Release 1.5
+
+Release 1.5 adds temperature-scaled alert thresholds (interface
+specification, section 15). The new input ``temp_code`` carries the die
+sensor's range in Gray code. It passes a two-flop synchronizer per bit, and
+the new unit ``uod_temp`` accepts a range after the synchronized code has
+held it for 16 cycles, or takes the range that software sets in TEMP_CTL.
+TEMP_SCALE0 to TEMP_SCALE7 give a factor (s+1)/16 per range, and the block
+derives T_eff = max(10 + 4r, floor(MIT_THR x (s+1) / 16)) and a proactive
+threshold that keeps a scaled window below the hot threshold, in two
+registered stages with no divider. A lower T_eff takes effect at once, and
+a higher one waits for a cycle with the alert low and no pending work.
+TEMP_STAT shows the accepted range, the range in use, the thresholds in
+force and a rise waiting. The registers are at 0xB0 to 0xBF, and
+``sw/uod_regs.h`` holds them. With the scales at their reset value and
+MIT_THR at least 10 + 4r the thresholds equal those of release 1.4, and a
+threshold register write now reaches them from the fourth cycle after it.
+No latency, rate or write offset of the datapath changed.
+
+T_eff + 8 holds while T_eff is constant. Across a lowering of T_eff the
+specification derives a weaker bound, T1 + B + V, in which V counts the
+overflows of the row and has no limit in terms of the sizes alone (listed in
+the known issues). The release sign-off ran outside CI on the RTL of this
+release and gave the figures below.
+
+| Check | Requirement | WC (slow) | BC (fast) | Target that measured it |
+|---|---|---|---|---|
+| Setup slack at 2.5 ns after layout | not negative | +550.7 ps, TNS 0 | +1,204.0 ps, TNS 0 | `make pnr` |
+| Hold slack after layout | not negative | +42.5 ps, TNS 0 | +16.4 ps, TNS 0 | `make pnr` |
+| Recovery and removal of the synchronized reset | not negative | +1,135.4 ps and +181.3 ps | +1,785.8 ps and +86.3 ps | `make pnr` |
+| Unrouted nets and router DRC violations | none | 0 and 0 | 0 and 0 | `make pnr` |
+| Cells without fillers, and area | | 247,319 cells, 34,349 um2 | same layout | `make pnr` |
+
+| Check | Requirement | Result | Target that measured it |
+|---|---|---|---|
+| Synthesized netlist against the RTL | proved equal | equivalent, 139 s | `make eqcheck` |
+| Routed netlist against the RTL | proved equal | equivalent, 599 s | `make eqcheck` |
+| Synthesized netlist under top-level tests | passes its checks | `wrm_flip_example`, `rw_stream` at 1.000 codeword per cycle, `x4_rw_stream` at 1.000 burst per cycle, `chk_selftest` and `log_full_rate` pass | `make gls` |
+| Control outputs of the netlist started from unknown values | known from the first cycle after reset | known in every cycle of the five runs | `make gls` |
 
 ## Release 1.4
 
