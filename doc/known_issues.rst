@@ -104,8 +104,8 @@ which keeps it from failing ``make test``.
    * - Gate-level simulation of few tests
      - ``make gls`` runs the tests listed in ``GLS_TESTS`` on the synthesized
        netlist, without timing. Only ``wrm_flip_example``, ``rw_stream``,
-       ``x4_rw_stream``, ``chk_selftest`` and ``log_full_rate`` have been run
-       on a netlist. The
+       ``x4_rw_stream``, ``chk_selftest``, ``log_full_rate``,
+       ``temp_change_rule`` and ``temp_sensor`` have been run on a netlist. The
        forced-fault tests and the fault pulse monitor name nets inside the
        block and cannot run there.
    * - ECS counts predicted by the ECS tests

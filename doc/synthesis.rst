@@ -179,8 +179,9 @@ synthesized netlist in the simulator, one after another on the netlist of one
 synthesis run. Each name must be a top-level test of the test list, and any
 plusargs of its own follow the name. The list holds ``wrm_flip_example``,
 ``rw_stream``, ``x4_rw_stream+org_x4=1``, which runs the x4 test with the
-strap plusarg, the checker test ``chk_selftest`` and the log test
-``log_full_rate``. Every run is judged by
+strap plusarg, the checker test ``chk_selftest``, the log test
+``log_full_rate`` and the temperature tests ``temp_change_rule`` and
+``temp_sensor``. Every run is judged by
 the test runner's judge and must also print the count of cycles in which the
 control outputs were checked. The target fails if any run fails, and
 ``build/gls/summary.txt`` gives the result of each. The netlist is compiled
@@ -213,17 +214,23 @@ Test                        Seed  Result  Cycles  Gate-level time
 ``x4_rw_stream`` (x4)       1     pass    10,251  10.4 s
 ``chk_selftest``            1     pass    9,898   9.3 s
 ``log_full_rate``           1     pass    6,321   6.5 s
+``temp_change_rule``        1     pass    10,035  23.0 s
+``temp_sensor``             1     pass    10,394  18.8 s
 ==========================  ====  ======  ======  ===============
 
-The control outputs were known in all 9,193, 11,993, 10,242, 9,889 and
-6,312 cycles after reset. ``rw_stream`` measured 1.000 codewords per cycle and
+The control outputs were known in all 9,193, 11,993, 10,242, 9,889, 6,312,
+10,026 and 10,385 cycles after reset. ``rw_stream`` measured 1.000 codewords per cycle and
 ``x4_rw_stream`` 1.000 bursts per cycle on the netlist, and ``chk_selftest``
 checked 451 register reads and 180 host reads. ``log_full_rate`` logged
 52 errant reads issued in 52 cycles and checked 465 register reads, the
-scan of the log among them, against the model. The gate-level times are
-wall-clock times of the simulator's compile and run in one ``make gls`` call
-on a shared machine. That call synthesized the block again and wrote a
-netlist identical to the one laid out in section 3.
+scan of the log among them, against the model. ``temp_change_rule`` and
+``temp_sensor`` checked 748 and 1,264 register reads, TEMP_STAT among them,
+against the model, with the pin driven at random phases of the clock. The
+gate-level times are wall-clock times of the simulator's compile and run on
+a shared machine. The first five ran in the ``make gls`` call that followed
+the layout and the two temperature tests in a second call, and each call
+synthesized the block again and wrote a netlist identical to the one laid out
+in section 3.
 
 To check that ``chk_selftest`` can fail without the monitor, a copy of the
 RTL whose CHK_FAULT count leaves out the read check's pulses was compiled with

@@ -194,8 +194,8 @@ release and gave the figures below.
 |---|---|---|---|
 | Synthesized netlist against the RTL | proved equal | equivalent, 139 s | `make eqcheck` |
 | Routed netlist against the RTL | proved equal | equivalent, 599 s | `make eqcheck` |
-| Synthesized netlist under top-level tests | passes its checks | `wrm_flip_example`, `rw_stream` at 1.000 codeword per cycle, `x4_rw_stream` at 1.000 burst per cycle, `chk_selftest` and `log_full_rate` pass | `make gls` |
-| Control outputs of the netlist started from unknown values | known from the first cycle after reset | known in every cycle of the five runs | `make gls` |
+| Synthesized netlist under top-level tests | passes its checks | `wrm_flip_example`, `rw_stream` at 1.000 codeword per cycle, `x4_rw_stream` at 1.000 burst per cycle, `chk_selftest`, `log_full_rate` and the temperature tests `temp_change_rule` and `temp_sensor` pass | `make gls` |
+| Control outputs of the netlist started from unknown values | known from the first cycle after reset | known in every cycle of the seven runs | `make gls` |
 
 ## Release 1.4
 
