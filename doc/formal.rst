@@ -64,23 +64,23 @@ ecs_checked_at_position     ``uod_ecs``         smtbmc bitwuzla       40 (bounde
 ecs_pos_step                ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    51 s
 wr_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    10 s
 rd_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    38 s
-temp_sync_two_flops         ``uod_temp``        abc pdr               unbounded        PASS    176 s
-temp_range_gray             ``uod_temp``        abc pdr               unbounded        PASS    176 s
-temp_filter_held            ``uod_temp``        abc pdr               unbounded        PASS    176 s
-temp_filter_accepts         ``uod_temp``        abc pdr               unbounded        PASS    176 s
-temp_range_select           ``uod_temp``        abc pdr               unbounded        PASS    176 s
-temp_no_rise_busy           ``uod_temp``        abc pdr               unbounded        PASS    176 s
-temp_change_to_candidate    ``uod_temp``        abc pdr               unbounded        PASS    176 s
-temp_lower_at_once          ``uod_temp``        abc pdr               unbounded        PASS    176 s
-temp_rise_when_quiet        ``uod_temp``        abc pdr               unbounded        PASS    176 s
-temp_rise_flag              ``uod_temp``        abc pdr               unbounded        PASS    176 s
-temp_hot_next               ``uod_temp``        abc pdr               unbounded        PASS    176 s
-temp_cand_t_eff             ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    100 s
-temp_cand_hot               ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    100 s
-temp_cand_pro               ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    100 s
-temp_set_hot_margin         ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    100 s
-temp_set_t_eff_floor        ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    100 s
-temp_set_pro_below_hot      ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    100 s
+temp_sync_two_flops         ``uod_temp``        abc pdr               unbounded        PASS    45 s
+temp_range_gray             ``uod_temp``        abc pdr               unbounded        PASS    45 s
+temp_filter_held            ``uod_temp``        abc pdr               unbounded        PASS    45 s
+temp_filter_accepts         ``uod_temp``        abc pdr               unbounded        PASS    45 s
+temp_range_select           ``uod_temp``        abc pdr               unbounded        PASS    45 s
+temp_no_rise_busy           ``uod_temp``        abc pdr               unbounded        PASS    45 s
+temp_change_to_candidate    ``uod_temp``        abc pdr               unbounded        PASS    45 s
+temp_lower_at_once          ``uod_temp``        abc pdr               unbounded        PASS    45 s
+temp_rise_when_quiet        ``uod_temp``        abc pdr               unbounded        PASS    45 s
+temp_rise_flag              ``uod_temp``        abc pdr               unbounded        PASS    45 s
+temp_hot_next               ``uod_temp``        abc pdr               unbounded        PASS    45 s
+temp_cand_t_eff             ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
+temp_cand_hot               ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
+temp_cand_pro               ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
+temp_set_hot_margin         ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
+temp_set_t_eff_floor        ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
+temp_set_pro_below_hot      ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
 ==========================  ==================  ====================  ===============  ======  ======
 
 The two tree-check proofs are
@@ -90,10 +90,10 @@ Properties of one unit are proved in one job and share its time, except that
 the temperature job has two prove tasks with a time each (section 3.8). The
 unit of the two tree-check rows is the checker with the encoder or the decoder
 in front of it (section 3.7). The seven jobs before the temperature job, with
-their cover tasks, took about 2 min 15 s in one run of ``make formal``. All
-eight took 10 min 40 s in a later run on a shared machine under heavy load,
-in which the seven took 3.6 to 8 times their listed times. The times of the
-temperature job come from that run. The slot-window
+their cover tasks, took about 2 min 15 s in one run of ``make formal``. The
+times of the temperature job come from a later run of ``make formal`` on a
+clean clone, in which its cover task took 19 s and all eight jobs about
+3 min 45 s. The slot-window
 property is not in the table, because its job is not part of ``make formal``
 and has no proof. Its runs are given in section 3.6.
 

@@ -146,7 +146,7 @@ and in Verilator.
 | Proactive window after scaling | never empty while MIT_PTHR is below the hot threshold | a row at P gets a proactive step at scales 7 and 3 of MIT_THR 64, MIT_PTHR 56, radius 2 (`temp_proactive`); P against the formula for every MIT_THR, MIT_PTHR, scale and radius (temperature proof) | `make test`, `make formal` |
 | Alert after the host ACT that makes a row hot | within 10 cycles | at most 7 cycles (`uod_mit_tb`) | `make test` |
 | Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 11 minutes of simulation | `make ecs-full` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | release 1.3: 98.6 % lines, 97.2 % branches, 132 of 140 cover points hit and 8 excluded with their reasons. Release 1.4 adds 49 cover points, 4 of them excluded with their reasons at the top level because a unit testbench hits them; `make ci` checks the floor and every point on each run | `make coverage-report` after `make test` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.8 % lines, 97.5 % branches; 205 cover points (122 of bound checkers, 83 of the testbench), 193 hit and 12 excluded with their reasons, none missed | `make coverage-report` after `make test` |
 | Stuck-at faults on the encoder's check bits, the decoder's syndrome bits, the array write register and the result bus | reported by a check on the first access that each alters | 576 of 576 in x8 and 576 of 576 in x4, each on its first altering access (`chk_forced_faults`) | `make test` |
 | Cells of the two tree checkers | about 1,500 | 1,031 (518 write check, 513 read check), kept as modules with 403 and 409 weighted XOR cells | `make synth` |
 | Setup slack at 2.5 ns, slow corner, before layout | not negative | +178.3 ps, 215,061 cells, 34,411 flops, area 31,975 um2 | `make synth` |
