@@ -190,45 +190,24 @@ filter's compare.
 9 Assertions
 ============
 
-The checker ``uod_temp_sva`` is bound into ``uod_temp``. It keeps its own
-count of the cycles for which the decoded range has held its value and the
-radius with which the candidate and the set in force were computed, and
-checks the properties below.
+Two checkers are bound into ``uod_temp``. ``uod_temp_fv_sva`` holds the
+properties that the formal proof reads (Formal Proofs, section 3.8): the
+filter, the range select, the candidate against the formula of section 15.2
+of the interface specification, the change rule and the set in force. The
+unit testbench and the top level run it in simulation as well.
+``uod_temp_sva`` adds the checks below, which the proof does not make, and the
+cover points.
 
 =====================  ======================================================
 Property               Check
 =====================  ======================================================
 a_range_decode         decoded range, encoded again in Gray code, equal to S
-a_filter_late          a decoded range held for 16 cycles is the accepted
-                       range in the next cycle
-a_filter_early         the accepted range changes only to a decoded range
-                       held for 16 cycles or more
-a_range_use            range in use equal to the software or accepted range
-                       as TEMP_CTL bit 7 selects
 a_cand_reset           candidate at 2047 until stage 1 is valid
-a_cand_formula         candidate equal to the formula of section 15.2 over
-                       the registers and range in use of two cycles before
-a_cand_hot             candidate H equal to its T_eff - 2r
-a_cand_pro             candidate P at or below its H
-a_cand_floor           candidate T_eff at or above 10 + 4r
-a_next_hot             H in force equal to ``temp_hot_thr_next`` of the
-                       cycle before
-a_change_together      any change of the set in force loads the whole
-                       candidate of the cycle before
-a_lower_at_once        a candidate H at or below the H in force is applied
-a_quiet_applies        the candidate is applied after a quiet cycle
-a_no_rise_busy         H in force never rises after a cycle with the alert
-                       or pending work
-a_rise_wait            ``temp_rise_wait`` equal to the compare of the
-                       candidate H with the H in force
 a_live_reset           set in force at 2047 until a computed candidate is
                        applied
-a_live_hot             H in force equal to T_eff - 2r
-a_live_pro             P in force at or below H
-a_live_floor           T_eff in force at or above 10 + 4r
 =====================  ======================================================
 
-The checker also holds the cover points below.
+``uod_temp_sva`` also holds the cover points below.
 
 ======================  =====================================================
 Cover point             Event

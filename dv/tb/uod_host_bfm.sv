@@ -388,8 +388,6 @@ module uod_host_bfm (
   // --------------------------------------------------------------------------
   initial begin : reg_driver
     reg_req_t q;
-    bit [7:0] expected;
-    bit [7:0] care;
     longint   ticket;
     int       epoch;
 
@@ -410,16 +408,7 @@ module uod_host_bfm (
         reg_done++;
         continue;
       end
-      reg_cycle = cycle;
-      reg_req   = 1'b1;
-      reg_wr    = q.write;
-      reg_addr  = q.addr;
-      reg_wdata = q.data;
-      if (q.write) tb_top.u_ref.reg_write(q.addr, q.data, cycle);
-      else if (!tb_top.u_ref.in_reset && cycle >= tb_top.u_ref.accept_from) begin
-        tb_top.u_ref.reg_read(q.addr, cycle, expected, care);
-        tb_top.u_sb.expect_reg(cycle, q.addr, expected, care);
-      end
+      present_access(q);
 
       @(posedge clk);
       #RELEASE_DELAY;
@@ -437,6 +426,24 @@ module uod_host_bfm (
     end
   end
 
+  // One access on the port, told to the model and, for a read, to the
+  // scoreboard. An idle access leaves the port idle.
+  task automatic present_access(reg_req_t op);
+    bit [7:0] expected;
+    bit [7:0] care;
+    reg_cycle = cycle;
+    reg_req   = !op.idle;
+    reg_wr    = op.write;
+    reg_addr  = op.addr;
+    reg_wdata = op.data;
+    if (op.idle) return;
+    if (op.write) tb_top.u_ref.reg_write(op.addr, op.data, cycle);
+    else if (!tb_top.u_ref.in_reset && cycle >= tb_top.u_ref.accept_from) begin
+      tb_top.u_ref.reg_read(op.addr, cycle, expected, care);
+      tb_top.u_sb.expect_reg(cycle, op.addr, expected, care);
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Register bursts
   // --------------------------------------------------------------------------
@@ -445,25 +452,14 @@ module uod_host_bfm (
   // next access is already on the port.
   task automatic run_burst(int count);
     reg_req_t op;
-    bit [7:0] expected;
-    bit [7:0] care;
     bit       was_read;
 
     burst_data.delete();
     burst_first = cycle;
     was_read    = 0;
     for (int i = 0; i < count; i++) begin
-      op        = burst_ops.pop_front();
-      reg_cycle = cycle;
-      reg_req   = !op.idle;
-      reg_wr    = op.write;
-      reg_addr  = op.addr;
-      reg_wdata = op.data;
-      if (!op.idle && op.write) tb_top.u_ref.reg_write(op.addr, op.data, cycle);
-      else if (!op.idle && !tb_top.u_ref.in_reset && cycle >= tb_top.u_ref.accept_from) begin
-        tb_top.u_ref.reg_read(op.addr, cycle, expected, care);
-        tb_top.u_sb.expect_reg(cycle, op.addr, expected, care);
-      end
+      op = burst_ops.pop_front();
+      present_access(op);
 
       @(posedge clk);
       if (i > 0) burst_data.push_back(was_read ? reg_rdata : 8'd0);
