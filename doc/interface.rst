@@ -162,7 +162,8 @@ Code    Name   Action
 4       REFSB  same-bank refresh slot (bank ba in every bank group; bg ignored)
 5       RFM    refresh management slot for bank (bg, ba)
 6       ECSM   manual ECS slot (all 32 banks)
-7       none   reserved, ignored
+7       NRR    neighbor refresh slot for bank (bg, ba), naming ``row``
+                   (section 16)
 ======  =====  ==============================================================
 
 4.2 Column lane opcodes
@@ -691,10 +692,14 @@ Addr     Name          Bytes   Type   Reset        Fields
 0x45     MIT_BOLIM     1       RW     8            host ACTs per bank in back-off
 0x46     MIT_HOLD      2       RW     64           minimum alert hold, cycles
 0x48     MIT_PEND      4       RO     0            banks with pending work
-0x4C     MIT_STAT      1       W1C    0            0 table or list overflow
+0x4C     MIT_STAT      1       W1C    0            0 table or list overflow,
+                                                   1 neighbor refresh dropped (16.4)
 0x4D     MIT_OVFCNT    2       RO     0            overflow count, saturating
 0x4F     ACT_PERRCNT   2       RO     0            counter parity errors, saturating
 0x51     MIT_CMD       1       WO     0            0 clear MIT_OVFCNT and ACT_PERRCNT
+0x54     T_NRR         2       RW     120          11:0 NRR slot length, floor 120
+0x58     NRR_PEND      4       RO     0            banks holding a request (16.3)
+0x5C     NRR_DROP      1       RO     0            4:0 bank of the first drop (16.4)
 0x60     ECS_CTL       1       RW     0            1:0 mode (0 off, 1 manual, 2 auto)
 0x61     ECS_CMD       1       WO     0            0 clear transparency counts
 0x62     ECS_HOURS     1       RW     24           5:0 pass time in hours, 12 to 48
@@ -793,7 +798,7 @@ RD, WR or WRM to a closed bank                       state     dropped, no rvali
 ACT to an open bank                                  state     dropped
 REFAB or ECSM with any bank open                     state     dropped
 REFSB with a covered bank open                       state     dropped
-RFM to an open bank                                  state     dropped
+RFM or NRR to an open bank                           state     dropped
 Any command to a bank inside a slot                  slot      dropped
 PREA, REFAB or ECSM while any bank is in a slot      slot      dropped
 PRE to a closed bank                                 none      no operation
@@ -827,8 +832,8 @@ of 0, so that PRE sets the spacing flag through tRTP (after a RD) or tWR
 10.1 Slots
 ----------
 
-REFAB, REFSB, RFM and ECSM each open a slot whose length L is T_RFCAB,
-T_RFCSB, T_RFM or T_ECSM. A slot command in cycle s covers its banks (section
+REFAB, REFSB, RFM, ECSM and NRR each open a slot whose length L is T_RFCAB,
+T_RFCSB, T_RFM, T_ECSM or T_NRR. A slot command in cycle s covers its banks (section
 4.1) for host commands arriving in cycles s+1 to s+L-1, which are dropped
 with the slot flag. A command arriving in cycle s+L is accepted. Inside the
 slot the block refreshes, mitigates and scrubs the covered banks on lane B
@@ -852,20 +857,24 @@ timer run at an unknown phase. RFM and ECSM slots do not refresh.
 
 After its refresh each covered bank may run maintenance work, as below: one
 mitigation step after another while the slot has time for a whole step, or
-one ECS chunk. An ECSM slot runs exactly one ECS codeword in all. The details
-of mitigation and ECS are in sections 11 and 12.
+one ECS chunk. An ECSM slot runs exactly one ECS codeword in all, and an NRR
+slot exactly one step. The details of mitigation and ECS are in sections 11
+and 12, and those of neighbor refresh in section 16.
 
 ======  ======================================================================
 Slot    Maintenance
 ======  ======================================================================
-REFAB   a mitigation step in each bank with pending work, or a proactive step;
-        an ECS chunk in the ECS bank (automatic mode), and a further chunk
-        in each bank that the position reaches while the slot has time
+REFAB   a mitigation step in each bank with pending work, else the bank's
+        held neighbor refresh request, else a proactive step; an ECS chunk
+        in the ECS bank (automatic mode), and a further chunk in each bank
+        that the position reaches while the slot has time
 REFSB   the same for the 8 covered banks
 RFM     a mitigation step from the highest entry of the bank, whatever its
         count
 ECSM    one ECS codeword (manual mode), or a mitigation step when the ECS
         bank has pending work
+NRR     one step: a mitigation step when the bank has pending work, else the
+        directed step on the NRR's row
 ======  ======================================================================
 
 ECS never opens a row in a bank with pending work. Where a proactive step and
@@ -1414,7 +1423,131 @@ because it gains no activations and stays below H1. With several changes of
 T_eff, T1 is the highest value in force since the row's victims were last
 refreshed.
 
-16 Concurrent Requests
+16 Neighbor Refresh
+===================
+
+A host that tracks aggressor rows itself names a row with NRR, and the block
+refreshes that row's physical neighbours in the NRR slot and resets the row's
+counter. This is the block's form of directed refresh management.
+
+16.1 Command
+------------
+
+NRR (row lane opcode 7) carries a bank (bg, ba) and a logical ``row``. Its
+checks are those of RFM: it is dropped with the init flag before init done,
+with the slot flag when its bank is inside a slot, and with the state flag
+when its bank is open (section 9.2). For the spacing minima it is a slot
+command covering its bank (tRP, section 9.1). An accepted NRR in cycle s
+opens a slot of length T_NRR on its bank (section 10.1).
+
+The row is mapped through the bank's repair entries when the NRR is
+accepted, with the mapping that an ACT in the same cycle would use (section
+13 and section 17). From then on the request holds the physical row. A
+repair made after the NRR does not move it, so the neighbours of the row that
+took the activations are refreshed, while an NRR issued after a repair
+reaches the spare.
+
+16.2 Directed step
+------------------
+
+A directed step is a mitigation step (section 11.3) whose aggressor A is the
+request's physical row instead of a table entry. It activates and precharges
+the victims of A in the order A-2, A-1, A+1, A+2 (A-1, A+1 with blast radius
+1), leaving out rows outside A's region (normal rows 0 to 131,071, spare rows
+0 to 11), so nothing wraps at either end of either region. It then activates
+A once, writing 1 to A's counter field, and precharges it. The radius is
+MIT_CTL bit 0 at the start of the step. A table entry of A, if A has one, is
+removed, as for the aggressor of any mitigation step.
+
+Every activation is counted on its row (section 11.1). A victim whose count
+reaches the hot threshold becomes pending work of its bank, exactly as a
+victim of a proactive step: the alert rises (section 11.2) and the row waits
+for the bank's next slot, because an NRR slot runs exactly one step. The
+counter of A stays 1 until A is activated again.
+
+A directed step in an NRR slot starts by the rule of section 10.3. When no
+mitigation step of another slot is running as the NRR slot starts, it
+starts at once with T_NRR at its floor or above, and with blast radius r it
+refreshes exactly the victims of A within the slot and leaves A's counter at
+1, whatever the victims' counts.
+
+16.3 Step order and request holder
+----------------------------------
+
+Each bank has one request holder, which can hold one physical row. The step
+of an NRR slot is chosen when it starts:
+
+* If the bank has pending work, the step is a mitigation step of that work,
+  as an RFM would run it on the bank. The NRR's row goes into the holder if
+  the holder is empty, and is dropped (section 16.4) if it is full.
+* Otherwise the step is the directed step on the NRR's own row. A request
+  already in the holder stays there.
+
+If the slot ends before a step could start, because lane B is shared with
+other slots (section 10.3), the NRR's row goes into the holder if it is empty
+and is dropped if it is full, as if it had met pending work.
+
+A held request runs as the directed step of the next REFAB or REFSB slot that
+covers its bank, as the bank's maintenance work after its refresh, in a part
+of the slot where the bank has no pending work. Pending steps come first, the
+held request next, and a proactive step or an ECS chunk after it. The holder
+is released when the held step starts, and the slot can run further work
+after it. If the bank has pending work again when the held step would start,
+a pending step runs and the request stays held. RFM and ECSM slots never run
+a held request, and an NRR slot never does either, because it always has a
+request of its own. An RFM therefore always mitigates the bank's highest
+table entry, whether or not a request is held.
+
+NRR_PEND bit b is 1 while bank b's holder is full. A held request is not
+pending work: it is not shown in MIT_PEND and does not hold the alert. From
+cycle s + L + 4 of an NRR slot that starts in cycle s with length L, NRR_PEND,
+MIT_STAT bit 1 and NRR_DROP show the outcome of that NRR. A holder released in
+a REFAB or REFSB slot reads empty from cycle s + L + 4 of that slot.
+
+16.4 Drop
+---------
+
+A row is lost only by a drop, and every drop is reported. A drop sets
+MIT_STAT bit 1. NRR_DROP holds the bank of the first drop since bit 1 was
+last clear, and reads 0 while bit 1 is clear. Writing 1 to MIT_STAT bit 1
+clears the bit and NRR_DROP together. The clear reaches the mitigation unit
+as for the other sticky bits (section 8.1), and a drop in the cycle in which
+it arrives survives the clear and is recorded as the first. When two banks
+drop in one cycle, NRR_DROP records the lower bank.
+
+16.5 Registers and reset
+------------------------
+
+The registers of neighbor refresh are given in the table below.
+
+=========  ====================================================================
+Register   Use
+=========  ====================================================================
+T_NRR      NRR slot length in cycles, reset 120, floor 120 (the floor of T_RFM)
+NRR_PEND   bit b set while bank b holds a request, latched on its low byte
+NRR_DROP   4:0 bank of the first drop, 0 while MIT_STAT bit 1 is clear
+MIT_STAT   bit 1 sticky drop flag, write 1 to clear it and NRR_DROP
+=========  ====================================================================
+
+Reset empties every holder, ends any step in progress, clears MIT_STAT bit 1
+and NRR_DROP and returns T_NRR to 120. An NRR in the first cycle after reset
+ends is dropped with the init flag. An NRR in the first cycle in which row
+commands are accepted again (init done, section 10.4) is executed.
+
+16.6 Bound
+----------
+
+A directed step runs only in a bank with no pending work, so it never adds an
+activation to a waiting hot row. Like a proactive step it adds one
+activation to each victim, none of which is hot at its start, and a victim
+that reaches the hot threshold starts an episode of section 11.4 at that
+threshold. The bound of section 11.4 therefore stands with NRRs in any mix,
+with T equal to T_eff while T_eff is constant, and section 15.5 applies across
+a lowering. A request that waits in the holder adds no activation until its
+step runs, and its step is again a directed step in a bank with no pending
+work.
+
+17 Concurrent Requests
 ======================
 
 The cases below are where two requests meet on one bank, codeword, register
@@ -1501,6 +1634,26 @@ counts                                           the pin, and the range in use
 Repair commit and a host ACT to the same bank    the ACT in the cycle of the
                                                  register write or earlier uses
                                                  the old mapping
+Repair commit and an NRR naming the repaired     as for an ACT: the NRR in the
+row                                              cycle of the register write or
+                                                 earlier holds the old physical
+                                                 row (16.1)
+NRR and REFSB covering its bank                  one row command per cycle, so
+                                                 the later one is dropped with
+                                                 the slot flag while the
+                                                 earlier one's slot lasts
+Held request and a REFAB or REFSB slot while     pending steps first, the held
+the bank's pending work ends                     request in the same slot once
+                                                 the bank has none and the slot
+                                                 has time for a step, else in
+                                                 the next such slot (16.3)
+NRR and a lowering of T_eff that makes rows of   order free: either the
+its bank hot before its step starts              mitigation step with the row
+                                                 held or dropped, or the
+                                                 directed step (16.3)
+Two NRR slots that end in one cycle, each        each held or dropped by its
+without a step                                   own holder, the lower bank
+                                                 recorded first (16.4)
 Host ACT and maintenance ACT on one bank         cannot happen: a bank in a slot
                                                  takes no host command
 ===============================================  ================================

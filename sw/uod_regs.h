@@ -187,9 +187,13 @@
 #define UOD_REG_MIT_OVFCNT        0x4Du
 #define UOD_REG_ACT_PERRCNT       0x4Fu
 #define UOD_REG_MIT_CMD           0x51u
+#define UOD_REG_T_NRR             0x54u
+#define UOD_REG_NRR_PEND          0x58u
+#define UOD_REG_NRR_DROP          0x5Cu
 
 #define UOD_MIT_CTL_RADIUS2       0
 #define UOD_MIT_STAT_OVF          0
+#define UOD_MIT_STAT_NRR_DROP     1
 #define UOD_MIT_CMD_CLRCNT        0
 #define UOD_MIT_THR_MASK          0x07FFu
 #define UOD_MIT_CTL_RESET         0x01u
@@ -198,6 +202,10 @@
 #define UOD_MIT_BOLIM_RESET       8u
 #define UOD_MIT_HOLD_RESET        64u
 #define UOD_MIT_PEND_BYTES        4u
+#define UOD_NRR_PEND_BYTES        4u
+#define UOD_NRR_DROP_BANK_MASK    0x1Fu
+#define UOD_T_NRR_RESET           120u
+#define UOD_T_NRR_FLOOR           120u
 
 /* ----------------------------------------------------------------------------
  * ECS control

@@ -654,6 +654,10 @@ module uod_host_bfm (
     row_issue(UOD_ROP_ECSM, 3'd0, 2'd0, 17'd0);
   endtask
 
+  task automatic nrr(bit [2:0] bg, bit [1:0] ba, bit [16:0] row);
+    row_issue(UOD_ROP_NRR, bg, ba, row);
+  endtask
+
   // --------------------------------------------------------------------------
   // Column tasks of both organizations
   // --------------------------------------------------------------------------

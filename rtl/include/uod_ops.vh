@@ -10,6 +10,7 @@ localparam [2:0] UOD_ROP_REFAB = 3'd3;
 localparam [2:0] UOD_ROP_REFSB = 3'd4;
 localparam [2:0] UOD_ROP_RFM   = 3'd5;
 localparam [2:0] UOD_ROP_ECSM  = 3'd6;
+localparam [2:0] UOD_ROP_NRR   = 3'd7;
 
 // Host column lane
 localparam [1:0] UOD_COP_RD    = 2'd0;
@@ -17,10 +18,11 @@ localparam [1:0] UOD_COP_WR    = 2'd1;
 localparam [1:0] UOD_COP_WRM   = 2'd2;
 
 // Maintenance slots
-localparam [1:0] UOD_SLOT_REFAB = 2'd0;
-localparam [1:0] UOD_SLOT_REFSB = 2'd1;
-localparam [1:0] UOD_SLOT_RFM   = 2'd2;
-localparam [1:0] UOD_SLOT_ECSM  = 2'd3;
+localparam [2:0] UOD_SLOT_REFAB = 3'd0;
+localparam [2:0] UOD_SLOT_REFSB = 3'd1;
+localparam [2:0] UOD_SLOT_RFM   = 3'd2;
+localparam [2:0] UOD_SLOT_ECSM  = 3'd3;
+localparam [2:0] UOD_SLOT_NRR   = 3'd4;
 
 // Array row lanes A and B
 localparam [2:0] UOD_AOP_ACT    = 3'd0;
@@ -44,9 +46,11 @@ localparam [2:0] UOD_VIOL_REFRESH = 3'd5;
 localparam integer UOD_NUM_VIOL   = 6;
 
 // Mitigation job kinds granted by the slot scheduler
-localparam [1:0] UOD_MJOB_RFM     = 2'd0;
-localparam [1:0] UOD_MJOB_PENDING = 2'd1;
-localparam [1:0] UOD_MJOB_PROACT  = 2'd2;
+localparam [2:0] UOD_MJOB_RFM     = 3'd0;
+localparam [2:0] UOD_MJOB_PENDING = 3'd1;
+localparam [2:0] UOD_MJOB_PROACT  = 3'd2;
+localparam [2:0] UOD_MJOB_NRR     = 3'd3;
+localparam [2:0] UOD_MJOB_HELD    = 3'd4;
 
 // ECS modes
 localparam [1:0] UOD_ECS_OFF    = 2'd0;

@@ -90,9 +90,13 @@ localparam [7:0] UOD_REG_MIT_STAT    = 8'h4C;
 localparam [7:0] UOD_REG_MIT_OVFCNT  = 8'h4D;
 localparam [7:0] UOD_REG_ACT_PERRCNT = 8'h4F;
 localparam [7:0] UOD_REG_MIT_CMD     = 8'h51;
+localparam [7:0] UOD_REG_T_NRR       = 8'h54;
+localparam [7:0] UOD_REG_NRR_PEND    = 8'h58;
+localparam [7:0] UOD_REG_NRR_DROP    = 8'h5C;
 
 localparam integer UOD_MIT_CTL_RADIUS2 = 0;
 localparam integer UOD_MIT_STAT_OVF    = 0;
+localparam integer UOD_MIT_STAT_NRR_DROP = 1;
 localparam integer UOD_MIT_CMD_CLRCNT  = 0;
 
 // ECS control

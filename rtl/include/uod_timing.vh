@@ -31,6 +31,7 @@ localparam [11:0] UOD_TRFCAB_RST  = 12'd164; localparam [11:0] UOD_TRFCAB_MIN  =
 localparam [11:0] UOD_TRFCSB_RST  = 12'd136; localparam [11:0] UOD_TRFCSB_MIN  = 12'd136;
 localparam [11:0] UOD_TRFM_RST    = 12'd120; localparam [11:0] UOD_TRFM_MIN    = 12'd120;
 localparam [11:0] UOD_TECSM_RST   = 12'd120; localparam [11:0] UOD_TECSM_MIN   = 12'd120;
+localparam [11:0] UOD_TNRR_RST    = 12'd120; localparam [11:0] UOD_TNRR_MIN    = 12'd120;
 
 // Refresh interval and credit
 localparam [15:0] UOD_TREFI_RST   = 16'd1560; localparam [15:0] UOD_TREFI_MIN  = 16'd200;
