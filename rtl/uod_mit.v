@@ -36,7 +36,8 @@ module uod_mit (
     // Steps and lane B
     input  wire        ref_mit_go,
     input  wire [ 4:0] ref_mit_go_bank,
-    input  wire [ 1:0] ref_mit_go_kind,
+    input  wire [ 2:0] ref_mit_go_kind,
+    input  wire [31:0] ref_nrr_close,
     output wire [31:0] mit_step_busy,
     output reg         mit_lb_req,
     output reg  [ 2:0] mit_lb_op,
@@ -53,6 +54,11 @@ module uod_mit (
     input  wire [17:0] row_nbr_prow_p2,
     input  wire [ 3:0] row_nbr_valid,
 
+    // Neighbor refresh rows from row mapping (cycle 4)
+    input wire        row_nrr_valid_p4,
+    input wire [ 4:0] row_nrr_bank_p4,
+    input wire [17:0] row_nrr_prow_p4,
+
     // Thresholds in force, from temperature scaling
     input wire [10:0] temp_hot_thr,
     input wire [10:0] temp_hot_thr_next,
@@ -64,6 +70,7 @@ module uod_mit (
     input wire [15:0] reg_mit_hold,
     input wire        reg_mit_ovf_clr,
     input wire        reg_mit_cnt_clr,
+    input wire        reg_mit_nrr_clr,
 
     // Alert and status
     output wire        alert,
@@ -73,7 +80,10 @@ module uod_mit (
     output wire        mit_bo_viol_valid,
     output wire [ 4:0] mit_bo_viol_bank,
     output wire        mit_ovf_flag,
-    output wire [15:0] mit_ovf_cnt
+    output wire [15:0] mit_ovf_cnt,
+    output wire [31:0] mit_held,
+    output wire        mit_nrr_drop_flag,
+    output wire [ 4:0] mit_nrr_drop_bank
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -386,6 +396,10 @@ module uod_mit (
       end
     end
   end
+
+  assign mit_held          = {NUM_BANKS{1'b0}};
+  assign mit_nrr_drop_flag = 1'b0;
+  assign mit_nrr_drop_bank = {UOD_BANK_W{1'b0}};
 
   // ==========================================================================
   // Alert, back-off and overflow

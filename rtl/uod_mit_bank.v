@@ -34,7 +34,7 @@ module uod_mit_bank (
 
     // Step start
     input wire       mit_go,
-    input wire [1:0] mit_go_kind,
+    input wire [2:0] mit_go_kind,
 
     // Lane B operations of the running step
     output wire        mit_op_ready,
@@ -381,7 +381,7 @@ module uod_mit_bank (
   // ==========================================================================
 
   reg  [        2:0] mit_step_state;
-  reg  [        1:0] mit_step_kind;
+  reg  [        2:0] mit_step_kind;
   reg  [        2:0] mit_step_op;
   reg                mit_step_pre;
   reg  [TIMER_W-1:0] mit_step_timer;

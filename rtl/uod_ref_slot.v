@@ -8,7 +8,7 @@ module uod_ref_slot (
 
     // Slot command (cycle 2)
     input wire       cmd_slot_valid_p2,
-    input wire [1:0] cmd_slot_op_p2,
+    input wire [2:0] cmd_slot_op_p2,
     input wire [4:0] cmd_slot_bank_p2,
 
     // Slot lengths
@@ -16,6 +16,7 @@ module uod_ref_slot (
     input wire [11:0] reg_t_rfcsb,
     input wire [11:0] reg_t_rfm,
     input wire [11:0] reg_t_ecsm,
+    input wire [11:0] reg_t_nrr,
 
     // Refresh jobs
     input  wire [31:0] ref_credit_at_min,
@@ -28,9 +29,11 @@ module uod_ref_slot (
     input  wire [31:0] mit_proact,
     input  wire [31:0] mit_any,
     input  wire [31:0] mit_step_busy,
+    input  wire [31:0] mit_held,
     output reg         ref_mit_go,
     output reg  [ 4:0] ref_mit_go_bank,
-    output reg  [ 1:0] ref_mit_go_kind,
+    output reg  [ 2:0] ref_mit_go_kind,
+    output reg  [31:0] ref_nrr_close,
 
     // ECS chunks
     input  wire        ecs_want,
@@ -231,9 +234,9 @@ module uod_ref_slot (
   wire [       UOD_NUM_BANKS-1:0] ref_ecs_contend;
   wire [       UOD_NUM_BANKS-1:0] ref_step_slack_ok;
   wire [       UOD_NUM_BANKS-1:0] ref_ecs_slack_ok;
-  wire [     UOD_NUM_BANKS*2-1:0] ref_step_kind_flat;
+  wire [     UOD_NUM_BANKS*3-1:0] ref_step_kind_flat;
   wire [UOD_NUM_BANKS*LEFT_W-1:0] ref_slot_left_flat;
-  wire [     UOD_NUM_BANKS*2-1:0] ref_slot_kind_flat;
+  wire [     UOD_NUM_BANKS*3-1:0] ref_slot_kind_flat;
   wire [          UOD_BANK_W-1:0] ref_admit_bank;
   wire [       UOD_NUM_BANKS-1:0] ref_busy_next;
 
@@ -244,7 +247,7 @@ module uod_ref_slot (
     for (b = 0; b < UOD_NUM_BANKS; b = b + 1) begin : g_bank
       reg  [ LEFT_W-1:0] ref_slot_left;
       reg  [PHASE_W-1:0] ref_slot_phase;
-      reg  [        1:0] ref_slot_kind;
+      reg  [        2:0] ref_slot_kind;
       reg  [ HOLD_W-1:0] ref_hold_count;
       reg                ref_job_is_ecs;
       reg                ref_ecs_used;
@@ -273,7 +276,7 @@ module uod_ref_slot (
       assign ref_step_want[b] = (ref_slot_kind == UOD_SLOT_RFM) ? ref_mit_any_q[b]
           : (ref_slot_kind == UOD_SLOT_ECSM) ? (ref_is_ecs_bank & ref_mit_pending_q[b])
           : (ref_mit_pending_q[b] | (ref_mit_proact_q[b] & ~ref_ecs_pick[b]));
-      assign ref_step_kind_flat[b*2+:2] = (ref_slot_kind == UOD_SLOT_RFM) ? UOD_MJOB_RFM
+      assign ref_step_kind_flat[b*3+:3] = (ref_slot_kind == UOD_SLOT_RFM) ? UOD_MJOB_RFM
           : ref_mit_pending_q[b] ? UOD_MJOB_PENDING : UOD_MJOB_PROACT;
 
       assign ref_bank_maintenance[b] = (ref_slot_phase == PHASE_MAINTENANCE);
@@ -284,7 +287,7 @@ module uod_ref_slot (
       assign ref_step_slack_ok[b] = ~ref_job_active[b] | (ref_job_slack >= STEP_DELAY[LEFT_W-1:0]);
       assign ref_ecs_slack_ok[b] = ~ref_job_active[b] | (ref_job_slack >= ECS_DELAY[LEFT_W-1:0]);
       assign ref_slot_left_flat[b*LEFT_W+:LEFT_W] = ref_slot_left;
-      assign ref_slot_kind_flat[b*2+:2] = ref_slot_kind;
+      assign ref_slot_kind_flat[b*3+:3] = ref_slot_kind;
       assign ref_busy_next[b] = ref_slot_start | (ref_slot_left > 12'd3);
 
       always @(posedge clk or negedge rst_n) begin
@@ -393,9 +396,9 @@ module uod_ref_slot (
     end else begin
       ref_mit_go        <= ref_admit_step;
       ref_mit_go_bank   <= ref_step_bank;
-      ref_mit_go_kind   <= ref_step_kind_flat[ref_step_bank*2+:2];
+      ref_mit_go_kind   <= ref_step_kind_flat[ref_step_bank*3+:3];
       ref_ecs_go        <= ref_admit_ecs;
-      ref_ecs_go_manual <= (ref_slot_kind_flat[ref_ecs_bank_q*2+:2] == UOD_SLOT_ECSM);
+      ref_ecs_go_manual <= (ref_slot_kind_flat[ref_ecs_bank_q*3+:3] == UOD_SLOT_ECSM);
       ref_ecs_go_budget <= ref_ecs_budget;
     end
   end
@@ -434,6 +437,11 @@ module uod_ref_slot (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ref_busy <= {UOD_NUM_BANKS{1'b0}};
     else ref_busy <= ref_busy_next;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_nrr_close <= {UOD_NUM_BANKS{1'b0}};
+    else ref_nrr_close <= {UOD_NUM_BANKS{1'b0}};
   end
 
 endmodule
