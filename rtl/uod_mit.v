@@ -210,6 +210,7 @@ module uod_mit (
   reg  [           NUM_BANKS-1:0] mit_op_skip;
   wire [           NUM_BANKS-1:0] mit_a_select_s2;
   wire [           NUM_BANKS-1:0] mit_b_select_s2;
+  wire [           NUM_BANKS-1:0] mit_nrr_drop;
 
   // Row and threshold compares of the lanes, shared by the banks so that the
   // forward does not wait for the bank's lane select
@@ -258,6 +259,11 @@ module uod_mit (
           .mit_overflow_s2   (mit_overflow_s2[g]),
           .mit_go            (ref_mit_go & (ref_mit_go_bank == g)),
           .mit_go_kind       (ref_mit_go_kind),
+          .mit_nrr_load      (row_nrr_valid_p4 & (row_nrr_bank_p4 == g)),
+          .mit_nrr_load_prow (row_nrr_prow_p4),
+          .mit_nrr_close     (ref_nrr_close[g]),
+          .mit_held          (mit_held[g]),
+          .mit_nrr_drop      (mit_nrr_drop[g]),
           .mit_op_ready      (mit_op_ready[g]),
           .mit_op_index      (mit_op_index[g*3+:3]),
           .mit_op_pre        (mit_op_pre[g]),
@@ -397,9 +403,44 @@ module uod_mit (
     end
   end
 
-  assign mit_held          = {NUM_BANKS{1'b0}};
-  assign mit_nrr_drop_flag = 1'b0;
-  assign mit_nrr_drop_bank = {UOD_BANK_W{1'b0}};
+  // ==========================================================================
+  // Neighbor refresh drops
+  // ==========================================================================
+
+  // A drop in the cycle of the clear is recorded as the first after it
+  reg  [NUM_BANKS-1:0] mit_drop_below;
+  reg  [  INDEX_W-1:0] mit_drop_lowest;
+  reg                  mit_drop_flag_q;
+  reg  [  INDEX_W-1:0] mit_drop_bank_q;
+  wire                 mit_drop_any = |mit_nrr_drop;
+
+  always @* begin : p_drop_lowest
+    integer b;
+    mit_drop_below[0] = 1'b0;
+    for (b = 1; b < NUM_BANKS; b = b + 1) begin
+      mit_drop_below[b] = mit_drop_below[b-1] | mit_nrr_drop[b-1];
+    end
+    mit_drop_lowest = {INDEX_W{1'b0}};
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      if (mit_nrr_drop[b] && !mit_drop_below[b]) mit_drop_lowest = mit_drop_lowest | b[INDEX_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mit_drop_flag_q <= 1'b0;
+      mit_drop_bank_q <= {INDEX_W{1'b0}};
+    end else if (mit_drop_any) begin
+      mit_drop_flag_q <= 1'b1;
+      if (!mit_drop_flag_q || reg_mit_nrr_clr) mit_drop_bank_q <= mit_drop_lowest;
+    end else if (reg_mit_nrr_clr) begin
+      mit_drop_flag_q <= 1'b0;
+      mit_drop_bank_q <= {INDEX_W{1'b0}};
+    end
+  end
+
+  assign mit_nrr_drop_flag = mit_drop_flag_q;
+  assign mit_nrr_drop_bank = mit_drop_bank_q;
 
   // ==========================================================================
   // Alert, back-off and overflow

@@ -36,6 +36,13 @@ module uod_mit_bank (
     input wire       mit_go,
     input wire [2:0] mit_go_kind,
 
+    // Neighbor refresh request and holder
+    input  wire        mit_nrr_load,
+    input  wire [17:0] mit_nrr_load_prow,
+    input  wire        mit_nrr_close,
+    output reg         mit_held,
+    output wire        mit_nrr_drop,
+
     // Lane B operations of the running step
     output wire        mit_op_ready,
     output wire [ 2:0] mit_op_index,
@@ -396,6 +403,59 @@ module uod_mit_bank (
       (mit_step_kind == UOD_MJOB_RFM) | mit_best_hot |
       ((mit_step_kind == UOD_MJOB_PROACT) & (mit_best_count >= mit_pro_threshold)));
 
+  // ==========================================================================
+  // Neighbor refresh row and request holder
+  // ==========================================================================
+
+  reg mit_nrr_valid;
+  reg [UOD_PROW_W-1:0] mit_nrr_prow;
+  reg [UOD_PROW_W-1:0] mit_held_prow;
+
+  // The choice is made in STEP_SELECT2. Pending work is any hot entry, so
+  // that a directed step never starts beside a hot row that the registered
+  // pick has not shown yet.
+  wire mit_step_choose = (mit_step_state == STEP_SELECT2);
+  wire mit_kind_nrr = (mit_step_kind == UOD_MJOB_NRR);
+  wire mit_kind_held = (mit_step_kind == UOD_MJOB_HELD);
+  wire mit_bank_hot = mit_best_hot | mit_hot_any;
+  wire mit_request_valid = mit_kind_held ? mit_held : mit_nrr_valid;
+  wire [UOD_PROW_W-1:0] mit_request_prow = mit_kind_held ? mit_held_prow : mit_nrr_prow;
+  wire                  mit_step_directed = mit_step_choose & (mit_kind_nrr | mit_kind_held)
+      & mit_request_valid & ~mit_bank_hot;
+
+  // An NRR row that meets pending work, or a slot that ends before its step,
+  // goes to the holder if it is empty and is dropped if it is full
+  wire                  mit_nrr_park = mit_nrr_valid & (mit_nrr_close |
+      (mit_step_choose & mit_kind_nrr & mit_bank_hot));
+  wire mit_nrr_end = mit_nrr_close | (mit_step_choose & mit_kind_nrr);
+  wire mit_held_write = mit_nrr_park & ~mit_held;
+  wire mit_held_release = mit_step_directed & mit_kind_held;
+
+  assign mit_nrr_drop = mit_nrr_park & mit_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mit_nrr_valid <= 1'b0;
+      mit_nrr_prow  <= {UOD_PROW_W{1'b0}};
+      mit_held      <= 1'b0;
+      mit_held_prow <= {UOD_PROW_W{1'b0}};
+    end else begin
+      if (mit_nrr_load) begin
+        mit_nrr_valid <= 1'b1;
+        mit_nrr_prow  <= mit_nrr_load_prow;
+      end else if (mit_nrr_end) begin
+        mit_nrr_valid <= 1'b0;
+      end
+
+      if (mit_held_write) begin
+        mit_held      <= 1'b1;
+        mit_held_prow <= mit_nrr_prow;
+      end else if (mit_held_release) begin
+        mit_held <= 1'b0;
+      end
+    end
+  end
+
   always @* begin
     case (mit_step_op)
       OP_VICTIM_M2: mit_step_next_op = OP_VICTIM_M1;
@@ -432,15 +492,15 @@ module uod_mit_bank (
         STEP_SELECT1: mit_step_state <= STEP_SELECT2;
 
         STEP_SELECT2: begin
-          if (mit_step_take) begin
+          if (mit_step_directed || mit_step_take) begin
             mit_step_state   <= STEP_RUN;
             mit_step_op      <= mit_step_first_op;
             mit_step_pre     <= 1'b0;
             mit_step_timer   <= {TIMER_W{1'b0}};
             mit_step_radius2 <= reg_mit_radius2;
-            mit_step_hot     <= mit_best_hot;
-            mit_step_prow    <= mit_best_prow;
-            if (mit_best_wave_hot) begin
+            mit_step_hot     <= mit_best_hot & ~mit_step_directed;
+            mit_step_prow    <= mit_step_directed ? mit_request_prow : mit_best_prow;
+            if (mit_best_wave_hot && !mit_step_directed) begin
               mit_serve_layer <= mit_best_layer;
               mit_step_layer  <= ~mit_best_layer;
             end else begin

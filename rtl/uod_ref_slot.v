@@ -137,6 +137,7 @@ module uod_ref_slot (
       case (cmd_slot_op_p2)
         UOD_SLOT_REFSB: ref_slot_cover_p2[k] = k[UOD_BA_W-1:0] == cmd_slot_bank_p2[UOD_BA_W-1:0];
         UOD_SLOT_RFM:   ref_slot_cover_p2[k] = k[UOD_BANK_W-1:0] == cmd_slot_bank_p2;
+        UOD_SLOT_NRR:   ref_slot_cover_p2[k] = k[UOD_BANK_W-1:0] == cmd_slot_bank_p2;
         default:        ref_slot_cover_p2[k] = 1'b1;
       endcase
     end
@@ -148,6 +149,7 @@ module uod_ref_slot (
       UOD_SLOT_REFAB: ref_slot_length_p2 = reg_t_rfcab;
       UOD_SLOT_REFSB: ref_slot_length_p2 = reg_t_rfcsb;
       UOD_SLOT_RFM:   ref_slot_length_p2 = reg_t_rfm;
+      UOD_SLOT_NRR:   ref_slot_length_p2 = reg_t_nrr;
       default:        ref_slot_length_p2 = reg_t_ecsm;
     endcase
   end
@@ -199,6 +201,7 @@ module uod_ref_slot (
   reg [UOD_NUM_BANKS-1:0] ref_mit_pending_q;
   reg [UOD_NUM_BANKS-1:0] ref_mit_proact_q;
   reg [UOD_NUM_BANKS-1:0] ref_mit_any_q;
+  reg [UOD_NUM_BANKS-1:0] ref_mit_held_q;
   reg                     ref_ecs_want_q;
   reg [   UOD_BANK_W-1:0] ref_ecs_bank_q;
   reg                     ref_ecs_done_q;
@@ -208,6 +211,7 @@ module uod_ref_slot (
       ref_mit_pending_q <= {UOD_NUM_BANKS{1'b0}};
       ref_mit_proact_q  <= {UOD_NUM_BANKS{1'b0}};
       ref_mit_any_q     <= {UOD_NUM_BANKS{1'b0}};
+      ref_mit_held_q    <= {UOD_NUM_BANKS{1'b0}};
       ref_ecs_want_q    <= 1'b0;
       ref_ecs_bank_q    <= {UOD_BANK_W{1'b0}};
       ref_ecs_done_q    <= 1'b0;
@@ -215,6 +219,7 @@ module uod_ref_slot (
       ref_mit_pending_q <= mit_pending;
       ref_mit_proact_q  <= mit_proact;
       ref_mit_any_q     <= mit_any;
+      ref_mit_held_q    <= mit_held;
       ref_ecs_want_q    <= ecs_want;
       ref_ecs_bank_q    <= ecs_bank;
       ref_ecs_done_q    <= ecs_done;
@@ -239,6 +244,7 @@ module uod_ref_slot (
   wire [     UOD_NUM_BANKS*3-1:0] ref_slot_kind_flat;
   wire [          UOD_BANK_W-1:0] ref_admit_bank;
   wire [       UOD_NUM_BANKS-1:0] ref_busy_next;
+  wire [       UOD_NUM_BANKS-1:0] ref_nrr_close_next;
 
   assign ref_share_ecs_turn = (ref_share_count == 2'd3);
 
@@ -251,12 +257,15 @@ module uod_ref_slot (
       reg  [ HOLD_W-1:0] ref_hold_count;
       reg                ref_job_is_ecs;
       reg                ref_ecs_used;
+      reg                ref_step_used;
       reg  [ LEFT_W-1:0] ref_job_slack;
       wire               ref_slot_start;
       wire               ref_admit_here;
       wire               ref_is_ecs_bank;
       wire               ref_ecs_free;
       wire               ref_refresh_kind;
+      wire               ref_nrr_kind;
+      wire               ref_held_here;
       wire               ref_job_end;
 
       assign ref_slot_start = ref_slot_cover_p2[b];
@@ -264,20 +273,26 @@ module uod_ref_slot (
       assign ref_is_ecs_bank = (ref_ecs_bank_q == b);
       assign ref_refresh_kind = (ref_slot_kind == UOD_SLOT_REFAB)
           | (ref_slot_kind == UOD_SLOT_REFSB);
+      assign ref_nrr_kind = (ref_slot_kind == UOD_SLOT_NRR);
+      assign ref_held_here = ref_mit_held_q[b] & ~ref_mit_pending_q[b];
       assign ref_ecs_free = ref_is_ecs_bank & ~ref_ecs_used & ~ref_mit_pending_q[b];
       assign ref_job_end = ref_job_is_ecs ? ecs_done : ~mit_step_busy[b];
 
-      // Job choice
-      assign ref_ecs_contend[b] = ref_refresh_kind & ref_ecs_free & ref_ecs_want_q
-          & ref_mit_proact_q[b];
-      assign ref_ecs_pick[b] = (ref_refresh_kind & ref_ecs_free & ref_ecs_want_q
+      // Job choice: pending work, then a held request, then a proactive step
+      // or ECS
+      assign ref_ecs_contend[b] = ref_refresh_kind & ref_ecs_free & ~ref_held_here
+          & ref_ecs_want_q & ref_mit_proact_q[b];
+      assign ref_ecs_pick[b] = (ref_refresh_kind & ref_ecs_free & ~ref_held_here & ref_ecs_want_q
           & (~ref_mit_proact_q[b] | ref_share_ecs_turn))
           | ((ref_slot_kind == UOD_SLOT_ECSM) & ref_ecs_free);
       assign ref_step_want[b] = (ref_slot_kind == UOD_SLOT_RFM) ? ref_mit_any_q[b]
           : (ref_slot_kind == UOD_SLOT_ECSM) ? (ref_is_ecs_bank & ref_mit_pending_q[b])
-          : (ref_mit_pending_q[b] | (ref_mit_proact_q[b] & ~ref_ecs_pick[b]));
+          : ref_nrr_kind ? ~ref_step_used
+          : (ref_mit_pending_q[b] | ref_held_here | (ref_mit_proact_q[b] & ~ref_ecs_pick[b]));
       assign ref_step_kind_flat[b*3+:3] = (ref_slot_kind == UOD_SLOT_RFM) ? UOD_MJOB_RFM
-          : ref_mit_pending_q[b] ? UOD_MJOB_PENDING : UOD_MJOB_PROACT;
+          : ref_nrr_kind ? UOD_MJOB_NRR
+          : ref_mit_pending_q[b] ? UOD_MJOB_PENDING
+          : ref_held_here ? UOD_MJOB_HELD : UOD_MJOB_PROACT;
 
       assign ref_bank_maintenance[b] = (ref_slot_phase == PHASE_MAINTENANCE);
       assign ref_step_fits[b] = (ref_slot_left >= ref_step_threshold);
@@ -290,6 +305,10 @@ module uod_ref_slot (
       assign ref_slot_kind_flat[b*3+:3] = ref_slot_kind;
       assign ref_busy_next[b] = ref_slot_start | (ref_slot_left > 12'd3);
 
+      // An NRR slot that admitted no step is closed in its last cycle. No job
+      // fits with two cycles left, so the admission stays off this term.
+      assign ref_nrr_close_next[b] = ref_nrr_kind & ~ref_step_used & (ref_slot_left == 12'd2);
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ref_slot_left  <= {LEFT_W{1'b0}};
@@ -298,10 +317,12 @@ module uod_ref_slot (
           ref_hold_count <= {HOLD_W{1'b0}};
           ref_job_is_ecs <= 1'b0;
           ref_ecs_used   <= 1'b0;
+          ref_step_used  <= 1'b0;
         end else if (ref_slot_start) begin
           ref_slot_left <= ref_slot_length_p2;
           ref_slot_kind <= cmd_slot_op_p2;
           ref_ecs_used <= 1'b0;
+          ref_step_used <= 1'b0;
           ref_slot_phase <= (ref_slot_refresh_p2 && !ref_credit_at_min[b]) ? PHASE_REF
               : PHASE_MAINTENANCE;
         end else if (ref_slot_left != {LEFT_W{1'b0}}) begin
@@ -330,6 +351,7 @@ module uod_ref_slot (
                   ref_slot_phase <= PHASE_GO;
                   ref_job_is_ecs <= ref_admit_ecs;
                   if (ref_admit_ecs) ref_ecs_used <= 1'b1;
+                  else ref_step_used <= 1'b1;
                 end
               end
               PHASE_GO:  ref_slot_phase <= PHASE_RUN;
@@ -431,7 +453,7 @@ module uod_ref_slot (
   end
 
   // ==========================================================================
-  // Busy vector
+  // Busy vector and NRR close
   // ==========================================================================
 
   always @(posedge clk or negedge rst_n) begin
@@ -441,7 +463,7 @@ module uod_ref_slot (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ref_nrr_close <= {UOD_NUM_BANKS{1'b0}};
-    else ref_nrr_close <= {UOD_NUM_BANKS{1'b0}};
+    else ref_nrr_close <= ref_nrr_close_next;
   end
 
 endmodule
