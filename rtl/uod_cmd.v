@@ -61,8 +61,11 @@ module uod_cmd (
 
     // Slot dispatch (cycle 2)
     output reg       cmd_slot_valid_p2,
-    output reg [1:0] cmd_slot_op_p2,
+    output reg [2:0] cmd_slot_op_p2,
     output reg [4:0] cmd_slot_bank_p2,
+
+    // Neighbor refresh row lookup (cycle 2), bank and row on the row bus
+    output reg cmd_nrr_valid_p2,
 
     // Column dispatch (cycle 2)
     output reg        cmd_col_valid_p2,
@@ -171,6 +174,7 @@ module uod_cmd (
   wire                     cmd_row_prea_p1;
   wire                     cmd_row_close_p1;
   wire                     cmd_row_slot_p1;
+  wire                     cmd_row_nrr_p1;
   wire                     cmd_row_all_p1;
   wire                     cmd_row_sb_p1;
   wire                     cmd_row_known_p1;
@@ -182,9 +186,11 @@ module uod_cmd (
   assign cmd_row_pre_p1 = cmd_row_valid_p1 & (cmd_row_op_p1 == UOD_ROP_PRE);
   assign cmd_row_prea_p1 = cmd_row_valid_p1 & (cmd_row_op_p1 == UOD_ROP_PREA);
   assign cmd_row_close_p1 = cmd_row_pre_p1 | cmd_row_prea_p1;
+  assign cmd_row_nrr_p1 = cmd_row_valid_p1 & (cmd_row_op_p1 == UOD_ROP_NRR);
   assign cmd_row_slot_p1 = cmd_row_valid_p1 &
       ((cmd_row_op_p1 == UOD_ROP_REFAB) | (cmd_row_op_p1 == UOD_ROP_REFSB) |
-       (cmd_row_op_p1 == UOD_ROP_RFM) | (cmd_row_op_p1 == UOD_ROP_ECSM));
+       (cmd_row_op_p1 == UOD_ROP_RFM) | (cmd_row_op_p1 == UOD_ROP_ECSM) |
+       (cmd_row_op_p1 == UOD_ROP_NRR));
   assign cmd_row_all_p1 = cmd_row_valid_p1 &
       ((cmd_row_op_p1 == UOD_ROP_PREA) | (cmd_row_op_p1 == UOD_ROP_REFAB) |
        (cmd_row_op_p1 == UOD_ROP_ECSM));
@@ -352,7 +358,7 @@ module uod_cmd (
   // ==========================================================================
 
   reg [2:0] cmd_row_aop_p1;
-  reg [1:0] cmd_row_slot_op_p1;
+  reg [2:0] cmd_row_slot_op_p1;
   reg [4:0] cmd_row_slot_bank_p1;
 
   always @(*) begin
@@ -360,7 +366,7 @@ module uod_cmd (
     cmd_row_slot_op_p1   = UOD_SLOT_REFAB;
     cmd_row_slot_bank_p1 = {UOD_BANK_W{1'b0}};
     case (cmd_row_op_p1)
-      UOD_ROP_PRE:  cmd_row_aop_p1 = UOD_AOP_PRE;
+      UOD_ROP_PRE: cmd_row_aop_p1 = UOD_AOP_PRE;
       UOD_ROP_PREA: cmd_row_aop_p1 = UOD_AOP_PREA;
       UOD_ROP_REFSB: begin
         cmd_row_slot_op_p1   = UOD_SLOT_REFSB;
@@ -371,7 +377,11 @@ module uod_cmd (
         cmd_row_slot_bank_p1 = cmd_row_bank_p1;
       end
       UOD_ROP_ECSM: cmd_row_slot_op_p1 = UOD_SLOT_ECSM;
-      default:      ;
+      UOD_ROP_NRR: begin
+        cmd_row_slot_op_p1   = UOD_SLOT_NRR;
+        cmd_row_slot_bank_p1 = cmd_row_bank_p1;
+      end
+      default: ;
     endcase
   end
 
@@ -385,6 +395,7 @@ module uod_cmd (
       cmd_slot_op_p2    <= UOD_SLOT_REFAB;
       cmd_slot_bank_p2  <= {UOD_BANK_W{1'b0}};
       cmd_slot_cover_p2 <= NO_BANKS;
+      cmd_nrr_valid_p2  <= 1'b0;
       cmd_col_valid_p2  <= 1'b0;
       cmd_col_op_p2     <= UOD_COP_RD;
       cmd_col_bank_p2   <= {UOD_BANK_W{1'b0}};
@@ -400,6 +411,7 @@ module uod_cmd (
       cmd_slot_op_p2    <= cmd_row_slot_op_p1;
       cmd_slot_bank_p2  <= cmd_row_slot_bank_p1;
       cmd_slot_cover_p2 <= (cmd_row_accept_p1 & cmd_row_slot_p1) ? cmd_row_cover_p1 : NO_BANKS;
+      cmd_nrr_valid_p2  <= cmd_row_accept_p1 & cmd_row_nrr_p1;
       cmd_col_valid_p2  <= cmd_col_accept_p1;
       cmd_col_op_p2     <= cmd_col_op_p1;
       cmd_col_bank_p2   <= cmd_col_bank_p1;

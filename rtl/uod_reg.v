@@ -37,6 +37,7 @@ module uod_reg (
     output wire [11:0] reg_t_rfcsb,
     output wire [11:0] reg_t_rfm,
     output wire [11:0] reg_t_ecsm,
+    output wire [11:0] reg_t_nrr,
     output wire [15:0] reg_t_refi,
     output wire [ 4:0] reg_ref_sel,
     output wire        reg_ref_init_short,
@@ -64,6 +65,7 @@ module uod_reg (
     output wire [ 7:0] reg_mit_bolim,
     output wire [15:0] reg_mit_hold,
     output reg         reg_mit_ovf_clr,
+    output reg         reg_mit_nrr_clr,
     output reg         reg_mit_cnt_clr,
 
     // ECS
@@ -102,6 +104,9 @@ module uod_reg (
     input wire        alert,
     input wire [31:0] mit_pending,
     input wire        mit_ovf_flag,
+    input wire [31:0] mit_held,
+    input wire        mit_nrr_drop_flag,
+    input wire [ 4:0] mit_nrr_drop_bank,
     input wire [15:0] mit_ovf_cnt,
     input wire [15:0] act_perr_cnt,
     input wire [27:0] ecs_pos,
@@ -219,6 +224,7 @@ module uod_reg (
       .reg_t_rfcsb       (reg_t_rfcsb),
       .reg_t_rfm         (reg_t_rfm),
       .reg_t_ecsm        (reg_t_ecsm),
+      .reg_t_nrr         (reg_t_nrr),
       .reg_t_refi        (reg_t_refi),
       .reg_ref_sel       (reg_ref_sel),
       .reg_ref_init_short(reg_ref_init_short),
@@ -278,6 +284,9 @@ module uod_reg (
       .reg_hppr_row      (reg_hppr_row),
       .mit_pending       (mit_pending),
       .mit_ovf_flag      (mit_ovf_flag),
+      .mit_held          (mit_held),
+      .mit_nrr_drop_flag (mit_nrr_drop_flag),
+      .mit_nrr_drop_bank (mit_nrr_drop_bank),
       .mit_ovf_cnt       (mit_ovf_cnt),
       .act_perr_cnt      (act_perr_cnt),
       .ecs_pos           (ecs_pos),
@@ -340,6 +349,7 @@ module uod_reg (
     if (!rst_n) begin
       reg_viol_clr    <= {UOD_NUM_VIOL{1'b0}};
       reg_mit_ovf_clr <= 1'b0;
+      reg_mit_nrr_clr <= 1'b0;
       reg_mit_cnt_clr <= 1'b0;
       reg_trn_clear   <= 1'b0;
       reg_ecs_preset  <= 1'b0;
@@ -350,6 +360,7 @@ module uod_reg (
     end else begin
       reg_viol_clr <= write_at(UOD_REG_VIOL) ? reg_wdata[UOD_NUM_VIOL-1:0] : {UOD_NUM_VIOL{1'b0}};
       reg_mit_ovf_clr <= write_at(UOD_REG_MIT_STAT) & reg_wdata[UOD_MIT_STAT_OVF];
+      reg_mit_nrr_clr <= write_at(UOD_REG_MIT_STAT) & reg_wdata[UOD_MIT_STAT_NRR_DROP];
       reg_mit_cnt_clr <= write_at(UOD_REG_MIT_CMD) & reg_wdata[UOD_MIT_CMD_CLRCNT];
       reg_trn_clear <= write_at(UOD_REG_ECS_CMD) & reg_wdata[UOD_ECS_CMD_CLEAR];
       reg_ecs_preset <= write_at(UOD_REG_ECS_POS + BYTE3);

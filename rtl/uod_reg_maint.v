@@ -35,6 +35,9 @@ module uod_reg_maint (
     // Status from the units
     input wire [31:0] mit_pending,
     input wire        mit_ovf_flag,
+    input wire [31:0] mit_held,
+    input wire        mit_nrr_drop_flag,
+    input wire [ 4:0] mit_nrr_drop_bank,
     input wire [15:0] mit_ovf_cnt,
     input wire [15:0] act_perr_cnt,
     input wire [27:0] ecs_pos,
@@ -105,6 +108,7 @@ module uod_reg_maint (
   reg [BYTE_W-1:0] reg_mit_pthr_stage;
   reg [BYTE_W-1:0] reg_mit_hold_stage;
   reg [UOD_NUM_BANKS-BYTE_W-1:0] reg_mit_pend_latch;
+  reg [UOD_NUM_BANKS-BYTE_W-1:0] reg_nrr_pend_latch;
   reg [OVFCNT_W-BYTE_W-1:0] reg_mit_ovfcnt_latch;
   reg [OVFCNT_W-BYTE_W-1:0] reg_act_perrcnt_latch;
 
@@ -119,6 +123,7 @@ module uod_reg_maint (
       reg_mit_pthr_stage    <= UOD_MIT_PTHR_RST[BYTE_W-1:0];
       reg_mit_hold_stage    <= UOD_MIT_HOLD_RST[BYTE_W-1:0];
       reg_mit_pend_latch    <= {(UOD_NUM_BANKS - BYTE_W) {1'b0}};
+      reg_nrr_pend_latch    <= {(UOD_NUM_BANKS - BYTE_W) {1'b0}};
       reg_mit_ovfcnt_latch  <= {(OVFCNT_W - BYTE_W) {1'b0}};
       reg_act_perrcnt_latch <= {(OVFCNT_W - BYTE_W) {1'b0}};
     end else begin
@@ -137,6 +142,7 @@ module uod_reg_maint (
         reg_mit_hold <= {reg_wdata, reg_mit_hold_stage};
       end
       if (read_at(UOD_REG_MIT_PEND)) reg_mit_pend_latch <= mit_pending[UOD_NUM_BANKS-1:BYTE_W];
+      if (read_at(UOD_REG_NRR_PEND)) reg_nrr_pend_latch <= mit_held[UOD_NUM_BANKS-1:BYTE_W];
       if (read_at(UOD_REG_MIT_OVFCNT)) reg_mit_ovfcnt_latch <= mit_ovf_cnt[OVFCNT_W-1:BYTE_W];
       if (read_at(UOD_REG_ACT_PERRCNT)) reg_act_perrcnt_latch <= act_perr_cnt[OVFCNT_W-1:BYTE_W];
     end
@@ -247,11 +253,19 @@ module uod_reg_maint (
       UOD_REG_MIT_PEND + BYTE1:    reg_maint_rdata = reg_mit_pend_latch[0+:BYTE_W];
       UOD_REG_MIT_PEND + BYTE2:    reg_maint_rdata = reg_mit_pend_latch[BYTE_W+:BYTE_W];
       UOD_REG_MIT_PEND + BYTE3:    reg_maint_rdata = reg_mit_pend_latch[2*BYTE_W+:BYTE_W];
-      UOD_REG_MIT_STAT:            reg_maint_rdata = {7'b0000000, mit_ovf_flag};
+      UOD_REG_MIT_STAT: begin
+        reg_maint_rdata[UOD_MIT_STAT_OVF]      = mit_ovf_flag;
+        reg_maint_rdata[UOD_MIT_STAT_NRR_DROP] = mit_nrr_drop_flag;
+      end
       UOD_REG_MIT_OVFCNT:          reg_maint_rdata = mit_ovf_cnt[0+:BYTE_W];
       UOD_REG_MIT_OVFCNT + BYTE1:  reg_maint_rdata = reg_mit_ovfcnt_latch[0+:BYTE_W];
       UOD_REG_ACT_PERRCNT:         reg_maint_rdata = act_perr_cnt[0+:BYTE_W];
       UOD_REG_ACT_PERRCNT + BYTE1: reg_maint_rdata = reg_act_perrcnt_latch[0+:BYTE_W];
+      UOD_REG_NRR_PEND:            reg_maint_rdata = mit_held[0+:BYTE_W];
+      UOD_REG_NRR_PEND + BYTE1:    reg_maint_rdata = reg_nrr_pend_latch[0+:BYTE_W];
+      UOD_REG_NRR_PEND + BYTE2:    reg_maint_rdata = reg_nrr_pend_latch[BYTE_W+:BYTE_W];
+      UOD_REG_NRR_PEND + BYTE3:    reg_maint_rdata = reg_nrr_pend_latch[2*BYTE_W+:BYTE_W];
+      UOD_REG_NRR_DROP:            reg_maint_rdata = {3'b000, mit_nrr_drop_bank};
 
       UOD_REG_ECS_CTL:         reg_maint_rdata = {6'b000000, reg_ecs_mode};
       UOD_REG_ECS_HOURS:       reg_maint_rdata = {2'b00, reg_ecs_hours_q};

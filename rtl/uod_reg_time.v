@@ -35,6 +35,7 @@ module uod_reg_time (
     output reg [11:0] reg_t_rfcsb,
     output reg [11:0] reg_t_rfm,
     output reg [11:0] reg_t_ecsm,
+    output reg [11:0] reg_t_nrr,
     output reg [15:0] reg_t_refi,
     output reg [ 4:0] reg_ref_sel,
     output reg        reg_ref_init_short,
@@ -236,11 +237,13 @@ module uod_reg_time (
   reg [   SLOT_W-1:0] reg_t_rfcsb_q;
   reg [   SLOT_W-1:0] reg_t_rfm_q;
   reg [   SLOT_W-1:0] reg_t_ecsm_q;
+  reg [   SLOT_W-1:0] reg_t_nrr_q;
   reg [   REFI_W-1:0] reg_t_refi_q;
   reg [   BYTE_W-1:0] reg_t_rfcab_stage;
   reg [   BYTE_W-1:0] reg_t_rfcsb_stage;
   reg [   BYTE_W-1:0] reg_t_rfm_stage;
   reg [   BYTE_W-1:0] reg_t_ecsm_stage;
+  reg [   BYTE_W-1:0] reg_t_nrr_stage;
   reg [   BYTE_W-1:0] reg_t_refi_stage;
   reg [REF_PTR_W-BYTE_W-1:0] reg_ref_ptr_latch;
 
@@ -248,12 +251,14 @@ module uod_reg_time (
   wire [SLOT_W-1:0] reg_t_rfcsb_new;
   wire [SLOT_W-1:0] reg_t_rfm_new;
   wire [SLOT_W-1:0] reg_t_ecsm_new;
+  wire [SLOT_W-1:0] reg_t_nrr_new;
   wire [REFI_W-1:0] reg_t_refi_new;
 
   assign reg_t_rfcab_new = {reg_wdata[SLOT_W-BYTE_W-1:0], reg_t_rfcab_stage};
   assign reg_t_rfcsb_new = {reg_wdata[SLOT_W-BYTE_W-1:0], reg_t_rfcsb_stage};
   assign reg_t_rfm_new   = {reg_wdata[SLOT_W-BYTE_W-1:0], reg_t_rfm_stage};
   assign reg_t_ecsm_new  = {reg_wdata[SLOT_W-BYTE_W-1:0], reg_t_ecsm_stage};
+  assign reg_t_nrr_new   = {reg_wdata[SLOT_W-BYTE_W-1:0], reg_t_nrr_stage};
   assign reg_t_refi_new  = {reg_wdata, reg_t_refi_stage};
 
   always @(posedge clk or negedge rst_n) begin
@@ -262,16 +267,19 @@ module uod_reg_time (
       reg_t_rfcsb_q      <= UOD_TRFCSB_RST;
       reg_t_rfm_q        <= UOD_TRFM_RST;
       reg_t_ecsm_q       <= UOD_TECSM_RST;
+      reg_t_nrr_q        <= UOD_TNRR_RST;
       reg_t_refi_q       <= UOD_TREFI_RST;
       reg_t_rfcab_stage  <= UOD_TRFCAB_RST[BYTE_W-1:0];
       reg_t_rfcsb_stage  <= UOD_TRFCSB_RST[BYTE_W-1:0];
       reg_t_rfm_stage    <= UOD_TRFM_RST[BYTE_W-1:0];
       reg_t_ecsm_stage   <= UOD_TECSM_RST[BYTE_W-1:0];
+      reg_t_nrr_stage    <= UOD_TNRR_RST[BYTE_W-1:0];
       reg_t_refi_stage   <= UOD_TREFI_RST[BYTE_W-1:0];
       reg_t_rfcab        <= floor12(UOD_TRFCAB_RST, UOD_TRFCAB_MIN);
       reg_t_rfcsb        <= floor12(UOD_TRFCSB_RST, UOD_TRFCSB_MIN);
       reg_t_rfm          <= floor12(UOD_TRFM_RST, UOD_TRFM_MIN);
       reg_t_ecsm         <= floor12(UOD_TECSM_RST, UOD_TECSM_MIN);
+      reg_t_nrr          <= floor12(UOD_TNRR_RST, UOD_TNRR_MIN);
       reg_t_refi         <= floor16(UOD_TREFI_RST, UOD_TREFI_MIN);
       reg_ref_init_short <= 1'b0;
       reg_ref_init_k     <= {REF_K_W{1'b0}};
@@ -282,6 +290,7 @@ module uod_reg_time (
       if (write_at(UOD_REG_T_RFCSB)) reg_t_rfcsb_stage <= reg_wdata;
       if (write_at(UOD_REG_T_RFM)) reg_t_rfm_stage <= reg_wdata;
       if (write_at(UOD_REG_T_ECSM)) reg_t_ecsm_stage <= reg_wdata;
+      if (write_at(UOD_REG_T_NRR)) reg_t_nrr_stage <= reg_wdata;
       if (write_at(UOD_REG_T_REFI)) reg_t_refi_stage <= reg_wdata;
 
       if (write_at(UOD_REG_T_RFCAB + BYTE1)) begin
@@ -299,6 +308,10 @@ module uod_reg_time (
       if (write_at(UOD_REG_T_ECSM + BYTE1)) begin
         reg_t_ecsm_q <= reg_t_ecsm_new;
         reg_t_ecsm   <= floor12(reg_t_ecsm_new, UOD_TECSM_MIN);
+      end
+      if (write_at(UOD_REG_T_NRR + BYTE1)) begin
+        reg_t_nrr_q <= reg_t_nrr_new;
+        reg_t_nrr   <= floor12(reg_t_nrr_new, UOD_TNRR_MIN);
       end
       if (write_at(UOD_REG_T_REFI + BYTE1)) begin
         reg_t_refi_q <= reg_t_refi_new;
@@ -346,6 +359,8 @@ module uod_reg_time (
       UOD_REG_T_RFM + BYTE1:   reg_time_rdata = {4'h0, reg_t_rfm_q[SLOT_W-1:BYTE_W]};
       UOD_REG_T_ECSM:          reg_time_rdata = reg_t_ecsm_q[0+:BYTE_W];
       UOD_REG_T_ECSM + BYTE1:  reg_time_rdata = {4'h0, reg_t_ecsm_q[SLOT_W-1:BYTE_W]};
+      UOD_REG_T_NRR:           reg_time_rdata = reg_t_nrr_q[0+:BYTE_W];
+      UOD_REG_T_NRR + BYTE1:   reg_time_rdata = {4'h0, reg_t_nrr_q[SLOT_W-1:BYTE_W]};
       UOD_REG_T_REFI:          reg_time_rdata = reg_t_refi_q[0+:BYTE_W];
       UOD_REG_T_REFI + BYTE1:  reg_time_rdata = reg_t_refi_q[BYTE_W+:BYTE_W];
       UOD_REG_REF_INIT:        reg_time_rdata = {reg_ref_init_short, 3'b000, reg_ref_init_k};

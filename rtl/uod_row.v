@@ -11,12 +11,18 @@ module uod_row (
     input wire [ 2:0] cmd_row_op_p2,
     input wire [ 4:0] cmd_row_bank_p2,
     input wire [16:0] cmd_row_row_p2,
+    input wire        cmd_nrr_valid_p2,
 
     // Array row lane A
     output reg        arr_a_valid,
     output reg [ 2:0] arr_a_op,
     output reg [ 4:0] arr_a_bank,
     output reg [17:0] arr_a_prow,
+
+    // Neighbor refresh row, mapped
+    output reg        row_nrr_valid_p4,
+    output reg [ 4:0] row_nrr_bank_p4,
+    output reg [17:0] row_nrr_prow_p4,
 
     // Status
     output wire row_init_done,
@@ -408,6 +414,7 @@ module uod_row (
   // ==========================================================================
 
   wire                    row_host_act_p2;
+  wire                    row_host_look_p2;
   wire                    row_ecs_gnt_p2;
   wire [  UOD_BANK_W-1:0] row_look_bank_p2;
   wire [   UOD_ROW_W-1:0] row_look_row_p2;
@@ -417,19 +424,22 @@ module uod_row (
   reg  [             2:0] row_lane_op_p3;
   reg  [  UOD_BANK_W-1:0] row_lane_bank_p3;
   reg                     row_look_host_p3;
+  reg                     row_look_nrr_p3;
   reg                     row_look_ecs_p3;
   reg  [   UOD_ROW_W-1:0] row_look_row_p3;
   reg  [UOD_NUM_SOFT-1:0] row_soft_hit_p3;
 
-  // Host ACTs own the RAM read port, then ECS, then the repair read. ECS is not granted again until its
-  // answer has been seen.
+  // Host ACTs and NRRs own the RAM read port, then ECS, then the repair read.
+  // ECS is not granted again until its answer has been seen. An NRR is looked
+  // up exactly as an ACT, so a repair meets it with the ACT's timing.
   assign row_host_act_p2 = cmd_row_valid_p2 & (cmd_row_op_p2 == UOD_AOP_ACT);
-  assign row_ecs_gnt_p2 = ecs_map_req & row_init_done & ~row_host_act_p2 &
+  assign row_host_look_p2 = row_host_act_p2 | cmd_nrr_valid_p2;
+  assign row_ecs_gnt_p2 = ecs_map_req & row_init_done & ~row_host_look_p2 &
                           ~row_look_ecs_p3 & ~row_ecs_map_valid;
-  assign rpr_rd_gnt_p2 = (rpr_state_q == RPR_READ) & ~row_host_act_p2 & ~row_ecs_gnt_p2;
+  assign rpr_rd_gnt_p2 = (rpr_state_q == RPR_READ) & ~row_host_look_p2 & ~row_ecs_gnt_p2;
 
-  assign row_look_bank_p2 = row_host_act_p2 ? cmd_row_bank_p2 : ecs_map_bank;
-  assign row_look_row_p2 = row_host_act_p2 ? cmd_row_row_p2 : ecs_map_row;
+  assign row_look_bank_p2 = row_host_look_p2 ? cmd_row_bank_p2 : ecs_map_bank;
+  assign row_look_row_p2 = row_host_look_p2 ? cmd_row_row_p2 : ecs_map_row;
 
   genvar slot;
   generate
@@ -439,8 +449,8 @@ module uod_row (
     end
   endgenerate
 
-  assign row_ram_rd_en = row_host_act_p2 | row_ecs_gnt_p2 | rpr_rd_gnt_p2;
-  assign row_ram_rd_addr = row_host_act_p2 ? cmd_row_bank_p2 :
+  assign row_ram_rd_en = row_host_look_p2 | row_ecs_gnt_p2 | rpr_rd_gnt_p2;
+  assign row_ram_rd_addr = row_host_look_p2 ? cmd_row_bank_p2 :
                            row_ecs_gnt_p2  ? ecs_map_bank    : rpr_bank_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -449,6 +459,7 @@ module uod_row (
       row_lane_op_p3    <= UOD_AOP_ACT;
       row_lane_bank_p3  <= {UOD_BANK_W{1'b0}};
       row_look_host_p3  <= 1'b0;
+      row_look_nrr_p3   <= 1'b0;
       row_look_ecs_p3   <= 1'b0;
       row_look_row_p3   <= {UOD_ROW_W{1'b0}};
       row_soft_hit_p3   <= {UOD_NUM_SOFT{1'b0}};
@@ -457,6 +468,7 @@ module uod_row (
       row_lane_op_p3    <= cmd_row_op_p2;
       row_lane_bank_p3  <= cmd_row_bank_p2;
       row_look_host_p3  <= row_host_act_p2;
+      row_look_nrr_p3   <= cmd_nrr_valid_p2;
       row_look_ecs_p3   <= row_ecs_gnt_p2;
       row_look_row_p3   <= row_look_row_p2;
       row_soft_hit_p3   <= row_soft_hit_p2;
@@ -483,15 +495,19 @@ module uod_row (
                         {1'b1, {SPARE_PAD_W{1'b0}}, row_spare_p3} : {1'b0, row_look_row_p3};
 
   // ==========================================================================
-  // Lane A and ECS answer, cycle 4
+  // Lane A, NRR row and ECS answer, cycle 4
   // ==========================================================================
 
+  // The NRR never reaches lane A, because cmd_row_valid_p2 stays low for it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arr_a_valid       <= 1'b0;
       arr_a_op          <= UOD_AOP_ACT;
       arr_a_bank        <= {UOD_BANK_W{1'b0}};
       arr_a_prow        <= {UOD_PROW_W{1'b0}};
+      row_nrr_valid_p4  <= 1'b0;
+      row_nrr_bank_p4   <= {UOD_BANK_W{1'b0}};
+      row_nrr_prow_p4   <= {UOD_PROW_W{1'b0}};
       row_ecs_map_valid <= 1'b0;
       row_ecs_map_prow  <= {UOD_PROW_W{1'b0}};
     end else begin
@@ -499,7 +515,12 @@ module uod_row (
       arr_a_op          <= row_lane_op_p3;
       arr_a_bank        <= row_lane_bank_p3;
       arr_a_prow        <= row_look_host_p3 ? row_prow_p3 : {UOD_PROW_W{1'b0}};
+      row_nrr_valid_p4  <= row_look_nrr_p3;
       row_ecs_map_valid <= row_look_ecs_p3;
+      if (row_look_nrr_p3) begin
+        row_nrr_bank_p4 <= row_lane_bank_p3;
+        row_nrr_prow_p4 <= row_prow_p3;
+      end
       if (row_look_ecs_p3) begin
         row_ecs_map_prow <= row_prow_p3;
       end
