@@ -98,8 +98,9 @@ module uod_top (
   wire [  4:0] cmd_row_bank_p2;
   wire [ 16:0] cmd_row_row_p2;
   wire         cmd_slot_valid_p2;
-  wire [  1:0] cmd_slot_op_p2;
+  wire [  2:0] cmd_slot_op_p2;
   wire [  4:0] cmd_slot_bank_p2;
+  wire         cmd_nrr_valid_p2;
   wire         cmd_col_valid_p2;
   wire [  1:0] cmd_col_op_p2;
   wire [  4:0] cmd_col_bank_p2;
@@ -134,6 +135,7 @@ module uod_top (
   wire [ 11:0] reg_t_rfcsb;
   wire [ 11:0] reg_t_rfm;
   wire [ 11:0] reg_t_ecsm;
+  wire [ 11:0] reg_t_nrr;
   wire [ 15:0] reg_t_refi;
   wire [  4:0] reg_ref_sel;
   wire         reg_ref_init_short;
@@ -155,6 +157,7 @@ module uod_top (
   wire [  7:0] reg_mit_bolim;
   wire [ 15:0] reg_mit_hold;
   wire         reg_mit_ovf_clr;
+  wire         reg_mit_nrr_clr;
   wire         reg_mit_cnt_clr;
   wire [  1:0] reg_ecs_mode;
   wire [  5:0] reg_ecs_hours;
@@ -180,6 +183,9 @@ module uod_top (
 
   // uod_row
   wire         row_init_done;
+  wire         row_nrr_valid_p4;
+  wire [  4:0] row_nrr_bank_p4;
+  wire [ 17:0] row_nrr_prow_p4;
   wire         row_ecs_map_valid;
   wire [ 17:0] row_ecs_map_prow;
   wire [ 17:0] row_nbr_prow_m2;
@@ -304,7 +310,8 @@ module uod_top (
   wire         ref_lb_reset;
   wire         ref_mit_go;
   wire [  4:0] ref_mit_go_bank;
-  wire [  1:0] ref_mit_go_kind;
+  wire [  2:0] ref_mit_go_kind;
+  wire [ 31:0] ref_nrr_close;
   wire         ref_lb_mit_gnt;
   wire         ref_ecs_go;
   wire         ref_ecs_go_manual;
@@ -342,6 +349,9 @@ module uod_top (
   wire [  4:0] mit_bo_viol_bank;
   wire         mit_ovf_flag;
   wire [ 15:0] mit_ovf_cnt;
+  wire [ 31:0] mit_held;
+  wire         mit_nrr_drop_flag;
+  wire [  4:0] mit_nrr_drop_bank;
 
   // ==========================================================================
   // Reset and storage wrappers
@@ -416,6 +426,7 @@ module uod_top (
       .cmd_slot_valid_p2   (cmd_slot_valid_p2),
       .cmd_slot_op_p2      (cmd_slot_op_p2),
       .cmd_slot_bank_p2    (cmd_slot_bank_p2),
+      .cmd_nrr_valid_p2    (cmd_nrr_valid_p2),
       .cmd_col_valid_p2    (cmd_col_valid_p2),
       .cmd_col_op_p2       (cmd_col_op_p2),
       .cmd_col_bank_p2     (cmd_col_bank_p2),
@@ -459,6 +470,7 @@ module uod_top (
       .reg_t_rfcsb         (reg_t_rfcsb),
       .reg_t_rfm           (reg_t_rfm),
       .reg_t_ecsm          (reg_t_ecsm),
+      .reg_t_nrr           (reg_t_nrr),
       .reg_t_refi          (reg_t_refi),
       .reg_ref_sel         (reg_ref_sel),
       .reg_ref_init_short  (reg_ref_init_short),
@@ -480,6 +492,7 @@ module uod_top (
       .reg_mit_bolim       (reg_mit_bolim),
       .reg_mit_hold        (reg_mit_hold),
       .reg_mit_ovf_clr     (reg_mit_ovf_clr),
+      .reg_mit_nrr_clr     (reg_mit_nrr_clr),
       .reg_mit_cnt_clr     (reg_mit_cnt_clr),
       .reg_ecs_mode        (reg_ecs_mode),
       .reg_ecs_hours       (reg_ecs_hours),
@@ -512,6 +525,9 @@ module uod_top (
       .alert               (alert),
       .mit_pending         (mit_pending),
       .mit_ovf_flag        (mit_ovf_flag),
+      .mit_held            (mit_held),
+      .mit_nrr_drop_flag   (mit_nrr_drop_flag),
+      .mit_nrr_drop_bank   (mit_nrr_drop_bank),
       .mit_ovf_cnt         (mit_ovf_cnt),
       .act_perr_cnt        (act_perr_cnt),
       .ecs_pos             (ecs_pos),
@@ -559,10 +575,14 @@ module uod_top (
       .cmd_row_op_p2    (cmd_row_op_p2),
       .cmd_row_bank_p2  (cmd_row_bank_p2),
       .cmd_row_row_p2   (cmd_row_row_p2),
+      .cmd_nrr_valid_p2 (cmd_nrr_valid_p2),
       .arr_a_valid      (arr_a_valid),
       .arr_a_op         (arr_a_op),
       .arr_a_bank       (arr_a_bank),
       .arr_a_prow       (arr_a_prow),
+      .row_nrr_valid_p4 (row_nrr_valid_p4),
+      .row_nrr_bank_p4  (row_nrr_bank_p4),
+      .row_nrr_prow_p4  (row_nrr_prow_p4),
       .row_init_done    (row_init_done),
       .fuse_load_req    (fuse_load_req),
       .fuse_load_valid  (fuse_load_valid),
@@ -876,6 +896,7 @@ module uod_top (
       .reg_t_rfcsb       (reg_t_rfcsb),
       .reg_t_rfm         (reg_t_rfm),
       .reg_t_ecsm        (reg_t_ecsm),
+      .reg_t_nrr         (reg_t_nrr),
       .reg_t_refi        (reg_t_refi),
       .reg_ref_sel       (reg_ref_sel),
       .reg_ref_init_short(reg_ref_init_short),
@@ -885,9 +906,11 @@ module uod_top (
       .mit_proact        (mit_proact),
       .mit_any           (mit_any),
       .mit_step_busy     (mit_step_busy),
+      .mit_held          (mit_held),
       .ref_mit_go        (ref_mit_go),
       .ref_mit_go_bank   (ref_mit_go_bank),
       .ref_mit_go_kind   (ref_mit_go_kind),
+      .ref_nrr_close     (ref_nrr_close),
       .mit_lb_req        (mit_lb_req),
       .mit_lb_op         (mit_lb_op),
       .mit_lb_bank       (mit_lb_bank),
@@ -1013,6 +1036,10 @@ module uod_top (
       .ref_mit_go       (ref_mit_go),
       .ref_mit_go_bank  (ref_mit_go_bank),
       .ref_mit_go_kind  (ref_mit_go_kind),
+      .ref_nrr_close    (ref_nrr_close),
+      .row_nrr_valid_p4 (row_nrr_valid_p4),
+      .row_nrr_bank_p4  (row_nrr_bank_p4),
+      .row_nrr_prow_p4  (row_nrr_prow_p4),
       .mit_step_busy    (mit_step_busy),
       .mit_lb_req       (mit_lb_req),
       .mit_lb_op        (mit_lb_op),
@@ -1033,6 +1060,7 @@ module uod_top (
       .reg_mit_bolim    (reg_mit_bolim),
       .reg_mit_hold     (reg_mit_hold),
       .reg_mit_ovf_clr  (reg_mit_ovf_clr),
+      .reg_mit_nrr_clr  (reg_mit_nrr_clr),
       .reg_mit_cnt_clr  (reg_mit_cnt_clr),
       .alert            (alert),
       .mit_pending      (mit_pending),
@@ -1041,7 +1069,10 @@ module uod_top (
       .mit_bo_viol_valid(mit_bo_viol_valid),
       .mit_bo_viol_bank (mit_bo_viol_bank),
       .mit_ovf_flag     (mit_ovf_flag),
-      .mit_ovf_cnt      (mit_ovf_cnt)
+      .mit_ovf_cnt      (mit_ovf_cnt),
+      .mit_held         (mit_held),
+      .mit_nrr_drop_flag(mit_nrr_drop_flag),
+      .mit_nrr_drop_bank(mit_nrr_drop_bank)
   );
 
 endmodule
