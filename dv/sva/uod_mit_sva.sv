@@ -24,6 +24,8 @@ module uod_mit_sva (
     input logic        act_b_upd_reset,
     input logic        ref_mit_go,
     input logic [ 4:0] ref_mit_go_bank,
+    input logic [ 2:0] ref_mit_go_kind,
+    input logic [31:0] ref_nrr_close,
     input logic [31:0] mit_step_busy,
     input logic        mit_lb_req,
     input logic [ 2:0] mit_lb_op,
@@ -33,6 +35,9 @@ module uod_mit_sva (
     input logic        ref_lb_mit_gnt,
     input logic        reg_mit_ovf_clr,
     input logic        reg_mit_cnt_clr,
+    input logic        reg_mit_nrr_clr,
+    input logic        row_nrr_valid_p4,
+    input logic [ 4:0] row_nrr_bank_p4,
     input logic [10:0] mit_threshold,
     input logic [10:0] mit_threshold_next,
     input logic        alert,
@@ -40,6 +45,10 @@ module uod_mit_sva (
     input logic        mit_bo_viol_valid,
     input logic        mit_ovf_flag,
     input logic [15:0] mit_ovf_cnt,
+    input logic [31:0] mit_held,
+    input logic [31:0] mit_nrr_drop,
+    input logic        mit_nrr_drop_flag,
+    input logic [ 4:0] mit_nrr_drop_bank,
     input logic [ 4:0] mit_round_robin_next,
     input logic [31:0] mit_round_robin_mask,
     input logic [31:0] mit_lane_b_onehot
@@ -183,14 +192,104 @@ module uod_mit_sva (
   assert property (!reg_mit_cnt_clr |=> mit_ovf_cnt >= $past(mit_ovf_cnt))
   else $error("overflow counter wrapped");
 
+  // ==========================================================================
+  // Neighbor refresh
+  // ==========================================================================
+
+  function automatic logic [4:0] lowest_bank(logic [31:0] banks);
+    for (int b = 0; b < 32; b++) if (banks[b]) return 5'(b);
+    return 5'd0;
+  endfunction
+
+  a_nrr_row_idle_bank :
+  assert property (row_nrr_valid_p4 |-> !mit_step_busy[row_nrr_bank_p4] && !$past(
+      ref_mit_go && ref_mit_go_bank == row_nrr_bank_p4
+  ))
+  else $error("NRR row for bank %0d arrived after its step started", $sampled(row_nrr_bank_p4));
+
+  a_request_kind_go :
+  assert property (ref_mit_go && ref_mit_go_kind == UOD_MJOB_HELD |-> mit_held[ref_mit_go_bank])
+  else $error("held step started in bank %0d with an empty holder", $sampled(ref_mit_go_bank));
+
+  a_drop_full :
+  assert property ((mit_nrr_drop & ~mit_held) == '0)
+  else $error("NRR row dropped beside an empty holder");
+
+  a_drop_flag_sticky :
+  assert property (mit_nrr_drop_flag && !reg_mit_nrr_clr |=> mit_nrr_drop_flag && $stable(
+      mit_nrr_drop_bank
+  ) || $past(
+      mit_nrr_drop != '0
+  ))
+  else $error("NRR drop flag or bank changed without a clear");
+
+  a_drop_first_bank :
+  assert property (mit_nrr_drop != '0 && (!mit_nrr_drop_flag || reg_mit_nrr_clr) |=>
+      mit_nrr_drop_flag && mit_nrr_drop_bank == lowest_bank(
+      $past(mit_nrr_drop)
+  ))
+  else $error("first NRR drop not recorded with its lowest bank");
+
+  a_drop_kept_bank :
+  assert property (mit_nrr_drop != '0 && mit_nrr_drop_flag && !reg_mit_nrr_clr |=>
+      mit_nrr_drop_flag && $stable(
+      mit_nrr_drop_bank
+  ))
+  else $error("later NRR drop replaced the first bank");
+
+  a_drop_clear :
+  assert property (mit_nrr_drop == '0 && reg_mit_nrr_clr |=> !mit_nrr_drop_flag)
+  else $error("NRR drop flag not cleared");
+
+  a_drop_bank_zero :
+  assert property (!mit_nrr_drop_flag |-> mit_nrr_drop_bank == 5'd0)
+  else $error("NRR drop bank nonzero while the flag is clear");
+
+  // Cover points, gathered from the banks
+  logic [31:0] directed_nrr;
+  logic [31:0] directed_spare;
+  logic [31:0] held_write;
+  logic [31:0] directed_wave;
+
+  for (genvar b = 0; b < 32; b++) begin : g_nrr_cover
+    logic directed_running;
+
+    assign directed_nrr[b] = g_bank[b].u_bank.mit_step_directed && g_bank[b].u_bank.mit_kind_nrr;
+    assign directed_spare[b] = g_bank[b].u_bank.mit_step_directed &&
+        g_bank[b].u_bank.mit_request_prow[UOD_PROW_SPARE];
+    assign held_write[b] = g_bank[b].u_bank.mit_held_write;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) directed_running <= 1'b0;
+      else if (g_bank[b].u_bank.mit_step_directed) directed_running <= 1'b1;
+      else if (!mit_step_busy[b]) directed_running <= 1'b0;
+    end
+
+    assign directed_wave[b] = directed_running && act_b_upd_valid && !act_b_upd_reset &&
+        act_b_upd_bank == 5'(b) && act_b_upd_cnt >= mit_threshold;
+  end
+
+  c_directed_nrr :
+  cover property (directed_nrr != '0);
+  c_request_held :
+  cover property (held_write != '0);
+  c_request_dropped :
+  cover property (mit_nrr_drop != '0);
+  c_directed_wave :
+  cover property (directed_wave != '0);
+  c_directed_spare :
+  cover property (directed_spare != '0);
+  c_drop_meets_clear :
+  cover property (mit_nrr_drop != '0 && reg_mit_nrr_clr && mit_nrr_drop_flag);
+
 endmodule
 
 module uod_mit_bank_sva (
     input logic        clk,
     input logic        rst_n,
     input logic [17:0] mit_entry_valid,
-    input logic [17:0] mit_entry_prow  [0:17],
-    input logic [10:0] mit_entry_count [0:17],
+    input logic [17:0] mit_entry_prow   [0:17],
+    input logic [10:0] mit_entry_count  [0:17],
     input logic [17:0] mit_entry_hot,
     input logic [10:0] mit_threshold,
     input logic        mit_valid_s0,
@@ -203,7 +302,21 @@ module uod_mit_bank_sva (
     input logic        mit_hit_s2,
     input logic [ 4:0] mit_index_s2,
     input logic [10:0] mit_hit_count_s2,
-    input logic        mit_overflow_s2
+    input logic        mit_overflow_s2,
+    input logic        mit_hot_any,
+    input logic        mit_best_hot,
+    input logic        mit_step_choose,
+    input logic        mit_kind_nrr,
+    input logic        mit_kind_held,
+    input logic        mit_step_directed,
+    input logic        mit_nrr_load,
+    input logic        mit_nrr_close,
+    input logic        mit_nrr_valid,
+    input logic [17:0] mit_nrr_prow,
+    input logic        mit_held,
+    input logic [17:0] mit_held_prow,
+    input logic        mit_nrr_drop,
+    input logic [17:0] mit_step_prow
 );
 
   default clocking cb @(posedge clk);
@@ -249,6 +362,55 @@ module uod_mit_bank_sva (
   a_ovf_only_miss :
   assert property (mit_overflow_s2 |-> mit_valid_s2 && !mit_hit_s2 && !mit_reset_s2)
   else $error("overflow on a tracked row");
+
+  // Neighbor refresh row and holder
+  wire nrr_end = mit_nrr_close || (mit_step_choose && mit_kind_nrr);
+  wire held_start = mit_step_directed && mit_kind_held;
+  wire holder_taken = mit_nrr_valid && !mit_held && nrr_end && !(mit_step_directed && mit_kind_nrr);
+
+  a_nrr_row_at_choice :
+  assert property (mit_step_choose && mit_kind_nrr |-> mit_nrr_valid)
+  else $error("NRR step chose without its row");
+
+  a_nrr_load_empty :
+  assert property (mit_nrr_load |-> !mit_nrr_valid)
+  else $error("NRR row loaded over a waiting row");
+
+  a_nrr_row_kept :
+  assert property (mit_nrr_valid && !nrr_end |=> mit_nrr_valid && $stable(mit_nrr_prow))
+  else $error("NRR row lost or changed before its step or close");
+
+  a_nrr_one_end :
+  assert property (mit_nrr_valid && nrr_end |-> $onehot(
+      {mit_step_directed && mit_kind_nrr, holder_taken, mit_nrr_drop}
+  ))
+  else $error("NRR row ended other than by one directed step, hold or drop");
+
+  a_nrr_row_gone :
+  assert property (nrr_end && !mit_nrr_load |=> !mit_nrr_valid)
+  else $error("NRR row kept after its step or close");
+
+  a_holder_kept :
+  assert property (mit_held && !held_start |=> mit_held && $stable(mit_held_prow))
+  else $error("held request changed or lost without its step");
+
+  a_holder_written :
+  assert property (!mit_held ##1 mit_held |-> $past(
+      holder_taken
+  ) && mit_held_prow == $past(
+      mit_nrr_prow
+  ))
+  else $error("holder filled other than by a parked NRR row");
+
+  a_directed_cold :
+  assert property (mit_step_directed |-> !mit_hot_any && !mit_best_hot)
+  else $error("directed step started beside a hot entry");
+
+  a_directed_row :
+  assert property (mit_step_directed |=> mit_step_prow == $past(
+      mit_kind_held ? mit_held_prow : mit_nrr_prow
+  ))
+  else $error("directed step aggressor is not the request's row");
 
 endmodule
 

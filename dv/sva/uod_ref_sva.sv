@@ -6,16 +6,20 @@ module uod_ref_sva (
     input logic        clk,
     input logic        rst_n,
     input logic        cmd_slot_valid_p2,
-    input logic [ 1:0] cmd_slot_op_p2,
+    input logic [ 2:0] cmd_slot_op_p2,
     input logic [ 4:0] cmd_slot_bank_p2,
     input logic [11:0] reg_t_rfcab,
     input logic [11:0] reg_t_rfcsb,
     input logic [11:0] reg_t_rfm,
     input logic [11:0] reg_t_ecsm,
+    input logic [11:0] reg_t_nrr,
     input logic [31:0] mit_pending,
     input logic [31:0] mit_step_busy,
+    input logic [31:0] mit_held,
     input logic        ref_mit_go,
     input logic [ 4:0] ref_mit_go_bank,
+    input logic [ 2:0] ref_mit_go_kind,
+    input logic [31:0] ref_nrr_close,
     input logic        mit_lb_req,
     input logic [ 2:0] mit_lb_op,
     input logic [ 4:0] mit_lb_bank,
@@ -85,7 +89,7 @@ module uod_ref_sva (
     slot_cover = '0;
     if (cmd_slot_valid_p2) begin
       case (cmd_slot_op_p2)
-        UOD_SLOT_RFM: slot_cover[cmd_slot_bank_p2] = 1'b1;
+        UOD_SLOT_RFM, UOD_SLOT_NRR: slot_cover[cmd_slot_bank_p2] = 1'b1;
         UOD_SLOT_REFSB: begin
           for (int group = 0; group < UOD_NUM_BG; group++) begin
             slot_cover[group*UOD_NUM_BA+int'(cmd_slot_bank_p2[UOD_BA_W-1:0])] = 1'b1;
@@ -99,6 +103,7 @@ module uod_ref_sva (
       UOD_SLOT_REFAB: slot_len = reg_t_rfcab;
       UOD_SLOT_REFSB: slot_len = reg_t_rfcsb;
       UOD_SLOT_RFM:   slot_len = reg_t_rfm;
+      UOD_SLOT_NRR:   slot_len = reg_t_nrr;
       default:        slot_len = reg_t_ecsm;
     endcase
 
@@ -235,6 +240,125 @@ module uod_ref_sva (
   a_ecs_req_in_job :
   assert property (ecs_lb_req |-> ecs_busy)
   else $error("ECS request outside a chunk");
+
+  // ==========================================================================
+  // Neighbor refresh slots and held requests
+  // ==========================================================================
+
+  // Each bank's slot kind and the jobs started in it. The last cycle of a
+  // slot on the dispatch bus in cycle t is t+L, where an NRR slot without a
+  // job is closed.
+  logic   [              2:0] kind_m         [UOD_NUM_BANKS];
+  longint                     close_at       [UOD_NUM_BANKS];
+  int                         jobs_m         [UOD_NUM_BANKS];
+  logic   [UOD_NUM_BANKS-1:0] close_due;
+  logic   [UOD_NUM_BANKS-1:0] nrr_second_job;
+  logic                       held_wait;
+  logic   [   UOD_BANK_W-1:0] held_bank;
+  logic   [              2:0] held_slot;
+  logic   [              2:0] held_age;
+  logic                       held_run;
+
+  always_comb begin
+    for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+      close_due[bank] = kind_m[bank] == UOD_SLOT_NRR && now == close_at[bank] && jobs_m[bank] == 0;
+      nrr_second_job[bank] = kind_m[bank] == UOD_SLOT_NRR && jobs_m[bank] != 0 &&
+          ((ref_mit_go && ref_mit_go_bank == bank) || (ref_ecs_go && ecs_bank_q == bank));
+    end
+    held_run = held_wait && !mit_held[held_bank];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_wait <= 1'b0;
+      held_bank <= '0;
+      held_slot <= '0;
+      held_age  <= '0;
+      for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+        kind_m[bank]   <= UOD_SLOT_REFAB;
+        close_at[bank] <= NEVER;
+        jobs_m[bank]   <= 0;
+      end
+    end else begin
+      for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+        if (slot_cover[bank]) begin
+          kind_m[bank]   <= cmd_slot_op_p2;
+          close_at[bank] <= now + longint'(slot_len);
+          jobs_m[bank]   <= 0;
+        end else if ((ref_mit_go && ref_mit_go_bank == bank) ||
+                     (ref_ecs_go && ecs_bank_q == bank)) begin
+          jobs_m[bank] <= jobs_m[bank] + 1;
+        end
+      end
+
+      // A held step releases the holder two cycles after its go, unless
+      // pending work came first
+      if (ref_mit_go && ref_mit_go_kind == UOD_MJOB_HELD) begin
+        held_wait <= 1'b1;
+        held_bank <= ref_mit_go_bank;
+        held_slot <= kind_m[ref_mit_go_bank];
+        held_age  <= '0;
+      end else if (held_run || held_age == 3'd4) begin
+        held_wait <= 1'b0;
+      end else if (held_wait) begin
+        held_age <= held_age + 3'd1;
+      end
+    end
+  end
+
+  a_nrr_close_due :
+  assert property (ref_nrr_close == close_due)
+  else
+    $error(
+        "NRR close %08h differs from the NRR slots ending without a job %08h",
+        $sampled(
+            ref_nrr_close
+        ),
+        $sampled(
+            close_due
+        )
+    );
+
+  a_nrr_one_job :
+  assert property (nrr_second_job == '0)
+  else $error("second job started in an NRR slot");
+
+  a_nrr_no_ecs :
+  assert property (ref_ecs_go |-> kind_m[ecs_bank_q] != UOD_SLOT_NRR)
+  else $error("ECS chunk started in an NRR slot");
+
+  a_go_kind :
+  assert property (ref_mit_go |-> (kind_m[ref_mit_go_bank] == UOD_SLOT_NRR) == (
+      ref_mit_go_kind == UOD_MJOB_NRR) && (kind_m[ref_mit_go_bank] == UOD_SLOT_RFM) == (
+      ref_mit_go_kind == UOD_MJOB_RFM))
+  else
+    $error(
+        "step kind %0d in a slot of kind %0d",
+        $sampled(
+            ref_mit_go_kind
+        ),
+        $sampled(
+            kind_m[ref_mit_go_bank]
+        )
+    );
+
+  a_held_in_refresh :
+  assert property (ref_mit_go && ref_mit_go_kind == UOD_MJOB_HELD |->
+      (kind_m[ref_mit_go_bank] == UOD_SLOT_REFAB || kind_m[ref_mit_go_bank] == UOD_SLOT_REFSB) &&
+      mit_held[ref_mit_go_bank])
+  else $error("held step outside a REFAB or REFSB slot or without a held request");
+
+  a_ecs_not_held :
+  assert property (ref_ecs_go && mit_held[ecs_bank_q] && !ecs_bank_pending_q |->
+      kind_m[ecs_bank_q] == UOD_SLOT_ECSM)
+  else $error("ECS chunk chosen ahead of a held request");
+
+  c_nrr_closed :
+  cover property (ref_nrr_close != '0);
+  c_held_refab :
+  cover property (held_run && held_slot == UOD_SLOT_REFAB);
+  c_held_refsb :
+  cover property (held_run && held_slot == UOD_SLOT_REFSB);
 
   // ==========================================================================
   // Arbiter and requesters

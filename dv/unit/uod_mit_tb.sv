@@ -50,7 +50,15 @@ module uod_mit_tb;
   logic        act_b_upd_reset = 1'b0;
   logic        ref_mit_go = 1'b0;
   logic [ 4:0] ref_mit_go_bank = '0;
-  logic [ 1:0] ref_mit_go_kind = UOD_MJOB_RFM;
+  logic [ 2:0] ref_mit_go_kind = UOD_MJOB_RFM;
+  logic [31:0] ref_nrr_close = '0;
+  logic        row_nrr_valid_p4 = 1'b0;
+  logic [ 4:0] row_nrr_bank_p4 = '0;
+  logic [17:0] row_nrr_prow_p4 = '0;
+  logic        reg_mit_nrr_clr = 1'b0;
+  logic [31:0] mit_held;
+  logic        mit_nrr_drop_flag;
+  logic [ 4:0] mit_nrr_drop_bank;
   logic [31:0] mit_step_busy;
   logic        mit_lb_req;
   logic [ 2:0] mit_lb_op;
@@ -114,6 +122,7 @@ module uod_mit_tb;
       .ref_mit_go       (ref_mit_go),
       .ref_mit_go_bank  (ref_mit_go_bank),
       .ref_mit_go_kind  (ref_mit_go_kind),
+      .ref_nrr_close    (ref_nrr_close),
       .mit_step_busy    (mit_step_busy),
       .mit_lb_req       (mit_lb_req),
       .mit_lb_op        (mit_lb_op),
@@ -127,6 +136,9 @@ module uod_mit_tb;
       .row_nbr_prow_p1  (row_nbr_prow_p1),
       .row_nbr_prow_p2  (row_nbr_prow_p2),
       .row_nbr_valid    (row_nbr_valid),
+      .row_nrr_valid_p4 (row_nrr_valid_p4),
+      .row_nrr_bank_p4  (row_nrr_bank_p4),
+      .row_nrr_prow_p4  (row_nrr_prow_p4),
       .temp_hot_thr     (temp_hot_thr),
       .temp_hot_thr_next(temp_hot_thr_next),
       .temp_pro_thr     (temp_pro_thr),
@@ -135,6 +147,7 @@ module uod_mit_tb;
       .reg_mit_hold     (reg_mit_hold),
       .reg_mit_ovf_clr  (reg_mit_ovf_clr),
       .reg_mit_cnt_clr  (reg_mit_cnt_clr),
+      .reg_mit_nrr_clr  (reg_mit_nrr_clr),
       .alert            (alert),
       .mit_pending      (mit_pending),
       .mit_proact       (mit_proact),
@@ -142,7 +155,10 @@ module uod_mit_tb;
       .mit_bo_viol_valid(mit_bo_viol_valid),
       .mit_bo_viol_bank (mit_bo_viol_bank),
       .mit_ovf_flag     (mit_ovf_flag),
-      .mit_ovf_cnt      (mit_ovf_cnt)
+      .mit_ovf_cnt      (mit_ovf_cnt),
+      .mit_held         (mit_held),
+      .mit_nrr_drop_flag(mit_nrr_drop_flag),
+      .mit_nrr_drop_bank(mit_nrr_drop_bank)
   );
 
   // ==========================================================================
@@ -373,7 +389,7 @@ module uod_mit_tb;
   // Steps
   typedef struct {
     int bank;
-    logic [1:0] kind;
+    logic [2:0] kind;
   } go_t;
   go_t           go_q        [ $];
   logic          in_slot     [NB];
@@ -569,7 +585,7 @@ module uod_mit_tb;
   endfunction
 
   // Step start: the model's choice and the expected victims
-  task automatic start_step(int bank, logic [1:0] kind);
+  task automatic start_step(int bank, logic [2:0] kind);
     int   best = m_best(bank);
     logic take;
     exp_vict[bank].delete();
@@ -808,7 +824,7 @@ module uod_mit_tb;
             (mit_pending[b] || mit_proact[b]);
         if (in_slot[b] || cyc - host_last[b] < SLOT_GAP) continue;
         if (want_rfm || want_ref) begin
-          logic [1:0] kind = want_rfm ? UOD_MJOB_RFM :
+          logic [2:0] kind = want_rfm ? UOD_MJOB_RFM :
               (mit_pending[b] ? UOD_MJOB_PENDING : UOD_MJOB_PROACT);
           ref_mit_go      <= 1'b1;
           ref_mit_go_bank <= 5'(b);
@@ -916,7 +932,7 @@ module uod_mit_tb;
     repeat (8) @(posedge clk);
   endtask
 
-  task automatic step(int bank, logic [1:0] kind = UOD_MJOB_RFM);
+  task automatic step(int bank, logic [2:0] kind = UOD_MJOB_RFM);
     go_t go;
     go.bank = bank;
     go.kind = kind;

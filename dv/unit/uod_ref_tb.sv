@@ -39,12 +39,13 @@ module uod_ref_tb;
   initial #1 rst_n = 1'b0;
 
   logic                   cmd_slot_valid_p2 = 1'b0;
-  logic [            1:0] cmd_slot_op_p2 = '0;
+  logic [            2:0] cmd_slot_op_p2 = '0;
   logic [ UOD_BANK_W-1:0] cmd_slot_bank_p2 = '0;
   logic [           11:0] reg_t_rfcab = UOD_TRFCAB_MIN;
   logic [           11:0] reg_t_rfcsb = UOD_TRFCSB_MIN;
   logic [           11:0] reg_t_rfm = UOD_TRFM_MIN;
   logic [           11:0] reg_t_ecsm = UOD_TECSM_MIN;
+  logic [           11:0] reg_t_nrr = UOD_TNRR_MIN;
   logic [           15:0] reg_t_refi = UOD_TREFI_RST;
   logic [ UOD_BANK_W-1:0] reg_ref_sel = '0;
   logic                   reg_ref_init_short = 1'b0;
@@ -55,9 +56,11 @@ module uod_ref_tb;
   logic [         NB-1:0] mit_proact;
   logic [         NB-1:0] mit_any;
   logic [         NB-1:0] mit_step_busy;
+  logic [         NB-1:0] mit_held;
   logic                   ref_mit_go;
   logic [ UOD_BANK_W-1:0] ref_mit_go_bank;
-  logic [            1:0] ref_mit_go_kind;
+  logic [            2:0] ref_mit_go_kind;
+  logic [         NB-1:0] ref_nrr_close;
   logic                   mit_lb_req;
   logic [            2:0] mit_lb_op;
   logic [ UOD_BANK_W-1:0] mit_lb_bank;
@@ -100,6 +103,7 @@ module uod_ref_tb;
       .reg_t_rfcsb       (reg_t_rfcsb),
       .reg_t_rfm         (reg_t_rfm),
       .reg_t_ecsm        (reg_t_ecsm),
+      .reg_t_nrr         (reg_t_nrr),
       .reg_t_refi        (reg_t_refi),
       .reg_ref_sel       (reg_ref_sel),
       .reg_ref_init_short(reg_ref_init_short),
@@ -109,9 +113,11 @@ module uod_ref_tb;
       .mit_proact        (mit_proact),
       .mit_any           (mit_any),
       .mit_step_busy     (mit_step_busy),
+      .mit_held          (mit_held),
       .ref_mit_go        (ref_mit_go),
       .ref_mit_go_bank   (ref_mit_go_bank),
       .ref_mit_go_kind   (ref_mit_go_kind),
+      .ref_nrr_close     (ref_nrr_close),
       .mit_lb_req        (mit_lb_req),
       .mit_lb_op         (mit_lb_op),
       .mit_lb_bank       (mit_lb_bank),
@@ -185,6 +191,7 @@ module uod_ref_tb;
   int     pend_steps         [NB];
   bit     proact_m           [NB];
   bit     any_m              [NB];
+  bit     held_m             [NB];
   bit     step_on            [NB];
   int     step_idx           [NB];
   longint step_ready         [NB];
@@ -196,7 +203,7 @@ module uod_ref_tb;
   int     mit_rr;
   int     steps_started;
   int     steps_done;
-  int     kind_count         [ 4];
+  int     kind_count         [ 8];
 
   // ECS stand-in
   bit     ecs_on;
@@ -253,6 +260,7 @@ module uod_ref_tb;
       pend_steps[b]  = 0;
       proact_m[b]    = 0;
       any_m[b]       = 0;
+      held_m[b]      = 0;
       step_on[b]     = 0;
       step_idx[b]    = 0;
       step_ready[b]  = 0;
@@ -292,6 +300,7 @@ module uod_ref_tb;
       mit_pending[b] = pend_steps[b] > 0;
       mit_proact[b]  = proact_m[b];
       mit_any[b]     = any_m[b] || pend_steps[b] > 0;
+      mit_held[b]    = held_m[b];
     end
   end
 
@@ -646,7 +655,7 @@ module uod_ref_tb;
   task automatic slot(input int op, input int bank, input bit host = 0);
     @(posedge clk);
     cmd_slot_valid_p2 <= 1'b1;
-    cmd_slot_op_p2    <= 2'(op);
+    cmd_slot_op_p2    <= 3'(op);
     cmd_slot_bank_p2  <= 5'(bank);
     #1;
     record_slot(op, bank, host);
@@ -1152,7 +1161,7 @@ module uod_ref_tb;
     ecs_bank = '0;
     ecs_want = 1'b0;
     model_reset();
-    for (int k = 0; k < 4; k++) kind_count[k] = 0;
+    for (int k = 0; k < 8; k++) kind_count[k] = 0;
 
     do_reset(0, 0);
     run_sweep(UOD_NUM_GROUPS, "full sweep");
