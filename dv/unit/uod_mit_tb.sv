@@ -273,6 +273,17 @@ module uod_mit_tb;
   longint        m_changed [NB];
   logic          m_hot_bank[NB];
 
+  // Neighbor refresh: NRR row, holder and drop status
+  logic          m_nrr     [NB];
+  logic   [17:0] m_nrr_row [NB];
+  logic          m_held    [NB];
+  logic   [17:0] m_held_row[NB];
+  logic          m_drop_flag;
+  int            m_drop_bank;
+  int            m_drops;
+  int            m_directed;
+  int            m_parked;
+
   function automatic int thr_int();
     return hot_of(reg_mit_thr, reg_mit_radius2);
   endfunction
@@ -390,6 +401,8 @@ module uod_mit_tb;
   typedef struct {
     int bank;
     logic [2:0] kind;
+    logic load;
+    logic [17:0] row;
   } go_t;
   go_t           go_q        [ $];
   logic          in_slot     [NB];
@@ -405,6 +418,12 @@ module uod_mit_tb;
   longint        last_b_pre  [NB];
   logic          b_open      [NB];
   int            steps_done;
+
+  // Neighbor refresh requests to the engine, applied in its next cycle
+  go_t           nrr_load_q  [ $];
+  logic   [31:0] close_req;
+  logic          clear_req;
+  logic          row_nrr_loaded;
 
   // ACT records for the counter stand-in and the tracked-count check
   typedef struct {
@@ -477,6 +496,17 @@ module uod_mit_tb;
       b_open[b]     = 1'b0;
       exp_bo[b]     = 0;
     end
+    for (int b = 0; b < NB; b++) begin
+      m_nrr[b]      = 1'b0;
+      m_nrr_row[b]  = '0;
+      m_held[b]     = 1'b0;
+      m_held_row[b] = '0;
+    end
+    m_drop_flag = 1'b0;
+    m_drop_bank = 0;
+    nrr_load_q.delete();
+    close_req = '0;
+    clear_req = 1'b0;
     m_ovf = 0;
     go_q.delete();
     for (int i = 0; i <= UOD_ROWA_OFS; i++) lane_a_v[i] = 1'b0;
@@ -584,25 +614,77 @@ module uod_mit_tb;
     return rec;
   endfunction
 
+  // NRR row from row mapping, to the model and the DUT in one cycle
+  task automatic nrr_load(input go_t load);
+    if (m_nrr[load.bank]) fail($sformatf("bench loads an NRR row over a waiting one in bank %0d",
+                                         load.bank));
+    m_nrr[load.bank]     = 1'b1;
+    m_nrr_row[load.bank] = load.row;
+    row_nrr_valid_p4 <= 1'b1;
+    row_nrr_bank_p4  <= 5'(load.bank);
+    row_nrr_prow_p4  <= load.row;
+    row_nrr_loaded = 1'b1;
+  endtask
+
+  // An NRR row that meets pending work or a closed slot
+  function automatic logic m_park(int bank);
+    if (!m_nrr[bank]) return 1'b0;
+    m_nrr[bank] = 1'b0;
+    if (!m_held[bank]) begin
+      m_held[bank] = 1'b1;
+      m_held_row[bank] = m_nrr_row[bank];
+      m_parked++;
+      return 1'b0;
+    end
+    m_drops++;
+    return 1'b1;
+  endfunction
+
+  function automatic void m_drop_update(logic [31:0] drops, logic clear);
+    if (drops != '0) begin
+      if (!m_drop_flag || clear) begin
+        for (int b = NB - 1; b >= 0; b--) if (drops[b]) m_drop_bank = b;
+      end
+      m_drop_flag = 1'b1;
+    end else if (clear) begin
+      m_drop_flag = 1'b0;
+      m_drop_bank = 0;
+    end
+  endfunction
+
   // Step start: the model's choice and the expected victims
   task automatic start_step(int bank, logic [2:0] kind);
     int   best = m_best(bank);
     logic take;
+    logic request = kind == UOD_MJOB_NRR || kind == UOD_MJOB_HELD;
+    logic directed = request && !m_any_hot(bank);
     exp_vict[bank].delete();
     got_vict[bank].delete();
     got_reset[bank] = 1'b0;
     take = best >= 0 && (kind == UOD_MJOB_RFM || m_cnt[bank][best] >= thr_int() ||
                          (kind == UOD_MJOB_PROACT && m_cnt[bank][best] >= pro_int()));
+    if (directed) begin
+      take = 1'b1;
+      m_stepgen[bank] = ~m_serve[bank];
+      exp_agg[bank] = (kind == UOD_MJOB_HELD) ? m_held_row[bank] : m_nrr_row[bank];
+      if (kind == UOD_MJOB_HELD) m_held[bank] = 1'b0;
+      m_directed++;
+    end else if (kind == UOD_MJOB_NRR && m_park(bank)) begin
+      m_drop_update(32'd1 << bank, 1'b0);
+    end
+    if (kind == UOD_MJOB_NRR) m_nrr[bank] = 1'b0;
     exp_step[bank] = take;
     if (!take) return;
-    if (m_hot(bank, best) && m_wave[bank][best]) begin
-      m_serve[bank]   = m_gen[bank][best];
-      m_stepgen[bank] = ~m_gen[bank][best];
-    end else begin
-      m_stepgen[bank] = ~m_serve[bank];
-    end
     m_changed[bank] = cyc;
-    exp_agg[bank] = m_row[bank][best];
+    if (!directed) begin
+      if (m_hot(bank, best) && m_wave[bank][best]) begin
+        m_serve[bank]   = m_gen[bank][best];
+        m_stepgen[bank] = ~m_gen[bank][best];
+      end else begin
+        m_stepgen[bank] = ~m_serve[bank];
+      end
+      exp_agg[bank] = m_row[bank][best];
+    end
     step_radius2[bank] = reg_mit_radius2;
     for (int d = -2; d <= 2; d++) begin
       if (d == 0 || (!reg_mit_radius2 && (d == -2 || d == 2))) continue;
@@ -802,8 +884,23 @@ module uod_mit_tb;
       count_act(int'(mit_lb_bank), mit_lb_prow, mit_lb_reset);
     end
 
-    // Step starts
+    // Closes and the drop clear
+    ref_nrr_close   <= '0;
+    reg_mit_nrr_clr <= 1'b0;
+    if (close_req != '0 || clear_req) begin
+      logic [31:0] drops = '0;
+      for (int b = 0; b < NB; b++) if (close_req[b] && m_park(b)) drops[b] = 1'b1;
+      m_drop_update(drops, clear_req);
+      ref_nrr_close   <= close_req;
+      reg_mit_nrr_clr <= clear_req;
+      close_req = '0;
+      clear_req = 1'b0;
+    end
+
+    // Step starts, an NRR's with its row in the same cycle
     ref_mit_go <= 1'b0;
+    row_nrr_valid_p4 <= 1'b0;
+    row_nrr_loaded = 1'b0;
     if (go_q.size() != 0) begin
       go_t go = go_q[0];
       if (!in_slot[go.bank] && cyc - host_last[go.bank] >= SLOT_GAP) begin
@@ -811,6 +908,7 @@ module uod_mit_tb;
         ref_mit_go      <= 1'b1;
         ref_mit_go_bank <= 5'(go.bank);
         ref_mit_go_kind <= go.kind;
+        if (go.load) nrr_load(go);
         in_slot[go.bank]   = 1'b1;
         busy_seen[go.bank] = 1'b0;
         slot_go[go.bank]   = cyc;
@@ -837,6 +935,9 @@ module uod_mit_tb;
         end
       end
     end
+
+    // NRR rows without a step start
+    if (nrr_load_q.size() != 0 && !row_nrr_loaded) nrr_load(nrr_load_q.pop_front());
 
     // Host: one ACT a cycle, compliant with the back-off rule it can see
     host_alert = dut_alert;
@@ -936,6 +1037,8 @@ module uod_mit_tb;
     go_t go;
     go.bank = bank;
     go.kind = kind;
+    go.load = 1'b0;
+    go.row  = '0;
     go_q.push_back(go);
     while (go_q.size() != 0) @(posedge clk);
     while (in_slot[bank]) @(posedge clk);
@@ -1341,6 +1444,261 @@ module uod_mit_tb;
   endtask
 
   // ==========================================================================
+  // Neighbor refresh tests
+  // ==========================================================================
+
+  // NRR step start with its row from row mapping in the same cycle
+  task automatic nrr(int bank, logic [17:0] prow);
+    go_t go;
+    go.bank = bank;
+    go.kind = UOD_MJOB_NRR;
+    go.load = 1'b1;
+    go.row  = prow;
+    go_q.push_back(go);
+    while (go_q.size() != 0) @(posedge clk);
+    while (in_slot[bank]) @(posedge clk);
+  endtask
+
+  // NRR row whose slot has not ended yet
+  task automatic nrr_row(int bank, logic [17:0] prow);
+    go_t load;
+    load.bank = bank;
+    load.kind = UOD_MJOB_NRR;
+    load.load = 1'b1;
+    load.row  = prow;
+    nrr_load_q.push_back(load);
+    while (nrr_load_q.size() != 0) @(posedge clk);
+  endtask
+
+  // NRR slots ending without a step, and the drop clear, in one cycle
+  task automatic close(logic [31:0] banks, logic clear = 1'b0);
+    close_req = banks;
+    clear_req = clear;
+    @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic check_nrr(string what);
+    repeat (4) @(posedge clk);
+    for (int b = 0; b < NB; b++) begin
+      if (mit_held[b] !== m_held[b])
+        fail($sformatf("%s: holder of bank %0d is %0b, model %0b", what, b, mit_held[b], m_held[b]));
+    end
+    if (mit_nrr_drop_flag !== m_drop_flag || int'(mit_nrr_drop_bank) != m_drop_bank)
+      fail($sformatf(
+           "%s: drop flag %0b bank %0d, model %0b bank %0d",
+           what,
+           mit_nrr_drop_flag,
+           mit_nrr_drop_bank,
+           m_drop_flag,
+           m_drop_bank
+           ));
+  endtask
+
+  // Directed steps at both ends of both regions, on tracked and untracked rows
+  task automatic t_nrr_directed(logic radius2);
+    int thr = 100;
+    int directed;
+    logic [17:0] rows[$];
+    string name = $sformatf("nrr_directed_r%0d", radius2 ? 2 : 1);
+    begin_test(name);
+    do_reset(thr, radius2);
+    rows = '{18'd0, 18'd1, 18'(LAST_NORMAL), 18'(LAST_NORMAL - 1), 18'd5000, spare(0), spare(1),
+             spare(11), spare(6)};
+    foreach (rows[i]) begin
+      int b = i + 1;
+      for (int d = -2; d <= 2; d++) if (nbr_ok(rows[i], d)) preload(b, nbr_row(rows[i], d), 50);
+      preload(b, rows[i], 60);
+      if (i % 2 == 0) act(b, rows[i]);
+    end
+    wait_host();
+    foreach (rows[i]) expect_track(i + 1, rows[i], i % 2 == 0, "aggressor before its NRR");
+    directed = m_directed;
+    foreach (rows[i]) nrr(i + 1, rows[i]);
+    if (m_directed - directed != rows.size()) fail("model ran fewer directed steps than NRRs");
+    foreach (rows[i]) begin
+      for (int d = -2; d <= 2; d++) begin
+        int want;
+        if (d == 0 || !nbr_ok(rows[i], d)) continue;
+        want = (!radius2 && (d == -2 || d == 2)) ? 50 : 51;
+        if (get_field(i + 1, nbr_row(rows[i], d)) != want)
+          fail($sformatf(
+               "victim %05h of NRR row %05h has count %0d, expected %0d",
+               nbr_row(
+                   rows[i], d
+               ),
+               rows[i],
+               get_field(
+                   i + 1, nbr_row(rows[i], d)
+               ),
+               want
+               ));
+      end
+      if (get_field(i + 1, rows[i]) != 1) fail("NRR row counter not written to 1");
+      expect_track(i + 1, rows[i], 1'b0, "NRR row entry after its directed step");
+    end
+    if (mit_pending != '0 || alert) fail("directed steps on cold victims left pending work");
+    check_nrr(name);
+    wait_quiet();
+    report(name);
+  endtask
+
+  // A victim one below hot becomes a wave entry, and the NRR row stays at 1
+  task automatic t_nrr_wave();
+    int thr = 200;
+    int ti;
+    int i;
+    begin_test("nrr_wave");
+    do_reset(thr, 1'b1);
+    rfm_auto = 1'b0;
+    ti = thr_int();
+    preload(4, 18'd7001, ti - 1);
+    preload(4, 18'd6999, 20);
+    preload(4, 18'd7000, 30);
+    nrr(4, 18'd7000);
+    repeat (4) @(posedge clk);
+    if (!alert || !mit_pending[4]) fail("victim at the hot threshold raised no alert or pending work");
+    if (get_field(4, 18'd7000) != 1) fail("NRR row counter is not 1");
+    i = m_find(4, 18'd7001);
+    if (i < 0 || !m_wave[4][i]) fail("victim of the directed step is not a wave entry");
+    expect_track(4, 18'd7000, 1'b0, "NRR row after its directed step");
+
+    // The next slot's step takes the wave entry
+    step(4, UOD_MJOB_RFM);
+    if (get_field(4, 18'd7001) != 1) fail("wave entry not mitigated in the next slot");
+    rfm_auto = 1'b1;
+    wait_quiet();
+    check_nrr("nrr_wave");
+    report("nrr_wave");
+  endtask
+
+  // NRR with pending work: held, then dropped with a full holder; HELD steps
+  // with and without pending work
+  task automatic t_nrr_pending();
+    int thr = 200;
+    int ti;
+    begin_test("nrr_pending");
+    do_reset(thr, 1'b1);
+    rfm_auto = 1'b0;
+    ti = thr_int();
+    for (int d = -2; d <= 2; d++) preload(6, 18'(4000 + d), 40);
+
+    preload(6, 18'd3000, ti - 1);
+    act(6, 18'd3000);
+    wait_host();
+    nrr(6, 18'd4000);
+    if (get_field(6, 18'd3000) != 1) fail("NRR with pending work did not mitigate the hot row");
+    if (get_field(6, 18'd4001) != 40) fail("NRR with pending work refreshed its own victims");
+    check_nrr("NRR held");
+    if (!mit_held[6]) fail("NRR row not held");
+
+    preload(6, 18'd3100, ti - 1);
+    act(6, 18'd3100);
+    wait_host();
+    nrr(6, 18'd4100);
+    if (get_field(6, 18'd3100) != 1) fail("second NRR did not mitigate the hot row");
+    check_nrr("NRR dropped");
+    if (!mit_nrr_drop_flag || mit_nrr_drop_bank != 5'd6) fail("drop not recorded for bank 6");
+
+    // Held step meets pending work: the pending step runs, the holder stays
+    preload(6, 18'd3200, ti - 1);
+    act(6, 18'd3200);
+    wait_host();
+    step(6, UOD_MJOB_HELD);
+    if (get_field(6, 18'd3200) != 1) fail("held step with pending work did not mitigate");
+    if (get_field(6, 18'd4001) != 40) fail("held request ran beside pending work");
+    check_nrr("held step with pending work");
+    if (!mit_held[6]) fail("holder released by a pending step");
+
+    // Held step on a bank without pending work runs the held row
+    step(6, UOD_MJOB_HELD);
+    if (get_field(6, 18'd4001) != 41 || get_field(6, 18'd3998) != 41 ||
+        get_field(6, 18'd4000) != 1)
+      fail("held request not run as a directed step");
+    check_nrr("held request released");
+    if (mit_held[6]) fail("holder not released");
+    reg_mit_nrr_clr <= 1'b0;
+    rfm_auto = 1'b1;
+    wait_quiet();
+    report("nrr_pending");
+  endtask
+
+  // Slots closed without a step, drops on two banks at once, and the clear
+  // in the cycle of a drop
+  task automatic t_nrr_close();
+    begin_test("nrr_close");
+    do_reset(200, 1'b0);
+    rfm_auto = 1'b0;
+    nrr_row(9, 18'd500);
+    close(32'd1 << 9);
+    check_nrr("close parks");
+    if (!mit_held[9]) fail("closed NRR row not held");
+    nrr_row(9, 18'd600);
+    close(32'd1 << 9);
+    check_nrr("close drops");
+    close('0, 1'b1);
+    check_nrr("clear");
+    if (mit_nrr_drop_flag || mit_nrr_drop_bank != 5'd0) fail("clear left the flag or bank");
+
+    nrr_row(20, 18'd700);
+    nrr_row(4, 18'd710);
+    close((32'd1 << 20) | (32'd1 << 4));
+    nrr_row(20, 18'd720);
+    nrr_row(4, 18'd730);
+    close((32'd1 << 20) | (32'd1 << 4));
+    check_nrr("two drops in one cycle");
+    if (mit_nrr_drop_bank != 5'd4) fail("two drops in one cycle did not record the lower bank");
+    nrr_row(9, 18'd620);
+    close(32'd1 << 9);
+    check_nrr("later drop");
+    nrr_row(20, 18'd740);
+    close(32'd1 << 20, 1'b1);
+    check_nrr("drop in the cycle of the clear");
+    if (!mit_nrr_drop_flag || mit_nrr_drop_bank != 5'd20) fail("drop lost to the clear");
+    close('0, 1'b1);
+    check_nrr("clear after the drop");
+
+    // The held rows run as directed steps, the first held row of each bank
+    step(9, UOD_MJOB_HELD);
+    step(20, UOD_MJOB_HELD);
+    step(4, UOD_MJOB_HELD);
+    if (get_field(9, 18'd501) != 1 || get_field(20, 18'd701) != 1 || get_field(4, 18'd711) != 1)
+      fail("held rows not refreshed");
+    if (get_field(9, 18'd601) != 0 || get_field(20, 18'd721) != 0) fail("dropped row refreshed");
+    check_nrr("held rows run");
+    rfm_auto = 1'b1;
+    wait_quiet();
+    report("nrr_close");
+  endtask
+
+  // Reset with every holder full, NRR rows waiting and the drop flag set
+  task automatic t_nrr_reset();
+    begin_test("nrr_reset");
+    do_reset(200, 1'b1);
+    rfm_auto = 1'b0;
+    for (int b = 0; b < NB; b++) nrr_row(b, 18'(1000 + 8 * b));
+    close('1);
+    for (int b = 0; b < NB; b += 3) nrr_row(b, 18'(3000 + 8 * b));
+    close(32'd1 << 3);
+    check_nrr("before reset");
+    if (mit_held != '1 || !mit_nrr_drop_flag) fail("holders or drop flag not set before reset");
+    do_reset(200, 1'b1);
+    #1;
+    if (mit_held != '0 || mit_nrr_drop_flag || mit_nrr_drop_bank != 5'd0)
+      fail("reset left a holder or the drop flag");
+    check_nrr("after reset");
+
+    // A new NRR meets empty registers and runs as a directed step
+    nrr(0, 18'd5000);
+    nrr(3, 18'd5100);
+    if (get_field(0, 18'd5001) != 1 || get_field(3, 18'd5101) != 1)
+      fail("NRR after reset did not run its directed step");
+    check_nrr("NRR after reset");
+    wait_quiet();
+    report("nrr_reset");
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -1379,6 +1737,14 @@ module uod_mit_tb;
     if (only == "all" || only == "hammer32") t_hammer32();
     if (only == "all" || only == "radius1_random") t_radius1_random();
     if (only == "all" || only == "lowering") t_lowering();
+    if (only == "all" || only == "nrr") begin
+      t_nrr_directed(1'b1);
+      t_nrr_directed(1'b0);
+      t_nrr_wave();
+      t_nrr_pending();
+      t_nrr_close();
+      t_nrr_reset();
+    end
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);

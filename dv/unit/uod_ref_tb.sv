@@ -229,6 +229,12 @@ module uod_ref_tb;
   // Job log for the share rule
   int     job_log            [ $];
 
+  // Jobs of each bank in its current slot, ECS as -1, and NRR closes
+  int     bank_jobs          [NB] [$];
+  longint close_due          [NB] [$];
+  int     closes_seen;
+  int     held_runs          [ 8];
+
   // Admission check: slack of every running job under the specification's
   // bound, with the exact job count (the design may count more)
   int     job_slack          [NB];
@@ -266,6 +272,8 @@ module uod_ref_tb;
       step_ready[b]  = 0;
       step_end[b]    = 0;
       step_go[b]     = 0;
+      bank_jobs[b].delete();
+      close_due[b].delete();
       sweep_seen[b].delete();
     end
     viol_expect.delete();
@@ -319,6 +327,7 @@ module uod_ref_tb;
       check_lane_b(t);
       refresh_model(t);
       slot_ends(t);
+      nrr_close_model(t);
       mit_model(t);
       ecs_model(t);
     end
@@ -457,6 +466,21 @@ module uod_ref_tb;
     end
   endfunction
 
+  // An NRR slot dispatched in cycle s + 2 with length L and no job is closed
+  // in cycle s + 2 + L, its last cycle, which can be the dispatch cycle of
+  // the bank's next slot
+  function automatic void nrr_close_model(input longint t);
+    for (int b = 0; b < NB; b++) begin
+      bit expect_close;
+      while (close_due[b].size() != 0 && close_due[b][0] < t) void'(close_due[b].pop_front());
+      expect_close = close_due[b].size() != 0 && close_due[b][0] == t;
+      if (ref_nrr_close[b] !== expect_close)
+        fail($sformatf("NRR close of bank %0d is %b, expected %b", b, ref_nrr_close[b], expect_close
+             ));
+      if (ref_nrr_close[b]) closes_seen++;
+    end
+  endfunction
+
   function automatic int running_steps(input int except_bank);
     int n;
     n = 0;
@@ -527,6 +551,17 @@ module uod_ref_tb;
       step_ready[b] = t + STEP_SETUP;
       step_kind[b]  = ref_mit_go_kind;
       kind_count[ref_mit_go_kind]++;
+      if (slot_kind[b] == UOD_SLOT_NRR && bank_jobs[b].size() != 0)
+        fail($sformatf("second job in the NRR slot of bank %0d", b));
+      if ((slot_kind[b] == UOD_SLOT_NRR) != (ref_mit_go_kind == UOD_MJOB_NRR))
+        fail($sformatf("step kind %0d in a slot of kind %0d", ref_mit_go_kind, slot_kind[b]));
+      if (ref_mit_go_kind == UOD_MJOB_HELD) begin
+        if (!held_m[b] || pend_steps[b] > 0) fail("held step without a held request or with pending work");
+        held_runs[slot_kind[b]]++;
+        held_m[b] = 0;
+      end
+      if (slot_kind[b] == UOD_SLOT_NRR && close_due[b].size() != 0) void'(close_due[b].pop_back());
+      bank_jobs[b].push_back(ref_mit_go_kind);
       steps_started++;
       job_log.push_back(ref_mit_go_kind);
       if (trace)
@@ -591,6 +626,8 @@ module uod_ref_tb;
       ecs_budget_m = ref_ecs_go_budget;
       ecs_job_bank = ecs_bank;
       ecs_started++;
+      if (slot_kind[ecs_bank] == UOD_SLOT_NRR) fail("ECS chunk in an NRR slot");
+      bank_jobs[ecs_bank].push_back(-1);
       if (ref_ecs_go_manual) ecs_manual_started++;
       job_log.push_back(-1);
       if (trace) $display("  [%0d] ECS go bank %0d budget %0d", t, ecs_bank, ref_ecs_go_budget);
@@ -622,6 +659,7 @@ module uod_ref_tb;
       UOD_SLOT_REFAB: return reg_t_rfcab;
       UOD_SLOT_REFSB: return reg_t_rfcsb;
       UOD_SLOT_RFM:   return reg_t_rfm;
+      UOD_SLOT_NRR:   return reg_t_nrr;
       default:        return reg_t_ecsm;
     endcase
   endfunction
@@ -634,6 +672,7 @@ module uod_ref_tb;
       bit covered;
       case (op)
         UOD_SLOT_RFM:   covered = (b == bank);
+        UOD_SLOT_NRR:   covered = (b == bank);
         UOD_SLOT_REFSB: covered = (b % UOD_NUM_BA) == (bank % UOD_NUM_BA);
         default:        covered = 1;
       endcase
@@ -643,6 +682,8 @@ module uod_ref_tb;
         slot_len_m[b] = slot_length(op);
         slot_kind[b]  = op;
         host_after[b] = host;
+        bank_jobs[b].delete();
+        if (op == UOD_SLOT_NRR) close_due[b].push_back(slot_s[b] + 2 + slot_len_m[b]);
         if (op == UOD_SLOT_REFAB || op == UOD_SLOT_REFSB) begin
           if (credit_m[b] > UOD_CREDIT_MIN) ref_expect[b] = 1;
           else refs_skipped++;
@@ -1153,15 +1194,251 @@ module uod_ref_tb;
   endtask
 
   // ==========================================================================
+  // Neighbor refresh tests
+  // ==========================================================================
+
+  // Slot commands in consecutive cycles, each to its own bank
+  task automatic slot_burst(input int ops[$], input int banks[$]);
+    foreach (ops[i]) begin
+      @(posedge clk);
+      cmd_slot_valid_p2 <= 1'b1;
+      cmd_slot_op_p2    <= 3'(ops[i]);
+      cmd_slot_bank_p2  <= 5'(banks[i]);
+      #1;
+      record_slot(ops[i], banks[i], 1);
+    end
+    @(posedge clk);
+    cmd_slot_valid_p2 <= 1'b0;
+  endtask
+
+  function automatic void clear_work();
+    for (int b = 0; b < NB; b++) begin
+      pend_steps[b] = 0;
+      proact_m[b]   = 0;
+      any_m[b]      = 0;
+      held_m[b]     = 0;
+    end
+    ecs_want = 1'b0;
+  endfunction
+
+  // One step of kind NRR, at once on an idle lane B, whatever the bank's work
+  task automatic test_nrr_slot();
+    int started, ecs0;
+    $display("NRR slot runs exactly one step");
+    started = steps_started;
+    slot(UOD_SLOT_NRR, 5, 1);
+    idle(UOD_TNRR_MIN + 10);
+    wait_quiet();
+    if (steps_started - started != 1 || bank_jobs[5].size() != 1)
+      fail("NRR slot at the floor did not run one step");
+    if (step_go[5] != slot_s[5] + 4)
+      fail($sformatf("NRR step started %0d cycles after the slot dispatch", step_go[5] - slot_s[5] - 2));
+
+    // Pending work, a proactive entry, a held request, ECS wanting the bank
+    // and room for three steps
+    reg_t_nrr = 12'd400;
+    pend_steps[5] = 3;
+    proact_m[5] = 1;
+    any_m[5] = 1;
+    held_m[5] = 1;
+    ecs_bank = 5'd5;
+    ecs_want = 1'b1;
+    ecs0 = ecs_started;
+    started = steps_started;
+    slot(UOD_SLOT_NRR, 5, 1);
+    idle(410);
+    wait_quiet();
+    if (steps_started - started != 1 || bank_jobs[5].size() != 1 || bank_jobs[5][0] != UOD_MJOB_NRR)
+      fail("long NRR slot with pending work did not run exactly one NRR step");
+    if (ecs_started != ecs0) fail("ECS ran in an NRR slot");
+    if (pend_steps[5] != 2 || !held_m[5]) fail("NRR slot consumed more than one step of work");
+    clear_work();
+    reg_t_nrr = UOD_TNRR_MIN;
+  endtask
+
+  // NRR slots that end without a step while lane B serves other slots
+  task automatic test_nrr_close();
+    int ops[$], banks[$];
+    int closes0, started;
+    $display("NRR slots closed while lane B is loaded");
+    closes0 = closes_seen;
+    for (int b = 0; b < 30; b++) begin
+      pend_steps[b] = 2;
+      ops.push_back(UOD_SLOT_RFM);
+      banks.push_back(b);
+    end
+    ops.push_back(UOD_SLOT_NRR);
+    banks.push_back(31);
+    slot_burst(ops, banks);
+    idle(UOD_TNRR_MIN + 20);
+    wait_quiet();
+    if (closes_seen - closes0 != 1 || bank_jobs[31].size() != 0)
+      fail("loaded NRR slot not closed without a step");
+
+    // Two NRR slots dispatched two cycles apart that end in the same cycle
+    ops.delete();
+    banks.delete();
+    for (int b = 0; b < 29; b++) begin
+      ops.push_back(UOD_SLOT_RFM);
+      banks.push_back(b);
+    end
+    slot_burst(ops, banks);
+    reg_t_nrr = UOD_TNRR_MIN + 2;
+    slot(UOD_SLOT_NRR, 30, 1);
+    @(negedge clk);
+    reg_t_nrr = UOD_TNRR_MIN;
+    slot(UOD_SLOT_NRR, 29, 1);
+    idle(UOD_TNRR_MIN + 20);
+    wait_quiet();
+    if (closes_seen - closes0 != 3) fail("two NRR slots ending in one cycle not both closed");
+
+    // An NRR slot after a closed one on the same bank, at s + L
+    started = steps_started;
+    slot(UOD_SLOT_NRR, 31, 1);
+    idle(UOD_TNRR_MIN - 2);
+    slot(UOD_SLOT_NRR, 31, 1);
+    idle(UOD_TNRR_MIN + 20);
+    wait_quiet();
+    if (steps_started - started != 2) fail("back-to-back NRR slots did not run a step each");
+    clear_work();
+  endtask
+
+  // Held requests in REFab and REFsb ahead of proactive steps and ECS, never
+  // in RFM, ECSM or NRR slots
+  task automatic test_held();
+    int held0, ecs0;
+    $display("held requests in REFab and REFsb slots");
+    reg_t_rfcab = 12'd400;
+    reg_t_rfcsb = 12'd300;
+    held_m[3] = 1;
+    proact_m[3] = 1;
+    held_m[7] = 1;
+    pend_steps[7] = 1;
+    held_m[10] = 1;
+    ecs_bank = 5'd10;
+    ecs_want = 1'b1;
+    slot(UOD_SLOT_REFAB, 0);
+    idle(410);
+    wait_quiet();
+    if (bank_jobs[3].size() < 2 || bank_jobs[3][0] != UOD_MJOB_HELD ||
+        bank_jobs[3][1] != UOD_MJOB_PROACT)
+      fail("REFab: held request not run ahead of the proactive step");
+    if (bank_jobs[7].size() < 2 || bank_jobs[7][0] != UOD_MJOB_PENDING ||
+        bank_jobs[7][1] != UOD_MJOB_HELD)
+      fail("REFab: pending step not run ahead of the held request");
+    if (bank_jobs[10].size() < 2 || bank_jobs[10][0] != UOD_MJOB_HELD || bank_jobs[10][1] != -1)
+      fail("REFab: held request not run ahead of ECS in the ECS bank");
+    for (int b = 0; b < NB; b++) if (held_m[b]) fail("REFab left a held request");
+    clear_work();
+
+    held_m[5]   = 1;
+    proact_m[5] = 1;
+    held_m[6]   = 1;
+    slot(UOD_SLOT_REFSB, 1);
+    idle(310);
+    wait_quiet();
+    if (bank_jobs[5].size() < 1 || bank_jobs[5][0] != UOD_MJOB_HELD)
+      fail("REFsb: held request not run ahead of the proactive step");
+    if (!held_m[6] || bank_jobs[6].size() != 0) fail("REFsb ran a held request of an uncovered bank");
+    clear_work();
+
+    held0 = kind_count[UOD_MJOB_HELD];
+    held_m[9] = 1;
+    any_m[9] = 1;
+    slot(UOD_SLOT_RFM, 9, 1);
+    idle(UOD_TRFM_MIN + 10);
+    wait_quiet();
+    if (bank_jobs[9].size() != 1 || bank_jobs[9][0] != UOD_MJOB_RFM) fail("RFM with a held request");
+    any_m[9] = 0;
+    ecs_bank = 5'd9;
+    ecs0 = ecs_started;
+    slot(UOD_SLOT_ECSM, 0, 1);
+    idle(UOD_TECSM_MIN + 10);
+    wait_quiet();
+    if (ecs_started - ecs0 != 1 || bank_jobs[9].size() != 1 || bank_jobs[9][0] != -1)
+      fail("ECSM with a held request in the ECS bank");
+    slot(UOD_SLOT_NRR, 9, 1);
+    idle(UOD_TNRR_MIN + 10);
+    wait_quiet();
+    if (bank_jobs[9].size() != 1 || bank_jobs[9][0] != UOD_MJOB_NRR) fail("NRR with a held request");
+    if (kind_count[UOD_MJOB_HELD] != held0 || !held_m[9]) fail("held request run outside REFab and REFsb");
+    if (held_runs[UOD_SLOT_REFAB] == 0 || held_runs[UOD_SLOT_REFSB] == 0)
+      fail("no held request run in REFab or REFsb");
+    clear_work();
+    reg_t_rfcab = UOD_TRFCAB_MIN;
+    reg_t_rfcsb = UOD_TRFCSB_MIN;
+  endtask
+
+  // Random NRR slots beside RFM and REFsb slots, with random held requests
+  task automatic test_random_nrr(input int slots);
+    int bank, gap;
+    $display("random slots with NRR: %0d", slots);
+    for (int i = 0; i < slots; i++) begin
+      @(negedge clk);
+      for (int b = 0; b < NB; b++) begin
+        if ($urandom_range(0, 3) == 0) pend_steps[b] = $urandom_range(0, 2);
+        proact_m[b] = ($urandom_range(0, 7) == 0);
+        any_m[b] = ($urandom_range(0, 1) == 0);
+        if ($urandom_range(0, 5) == 0) held_m[b] = 1;
+      end
+      ecs_want = $urandom_range(0, 1);
+      if (!ecs_on) ecs_bank = 5'($urandom_range(0, NB - 1));
+      reg_t_nrr = 12'($urandom_range(UOD_TNRR_MIN, 300));
+      reg_t_rfm = 12'($urandom_range(UOD_TRFM_MIN, 300));
+      case ($urandom_range(0, 2))
+        0, 1: begin
+          int count;
+          count = $urandom_range(1, 12);
+          for (int k = 0; k < count; k++) begin
+            bank = $urandom_range(0, NB - 1);
+            if (ref_busy[bank] || slot_s[bank] + slot_len_m[bank] + 30 >= cycle) continue;
+            slot(($urandom_range(0, 1) == 0) ? UOD_SLOT_NRR : UOD_SLOT_RFM, bank, 1);
+          end
+        end
+        default: begin
+          bank = $urandom_range(0, UOD_NUM_BA - 1);
+          for (int k = 0; k < 40 && !free_ba(bank); k++) @(posedge clk);
+          if (free_ba(bank)) slot(UOD_SLOT_REFSB, bank, 1);
+        end
+      endcase
+      gap = $urandom_range(0, 60);
+      idle(gap);
+    end
+    wait_quiet();
+    clear_work();
+    reg_t_nrr = UOD_TNRR_MIN;
+    reg_t_rfm = UOD_TRFM_MIN;
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
   initial begin
+    string only;
     trace = $test$plusargs("trace");
+    if (!$value$plusargs("UOD_TEST=%s", only)) only = "ref_unit";
     ecs_bank = '0;
     ecs_want = 1'b0;
     model_reset();
-    for (int k = 0; k < 8; k++) kind_count[k] = 0;
+    for (int k = 0; k < 8; k++) begin
+      kind_count[k] = 0;
+      held_runs[k]  = 0;
+    end
+
+    if (only == "ref_nrr") begin
+      do_reset(1, 0);
+      run_sweep(2, "short sweep k=0");
+      test_nrr_slot();
+      test_nrr_close();
+      test_held();
+      test_random_nrr(300);
+      $display("NRR closes %0d, held requests run %0d, steps %0d, ECS chunks %0d", closes_seen,
+               kind_count[UOD_MJOB_HELD], steps_done, ecs_started);
+      if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     do_reset(0, 0);
     run_sweep(UOD_NUM_GROUPS, "full sweep");
