@@ -6,18 +6,20 @@ module uod_ref_window_fv (
     input logic         clk,
     input logic         rst_n,
     input logic         cmd_slot_valid_p2,
-    input logic [  1:0] cmd_slot_op_p2,
+    input logic [  2:0] cmd_slot_op_p2,
     input logic [  4:0] cmd_slot_bank_p2,
     input logic [ 11:0] reg_t_rfcab,
     input logic [ 11:0] reg_t_rfcsb,
     input logic [ 11:0] reg_t_rfm,
     input logic [ 11:0] reg_t_ecsm,
+    input logic [ 11:0] reg_t_nrr,
     input logic         row_init_done,
     input logic [ 31:0] ref_credit_at_min,
     input logic [447:0] ref_group_pointer_flat,
     input logic [ 31:0] mit_pending,
     input logic [ 31:0] mit_proact,
     input logic [ 31:0] mit_any,
+    input logic [ 31:0] mit_held,
     input logic         ecs_want,
     input logic [  4:0] ecs_bank,
     // Requester choices
@@ -53,7 +55,8 @@ module uod_ref_window_fv (
   wire [31:0] mit_step_busy;
   wire        ref_mit_go;
   wire [ 4:0] ref_mit_go_bank;
-  wire [ 1:0] ref_mit_go_kind;
+  wire [ 2:0] ref_mit_go_kind;
+  wire [31:0] ref_nrr_close;
   wire        ecs_busy;
   wire        ecs_done;
   wire        ref_ecs_go;
@@ -82,6 +85,7 @@ module uod_ref_window_fv (
       .reg_t_rfcsb            (reg_t_rfcsb),
       .reg_t_rfm              (reg_t_rfm),
       .reg_t_ecsm             (reg_t_ecsm),
+      .reg_t_nrr              (reg_t_nrr),
       .ref_credit_at_min      (ref_credit_at_min),
       .ref_refresh_need       (ref_refresh_need),
       .ref_lb_refresh_gnt     (ref_lb_refresh_gnt),
@@ -90,9 +94,11 @@ module uod_ref_window_fv (
       .mit_proact             (mit_proact),
       .mit_any                (mit_any),
       .mit_step_busy          (mit_step_busy),
+      .mit_held               (mit_held),
       .ref_mit_go             (ref_mit_go),
       .ref_mit_go_bank        (ref_mit_go_bank),
       .ref_mit_go_kind        (ref_mit_go_kind),
+      .ref_nrr_close          (ref_nrr_close),
       .ecs_want               (ecs_want),
       .ecs_bank               (ecs_bank),
       .ecs_busy               (ecs_busy),
@@ -146,13 +152,15 @@ module uod_ref_window_fv (
   always @(posedge clk) begin
     if (started) begin
       assume (reg_t_rfcab == $past(reg_t_rfcab) && reg_t_rfcsb == $past(reg_t_rfcsb) &&
-              reg_t_rfm == $past(reg_t_rfm) && reg_t_ecsm == $past(reg_t_ecsm));
+              reg_t_rfm == $past(reg_t_rfm) && reg_t_ecsm == $past(reg_t_ecsm) &&
+              reg_t_nrr == $past(reg_t_nrr));
     end
   end
 
   always @(*) begin
     assume (reg_t_rfcab >= UOD_TRFCAB_MIN && reg_t_rfcsb >= UOD_TRFCSB_MIN &&
-            reg_t_rfm >= UOD_TRFM_MIN && reg_t_ecsm >= UOD_TECSM_MIN);
+            reg_t_rfm >= UOD_TRFM_MIN && reg_t_ecsm >= UOD_TECSM_MIN &&
+            reg_t_nrr >= UOD_TNRR_MIN);
   end
 
   // ==========================================================================
@@ -173,12 +181,14 @@ module uod_ref_window_fv (
       slot_hits[bank] = cmd_slot_valid_p2 &&
           (cmd_slot_op_p2 == UOD_SLOT_REFAB || cmd_slot_op_p2 == UOD_SLOT_ECSM ||
            (cmd_slot_op_p2 == UOD_SLOT_REFSB && cmd_slot_bank_p2[1:0] == bank[1:0]) ||
-           (cmd_slot_op_p2 == UOD_SLOT_RFM && cmd_slot_bank_p2 == bank[4:0]));
+           ((cmd_slot_op_p2 == UOD_SLOT_RFM || cmd_slot_op_p2 == UOD_SLOT_NRR) &&
+            cmd_slot_bank_p2 == bank[4:0]));
     end
     case (cmd_slot_op_p2)
       UOD_SLOT_REFAB: slot_len = reg_t_rfcab;
       UOD_SLOT_REFSB: slot_len = reg_t_rfcsb;
       UOD_SLOT_RFM:   slot_len = reg_t_rfm;
+      UOD_SLOT_NRR:   slot_len = reg_t_nrr;
       default:        slot_len = reg_t_ecsm;
     endcase
   end
@@ -214,6 +224,7 @@ module uod_ref_window_fv (
   always @(*) begin
     if (rst_n) begin
       assume (!cmd_slot_valid_p2 || ref_init_done);
+      assume (!cmd_slot_valid_p2 || cmd_slot_op_p2 <= UOD_SLOT_NRR);
       assume ((slot_hits & prior_busy) == 32'd0);
     end
   end
@@ -402,6 +413,7 @@ module uod_ref_window_fv (
       cover_first_refresh : cover property (arr_b_valid && arr_b_op == UOD_AOP_REF);
       cover_mit_grant : cover property (ref_lb_mit_gnt);
       cover_ecs_grant : cover property (ref_lb_ecs_gnt);
+      cover_nrr_step : cover property (ref_mit_go && ref_mit_go_kind == UOD_MJOB_NRR);
     end
   end
 

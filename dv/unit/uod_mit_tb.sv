@@ -1180,6 +1180,28 @@ module uod_mit_tb;
     report("backoff");
   endtask
 
+  // One refresh on each victim within the region, and the aggressor at 1
+  task automatic check_victims(int bank, logic [17:0] prow, logic radius2, int count);
+    for (int d = -2; d <= 2; d++) begin
+      int want;
+      if (d == 0 || !nbr_ok(prow, d)) continue;
+      want = (!radius2 && (d == -2 || d == 2)) ? count : count + 1;
+      if (get_field(bank, nbr_row(prow, d)) != want)
+        fail($sformatf(
+             "victim %05h of %05h has count %0d, expected %0d",
+             nbr_row(
+                 prow, d
+             ),
+             prow,
+             get_field(
+                 bank, nbr_row(prow, d)
+             ),
+             want
+             ));
+    end
+    if (get_field(bank, prow) != 1) fail($sformatf("aggressor %05h not reset to 1", prow));
+  endtask
+
   // Victim refreshes at region edges, counted on the victims
   task automatic t_victims(logic radius2);
     int thr = 100;
@@ -1196,24 +1218,7 @@ module uod_mit_tb;
     wait_host();
     foreach (rows[i]) step(i + 1, UOD_MJOB_RFM);
     foreach (rows[i]) begin
-      for (int d = -2; d <= 2; d++) begin
-        int want;
-        if (d == 0 || !nbr_ok(rows[i], d)) continue;
-        want = (!radius2 && (d == -2 || d == 2)) ? 50 : 51;
-        if (get_field(i + 1, nbr_row(rows[i], d)) != want)
-          fail($sformatf(
-               "victim %05h of %05h has count %0d, expected %0d",
-               nbr_row(
-                   rows[i], d
-               ),
-               rows[i],
-               get_field(
-                   i + 1, nbr_row(rows[i], d)
-               ),
-               want
-               ));
-      end
-      if (get_field(i + 1, rows[i]) != 1) fail("aggressor not reset to 1");
+      check_victims(i + 1, rows[i], radius2, 50);
     end
     wait_quiet();
     report($sformatf("victims_r%0d", radius2 ? 2 : 1));
@@ -1517,24 +1522,7 @@ module uod_mit_tb;
     foreach (rows[i]) nrr(i + 1, rows[i]);
     if (m_directed - directed != rows.size()) fail("model ran fewer directed steps than NRRs");
     foreach (rows[i]) begin
-      for (int d = -2; d <= 2; d++) begin
-        int want;
-        if (d == 0 || !nbr_ok(rows[i], d)) continue;
-        want = (!radius2 && (d == -2 || d == 2)) ? 50 : 51;
-        if (get_field(i + 1, nbr_row(rows[i], d)) != want)
-          fail($sformatf(
-               "victim %05h of NRR row %05h has count %0d, expected %0d",
-               nbr_row(
-                   rows[i], d
-               ),
-               rows[i],
-               get_field(
-                   i + 1, nbr_row(rows[i], d)
-               ),
-               want
-               ));
-      end
-      if (get_field(i + 1, rows[i]) != 1) fail("NRR row counter not written to 1");
+      check_victims(i + 1, rows[i], radius2, 50);
       expect_track(i + 1, rows[i], 1'b0, "NRR row entry after its directed step");
     end
     if (mit_pending != '0 || alert) fail("directed steps on cold victims left pending work");
