@@ -50,8 +50,9 @@ module uod_cmd_fv (
   wire [ 4:0] cmd_row_bank_p2;
   wire [16:0] cmd_row_row_p2;
   wire        cmd_slot_valid_p2;
-  wire [ 1:0] cmd_slot_op_p2;
+  wire [ 2:0] cmd_slot_op_p2;
   wire [ 4:0] cmd_slot_bank_p2;
+  wire        cmd_nrr_valid_p2;
   wire        cmd_col_valid_p2;
   wire [ 1:0] cmd_col_op_p2;
   wire [ 4:0] cmd_col_bank_p2;
@@ -110,6 +111,7 @@ module uod_cmd_fv (
       .cmd_slot_valid_p2   (cmd_slot_valid_p2),
       .cmd_slot_op_p2      (cmd_slot_op_p2),
       .cmd_slot_bank_p2    (cmd_slot_bank_p2),
+      .cmd_nrr_valid_p2    (cmd_nrr_valid_p2),
       .cmd_col_valid_p2    (cmd_col_valid_p2),
       .cmd_col_op_p2       (cmd_col_op_p2),
       .cmd_col_bank_p2     (cmd_col_bank_p2),
@@ -146,7 +148,8 @@ module uod_cmd_fv (
   wire slot_hits = cmd_slot_valid_p2 &&
       (cmd_slot_op_p2 == UOD_SLOT_REFAB || cmd_slot_op_p2 == UOD_SLOT_ECSM ||
        (cmd_slot_op_p2 == UOD_SLOT_REFSB && cmd_slot_bank_p2[1:0] == tag_bank[1:0]) ||
-       (cmd_slot_op_p2 == UOD_SLOT_RFM && cmd_slot_bank_p2 == tag_bank));
+       ((cmd_slot_op_p2 == UOD_SLOT_RFM || cmd_slot_op_p2 == UOD_SLOT_NRR) &&
+        cmd_slot_bank_p2 == tag_bank));
   wire col_hits = cmd_col_valid_p2 && cmd_col_bank_p2 == tag_bank;
 
   // Bank state rebuilt from the row dispatches
@@ -196,6 +199,13 @@ module uod_cmd_fv (
       cmd_one_row_dispatch : assert property (!(cmd_row_valid_p2 && cmd_slot_valid_p2));
       cmd_org_captured : assert property (cmd_org_x4 == org_first);
       cmd_half_x8 : assert property (cmd_org_x4 || !cmd_col_half_p2);
+      cmd_nrr_no_row : assert property (!cmd_nrr_valid_p2 || !cmd_row_valid_p2);
+      cmd_nrr_slot : assert property (!cmd_nrr_valid_p2 || (cmd_slot_valid_p2 &&
+                                      cmd_slot_op_p2 == UOD_SLOT_NRR &&
+                                      cmd_slot_bank_p2 == cmd_row_bank_p2));
+      cmd_nrr_slot_lookup : assert property (!(cmd_slot_valid_p2 &&
+                                               cmd_slot_op_p2 == UOD_SLOT_NRR) ||
+                                             cmd_nrr_valid_p2);
     end
   end
 
@@ -203,6 +213,7 @@ module uod_cmd_fv (
     if (rst_n) begin
       cover_col_after_act : cover property (col_hits && bank_open);
       cover_slot_then_act : cover property (row_hits && cmd_row_op_p2 == UOD_AOP_ACT && slot_seen);
+      cover_nrr_on_bank : cover property (cmd_nrr_valid_p2 && cmd_row_bank_p2 == tag_bank);
     end
   end
 

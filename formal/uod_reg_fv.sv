@@ -23,6 +23,9 @@ module uod_reg_fv (
     input logic        alert,
     input logic [31:0] mit_pending,
     input logic        mit_ovf_flag,
+    input logic [31:0] mit_held,
+    input logic        mit_nrr_drop_flag,
+    input logic [ 4:0] mit_nrr_drop_bank,
     input logic [15:0] mit_ovf_cnt,
     input logic [15:0] act_perr_cnt,
     input logic [27:0] ecs_pos,
@@ -78,6 +81,7 @@ module uod_reg_fv (
   wire [11:0] reg_t_rfcsb;
   wire [11:0] reg_t_rfm;
   wire [11:0] reg_t_ecsm;
+  wire [11:0] reg_t_nrr;
   wire [15:0] reg_t_refi;
   wire [ 4:0] reg_ref_sel;
   wire        reg_ref_init_short;
@@ -96,6 +100,7 @@ module uod_reg_fv (
   wire [ 7:0] reg_mit_bolim;
   wire [15:0] reg_mit_hold;
   wire        reg_mit_ovf_clr;
+  wire        reg_mit_nrr_clr;
   wire        reg_mit_cnt_clr;
   wire [ 1:0] reg_ecs_mode;
   wire [ 5:0] reg_ecs_hours;
@@ -148,6 +153,7 @@ module uod_reg_fv (
       .reg_t_rfcsb         (reg_t_rfcsb),
       .reg_t_rfm           (reg_t_rfm),
       .reg_t_ecsm          (reg_t_ecsm),
+      .reg_t_nrr           (reg_t_nrr),
       .reg_t_refi          (reg_t_refi),
       .reg_ref_sel         (reg_ref_sel),
       .reg_ref_init_short  (reg_ref_init_short),
@@ -166,6 +172,7 @@ module uod_reg_fv (
       .reg_mit_bolim       (reg_mit_bolim),
       .reg_mit_hold        (reg_mit_hold),
       .reg_mit_ovf_clr     (reg_mit_ovf_clr),
+      .reg_mit_nrr_clr     (reg_mit_nrr_clr),
       .reg_mit_cnt_clr     (reg_mit_cnt_clr),
       .reg_ecs_mode        (reg_ecs_mode),
       .reg_ecs_hours       (reg_ecs_hours),
@@ -196,6 +203,9 @@ module uod_reg_fv (
       .alert               (alert),
       .mit_pending         (mit_pending),
       .mit_ovf_flag        (mit_ovf_flag),
+      .mit_held            (mit_held),
+      .mit_nrr_drop_flag   (mit_nrr_drop_flag),
+      .mit_nrr_drop_bank   (mit_nrr_drop_bank),
       .mit_ovf_cnt         (mit_ovf_cnt),
       .act_perr_cnt        (act_perr_cnt),
       .ecs_pos             (ecs_pos),
@@ -282,6 +292,19 @@ module uod_reg_fv (
     end
   end
 
+  // NRR_PEND as it was when its low byte was last read
+  reg        held_snap_valid;
+  reg [31:0] held_snap;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_snap_valid <= 1'b0;
+      held_snap       <= 32'd0;
+    end else if (reg_req && !reg_wr && reg_addr == UOD_REG_NRR_PEND) begin
+      held_snap_valid <= 1'b1;
+      held_snap       <= mit_held;
+    end
+  end
+
   // ECS_EC as it was when its low byte was last read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,6 +320,9 @@ module uod_reg_fv (
   wire entry_byte_read = ec_read_done && entry_snap_valid &&
                          addr_prev > UOD_REG_LOG_ENTRY && addr_prev <= UOD_REG_LOG_ENTRY + 8'd7;
   wire [2:0] entry_byte = addr_prev[2:0];
+  wire held_byte_read = ec_read_done && held_snap_valid &&
+                        addr_prev > UOD_REG_NRR_PEND && addr_prev <= UOD_REG_NRR_PEND + 8'd3;
+  wire [1:0] held_byte = addr_prev[1:0];
 
   // ==========================================================================
   // Properties
@@ -320,6 +346,7 @@ module uod_reg_fv (
                                     reg_t_rfcab >= UOD_TRFCAB_MIN &&
                                     reg_t_rfcsb >= UOD_TRFCSB_MIN &&
                                     reg_t_rfm >= UOD_TRFM_MIN && reg_t_ecsm >= UOD_TECSM_MIN &&
+                                    reg_t_nrr >= UOD_TNRR_MIN &&
                                     reg_t_refi >= UOD_TREFI_MIN &&
                                     reg_ecs_hours >= UOD_ECS_HOURS_MIN &&
                                     reg_ecs_hours <= UOD_ECS_HOURS_MAX);
@@ -328,6 +355,11 @@ module uod_reg_fv (
                                                            wdata_prev[UOD_LOG_CMD_CLEAR]));
       reg_log_entry_latched : assert property (!entry_byte_read ||
                                                reg_rdata == entry_snap[8*entry_byte+:8]);
+      reg_nrr_pend_latched : assert property (!held_byte_read ||
+                                              reg_rdata == held_snap[8*held_byte+:8]);
+      reg_nrr_clr_pulse : assert property (reg_mit_nrr_clr == (write_prev &&
+                                                           addr_prev == UOD_REG_MIT_STAT &&
+                                                           wdata_prev[UOD_MIT_STAT_NRR_DROP]));
     end
   end
 
@@ -339,6 +371,8 @@ module uod_reg_fv (
                                               trn_ec != ec_snap);
       cover_entry_top_changed : cover property (entry_byte_read && entry_byte == 3'd7 &&
                                                 log_entry != entry_snap);
+      cover_held_top_changed : cover property (held_byte_read && held_byte == 2'd3 &&
+                                               mit_held != held_snap);
     end
   end
 

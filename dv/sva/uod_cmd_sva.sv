@@ -7,6 +7,10 @@ module uod_cmd_sva (
     input logic        rst_n,
     input logic        org_x4,
     input logic        host_row_valid,
+    input logic [ 2:0] host_row_op,
+    input logic [ 2:0] host_row_bg,
+    input logic [ 1:0] host_row_ba,
+    input logic [16:0] host_row_row,
     input logic        host_col_valid,
     input logic [ 6:0] host_col_col,
     input logic [ 5:0] reg_viol_clr,
@@ -18,8 +22,9 @@ module uod_cmd_sva (
     input logic [ 4:0] cmd_row_bank_p2,
     input logic [16:0] cmd_row_row_p2,
     input logic        cmd_slot_valid_p2,
-    input logic [ 1:0] cmd_slot_op_p2,
+    input logic [ 2:0] cmd_slot_op_p2,
     input logic [ 4:0] cmd_slot_bank_p2,
+    input logic        cmd_nrr_valid_p2,
     input logic        cmd_col_valid_p2,
     input logic [ 4:0] cmd_col_bank_p2,
     input logic [16:0] cmd_col_row_p2,
@@ -28,7 +33,11 @@ module uod_cmd_sva (
     input logic        cmd_org_x4,
     input logic [ 5:0] cmd_viol_flags,
     input logic        cmd_viol_first_valid,
-    input logic [31:0] cmd_open_banks
+    input logic [31:0] cmd_open_banks,
+    input logic        cmd_row_nrr_p1,
+    input logic        cmd_row_init_viol_p1,
+    input logic        cmd_row_slot_viol_p1,
+    input logic        cmd_row_state_viol_p1
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -64,7 +73,7 @@ module uod_cmd_sva (
     slot_cover = '0;
     if (cmd_slot_valid_p2) begin
       case (cmd_slot_op_p2)
-        UOD_SLOT_RFM: slot_cover[cmd_slot_bank_p2] = 1'b1;
+        UOD_SLOT_RFM, UOD_SLOT_NRR: slot_cover[cmd_slot_bank_p2] = 1'b1;
         UOD_SLOT_REFSB: begin
           for (int group = 0; group < UOD_NUM_BG; group++) begin
             slot_cover[group*UOD_NUM_BA+int'(cmd_slot_bank_p2[UOD_BA_W-1:0])] = 1'b1;
@@ -146,6 +155,44 @@ module uod_cmd_sva (
   a_slot_closed :
   assert property ((slot_cover & open_shadow) == '0)
   else $error("slot command dispatched over an open bank");
+
+  // ==========================================================================
+  // Neighbor refresh
+  // ==========================================================================
+
+  logic host_nrr;
+  assign host_nrr = host_row_valid && host_row_op == UOD_ROP_NRR;
+
+  a_nrr_no_row :
+  assert property (host_nrr |-> ##2 !cmd_row_valid_p2)
+  else $error("NRR raised the row dispatch");
+
+  a_nrr_with_slot :
+  assert property (cmd_nrr_valid_p2 |-> cmd_slot_valid_p2 && cmd_slot_op_p2 == UOD_SLOT_NRR &&
+      cmd_slot_bank_p2 == cmd_row_bank_p2)
+  else $error("NRR row lookup without its slot on the same bank");
+
+  a_nrr_slot_has_lookup :
+  assert property (cmd_slot_valid_p2 && cmd_slot_op_p2 == UOD_SLOT_NRR |-> cmd_nrr_valid_p2)
+  else $error("NRR slot dispatched without its row lookup");
+
+  a_nrr_from_host :
+  assert property (cmd_nrr_valid_p2 |-> $past(host_nrr, 2) &&
+      cmd_row_bank_p2 == $past({host_row_bg, host_row_ba}, 2) &&
+      cmd_row_row_p2 == $past(host_row_row, 2))
+  else $error("NRR row lookup differs from the host command two cycles before");
+
+  c_nrr_accepted :
+  cover property (cmd_nrr_valid_p2);
+
+  c_nrr_drop_init :
+  cover property (cmd_row_nrr_p1 && cmd_row_init_viol_p1);
+
+  c_nrr_drop_slot :
+  cover property (cmd_row_nrr_p1 && cmd_row_slot_viol_p1);
+
+  c_nrr_drop_state :
+  cover property (cmd_row_nrr_p1 && cmd_row_state_viol_p1);
 
   // ==========================================================================
   // Organization strap and column decode

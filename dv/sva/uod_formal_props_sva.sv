@@ -285,7 +285,7 @@ module uod_cmd_fv_sva (
     input logic [ 2:0] cmd_row_op_p2,
     input logic [ 4:0] cmd_row_bank_p2,
     input logic        cmd_slot_valid_p2,
-    input logic [ 1:0] cmd_slot_op_p2,
+    input logic [ 2:0] cmd_slot_op_p2,
     input logic [ 4:0] cmd_slot_bank_p2,
     input logic        cmd_col_valid_p2,
     input logic [ 4:0] cmd_col_bank_p2
@@ -311,7 +311,8 @@ module uod_cmd_fv_sva (
       slot_hits[bank] = cmd_slot_valid_p2 &&
           (cmd_slot_op_p2 == UOD_SLOT_REFAB || cmd_slot_op_p2 == UOD_SLOT_ECSM ||
            (cmd_slot_op_p2 == UOD_SLOT_REFSB && cmd_slot_bank_p2[1:0] == 2'(bank)) ||
-           (cmd_slot_op_p2 == UOD_SLOT_RFM && cmd_slot_bank_p2 == 5'(bank)));
+           ((cmd_slot_op_p2 == UOD_SLOT_RFM || cmd_slot_op_p2 == UOD_SLOT_NRR) &&
+            cmd_slot_bank_p2 == 5'(bank)));
       col_hits[bank] = cmd_col_valid_p2 && cmd_col_bank_p2 == 5'(bank);
     end
   end

@@ -21,6 +21,7 @@ module uod_reg_sva (
     input logic [11:0] reg_t_rfcsb,
     input logic [11:0] reg_t_rfm,
     input logic [11:0] reg_t_ecsm,
+    input logic [11:0] reg_t_nrr,
     input logic [15:0] reg_t_refi,
     input logic [ 5:0] reg_ecs_hours,
     input logic [ 5:0] reg_viol_clr,
@@ -28,7 +29,11 @@ module uod_reg_sva (
     input logic        reg_ecs_preset,
     input logic        reg_sppr_req,
     input logic        reg_hppr_req,
+    input logic        reg_mit_nrr_clr,
     input logic        cmd_org_x4,
+    input logic [31:0] mit_held,
+    input logic        mit_nrr_drop_flag,
+    input logic [ 4:0] mit_nrr_drop_bank,
     input logic [ 7:0] reg_read_data,
     input logic        reg_log_en,
     input logic        reg_log_clr,
@@ -132,6 +137,44 @@ module uod_reg_sva (
   a_hppr_req :
   assert property (reg_hppr_req == (write_prev && addr_prev == UOD_REG_HPPR_ROW + 8'd2))
   else $error("hard repair request differs from the HPPR_ROW top-byte write");
+
+  a_nrr_clr :
+  assert property (reg_mit_nrr_clr == (write_prev && addr_prev == UOD_REG_MIT_STAT &&
+      wdata_prev[UOD_MIT_STAT_NRR_DROP]))
+  else $error("neighbor refresh drop clear differs from the MIT_STAT write");
+
+  // ==========================================================================
+  // Neighbor refresh status
+  // ==========================================================================
+
+  logic [31:0] held_snap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_snap <= '0;
+    else if (reg_req && !reg_wr && reg_addr == UOD_REG_NRR_PEND) held_snap <= mit_held;
+  end
+
+  a_nrr_pend_low :
+  assert property (reg_rvalid && addr_prev == UOD_REG_NRR_PEND |->
+      reg_rdata == $past(mit_held[7:0]))
+  else $error("NRR_PEND byte 0 differs from the holders of the read's cycle");
+
+  a_nrr_pend_latched :
+  assert property (reg_rvalid && addr_prev > UOD_REG_NRR_PEND &&
+      addr_prev <= UOD_REG_NRR_PEND + 8'd3 |->
+      reg_rdata == held_snap[8*(addr_prev-UOD_REG_NRR_PEND)+:8])
+  else $error("NRR_PEND byte %0d not read from the latch",
+              $sampled(addr_prev) - UOD_REG_NRR_PEND);
+
+  a_nrr_drop_read :
+  assert property (reg_rvalid && addr_prev == UOD_REG_NRR_DROP |->
+      reg_rdata == {3'd0, $past(mit_nrr_drop_bank)})
+  else $error("NRR_DROP read %02x", $sampled(reg_rdata));
+
+  a_nrr_stat_read :
+  assert property (reg_rvalid && addr_prev == UOD_REG_MIT_STAT |->
+      reg_rdata[UOD_MIT_STAT_NRR_DROP] == $past(mit_nrr_drop_flag))
+  else $error("MIT_STAT bit 1 differs from the drop flag");
 
   // ==========================================================================
   // Log control and read latches
@@ -302,7 +345,7 @@ module uod_reg_sva (
       reg_t_ras >= UOD_TRAS_MIN && reg_t_rc >= UOD_TRC_MIN && reg_t_wtr_l >= UOD_TWTRL_MIN &&
       reg_t_wr >= UOD_TWR_MIN && reg_t_rfcab >= UOD_TRFCAB_MIN &&
       reg_t_rfcsb >= UOD_TRFCSB_MIN && reg_t_rfm >= UOD_TRFM_MIN &&
-      reg_t_ecsm >= UOD_TECSM_MIN && reg_t_refi >= UOD_TREFI_MIN)
+      reg_t_ecsm >= UOD_TECSM_MIN && reg_t_nrr >= UOD_TNRR_MIN && reg_t_refi >= UOD_TREFI_MIN)
   else $error("an effective minimum is below its floor");
 
   a_ecs_hours :

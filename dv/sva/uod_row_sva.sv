@@ -8,10 +8,17 @@ module uod_row_sva (
     input logic        cmd_row_valid_p2,
     input logic [ 2:0] cmd_row_op_p2,
     input logic [ 4:0] cmd_row_bank_p2,
+    input logic        cmd_nrr_valid_p2,
     input logic        arr_a_valid,
     input logic [ 2:0] arr_a_op,
     input logic [ 4:0] arr_a_bank,
     input logic [17:0] arr_a_prow,
+    input logic        row_nrr_valid_p4,
+    input logic [ 4:0] row_nrr_bank_p4,
+    input logic [17:0] row_nrr_prow_p4,
+    input logic        row_look_nrr_p3,
+    input logic [ 3:0] row_soft_hit_p3,
+    input logic [ 7:0] row_hard_hit_p3,
     input logic        row_init_done,
     input logic        fuse_load_req,
     input logic        fuse_prog_req,
@@ -82,6 +89,25 @@ module uod_row_sva (
 
   a_act_after_init : assert property (cmd_row_valid_p2 |-> row_init_done)
   else $error("host row command before the fuse load ended");
+
+  // NRR rows take the lookup path of an ACT and never reach lane A
+  a_nrr_follows_cmd : assert property (cmd_nrr_valid_p2 |-> ##LANE_DELAY row_nrr_valid_p4 &&
+      row_nrr_bank_p4 == $past(cmd_row_bank_p2, LANE_DELAY) && !arr_a_valid)
+  else $error("NRR row missing two cycles after its lookup, or lane A busy for it");
+
+  a_nrr_has_cmd : assert property (row_nrr_valid_p4 |-> $past(cmd_nrr_valid_p2, LANE_DELAY))
+  else $error("NRR row without a lookup two cycles before");
+
+  a_nrr_alone : assert property (cmd_nrr_valid_p2 |-> !cmd_row_valid_p2 && row_init_done)
+  else $error("NRR lookup together with a lane A command or before the fuse load ended");
+
+  a_nrr_spare_ok : assert property (row_nrr_valid_p4 |-> spare_ok(row_nrr_prow_p4))
+  else $error("NRR mapped to a spare row that does not exist");
+
+  c_nrr_soft : cover property (row_look_nrr_p3 && row_soft_hit_p3 != '0);
+  c_nrr_hard : cover property (row_look_nrr_p3 && row_soft_hit_p3 == '0 && row_hard_hit_p3 != '0);
+  c_nrr_normal : cover property (row_look_nrr_p3 && row_soft_hit_p3 == '0 &&
+      row_hard_hit_p3 == '0);
 
   // Fuse load
   a_load_drop : assert property ($fell(fuse_load_req) |-> $past(row_load_last))

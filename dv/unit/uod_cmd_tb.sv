@@ -93,6 +93,9 @@ module uod_cmd_tb;
   logic        alert = 1'b0;
   logic [31:0] mit_pending = '0;
   logic        mit_ovf_flag = 1'b0;
+  logic [31:0] mit_held = '0;
+  logic        mit_nrr_drop_flag = 1'b0;
+  logic [ 4:0] mit_nrr_drop_bank = '0;
   logic [15:0] mit_ovf_cnt = '0;
   logic [15:0] act_perr_cnt = '0;
   logic [27:0] ecs_pos = '0;
@@ -137,6 +140,7 @@ module uod_cmd_tb;
   logic [11:0] reg_t_rfcsb;
   logic [11:0] reg_t_rfm;
   logic [11:0] reg_t_ecsm;
+  logic [11:0] reg_t_nrr;
   logic [15:0] reg_t_refi;
   logic [ 4:0] reg_ref_sel;
   logic        reg_ref_init_short;
@@ -158,6 +162,7 @@ module uod_cmd_tb;
   logic [ 7:0] reg_mit_bolim;
   logic [15:0] reg_mit_hold;
   logic        reg_mit_ovf_clr;
+  logic        reg_mit_nrr_clr;
   logic        reg_mit_cnt_clr;
   logic [ 1:0] reg_ecs_mode;
   logic [ 5:0] reg_ecs_hours;
@@ -187,8 +192,9 @@ module uod_cmd_tb;
   logic [ 4:0] cmd_row_bank_p2;
   logic [16:0] cmd_row_row_p2;
   logic        cmd_slot_valid_p2;
-  logic [ 1:0] cmd_slot_op_p2;
+  logic [ 2:0] cmd_slot_op_p2;
   logic [ 4:0] cmd_slot_bank_p2;
+  logic        cmd_nrr_valid_p2;
   logic        cmd_col_valid_p2;
   logic [ 1:0] cmd_col_op_p2;
   logic [ 4:0] cmd_col_bank_p2;
@@ -251,6 +257,7 @@ module uod_cmd_tb;
       .cmd_slot_valid_p2   (cmd_slot_valid_p2),
       .cmd_slot_op_p2      (cmd_slot_op_p2),
       .cmd_slot_bank_p2    (cmd_slot_bank_p2),
+      .cmd_nrr_valid_p2    (cmd_nrr_valid_p2),
       .cmd_col_valid_p2    (cmd_col_valid_p2),
       .cmd_col_op_p2       (cmd_col_op_p2),
       .cmd_col_bank_p2     (cmd_col_bank_p2),
@@ -294,6 +301,7 @@ module uod_cmd_tb;
       .reg_t_rfcsb         (reg_t_rfcsb),
       .reg_t_rfm           (reg_t_rfm),
       .reg_t_ecsm          (reg_t_ecsm),
+      .reg_t_nrr           (reg_t_nrr),
       .reg_t_refi          (reg_t_refi),
       .reg_ref_sel         (reg_ref_sel),
       .reg_ref_init_short  (reg_ref_init_short),
@@ -315,6 +323,7 @@ module uod_cmd_tb;
       .reg_mit_bolim       (reg_mit_bolim),
       .reg_mit_hold        (reg_mit_hold),
       .reg_mit_ovf_clr     (reg_mit_ovf_clr),
+      .reg_mit_nrr_clr     (reg_mit_nrr_clr),
       .reg_mit_cnt_clr     (reg_mit_cnt_clr),
       .reg_ecs_mode        (reg_ecs_mode),
       .reg_ecs_hours       (reg_ecs_hours),
@@ -347,6 +356,9 @@ module uod_cmd_tb;
       .alert               (alert),
       .mit_pending         (mit_pending),
       .mit_ovf_flag        (mit_ovf_flag),
+      .mit_held            (mit_held),
+      .mit_nrr_drop_flag   (mit_nrr_drop_flag),
+      .mit_nrr_drop_bank   (mit_nrr_drop_bank),
       .mit_ovf_cnt         (mit_ovf_cnt),
       .act_perr_cnt        (act_perr_cnt),
       .ecs_pos             (ecs_pos),
@@ -389,21 +401,22 @@ module uod_cmd_tb;
 
   int slot_left[32];
 
-  function automatic logic [31:0] slot_cover(input logic [1:0] op, input logic [4:0] bank);
+  function automatic logic [31:0] slot_cover(input logic [2:0] op, input logic [4:0] bank);
     logic [31:0] covered = '0;
     case (op)
-      UOD_SLOT_RFM: covered[bank] = 1'b1;
+      UOD_SLOT_RFM, UOD_SLOT_NRR: covered[bank] = 1'b1;
       UOD_SLOT_REFSB: for (int group = 0; group < 8; group++) covered[group*4+bank[1:0]] = 1'b1;
       default: covered = '1;
     endcase
     return covered;
   endfunction
 
-  function automatic int slot_length(input logic [1:0] op);
+  function automatic int slot_length(input logic [2:0] op);
     case (op)
       UOD_SLOT_REFAB: return int'(reg_t_rfcab);
       UOD_SLOT_REFSB: return int'(reg_t_rfcsb);
       UOD_SLOT_RFM:   return int'(reg_t_rfm);
+      UOD_SLOT_NRR:   return int'(reg_t_nrr);
       default:        return int'(reg_t_ecsm);
     endcase
   endfunction
@@ -442,6 +455,7 @@ module uod_cmd_tb;
   // Pulses expected in the current cycle
   logic [ 5:0] m_viol_clr;
   logic        m_mit_ovf_clr;
+  logic        m_mit_nrr_clr;
   logic        m_mit_cnt_clr;
   logic        m_trn_clear;
   logic        m_ecs_preset;
@@ -515,10 +529,13 @@ module uod_cmd_tb;
     define_reg('h45, 1, KIND_RW, 8, 'hFF);
     define_reg('h46, 2, KIND_RW, 64, 'hFFFF);
     define_reg('h48, 4, KIND_RO, 0, 'hFFFF_FFFF);
-    define_reg('h4C, 1, KIND_W1C, 0, 'h01);
+    define_reg('h4C, 1, KIND_W1C, 0, 'h03);
     define_reg('h4D, 2, KIND_RO, 0, 'hFFFF);
     define_reg('h4F, 2, KIND_RO, 0, 'hFFFF);
     define_reg('h51, 1, KIND_WO, 0, 'h01);
+    define_reg('h54, 2, KIND_RW, 120, 'h0FFF);
+    define_reg('h58, 4, KIND_RO, 0, 'hFFFF_FFFF);
+    define_reg('h5C, 1, KIND_RO, 0, 'h1F);
     define_reg('h60, 1, KIND_RW, 0, 'h03);
     define_reg('h61, 1, KIND_WO, 0, 'h01);
     define_reg('h62, 1, KIND_RW, 24, 'h3F);
@@ -586,8 +603,11 @@ module uod_cmd_tb;
   logic   [ 4:0] e_row_bank;
   logic   [16:0] e_row_row;
   bit            e_slot_valid;
-  logic   [ 1:0] e_slot_op;
+  logic   [ 2:0] e_slot_op;
   logic   [ 4:0] e_slot_bank;
+  bit            e_nrr_valid;
+  logic   [ 4:0] e_nrr_bank;
+  logic   [16:0] e_nrr_row;
   bit            e_col_valid;
   logic   [ 1:0] e_col_op;
   logic   [ 4:0] e_col_bank;
@@ -598,6 +618,7 @@ module uod_cmd_tb;
   // Event counts and the last column dispatch, for the directed checks
   int            n_row_dispatch;
   int            n_slot_dispatch;
+  int            n_nrr_dispatch;
   int            n_col_dispatch;
   logic   [ 5:0] last_col_col;
   logic          last_col_half;
@@ -645,7 +666,7 @@ module uod_cmd_tb;
     m_org_taken = 0;
     p_row_valid = 0;
     p_col_valid = 0;
-    {e_row_valid, e_slot_valid, e_col_valid} = '0;
+    {e_row_valid, e_slot_valid, e_nrr_valid, e_col_valid} = '0;
     for (int addr = 0; addr < 256; addr++) begin
       m_val[addr]   = m_reset[addr];
       m_stage[addr] = m_reset[addr];
@@ -655,7 +676,7 @@ module uod_cmd_tb;
     m_chk_wr = 0;
     m_chk_rd = 0;
     m_chk_count = 0;
-    {m_viol_clr, m_mit_ovf_clr, m_mit_cnt_clr, m_trn_clear, m_ecs_preset} = '0;
+    {m_viol_clr, m_mit_ovf_clr, m_mit_nrr_clr, m_mit_cnt_clr, m_trn_clear, m_ecs_preset} = '0;
     {m_sppr_req, m_hppr_req, m_sppr_clr, m_rpr_err_clr, m_log_clr} = '0;
     m_read_due = 0;
   endtask
@@ -675,7 +696,7 @@ module uod_cmd_tb;
       busy[bank] = extra_busy[bank] || (a <= m_slot_to[bank]);
       open[bank] = m_open[bank];
     end
-    {e_row_valid, e_slot_valid, e_col_valid} = '0;
+    {e_row_valid, e_slot_valid, e_nrr_valid, e_col_valid} = '0;
 
     // Column lane, against the state before the row command
     if (p_col_valid && p_col_op != 2'd3) begin
@@ -719,7 +740,7 @@ module uod_cmd_tb;
     end
 
     // Row lane
-    if (p_row_valid && p_row_op != 3'd7) begin
+    if (p_row_valid) begin
       int bank = p_row_bank;
       group = bank / 4;
       case (p_row_op)
@@ -803,6 +824,7 @@ module uod_cmd_tb;
               UOD_ROP_REFAB: length = floored(value_of('h20), 136);
               UOD_ROP_REFSB: length = floored(value_of('h22), 136);
               UOD_ROP_RFM:   length = floored(value_of('h24), 120);
+              UOD_ROP_NRR:   length = floored(value_of('h54), 120);
               default:       length = floored(value_of('h26), 120);
             endcase
             for (int other = 0; other < 32; other++)
@@ -819,9 +841,13 @@ module uod_cmd_tb;
           e_slot_valid = 1;
           e_slot_op = (p_row_op == UOD_ROP_REFAB) ? UOD_SLOT_REFAB :
                       (p_row_op == UOD_ROP_REFSB) ? UOD_SLOT_REFSB :
-                      (p_row_op == UOD_ROP_RFM) ? UOD_SLOT_RFM : UOD_SLOT_ECSM;
-          e_slot_bank = (p_row_op == UOD_ROP_RFM) ? p_row_bank :
+                      (p_row_op == UOD_ROP_RFM) ? UOD_SLOT_RFM :
+                      (p_row_op == UOD_ROP_NRR) ? UOD_SLOT_NRR : UOD_SLOT_ECSM;
+          e_slot_bank = (p_row_op == UOD_ROP_RFM || p_row_op == UOD_ROP_NRR) ? p_row_bank :
                         (p_row_op == UOD_ROP_REFSB) ? {3'b000, p_row_bank[1:0]} : 5'd0;
+          e_nrr_valid = (p_row_op == UOD_ROP_NRR);
+          e_nrr_bank = p_row_bank;
+          e_nrr_row = p_row_row;
         end
       end
     end
@@ -876,7 +902,9 @@ module uod_cmd_tb;
       'h36: return {dec_last_ue, dec_last_corr};
       'h38: return {m_chk_count[7:0], 6'b000000, m_chk_rd, m_chk_wr};
       'h48: return mit_pending;
-      'h4C: return mit_ovf_flag;
+      'h4C: return {mit_nrr_drop_flag, mit_ovf_flag};
+      'h58: return mit_held;
+      'h5C: return mit_nrr_drop_bank;
       'h4D: return mit_ovf_cnt;
       'h4F: return act_perr_cnt;
       'h65: return {ecs_active, ecs_behind};
@@ -949,6 +977,7 @@ module uod_cmd_tb;
 
     m_viol_clr = (write && addr == 'h08) ? reg_wdata[5:0] : '0;
     m_mit_ovf_clr = write && addr == 'h4C && reg_wdata[0];
+    m_mit_nrr_clr = write && addr == 'h4C && reg_wdata[1];
     m_mit_cnt_clr = write && addr == 'h51 && reg_wdata[0];
     m_trn_clear = write && addr == 'h61 && reg_wdata[0];
     m_ecs_preset = write && addr == 'h6B;
@@ -1006,6 +1035,12 @@ module uod_cmd_tb;
       expect_equal("cmd_slot_bank_p2", cmd_slot_bank_p2, e_slot_bank);
       n_slot_dispatch++;
     end
+    expect_equal("cmd_nrr_valid_p2", cmd_nrr_valid_p2, e_nrr_valid);
+    if (e_nrr_valid) begin
+      expect_equal("NRR cmd_row_bank_p2", cmd_row_bank_p2, e_nrr_bank);
+      expect_equal("NRR cmd_row_row_p2", cmd_row_row_p2, e_nrr_row);
+      n_nrr_dispatch++;
+    end
     expect_equal("cmd_col_valid_p2", cmd_col_valid_p2, e_col_valid);
     if (e_col_valid) begin
       expect_equal("cmd_col_op_p2", cmd_col_op_p2, e_col_op);
@@ -1035,6 +1070,7 @@ module uod_cmd_tb;
     expect_equal("reg_t_rfcsb", reg_t_rfcsb, floored(value_of('h22), 136));
     expect_equal("reg_t_rfm", reg_t_rfm, floored(value_of('h24), 120));
     expect_equal("reg_t_ecsm", reg_t_ecsm, floored(value_of('h26), 120));
+    expect_equal("reg_t_nrr", reg_t_nrr, floored(value_of('h54), 120));
     expect_equal("reg_t_refi", reg_t_refi, floored(value_of('h28), 200));
     expect_equal("reg_ref_init_short", reg_ref_init_short, m_val['h2B][7]);
     expect_equal("reg_ref_init_k", reg_ref_init_k, m_val['h2B][3:0]);
@@ -1074,6 +1110,7 @@ module uod_cmd_tb;
     // Command pulses
     expect_equal("reg_viol_clr", reg_viol_clr, m_viol_clr);
     expect_equal("reg_mit_ovf_clr", reg_mit_ovf_clr, m_mit_ovf_clr);
+    expect_equal("reg_mit_nrr_clr", reg_mit_nrr_clr, m_mit_nrr_clr);
     expect_equal("reg_mit_cnt_clr", reg_mit_cnt_clr, m_mit_cnt_clr);
     expect_equal("reg_trn_clear", reg_trn_clear, m_trn_clear);
     expect_equal("reg_ecs_preset", reg_ecs_preset, m_ecs_preset);
@@ -1575,14 +1612,187 @@ module uod_cmd_tb;
     expect_count("ACT with RD, column", n_col_dispatch - col_before, 0);
     expect_flag("ACT with RD in one cycle", UOD_VIOL_STATE, 1);
 
-    // Reserved opcodes are ignored
+    // The reserved column opcode is ignored
     quiet();
     {row_before, slot_before, col_before} = {n_row_dispatch, n_slot_dispatch, n_col_dispatch};
-    set_row(3'd7, 3);
     set_col(2'd3, 3);
     tick();
-    expect_dropped("reserved opcodes", -1, row_before, slot_before, col_before);
-    expect_flag("reserved opcodes", UOD_VIOL_STATE, 0);
+    expect_dropped("reserved column opcode", -1, row_before, slot_before, col_before);
+    expect_flag("reserved column opcode", UOD_VIOL_STATE, 0);
+  endtask
+
+  // ==========================================================================
+  // Neighbor refresh command
+  // ==========================================================================
+
+  task automatic expect_first(input string what, input int class_index, input int bank);
+    logic [7:0] fclass, fbank;
+    tick(3);
+    regr(UOD_REG_VIOL_FCLASS, fclass);
+    regr(UOD_REG_VIOL_FBANK, fbank);
+    checks++;
+    if (fclass !== {1'b1, 4'b0000, 3'(class_index)} || fbank !== 8'(bank)) begin
+      errors++;
+      $error("%s: first violation read class 0x%02h bank %0d, test expects class %0d bank %0d",
+             what, fclass, fbank, class_index, bank);
+    end
+  endtask
+
+  task automatic expect_no_flags(input string what);
+    logic [7:0] data;
+    tick(3);
+    regr(UOD_REG_VIOL, data);
+    checks++;
+    if (data !== 8'h00) begin
+      errors++;
+      $error("%s: VIOL read 0x%02h, test expects no flag", what, data);
+    end
+  endtask
+
+  // One NRR that the checks drop: no dispatch of any kind, its flag and the
+  // first-violation record
+  task automatic nrr_dropped(input string what, input int bank, input int class_index,
+                             input int first_bank);
+    int row_before, slot_before, nrr_before, col_before;
+    {row_before, slot_before, nrr_before, col_before} = {
+      n_row_dispatch, n_slot_dispatch, n_nrr_dispatch, n_col_dispatch
+    };
+    row_cmd(UOD_ROP_NRR, bank, 17'd77);
+    tick(4);
+    expect_count({what, " lookup"}, n_nrr_dispatch - nrr_before, 0);
+    expect_dropped(what, class_index, row_before, slot_before, col_before);
+    expect_first(what, class_index, first_bank);
+  endtask
+
+  task automatic test_nrr();
+    int row_before, slot_before, nrr_before;
+    longint arrival;
+    $display("test: nrr");
+
+    // Accepted on a closed bank: a slot on its bank and a lookup, no row dispatch
+    quiet();
+    {row_before, slot_before, nrr_before} = {n_row_dispatch, n_slot_dispatch, n_nrr_dispatch};
+    set_row(UOD_ROP_NRR, 13, 17'h1_2345);
+    tick();
+    tick();
+    checks++;
+    if (!(cmd_nrr_valid_p2 && cmd_slot_valid_p2 && !cmd_row_valid_p2 &&
+          cmd_slot_op_p2 == UOD_SLOT_NRR && cmd_slot_bank_p2 == 5'd13 &&
+          cmd_row_bank_p2 == 5'd13 && cmd_row_row_p2 == 17'h1_2345)) begin
+      errors++;
+      $error("NRR in cycle 2: lookup %b slot %b op %0d bank %0d, row valid %b bank %0d row 0x%0h",
+             cmd_nrr_valid_p2, cmd_slot_valid_p2, cmd_slot_op_p2, cmd_slot_bank_p2,
+             cmd_row_valid_p2, cmd_row_bank_p2, cmd_row_row_p2);
+    end
+    tick(4);
+    expect_count("NRR row dispatch", n_row_dispatch - row_before, 0);
+    expect_count("NRR slot dispatch", n_slot_dispatch - slot_before, 1);
+    expect_count("NRR lookup", n_nrr_dispatch - nrr_before, 1);
+    expect_no_flags("NRR to a closed bank");
+    tick(200);
+
+    // The slot covers its bank only, from s+1 to s+L-1, with L from T_NRR
+    quiet();
+    regw(UOD_REG_T_NRR, 8'd200);
+    regw(UOD_REG_T_NRR + 1, 8'd0);
+    expect_count("reg_t_nrr after a write of 200", int'(reg_t_nrr), 200);
+    arrival = cycle;
+    row_cmd(UOD_ROP_NRR, 20, 17'd5);
+    tick();
+    expect_count("NRR slot end", int'(m_slot_to[20] - arrival), 199);
+    row_before = n_row_dispatch;
+    row_cmd(UOD_ROP_ACT, 21, 17'd5);
+    tick(4);
+    expect_count("ACT beside an NRR slot", n_row_dispatch - row_before, 1);
+    expect_no_flags("ACT beside an NRR slot");
+    row_cmd(UOD_ROP_ACT, 20, 17'd6);
+    expect_flag("ACT inside an NRR slot", UOD_VIOL_SLOT, 1);
+    expect_first("ACT inside an NRR slot", UOD_VIOL_SLOT, 20);
+    clear_flags();
+    row_cmd(UOD_ROP_PREA, 0);
+    expect_flag("PREA inside an NRR slot", UOD_VIOL_SLOT, 1);
+    clear_flags();
+    row_cmd(UOD_ROP_REFSB, 0);
+    expect_flag("REFSB covering an NRR slot", UOD_VIOL_SLOT, 1);
+    clear_flags();
+    nrr_dropped("NRR inside its own bank's NRR slot", 20, UOD_VIOL_SLOT, 20);
+    clear_flags();
+    wait_until_arrival(m_slot_to[20]);
+    row_before = n_row_dispatch;
+    row_cmd(UOD_ROP_ACT, 20, 17'd6);
+    row_cmd(UOD_ROP_ACT, 20, 17'd6);
+    tick(4);
+    expect_count("ACT at s+L-1 and s+L of an NRR slot", n_row_dispatch - row_before, 1);
+    expect_flag("ACT at s+L-1 of an NRR slot", UOD_VIOL_SLOT, 1);
+    expect_flag("ACT at s+L of an NRR slot", UOD_VIOL_STATE, 0);
+
+    // A length below the floor gives the floor
+    quiet();
+    regw(UOD_REG_T_NRR, 8'd50);
+    regw(UOD_REG_T_NRR + 1, 8'd0);
+    expect_count("reg_t_nrr after a write of 50", int'(reg_t_nrr), 120);
+    regw(UOD_REG_T_NRR, 8'd200);
+    expect_count("reg_t_nrr after a low-byte write", int'(reg_t_nrr), 120);
+    regw(UOD_REG_T_NRR, 8'd120);
+    regw(UOD_REG_T_NRR + 1, 8'd0);
+
+    // Drops: init, slot (scheduler busy and inside other slots), state
+    quiet();
+    row_init_done = 1'b0;
+    nrr_dropped("NRR before init done", 9, UOD_VIOL_INIT, 9);
+    row_init_done = 1'b1;
+    quiet();
+    extra_busy[9] = 1'b1;
+    nrr_dropped("NRR to a busy bank", 9, UOD_VIOL_SLOT, 9);
+    extra_busy[9] = 1'b0;
+    quiet();
+    row_cmd(UOD_ROP_REFSB, 2);
+    tick(4);
+    nrr_dropped("NRR inside a REFSB slot", 6, UOD_VIOL_SLOT, 6);
+    tick(200);
+    quiet();
+    row_cmd(UOD_ROP_RFM, 31);
+    tick(4);
+    nrr_dropped("NRR inside an RFM slot", 31, UOD_VIOL_SLOT, 31);
+    tick(200);
+    quiet();
+    row_cmd(UOD_ROP_ACT, 17, 17'd1);
+    tick(40);
+    clear_flags();
+    nrr_dropped("NRR to an open bank", 17, UOD_VIOL_STATE, 17);
+    row_init_done = 1'b0;
+    clear_flags();
+    nrr_dropped("NRR to an open bank before init done", 17, UOD_VIOL_INIT, 17);
+    row_init_done = 1'b1;
+
+    // Spacing: the NRR is a slot command covering its bank, so tRP applies
+    for (int gap = effective_min(MIN_RP) - 1; gap <= effective_min(MIN_RP); gap++) begin
+      quiet();
+      row_cmd(UOD_ROP_ACT, 11, 17'd3);
+      tick(30);
+      row_cmd(UOD_ROP_PRE, 11);
+      tick(gap - 1);
+      nrr_before = n_nrr_dispatch;
+      row_cmd(UOD_ROP_NRR, 11, 17'd4);
+      tick(4);
+      expect_count($sformatf("NRR at tRP gap %0d", gap), n_nrr_dispatch - nrr_before, 1);
+      if (gap < effective_min(MIN_RP)) begin
+        expect_flag("NRR inside tRP", UOD_VIOL_SPACING, 1);
+        expect_first("NRR inside tRP", UOD_VIOL_SPACING, 11);
+      end else begin
+        expect_no_flags("NRR at tRP");
+      end
+      tick(200);
+    end
+
+    // A PRE to another bank does not space the NRR
+    quiet();
+    row_cmd(UOD_ROP_ACT, 12, 17'd3);
+    tick(30);
+    row_cmd(UOD_ROP_PRE, 12);
+    row_cmd(UOD_ROP_NRR, 14, 17'd4);
+    expect_no_flags("NRR after a PRE to another bank");
+    tick(200);
   endtask
 
   // Wait so that the next command set arrives in the given cycle
@@ -1712,6 +1922,9 @@ module uod_cmd_tb;
     alert = $urandom;
     mit_pending = $urandom;
     mit_ovf_flag = $urandom;
+    mit_held = $urandom;
+    mit_nrr_drop_flag = $urandom;
+    mit_nrr_drop_bank = mit_nrr_drop_flag ? 5'($urandom) : 5'd0;
     mit_ovf_cnt = $urandom;
     act_perr_cnt = $urandom;
     ecs_pos = $urandom;
@@ -1788,6 +2001,12 @@ module uod_cmd_tb;
     regw(UOD_REG_RPR_CMD, 8'h01);
     regw(UOD_REG_RPR_STAT, 8'h02);
     regw(UOD_REG_MIT_STAT, 8'h01);
+    regw(UOD_REG_MIT_STAT, 8'h02);
+    regw(UOD_REG_MIT_STAT, 8'h03);
+    regw(UOD_REG_T_NRR, 8'h10);
+    regw(UOD_REG_T_NRR + 1, 8'h00);
+    regw(UOD_REG_T_NRR, 8'h34);
+    regw(UOD_REG_T_NRR + 1, 8'hF2);
     regw(UOD_REG_MIT_CMD, 8'h01);
     regw(UOD_REG_ECS_CMD, 8'h01);
     for (int addr = 'h10; addr < 'h90; addr++) regr(addr[7:0], data);
@@ -1796,8 +2015,8 @@ module uod_cmd_tb;
 
     // Latches: the low byte takes the whole value, updates meet the read
     for (int round = 0; round < 8; round++) begin
-      int bases[15] = '{'h03, 'h2E, 'h48, 'h4D, 'h4F, 'h68, 'h70, 'h73, 'h76, 'h7A, 'h94, 'h96,
-                        'h98, 'hA0, 'hB2};
+      int bases[16] = '{'h03, 'h2E, 'h48, 'h4D, 'h4F, 'h58, 'h68, 'h70, 'h73, 'h76, 'h7A, 'h94,
+                        'h96, 'h98, 'hA0, 'hB2};
       foreach (bases[index]) begin
         int base = bases[index];
         regr(base[7:0], data);
@@ -1852,7 +2071,8 @@ module uod_cmd_tb;
       reg_addr = $urandom_range(0, 'hBF);
       reg_wdata = $urandom;
       if (reg_addr == UOD_REG_T_RFCAB + 1 || reg_addr == UOD_REG_T_RFCSB + 1 ||
-          reg_addr == UOD_REG_T_RFM + 1 || reg_addr == UOD_REG_T_ECSM + 1)
+          reg_addr == UOD_REG_T_RFM + 1 || reg_addr == UOD_REG_T_ECSM + 1 ||
+          reg_addr == UOD_REG_T_NRR + 1)
         reg_wr = 1'b0;
       if ($urandom_range(0, 7) == 0) randomize_standins();
       draw_chk_pulses();
@@ -1886,10 +2106,10 @@ module uod_cmd_tb;
       reg_wr = round[0];
       reg_addr = round[0] ? UOD_REG_T_RCD : UOD_REG_T_RAS;
       reg_wdata = 8'd9;
-      set_row(UOD_ROP_ACT, 4, 17'd1);
+      set_row(round[1] ? UOD_ROP_NRR : UOD_ROP_ACT, 4, 17'd1);
       set_col(UOD_COP_RD, 4);
       tick();
-      expect_flag("ACT in the first cycle after reset", UOD_VIOL_INIT, 1);
+      expect_flag("row command in the first cycle after reset", UOD_VIOL_INIT, 1);
       expect_flag("RD in the first cycle after reset", UOD_VIOL_STATE, 1);
       regr(UOD_REG_T_RCD, data);
       regr(UOD_REG_STATUS, data);
@@ -2417,13 +2637,14 @@ module uod_cmd_tb;
     init_done_now();
     tick(4);
 
-    if (!(test inside {"registers", "spacing", "drops", "flags", "reset", "strap", "checks",
-                       "log", "random"}))
+    if (!(test inside {"registers", "spacing", "drops", "flags", "nrr", "reset", "strap",
+                       "checks", "log", "random"}))
       test = "all";
     if (test == "all" || test == "registers") test_registers();
     if (test == "all" || test == "spacing") test_spacing();
     if (test == "all" || test == "drops") test_drops();
     if (test == "all" || test == "flags") test_flags();
+    if (test == "all" || test == "nrr") test_nrr();
     if (test == "all" || test == "reset") test_reset();
     if (test == "all" || test == "strap") test_strap();
     if (test == "all" || test == "checks") test_checks();
@@ -2431,8 +2652,8 @@ module uod_cmd_tb;
     if (test == "all" || test == "random") test_random();
     tick(10);
 
-    $display("uod_cmd_tb: %0d checks, %0d errors, %0d row, %0d slot and %0d column dispatches",
-             checks, errors, n_row_dispatch, n_slot_dispatch, n_col_dispatch);
+    $display("uod_cmd_tb: %0d checks, %0d errors, %0d row, %0d slot, %0d NRR and %0d column dispatches",
+             checks, errors, n_row_dispatch, n_slot_dispatch, n_nrr_dispatch, n_col_dispatch);
     $display("uod_cmd_tb: %0d cycles with both faults, %0d clears with a fault, %0d faults at 255",
              n_chk_both, n_chk_clear_pulse, n_chk_saturated);
     if (checks < 1000) $fatal(1, "too few checks ran: %0d", checks);

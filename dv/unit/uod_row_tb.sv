@@ -40,6 +40,10 @@ module uod_row_tb;
   logic  [                2:0] cmd_row_op_p2 = UOD_AOP_ACT;
   logic  [     UOD_BANK_W-1:0] cmd_row_bank_p2 = '0;
   row_t                        cmd_row_row_p2 = '0;
+  logic                        cmd_nrr_valid_p2 = 1'b0;
+  logic                        row_nrr_valid_p4;
+  logic  [     UOD_BANK_W-1:0] row_nrr_bank_p4;
+  prow_t                       row_nrr_prow_p4;
 
   logic                        arr_a_valid;
   logic  [                2:0] arr_a_op;
@@ -160,10 +164,14 @@ module uod_row_tb;
       .cmd_row_op_p2    (cmd_row_op_p2),
       .cmd_row_bank_p2  (cmd_row_bank_p2),
       .cmd_row_row_p2   (cmd_row_row_p2),
+      .cmd_nrr_valid_p2 (cmd_nrr_valid_p2),
       .arr_a_valid      (arr_a_valid),
       .arr_a_op         (arr_a_op),
       .arr_a_bank       (arr_a_bank),
       .arr_a_prow       (arr_a_prow),
+      .row_nrr_valid_p4 (row_nrr_valid_p4),
+      .row_nrr_bank_p4  (row_nrr_bank_p4),
+      .row_nrr_prow_p4  (row_nrr_prow_p4),
       .row_init_done    (row_init_done),
       .fuse_load_req    (fuse_load_req),
       .fuse_load_valid  (fuse_load_valid),
@@ -272,6 +280,10 @@ module uod_row_tb;
 
   int n_lane_checks = 0;
   int n_spare_acts = 0;
+  int n_nrr_checks = 0;
+  int n_nrr_soft = 0;
+  int n_nrr_hard = 0;
+  int n_nrr_normal = 0;
   int n_ecs_answers = 0;
   int n_ecs_waits = 0;
   int n_act_a = 0;
@@ -712,6 +724,7 @@ module uod_row_tb;
   } lane_exp_t;
 
   lane_exp_t lane_q[$];
+  lane_exp_t nrr_q[$];
   bit host_act_at[int];
   prow_t ecs_exp[int];
   logic ecs_on = 1'b0;
@@ -737,6 +750,7 @@ module uod_row_tb;
     if (!rst_sync_n) begin
       model_reset();
       lane_q.delete();
+      nrr_q.delete();
       ecs_exp.delete();
       pend_a = '{default: '0};
       pend_b = '{default: '0};
@@ -750,7 +764,8 @@ module uod_row_tb;
       release_cycle = NEVER;
       arr_b_valid = 1'b0;
       ref_lb_reset = 1'b0;
-      if (arr_a_valid || arr_a_cnt_wvalid || arr_b_cnt_wvalid || fuse_load_req || fuse_prog_req ||
+      if (arr_a_valid || row_nrr_valid_p4 || arr_a_cnt_wvalid || arr_b_cnt_wvalid || fuse_load_req ||
+          fuse_prog_req ||
           row_ecs_map_valid || row_init_done || row_rpr_busy || row_rpr_err || act_perr_cnt != 0 ||
           row_log_ret_valid || row_log_rel_valid) begin
         fail("output active in reset");
@@ -796,6 +811,33 @@ module uod_row_tb;
           n_lane_checks++;
           if (expected.op == UOD_AOP_ACT && expected.prow[UOD_PROW_SPARE]) n_spare_acts++;
         end
+      end
+
+      // NRR rows, in cycle 4 of their command and never on lane A
+      if (nrr_q.size() > 0 && nrr_q[0].due < now) begin
+        fail("NRR row missing");
+        void'(nrr_q.pop_front());
+      end
+      if (row_nrr_valid_p4 !== 1'b1) begin
+        if (row_nrr_valid_p4 !== 1'b0) fail("NRR row valid unknown");
+      end else if (nrr_q.size() == 0 || nrr_q[0].due != now) begin
+        fail("NRR row not expected in this cycle");
+      end else begin
+        lane_exp_t expected;
+        expected = nrr_q.pop_front();
+        if (row_nrr_bank_p4 !== expected.bank || row_nrr_prow_p4 !== expected.prow) begin
+          fail($sformatf(
+               "NRR row bank %0d prow %h, expected bank %0d prow %h",
+               row_nrr_bank_p4,
+               row_nrr_prow_p4,
+               expected.bank,
+               expected.prow
+               ));
+        end
+        n_nrr_checks++;
+        if (!expected.prow[UOD_PROW_SPARE]) n_nrr_normal++;
+        else if (int'(expected.prow[UOD_SPARE_W-1:0]) >= UOD_NUM_HARD) n_nrr_soft++;
+        else n_nrr_hard++;
       end
 
       // ECS answers
@@ -1019,6 +1061,7 @@ module uod_row_tb;
   always @(negedge clk) begin
     #0.1;
     cmd_row_valid_p2 = 1'b0;
+    cmd_nrr_valid_p2 = 1'b0;
     reg_sppr_req = 1'b0;
     reg_hppr_req = 1'b0;
     reg_sppr_clr = 1'b0;
@@ -1046,15 +1089,31 @@ module uod_row_tb;
   endtask
 
   // Every ACT needs a closed bank, so a legal host sends at most one ACT per
-  // bank between precharges. A PREA breaks runs longer than that.
-  int act_run = 0;
-  int last_act_cycle = NEVER;
+  // bank between precharges. A PREA breaks runs of lookups longer than that.
+  // NRRs count in the run because they hold the RAM read port as ACTs do.
+  int look_run = 0;
+  int last_look_cycle = NEVER;
+
+  // The NRR lookup: bank and row on the row bus with the row valid low
+  task automatic nrr(input int bank, input row_t row);
+    if (look_run >= UOD_NUM_BANKS && last_look_cycle == cycle) row_cmd(UOD_AOP_PREA, 0, '0);
+    tick();
+    look_run = (last_look_cycle == cycle - 1) ? look_run + 1 : 1;
+    last_look_cycle = cycle;
+    cmd_nrr_valid_p2 = 1'b1;
+    cmd_row_op_p2 = UOD_AOP_ACT;
+    cmd_row_bank_p2 = UOD_BANK_W'(bank);
+    cmd_row_row_p2 = row;
+    host_act_at[cycle] = 1'b1;
+    nrr_q.push_back(lane_exp_t'{cycle + LANE_DELAY, UOD_AOP_ACT, UOD_BANK_W'(bank),
+                                model_map(bank, row)});
+  endtask
 
   task automatic act(input int bank, input row_t row);
-    if (act_run >= UOD_NUM_BANKS && last_act_cycle == cycle) row_cmd(UOD_AOP_PREA, 0, '0);
+    if (look_run >= UOD_NUM_BANKS && last_look_cycle == cycle) row_cmd(UOD_AOP_PREA, 0, '0);
     row_cmd(UOD_AOP_ACT, bank, row);
-    act_run = (last_act_cycle == cycle - 1) ? act_run + 1 : 1;
-    last_act_cycle = cycle;
+    look_run = (last_look_cycle == cycle - 1) ? look_run + 1 : 1;
+    last_look_cycle = cycle;
   endtask
 
   task automatic soft_repair(input int bank, input row_t row);
@@ -1132,6 +1191,19 @@ module uod_row_tb;
       end
       for (int entry = 0; entry < UOD_NUM_SOFT; entry++) act(bank, model_soft_r[bank][entry]);
       act(bank, row_t'(bank * 977 + 3));
+      row_cmd(UOD_AOP_PREA, 0, '0);
+    end
+  endtask
+
+  // NRRs of the same rows, back to back and between ACTs
+  task automatic sweep_nrr();
+    for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+      for (int entry = 0; entry < UOD_NUM_HARD; entry++) begin
+        nrr(bank, image_r[bank][entry]);
+        if (entry % 2 == 0) act(bank, image_r[bank][entry]);
+      end
+      for (int entry = 0; entry < UOD_NUM_SOFT; entry++) nrr(bank, model_soft_r[bank][entry]);
+      nrr(bank, row_t'(bank * 977 + 3));
       row_cmd(UOD_AOP_PREA, 0, '0);
     end
   endtask
@@ -1244,6 +1316,11 @@ module uod_row_tb;
     end
     idle(4);
 
+    // NRR lookups through the same entries
+    $display("phase at cycle %0d: NRR lookups through the loaded hard entries", cycle);
+    sweep_nrr();
+    idle(4);
+
     // Soft repair, with ACTs on both sides of the boundary
     $display("phase at cycle %0d: Soft repair, with ACTs on both sides of the boundary", cycle);
     soft_repair(3, 17'd100);
@@ -1262,6 +1339,29 @@ module uod_row_tb;
     act(3, 17'd555);
     act(3, 17'd100);
     expect_err(1'b0, "four soft repairs");
+
+    // NRRs on both sides of a soft repair boundary, alone and beside ACTs
+    $display("phase at cycle %0d: NRRs on both sides of a soft repair boundary", cycle);
+    soft_repair(4, 17'd100);
+    pulse_cycle = cycle;
+    nrr(4, 17'd100);
+    nrr(4, 17'd100);
+    if (cycle != pulse_cycle + 2) fail("boundary NRRs not back to back");
+    nrr(4, 17'd100);
+    soft_repair(4, 17'd101);
+    act(4, 17'd101);
+    nrr(4, 17'd101);
+    nrr(4, 17'd101);
+    soft_repair(4, 17'd102);
+    nrr(4, 17'd102);
+    act(4, 17'd102);
+    nrr(4, 17'd102);
+    idle(2);
+    nrr(4, 17'd100);
+    nrr(4, 17'd101);
+    nrr(4, 17'd102);
+    nrr(4, 17'd103);
+    expect_err(1'b0, "soft repairs met by NRRs");
 
     // Full soft table
     $display("phase at cycle %0d: Full soft table", cycle);
@@ -1307,6 +1407,24 @@ module uod_row_tb;
     if (cycle != ack_cycle + 3) fail("ACTs after the acknowledge not back to back");
     wait_idle_repair();
     expect_err(1'b0, "hard repair");
+
+    // The same with NRRs, which hold the RAM read port as ACTs do
+    $display("phase at cycle %0d: Hard repair with NRRs around the acknowledge", cycle);
+    hard_repair(1, 17'd43);
+    while (!fuse_prog_req) begin
+      nrr(1, 17'd43);
+      nrr(2, 17'd43);
+      tick();
+    end
+    while (!fuse_prog_ack) nrr(1, 17'd43);
+    ack_cycle = cycle;
+    nrr(1, 17'd43);
+    nrr(1, 17'd43);
+    act(1, 17'd43);
+    nrr(1, 17'd43);
+    if (cycle != ack_cycle + 4) fail("NRRs after the acknowledge not back to back");
+    wait_idle_repair();
+    expect_err(1'b0, "hard repair met by NRRs");
 
     // Requests during a program change nothing
     $display("phase at cycle %0d: Requests during a program change nothing", cycle);
@@ -1363,11 +1481,15 @@ module uod_row_tb;
     idle(4);
     ecs_on = 1'b1;
     sweep_mapping();
+    sweep_nrr();
 
     // ECS against bursts of host ACTs
     $display("phase at cycle %0d: ECS against bursts of host ACTs", cycle);
     for (int burst = 0; burst < 20; burst++) begin
-      for (int step = 0; step < 24; step++) act($urandom_range(UOD_NUM_BANKS - 1), pick_row(3));
+      for (int step = 0; step < 24; step++) begin
+        if ($urandom_range(3) == 0) nrr($urandom_range(UOD_NUM_BANKS - 1), pick_row(3));
+        else act($urandom_range(UOD_NUM_BANKS - 1), pick_row(3));
+      end
       idle($urandom_range(3));
     end
     idle(10);
@@ -1489,8 +1611,11 @@ module uod_row_tb;
     idle(10);
 
     if (lane_q.size() != 0) fail("lane A operations still expected at the end");
+    if (nrr_q.size() != 0) fail("NRR rows still expected at the end");
     $display("lane A checks %0d (spare %0d), ECS answers %0d (waited %0d)", n_lane_checks,
              n_spare_acts, n_ecs_answers, n_ecs_waits);
+    $display("NRR rows %0d (soft %0d, hard %0d, normal %0d)", n_nrr_checks, n_nrr_soft,
+             n_nrr_hard, n_nrr_normal);
     $display("counter writes A %0d B %0d both %0d, parity errors %0d (tracked %0d), saturated %0d",
              n_act_a, n_act_b, n_act_both, n_perr, n_perr_hit, n_saturated);
     $display("reset ACTs %0d, repair errors %0d, programs %0d, loads %0d, neighbour checks %0d",
@@ -1503,7 +1628,8 @@ module uod_row_tb;
         n_act_both < 300 || n_perr < 100 || n_perr_hit < 20 || n_saturated < 50 ||
         n_reset_acts < 50 || n_rpr_errors < 8 || n_programs < 3 || n_loads < 3 ||
         n_ret_soft < 20 || n_ret_hard < 4 || n_ret_hard_soft < 1 || n_rel < 10 || n_rel_rows < 3 ||
-        n_rel_back < 1 || n_rel_with_soft < 1) begin
+        n_rel_back < 1 || n_rel_with_soft < 1 || n_nrr_checks < 500 || n_nrr_soft < 20 ||
+        n_nrr_hard < 50 || n_nrr_normal < 100) begin
       fail("a test phase ran fewer checks than planned");
     end
     if (failures == 0) $display("TEST PASSED");
