@@ -19,7 +19,7 @@ module uod_ref_window_fv (
     input logic [ 31:0] mit_pending,
     input logic [ 31:0] mit_proact,
     input logic [ 31:0] mit_any,
-    input logic [ 31:0] mit_held,
+    input logic [ 31:0] mit_holder_full,
     input logic         ecs_want,
     input logic [  4:0] ecs_bank,
     // Requester choices
@@ -94,7 +94,7 @@ module uod_ref_window_fv (
       .mit_proact             (mit_proact),
       .mit_any                (mit_any),
       .mit_step_busy          (mit_step_busy),
-      .mit_held               (mit_held),
+      .mit_held               (mit_holder_full),
       .ref_mit_go             (ref_mit_go),
       .ref_mit_go_bank        (ref_mit_go_bank),
       .ref_mit_go_kind        (ref_mit_go_kind),
