@@ -1397,7 +1397,7 @@ module uod_ref_tb;
         end
         default: begin
           bank = $urandom_range(0, UOD_NUM_BA - 1);
-          for (int k = 0; k < 40 && !free_ba(bank); k++) @(posedge clk);
+          for (int k = 0; k < 400 && !free_ba(bank); k++) @(posedge clk);
           if (free_ba(bank)) slot(UOD_SLOT_REFSB, bank, 1);
         end
       endcase
@@ -1433,8 +1433,9 @@ module uod_ref_tb;
       test_nrr_close();
       test_held();
       test_random_nrr(300);
-      $display("NRR closes %0d, held requests run %0d, steps %0d, ECS chunks %0d", closes_seen,
-               kind_count[UOD_MJOB_HELD], steps_done, ecs_started);
+      $display("NRR closes %0d, held requests run %0d (REFsb %0d), steps %0d, ECS chunks %0d",
+               closes_seen, kind_count[UOD_MJOB_HELD], held_runs[UOD_SLOT_REFSB], steps_done,
+               ecs_started);
       if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
       $display("TEST PASSED");
       $finish;
