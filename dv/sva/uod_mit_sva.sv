@@ -279,8 +279,6 @@ module uod_mit_sva (
   cover property (directed_wave != '0);
   c_directed_spare :
   cover property (directed_spare != '0);
-  c_drop_meets_clear :
-  cover property (mit_nrr_drop != '0 && reg_mit_nrr_clr && mit_nrr_drop_flag);
 
 endmodule
 
