@@ -142,7 +142,10 @@ module uod_cmd (
   reg [               1:0] cmd_col_op_p1;
   reg [    UOD_BANK_W-1:0] cmd_col_bank_p1;
   reg [UOD_HOST_COL_W-1:0] cmd_col_col_p1;
+  reg                      cmd_init_done_p1;
 
+  // The init level is taken in cycle 0 with the commands, so that a row
+  // command on the lane before STATUS shows init done is refused.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_row_valid_p1 <= 1'b0;
@@ -153,6 +156,7 @@ module uod_cmd (
       cmd_col_op_p1    <= UOD_COP_RD;
       cmd_col_bank_p1  <= {UOD_BANK_W{1'b0}};
       cmd_col_col_p1   <= {UOD_HOST_COL_W{1'b0}};
+      cmd_init_done_p1 <= 1'b0;
     end else begin
       cmd_row_valid_p1 <= host_row_valid;
       cmd_row_op_p1    <= host_row_op;
@@ -162,6 +166,7 @@ module uod_cmd (
       cmd_col_op_p1    <= host_col_op;
       cmd_col_bank_p1  <= {host_col_bg, host_col_ba};
       cmd_col_col_p1   <= host_col_col;
+      cmd_init_done_p1 <= row_init_done & ref_init_done;
     end
   end
 
@@ -221,13 +226,11 @@ module uod_cmd (
   reg  [    UOD_ROW_W-1:0] cmd_open_row_q    [0:UOD_NUM_BANKS-1];
   reg  [UOD_NUM_BANKS-1:0] cmd_slot_cover_p2;
   wire [UOD_NUM_BANKS-1:0] cmd_busy_p1;
-  wire                     cmd_init_done_p1;
 
-  assign cmd_open_banks   = cmd_open_q;
-  assign cmd_init_done_p1 = row_init_done & ref_init_done;
+  assign cmd_open_banks = cmd_open_q;
 
   // The slot dispatched last cycle is not yet in ref_busy, so cover it here.
-  assign cmd_busy_p1      = ref_busy | cmd_slot_cover_p2;
+  assign cmd_busy_p1    = ref_busy | cmd_slot_cover_p2;
 
   // ==========================================================================
   // Row lane checks

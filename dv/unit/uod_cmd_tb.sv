@@ -595,6 +595,7 @@ module uod_cmd_tb;
   logic   [ 1:0] p_col_op;
   logic   [ 4:0] p_col_bank;
   logic   [ 6:0] p_col_col;
+  bit            p_init_done;
   longint        p_arrival;
 
   // Expected dispatch in the current cycle
@@ -666,6 +667,7 @@ module uod_cmd_tb;
     m_org_taken = 0;
     p_row_valid = 0;
     p_col_valid = 0;
+    p_init_done = 0;
     {e_row_valid, e_slot_valid, e_nrr_valid, e_col_valid} = '0;
     for (int addr = 0; addr < 256; addr++) begin
       m_val[addr]   = m_reset[addr];
@@ -690,7 +692,7 @@ module uod_cmd_tb;
     logic [5:0] set = '0, kept;
     bit col_take = 0, row_take = 0, row_space = 0, col_space = 0;
     int group;
-    bit init_done = row_init_done && ref_init_done;
+    bit init_done = p_init_done;
 
     for (int bank = 0; bank < 32; bank++) begin
       busy[bank] = extra_busy[bank] || (a <= m_slot_to[bank]);
@@ -1147,6 +1149,7 @@ module uod_cmd_tb;
       p_col_op = host_col_op;
       p_col_bank = {host_col_bg, host_col_ba};
       p_col_col = host_col_col;
+      p_init_done = row_init_done && ref_init_done;
       p_arrival = cycle;
     end
   end
@@ -1764,6 +1767,21 @@ module uod_cmd_tb;
     clear_flags();
     nrr_dropped("NRR to an open bank before init done", 17, UOD_VIOL_INIT, 17);
     row_init_done = 1'b1;
+
+    // The init level of the command's own cycle decides: an NRR one cycle
+    // before init done is dropped, and one in the cycle of init done executed
+    quiet();
+    row_init_done = 1'b0;
+    nrr_before = n_nrr_dispatch;
+    set_row(UOD_ROP_NRR, 8, 17'd1);
+    tick();
+    row_init_done = 1'b1;
+    set_row(UOD_ROP_NRR, 9, 17'd2);
+    tick();
+    tick(4);
+    expect_count("NRRs around init done", n_nrr_dispatch - nrr_before, 1);
+    expect_first("NRR one cycle before init done", UOD_VIOL_INIT, 8);
+    tick(200);
 
     // Spacing: the NRR is a slot command covering its bank, so tRP applies
     for (int gap = effective_min(MIN_RP) - 1; gap <= effective_min(MIN_RP); gap++) begin
