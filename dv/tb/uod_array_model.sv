@@ -48,6 +48,7 @@ module uod_array_model (
   bit [135:0] cells     [bit [28:0]];
   bit [ 11:0] fields    [bit [22:0]];
   int unsigned hammer   [bit [24:0]];
+  int unsigned act_total [bit [22:0]];
   bit [ 17:0] remap     [bit [21:0]];
 
   bit         bank_open   [32];
@@ -200,6 +201,20 @@ module uod_array_model (
     fields[row_key(bank, prow)] = value;
   endfunction
 
+  // Activations of a row on either lane since time zero
+  function automatic int act_count(bit [4:0] bank, bit [17:0] prow);
+    return act_total.exists(row_key(bank, prow)) ? act_total[row_key(bank, prow)] : 0;
+  endfunction
+
+  // Count in the row's counter field as the array holds it, with a write
+  // still waiting for the row's PRE taken as done. Bad parity reads -1.
+  function automatic int field_count(bit [4:0] bank, bit [17:0] prow);
+    bit [11:0] field;
+    field = field_peek(bank, prow);
+    if (bank_open[bank] && bank_row[bank] == prow && field_wr_v[bank]) field = field_wr[bank];
+    return parity_ok(field) ? int'(field[10:0]) : -1;
+  endfunction
+
   function automatic void set_remap(bit [4:0] bank, bit [16:0] row, bit [17:0] prow);
     remap[{bank, row}] = prow;
   endfunction
@@ -338,6 +353,8 @@ module uod_array_model (
         field_wr_v[bank]  = 0;
         row_op            = field_peek(bank, prow);
         hammer_row(bank, prow);
+        if (!act_total.exists(row_key(bank, prow))) act_total[row_key(bank, prow)] = 0;
+        act_total[row_key(bank, prow)]++;
         if (lane_b) acts_b++;
         else        acts_a++;
       end

@@ -414,9 +414,10 @@ module uod_ref_model;
     names.push_back("x4_read_unmarked_half");
     names.push_back("write_forwarded_mark");
     names.push_back("strap_change_after_capture");
+    names.push_back("nrr_spare_row");
     foreach (log_names[i]) names.push_back(log_names[i]);
     for (int cls = 0; cls < 5; cls++) names.push_back($sformatf("violation_class_%0d", cls));
-    for (int op = 3; op <= 6; op++) names.push_back($sformatf("slot_op_%0d", op));
+    for (int op = 3; op <= 7; op++) names.push_back($sformatf("slot_op_%0d", op));
     foreach (names[i]) if (!cover_counts.exists(names[i])) cover_counts[names[i]] = 0;
   end
 
@@ -637,10 +638,13 @@ module uod_ref_model;
     define_reg(UOD_REG_MIT_BOLIM,   1, KIND_RW,    UOD_MIT_BOLIM_RST, 32'hFF,      0);
     define_reg(UOD_REG_MIT_HOLD,    2, KIND_RW,    UOD_MIT_HOLD_RST, 32'hFFFF,     0);
     define_reg(UOD_REG_MIT_PEND,    4, KIND_RO,    0,                32'hFFFFFFFF, 1);
-    define_reg(UOD_REG_MIT_STAT,    1, KIND_W1C,   0,                32'h01,       1);
+    define_reg(UOD_REG_MIT_STAT,    1, KIND_W1C,   0,                32'h03,       1);
     define_reg(UOD_REG_MIT_OVFCNT,  2, KIND_RO,    0,                32'hFFFF,     1);
     define_reg(UOD_REG_ACT_PERRCNT, 2, KIND_RO,    0,                32'hFFFF,     1);
     define_reg(UOD_REG_MIT_CMD,     1, KIND_WO,    0,                32'h01,       0);
+    define_reg(UOD_REG_T_NRR,       2, KIND_RW,    UOD_TNRR_RST,     32'h0FFF,     0);
+    define_reg(UOD_REG_NRR_PEND,    4, KIND_RO,    0,                32'hFFFFFFFF, 1);
+    define_reg(UOD_REG_NRR_DROP,    1, KIND_RO,    0,                32'h1F,       1);
     define_reg(UOD_REG_ECS_CTL,     1, KIND_RW,    0,                32'h03,       0);
     define_reg(UOD_REG_ECS_CMD,     1, KIND_WO,    0,                32'h01,       0);
     define_reg(UOD_REG_ECS_HOURS,   1, KIND_RW,    UOD_ECS_HOURS_RST, 32'h3F,      0);
@@ -921,6 +925,7 @@ module uod_ref_model;
       for (int e = 0; e < 8; e++) hard_valid[b][e] = 0;
     end
     act_history.delete();
+    nrr_log.delete();
     recent.delete();
     init_done           = 0;
     hard_busy           = 0;
@@ -1155,6 +1160,7 @@ module uod_ref_model;
       UOD_ROP_REFAB: return reg_min(UOD_REG_T_RFCAB, UOD_TRFCAB_MIN);
       UOD_ROP_REFSB: return reg_min(UOD_REG_T_RFCSB, UOD_TRFCSB_MIN);
       UOD_ROP_RFM:   return reg_min(UOD_REG_T_RFM, UOD_TRFM_MIN);
+      UOD_ROP_NRR:   return reg_min(UOD_REG_T_NRR, UOD_TNRR_MIN);
       default:       return reg_min(UOD_REG_T_ECSM, UOD_TECSM_MIN);
     endcase
   endfunction
@@ -1166,7 +1172,7 @@ module uod_ref_model;
     case (op)
       UOD_ROP_REFAB, UOD_ROP_ECSM: banks = '1;
       UOD_ROP_REFSB: for (int g = 0; g < UOD_NUM_BG; g++) banks[g*4 + ba] = 1'b1;
-      UOD_ROP_RFM:   banks[bank_of(bg, ba)] = 1'b1;
+      UOD_ROP_RFM, UOD_ROP_NRR: banks[bank_of(bg, ba)] = 1'b1;
       default: ;
     endcase
     return banks;
@@ -1208,7 +1214,6 @@ module uod_ref_model;
     lane_prow = '0;
     note      = "";
 
-    if (op == 3'd7) return 0;
     if (in_reset || t < accept_from) return 0;
     if (!init_done) begin
       violation(t, UOD_VIOL_INIT, 5'(bank), 1);
@@ -1296,7 +1301,7 @@ module uod_ref_model;
         return 1;
       end
 
-      UOD_ROP_REFAB, UOD_ROP_REFSB, UOD_ROP_RFM, UOD_ROP_ECSM: begin
+      UOD_ROP_REFAB, UOD_ROP_REFSB, UOD_ROP_RFM, UOD_ROP_ECSM, UOD_ROP_NRR: begin
         covered  = slot_banks(op, bg, ba);
         busy     = 0;
         any_open = 0;
@@ -1329,12 +1334,53 @@ module uod_ref_model;
             slot_start[b] = t;
             slot_end[b]   = t + slot_length(op);
           end
+        if (op == UOD_ROP_NRR) nrr_accepted(t, bank, row);
         cover_hit($sformatf("slot_op_%0d", op));
         return 1;
       end
 
       default: return 0;
     endcase
+  endfunction
+
+  // ==========================================================================
+  // Neighbor refresh requests
+  // ==========================================================================
+  // The row of an NRR is mapped in the cycle it is accepted, with the repair
+  // mirror as an ACT in that cycle sees it. Whether the step runs at once, is
+  // held or is dropped depends on the bank's pending work, which the model
+  // does not track, so the holders, NRR_PEND, NRR_DROP and MIT_STAT are left
+  // to the tests.
+  typedef struct {
+    longint    cycle;
+    bit [4:0]  bank;
+    bit [16:0] row;
+    bit [17:0] prow;
+    int        length;
+  } nrr_request_t;
+
+  nrr_request_t nrr_log [$];
+
+  function automatic void nrr_accepted(longint t, int bank, bit [16:0] row);
+    nrr_request_t request;
+    request.cycle  = t;
+    request.bank   = 5'(bank);
+    request.row    = row;
+    request.prow   = map_row(5'(bank), row);
+    request.length = slot_length(UOD_ROP_NRR);
+    nrr_log.push_back(request);
+    while (nrr_log.size() > 64) void'(nrr_log.pop_front());
+    if (request.prow[UOD_PROW_SPARE]) cover_hit("nrr_spare_row");
+  endfunction
+
+  // The last NRR accepted on a bank, and whether there is one
+  function automatic bit nrr_last(int bank, output nrr_request_t request);
+    for (int i = nrr_log.size() - 1; i >= 0; i--)
+      if (nrr_log[i].bank == 5'(bank)) begin
+        request = nrr_log[i];
+        return 1;
+      end
+    return 0;
   endfunction
 
   // ==========================================================================
