@@ -534,6 +534,7 @@ module tb_top;
 `include "uod_tests_log_edge.sv"
 `include "uod_tests_log_ecs.sv"
 `include "uod_tests_temp.sv"
+`include "uod_tests_nrr.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -647,6 +648,13 @@ module tb_top;
   `UOD_TEST(temp_change_rule)
   `UOD_TEST(temp_same_cycle)
   `UOD_TEST(temp_reset)
+  `UOD_TEST(nrr_idle)
+  `UOD_TEST(nrr_region_ends)
+  `UOD_TEST(nrr_repaired)
+  `UOD_TEST(nrr_repair_held)
+  `UOD_TEST(nrr_errors)
+  `UOD_TEST(nrr_regs)
+  `UOD_TEST(nrr_reset)
 `ifndef UOD_GLS
   `UOD_TEST(chk_forced_faults)
   `UOD_TEST(chk_sc1)

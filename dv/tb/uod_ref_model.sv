@@ -357,6 +357,7 @@ module uod_ref_model;
   bit [16:0]  hard_row   [32][8];
   bit         soft_valid [32][4];
   bit [16:0]  soft_row   [32][4];
+  longint     soft_cycle [32][4];
   bit         hard_busy;
   bit [ 4:0]  hard_bank;
   bit [ 2:0]  hard_entry;
@@ -1065,8 +1066,14 @@ module uod_ref_model;
   // Row mapping
   // ==========================================================================
   function automatic bit [17:0] map_row(bit [4:0] bank, bit [16:0] row);
+    return map_row_at(bank, row, longint'(1) << 62);
+  endfunction
+
+  // Mapping that a row command in cycle t uses: a soft repair committed in
+  // cycle t or later does not apply yet (interface specification, section 17)
+  function automatic bit [17:0] map_row_at(bit [4:0] bank, bit [16:0] row, longint t);
     for (int j = UOD_NUM_SOFT - 1; j >= 0; j--)
-      if (soft_valid[bank][j] && soft_row[bank][j] == row) return {1'b1, 13'd0, 4'(8 + j)};
+      if (soft_valid[bank][j] && soft_row[bank][j] == row && soft_cycle[bank][j] < t) return {1'b1, 13'd0, 4'(8 + j)};
     for (int e = UOD_NUM_HARD - 1; e >= 0; e--)
       if (hard_valid[bank][e] && hard_row[bank][e] == row) return {1'b1, 13'd0, 4'(e)};
     return {1'b0, row};
@@ -1240,7 +1247,7 @@ module uod_ref_model;
         end
         set_open(bank, 1, t);
         bank_lrow[bank] = row;
-        bank_prow[bank] = map_row(5'(bank), row);
+        bank_prow[bank] = map_row_at(5'(bank), row, t);
         last_act[bank]  = t;
         act_history.push_back(t);
         while (act_history.size() > 8) void'(act_history.pop_front());
@@ -1366,7 +1373,7 @@ module uod_ref_model;
     request.cycle  = t;
     request.bank   = 5'(bank);
     request.row    = row;
-    request.prow   = map_row(5'(bank), row);
+    request.prow   = map_row_at(5'(bank), row, t);
     request.length = slot_length(UOD_ROP_NRR);
     nrr_log.push_back(request);
     while (nrr_log.size() > 64) void'(nrr_log.pop_front());
@@ -2235,6 +2242,7 @@ module uod_ref_model;
     old_prow                = map_row(bank, row);
     soft_valid[bank][entry] = 1;
     soft_row[bank][entry]   = row;
+    soft_cycle[bank][entry] = t;
     log_repair(t + LOG_SOFT_OFS, bank, row, old_prow);
   endfunction
 
