@@ -591,10 +591,18 @@
     if (offset == NRR_INIT_FIRST) check_fail("init done already at the start of the STATUS window");
   endtask
 
+  // Row commands are accepted from here. STATUS bit 0 is compared from the
+  // next cycle on, when a read shows the new state.
   task automatic nrr_model_init_done();
-    u_ref.init_done    = 1;
-    u_ref.init_unknown = 0;
+    u_ref.init_done = 1;
     u_ref.load_fuses();
+    fork
+      begin
+        @(posedge clk);
+        #0.2ns;
+        u_ref.init_unknown = 0;
+      end
+    join_none
   endtask
 
   task automatic test_nrr_reset();
@@ -604,8 +612,9 @@
     localparam int BANK_C    = 27;
     localparam int EARLY     = 11;
     localparam int LATE      = 12;
-    int         offset;
-    int         seen_offset;
+    int         status_first;
+    int         accept;
+    int         seen_first [2];
     bit [7:0]   regs [$];
     bit [31:0]  held;
     longint     start;
@@ -624,9 +633,34 @@
     // after every reset
     u_fuse.pause_percent = 0;
     apply_reset(8);
-    nrr_init_window(offset, regs);
+    nrr_init_window(status_first, regs);
     nrr_model_init_done();
-    $display("tb: init done %0d cycles after reset ends", offset);
+
+    // A row command is checked in its cycle 1 (section 9.2), and a STATUS
+    // read returns the state at the start of its cycle (section 8.1), so the
+    // first command accepted is the one a cycle before the first STATUS read
+    // that shows init done. ACTs after a second reset confirm it.
+    accept = status_first - 1;
+    $display("tb: STATUS shows init done %0d cycles after reset ends, row commands accepted from %0d", status_first,
+             accept);
+    reset_org(1'b0, 8);
+    ends = u_ref.accept_from;
+    fork
+      nrr_init_window(seen_first[0], regs);
+      begin
+        early_row(UOD_ROP_ACT, EARLY, 17'd400, ends, accept - 1);
+        if (u_host.last_executed) check_fail("ACT before init done executed in the model");
+        goto_cycle(ends + accept);
+        nrr_model_init_done();
+        early_row(UOD_ROP_ACT, LATE, 17'd420, ends, accept);
+        if (!u_host.last_executed) check_fail("ACT at init done dropped in the model");
+      end
+    join
+    if (u_array.bank_open[EARLY] || !u_array.bank_open[LATE] || u_array.bank_row[LATE] != 18'd420)
+      check_fail($sformatf("ACTs a cycle before and in the cycle of init done: bank %0d open %0d, bank %0d open %0d",
+                           EARLY, u_array.bank_open[EARLY], LATE, u_array.bank_open[LATE]));
+    nrr_expect_viol(6'h08, UOD_VIOL_INIT, EARLY, "ACT a cycle before init done");
+    u_host.pre(3'(LATE / 4), 2'(LATE % 4));
 
     // Two requests held (A and B), a drop in A, then a step in progress in C
     set_threshold(THRESHOLD, 1'b1);
@@ -665,23 +699,25 @@
     // NRRs in the first cycle after reset, one cycle before init done and in
     // the cycle of init done
     fork
-      nrr_init_window(seen_offset, regs);
+      nrr_init_window(seen_first[1], regs);
       begin
         early_row(UOD_ROP_NRR, EARLY, 17'd400, ends, 0);
         if (u_host.last_cycle != ends) check_fail($sformatf("first NRR in cycle %0d, expected %0d", u_host.last_cycle, ends));
         if (u_host.last_executed) check_fail("NRR in the first cycle after reset executed in the model");
-        early_row(UOD_ROP_NRR, LATE, 17'd420, ends, offset - 1);
+        early_row(UOD_ROP_NRR, LATE, 17'd420, ends, accept - 1);
         if (u_host.last_executed) check_fail("NRR before init done executed in the model");
-        goto_cycle(ends + offset);
+        goto_cycle(ends + accept);
         nrr_model_init_done();
-        early_row(UOD_ROP_NRR, LATE, 17'd440, ends, offset);
+        early_row(UOD_ROP_NRR, LATE, 17'd440, ends, accept);
         start = u_host.last_cycle;
-        if (start != ends + offset) check_fail($sformatf("NRR at init done in cycle %0d, expected %0d", start, ends + offset));
+        if (start != ends + accept) check_fail($sformatf("NRR at init done in cycle %0d, expected %0d", start, ends + accept));
         if (!u_host.last_executed) check_fail("NRR in the cycle of init done dropped in the model");
       end
     join
-    $display("tb: init done %0d cycles after the second reset ends, %0d after the first", seen_offset, offset);
-    if (seen_offset != offset) check_fail("init done took a different time after the second reset");
+    $display("tb: STATUS shows init done %0d, %0d and %0d cycles after the three resets end", status_first,
+             seen_first[0], seen_first[1]);
+    if (seen_first[0] != status_first || seen_first[1] != status_first)
+      check_fail("init done took a different time after another reset");
     $display("tb: after reset NRR_PEND %h%h%h%h MIT_STAT %h NRR_DROP %h T_NRR %0d", regs[3], regs[2], regs[1], regs[0],
              regs[4], regs[5], {regs[7], regs[6]});
     if ({regs[3], regs[2], regs[1], regs[0]} != 0) check_fail("NRR_PEND not 0 after reset");
