@@ -322,6 +322,11 @@
     if (alert === 1'b1) u_host.service_alert();
     nrr_expect_regs(32'(1) << BANK, 1'b0, 0, "held across the repair and the episode");
 
+    // A held request is no pending work and does not hold the alert
+    u_host.regr_n(UOD_REG_MIT_PEND, 4, pending);
+    if (pending != 0 || alert !== 1'b0)
+      check_fail($sformatf("MIT_PEND %h and alert %b with only a request held, expected 0 and 0", pending, alert));
+
     // The next REFAB runs the held step on the old physical row
     u_host.ref_ab();
     start  = u_host.last_cycle;
