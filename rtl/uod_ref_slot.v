@@ -8,7 +8,7 @@ module uod_ref_slot (
 
     // Slot command (cycle 2)
     input wire       cmd_slot_valid_p2,
-    input wire [1:0] cmd_slot_op_p2,
+    input wire [2:0] cmd_slot_op_p2,
     input wire [4:0] cmd_slot_bank_p2,
 
     // Slot lengths
@@ -16,6 +16,7 @@ module uod_ref_slot (
     input wire [11:0] reg_t_rfcsb,
     input wire [11:0] reg_t_rfm,
     input wire [11:0] reg_t_ecsm,
+    input wire [11:0] reg_t_nrr,
 
     // Refresh jobs
     input  wire [31:0] ref_credit_at_min,
@@ -28,9 +29,11 @@ module uod_ref_slot (
     input  wire [31:0] mit_proact,
     input  wire [31:0] mit_any,
     input  wire [31:0] mit_step_busy,
+    input  wire [31:0] mit_held,
     output reg         ref_mit_go,
     output reg  [ 4:0] ref_mit_go_bank,
-    output reg  [ 1:0] ref_mit_go_kind,
+    output reg  [ 2:0] ref_mit_go_kind,
+    output reg  [31:0] ref_nrr_close,
 
     // ECS chunks
     input  wire        ecs_want,
@@ -134,6 +137,7 @@ module uod_ref_slot (
       case (cmd_slot_op_p2)
         UOD_SLOT_REFSB: ref_slot_cover_p2[k] = k[UOD_BA_W-1:0] == cmd_slot_bank_p2[UOD_BA_W-1:0];
         UOD_SLOT_RFM:   ref_slot_cover_p2[k] = k[UOD_BANK_W-1:0] == cmd_slot_bank_p2;
+        UOD_SLOT_NRR:   ref_slot_cover_p2[k] = k[UOD_BANK_W-1:0] == cmd_slot_bank_p2;
         default:        ref_slot_cover_p2[k] = 1'b1;
       endcase
     end
@@ -145,6 +149,7 @@ module uod_ref_slot (
       UOD_SLOT_REFAB: ref_slot_length_p2 = reg_t_rfcab;
       UOD_SLOT_REFSB: ref_slot_length_p2 = reg_t_rfcsb;
       UOD_SLOT_RFM:   ref_slot_length_p2 = reg_t_rfm;
+      UOD_SLOT_NRR:   ref_slot_length_p2 = reg_t_nrr;
       default:        ref_slot_length_p2 = reg_t_ecsm;
     endcase
   end
@@ -196,6 +201,7 @@ module uod_ref_slot (
   reg [UOD_NUM_BANKS-1:0] ref_mit_pending_q;
   reg [UOD_NUM_BANKS-1:0] ref_mit_proact_q;
   reg [UOD_NUM_BANKS-1:0] ref_mit_any_q;
+  reg [UOD_NUM_BANKS-1:0] ref_mit_held_q;
   reg                     ref_ecs_want_q;
   reg [   UOD_BANK_W-1:0] ref_ecs_bank_q;
   reg                     ref_ecs_done_q;
@@ -205,6 +211,7 @@ module uod_ref_slot (
       ref_mit_pending_q <= {UOD_NUM_BANKS{1'b0}};
       ref_mit_proact_q  <= {UOD_NUM_BANKS{1'b0}};
       ref_mit_any_q     <= {UOD_NUM_BANKS{1'b0}};
+      ref_mit_held_q    <= {UOD_NUM_BANKS{1'b0}};
       ref_ecs_want_q    <= 1'b0;
       ref_ecs_bank_q    <= {UOD_BANK_W{1'b0}};
       ref_ecs_done_q    <= 1'b0;
@@ -212,6 +219,7 @@ module uod_ref_slot (
       ref_mit_pending_q <= mit_pending;
       ref_mit_proact_q  <= mit_proact;
       ref_mit_any_q     <= mit_any;
+      ref_mit_held_q    <= mit_held;
       ref_ecs_want_q    <= ecs_want;
       ref_ecs_bank_q    <= ecs_bank;
       ref_ecs_done_q    <= ecs_done;
@@ -231,11 +239,12 @@ module uod_ref_slot (
   wire [       UOD_NUM_BANKS-1:0] ref_ecs_contend;
   wire [       UOD_NUM_BANKS-1:0] ref_step_slack_ok;
   wire [       UOD_NUM_BANKS-1:0] ref_ecs_slack_ok;
-  wire [     UOD_NUM_BANKS*2-1:0] ref_step_kind_flat;
+  wire [     UOD_NUM_BANKS*3-1:0] ref_step_kind_flat;
   wire [UOD_NUM_BANKS*LEFT_W-1:0] ref_slot_left_flat;
-  wire [     UOD_NUM_BANKS*2-1:0] ref_slot_kind_flat;
+  wire [     UOD_NUM_BANKS*3-1:0] ref_slot_kind_flat;
   wire [          UOD_BANK_W-1:0] ref_admit_bank;
   wire [       UOD_NUM_BANKS-1:0] ref_busy_next;
+  wire [       UOD_NUM_BANKS-1:0] ref_nrr_close_next;
 
   assign ref_share_ecs_turn = (ref_share_count == 2'd3);
 
@@ -244,16 +253,19 @@ module uod_ref_slot (
     for (b = 0; b < UOD_NUM_BANKS; b = b + 1) begin : g_bank
       reg  [ LEFT_W-1:0] ref_slot_left;
       reg  [PHASE_W-1:0] ref_slot_phase;
-      reg  [        1:0] ref_slot_kind;
+      reg  [        2:0] ref_slot_kind;
       reg  [ HOLD_W-1:0] ref_hold_count;
       reg                ref_job_is_ecs;
       reg                ref_ecs_used;
+      reg                ref_step_used;
       reg  [ LEFT_W-1:0] ref_job_slack;
       wire               ref_slot_start;
       wire               ref_admit_here;
       wire               ref_is_ecs_bank;
       wire               ref_ecs_free;
       wire               ref_refresh_kind;
+      wire               ref_nrr_kind;
+      wire               ref_held_here;
       wire               ref_job_end;
 
       assign ref_slot_start = ref_slot_cover_p2[b];
@@ -261,20 +273,26 @@ module uod_ref_slot (
       assign ref_is_ecs_bank = (ref_ecs_bank_q == b);
       assign ref_refresh_kind = (ref_slot_kind == UOD_SLOT_REFAB)
           | (ref_slot_kind == UOD_SLOT_REFSB);
+      assign ref_nrr_kind = (ref_slot_kind == UOD_SLOT_NRR);
+      assign ref_held_here = ref_mit_held_q[b] & ~ref_mit_pending_q[b];
       assign ref_ecs_free = ref_is_ecs_bank & ~ref_ecs_used & ~ref_mit_pending_q[b];
       assign ref_job_end = ref_job_is_ecs ? ecs_done : ~mit_step_busy[b];
 
-      // Job choice
-      assign ref_ecs_contend[b] = ref_refresh_kind & ref_ecs_free & ref_ecs_want_q
-          & ref_mit_proact_q[b];
-      assign ref_ecs_pick[b] = (ref_refresh_kind & ref_ecs_free & ref_ecs_want_q
+      // Job choice: pending work, then a held request, then a proactive step
+      // or ECS
+      assign ref_ecs_contend[b] = ref_refresh_kind & ref_ecs_free & ~ref_held_here
+          & ref_ecs_want_q & ref_mit_proact_q[b];
+      assign ref_ecs_pick[b] = (ref_refresh_kind & ref_ecs_free & ~ref_held_here & ref_ecs_want_q
           & (~ref_mit_proact_q[b] | ref_share_ecs_turn))
           | ((ref_slot_kind == UOD_SLOT_ECSM) & ref_ecs_free);
       assign ref_step_want[b] = (ref_slot_kind == UOD_SLOT_RFM) ? ref_mit_any_q[b]
           : (ref_slot_kind == UOD_SLOT_ECSM) ? (ref_is_ecs_bank & ref_mit_pending_q[b])
-          : (ref_mit_pending_q[b] | (ref_mit_proact_q[b] & ~ref_ecs_pick[b]));
-      assign ref_step_kind_flat[b*2+:2] = (ref_slot_kind == UOD_SLOT_RFM) ? UOD_MJOB_RFM
-          : ref_mit_pending_q[b] ? UOD_MJOB_PENDING : UOD_MJOB_PROACT;
+          : ref_nrr_kind ? ~ref_step_used
+          : (ref_mit_pending_q[b] | ref_held_here | (ref_mit_proact_q[b] & ~ref_ecs_pick[b]));
+      assign ref_step_kind_flat[b*3+:3] = (ref_slot_kind == UOD_SLOT_RFM) ? UOD_MJOB_RFM
+          : ref_nrr_kind ? UOD_MJOB_NRR
+          : ref_mit_pending_q[b] ? UOD_MJOB_PENDING
+          : ref_held_here ? UOD_MJOB_HELD : UOD_MJOB_PROACT;
 
       assign ref_bank_maintenance[b] = (ref_slot_phase == PHASE_MAINTENANCE);
       assign ref_step_fits[b] = (ref_slot_left >= ref_step_threshold);
@@ -284,8 +302,12 @@ module uod_ref_slot (
       assign ref_step_slack_ok[b] = ~ref_job_active[b] | (ref_job_slack >= STEP_DELAY[LEFT_W-1:0]);
       assign ref_ecs_slack_ok[b] = ~ref_job_active[b] | (ref_job_slack >= ECS_DELAY[LEFT_W-1:0]);
       assign ref_slot_left_flat[b*LEFT_W+:LEFT_W] = ref_slot_left;
-      assign ref_slot_kind_flat[b*2+:2] = ref_slot_kind;
+      assign ref_slot_kind_flat[b*3+:3] = ref_slot_kind;
       assign ref_busy_next[b] = ref_slot_start | (ref_slot_left > 12'd3);
+
+      // An NRR slot that admitted no step is closed in its last cycle. No job
+      // fits with two cycles left, so the admission stays off this term.
+      assign ref_nrr_close_next[b] = ref_nrr_kind & ~ref_step_used & (ref_slot_left == 12'd2);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -295,10 +317,12 @@ module uod_ref_slot (
           ref_hold_count <= {HOLD_W{1'b0}};
           ref_job_is_ecs <= 1'b0;
           ref_ecs_used   <= 1'b0;
+          ref_step_used  <= 1'b0;
         end else if (ref_slot_start) begin
           ref_slot_left <= ref_slot_length_p2;
           ref_slot_kind <= cmd_slot_op_p2;
           ref_ecs_used <= 1'b0;
+          ref_step_used <= 1'b0;
           ref_slot_phase <= (ref_slot_refresh_p2 && !ref_credit_at_min[b]) ? PHASE_REF
               : PHASE_MAINTENANCE;
         end else if (ref_slot_left != {LEFT_W{1'b0}}) begin
@@ -327,6 +351,7 @@ module uod_ref_slot (
                   ref_slot_phase <= PHASE_GO;
                   ref_job_is_ecs <= ref_admit_ecs;
                   if (ref_admit_ecs) ref_ecs_used <= 1'b1;
+                  else ref_step_used <= 1'b1;
                 end
               end
               PHASE_GO:  ref_slot_phase <= PHASE_RUN;
@@ -393,9 +418,9 @@ module uod_ref_slot (
     end else begin
       ref_mit_go        <= ref_admit_step;
       ref_mit_go_bank   <= ref_step_bank;
-      ref_mit_go_kind   <= ref_step_kind_flat[ref_step_bank*2+:2];
+      ref_mit_go_kind   <= ref_step_kind_flat[ref_step_bank*3+:3];
       ref_ecs_go        <= ref_admit_ecs;
-      ref_ecs_go_manual <= (ref_slot_kind_flat[ref_ecs_bank_q*2+:2] == UOD_SLOT_ECSM);
+      ref_ecs_go_manual <= (ref_slot_kind_flat[ref_ecs_bank_q*3+:3] == UOD_SLOT_ECSM);
       ref_ecs_go_budget <= ref_ecs_budget;
     end
   end
@@ -428,12 +453,17 @@ module uod_ref_slot (
   end
 
   // ==========================================================================
-  // Busy vector
+  // Busy vector and NRR close
   // ==========================================================================
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ref_busy <= {UOD_NUM_BANKS{1'b0}};
     else ref_busy <= ref_busy_next;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_nrr_close <= {UOD_NUM_BANKS{1'b0}};
+    else ref_nrr_close <= ref_nrr_close_next;
   end
 
 endmodule
