@@ -534,6 +534,7 @@ module tb_top;
 `include "uod_tests_log_edge.sv"
 `include "uod_tests_log_ecs.sv"
 `include "uod_tests_temp.sv"
+`include "uod_tests_nrr_bound.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -647,6 +648,12 @@ module tb_top;
   `UOD_TEST(temp_change_rule)
   `UOD_TEST(temp_same_cycle)
   `UOD_TEST(temp_reset)
+  `UOD_TEST(nrr_held_then_own)
+  `UOD_TEST(nrr_drop)
+  `UOD_TEST(nrr_rfm_held)
+  `UOD_TEST(nrr_wave_long)
+  `UOD_TEST(nrr_bound)
+  `UOD_TEST(nrr_ecs_share)
 `ifndef UOD_GLS
   `UOD_TEST(chk_forced_faults)
   `UOD_TEST(chk_sc1)
