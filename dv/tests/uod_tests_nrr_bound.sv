@@ -539,6 +539,7 @@
     int        row;
     int        left;
     bit [31:0] pending;
+    bit [31:0] full;
     bit [ 7:0] data;
 
     neighbor_setup(7);
@@ -565,12 +566,16 @@
         for (int b = 0; b < 32; b++) u_host.pre(3'(b / 4), 2'(b % 4));
       end
 
-      // Half the rounds send one or two NRRs, to a bank with pending work
-      // when there is one half the time, naming a seed, a seed's neighbour
-      // or any swept row
+      // Half the rounds send one or two NRRs, naming a seed, a seed's
+      // neighbour or any swept row. Half of them go to a bank with pending
+      // work when there is one, and to one that also holds a request when
+      // there is one, which is a drop.
       if ($urandom % 2 == 0) begin
         neighbor_quiet();
         neighbor_pending(pending);
+        full = '0;
+        for (int b = 0; b < 32; b++) full[b] = pending[b] && neighbor_held[b] >= 0;
+        if (full != 0 && $urandom % 2 == 0) pending = full;
         if (pending != 0 && $urandom % 2 == 0) begin
           do bank = $urandom % 32; while (!pending[bank]);
         end else bank = $urandom % 32;
