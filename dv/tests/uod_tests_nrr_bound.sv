@@ -758,9 +758,9 @@
     neighbor_ecs_pass(same_bank, 1'b1, MAX_SLOTS, mixed);
     void'(ecs_check_visits(ecs_key(0, 0, 0), ecs_key(0, 31, 63), {kind, " pass with NRRs"}));
 
-    $display("tb: ECS share %s without NRRs: pass in %0d slots, %0d serving ECS, %0d codewords, %0.1f per serving slot",
+    $display("tb: ECS share %s without NRRs: pass in %0d slots, %0d serving ECS, %0d ECS reads in them, %0.1f per serving slot",
              kind, base.slots, base.serving, base.codewords, real'(base.codewords) / real'(base.serving));
-    $display("tb: ECS share %s with NRRs: pass in %0d slots, %0d serving ECS, %0d codewords, %0.1f per serving slot",
+    $display("tb: ECS share %s with NRRs: pass in %0d slots, %0d serving ECS, %0d ECS reads in them, %0.1f per serving slot",
              kind, mixed.slots, mixed.serving, mixed.codewords, real'(mixed.codewords) / real'(mixed.serving));
     $display("tb: ECS share %s with NRRs: %0d of %0d serving slots had a request held in the ECS bank, ECS ran in %0d of them",
              kind, mixed.contended, mixed.serving, mixed.contended_served);
