@@ -21,7 +21,7 @@
     end
   end
 
-  // Threshold 40 with radius 2 and no proactive window, held requests none
+  // Threshold 40, radius 2, no proactive window and every holder empty
   task automatic neighbor_setup(int k);
     start_block(k);
     set_threshold(NEIGHBOR_THRESHOLD, 1'b1);
