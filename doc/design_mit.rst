@@ -128,12 +128,53 @@ Last PRE grant to busy low             exactly ``UOD_ARR_TRP``
 of the last PRE has run out. A radius-2 step with no wait for lane B takes
 2 + 5 x 20 = 102 cycles, and a radius-1 step 62 cycles.
 
+A directed step, of kind ``UOD_MJOB_NRR`` or ``UOD_MJOB_HELD``, takes its
+aggressor from a register of the bank instead of an entry, and runs the same
+sequence. It is chosen in the same cycle as any other step, from the same
+registered pick. When the bank has a hot entry, the step runs as a pending
+step instead (section 3.1).
+
 Every bank can run a step at the same time. The unit presents one lane B
 request at a time from a register, choosing among the banks whose next
 operation is due by round-robin from the bank after the last one loaded. A
 new request is loaded in the cycle of a grant, so lane B can take a
 mitigation operation every cycle. A victim found outside the region costs
 one idle cycle of the request register.
+
+3.1 Neighbor refresh
+--------------------
+
+Each bank has two row registers for NRR. The NRR row is written from
+``row_nrr_prow_p4`` in cycle 4 of an accepted NRR, the physical row that
+``uod_row`` found in the lookup of the command. The request holder keeps one
+row that met pending work. ``mit_held`` shows the holders and feeds NRR_PEND.
+
+The NRR slot's one step has kind ``UOD_MJOB_NRR``. Its earliest go is in
+cycle 4, the cycle in which the NRR row is written, and the choice falls two
+cycles later, so the row is always there when it is read. The choice in
+``STEP_SELECT2`` is as follows.
+
+=======================  ==============================  =====================================
+Kind                     Bank has a hot entry            Bank has none
+=======================  ==============================  =====================================
+``UOD_MJOB_NRR``         pending step, NRR row to the    directed step on the NRR row, holder
+                         holder if empty, else dropped   unchanged
+``UOD_MJOB_HELD``        pending step, holder kept       directed step on the held row, holder
+                                                         released
+=======================  ==============================  =====================================
+
+The test for a hot entry takes the registered pick and the live hot flags
+together, so that a directed step never starts in the cycle after a row
+became hot. ``ref_nrr_close`` ends an NRR slot that started no step, and
+the NRR row then goes to the holder or is dropped in the same way. A
+directed step is never hot itself. Its victims are counted and enter the
+pending list as wave entries exactly as those of a proactive step, and A's
+entry, if it has one, is removed by the update of the reset ACT.
+
+A drop of any bank sets the sticky drop flag. The lowest dropping bank of a
+cycle is recorded while the flag is clear, and also in the cycle in which the
+clear from MIT_STAT bit 1 arrives, so a drop in that cycle survives the
+clear.
 
 4 Alert and Back-Off
 ====================

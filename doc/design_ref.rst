@@ -50,6 +50,7 @@ REFSB   ba in every group   T_RFCSB      as REFAB
 RFM     one                 T_RFM        mitigation steps of kind RFM
 ECSM    all 32              T_ECSM       in the ECS bank only: a pending step,
                                          or one manual ECS codeword
+NRR     one                 T_NRR        exactly one step of kind NRR
 ======  ==================  ===========  ========================================
 
 The host must close the covered banks at least tRP before the slot command,
@@ -61,8 +62,8 @@ a bank may start in cycle s+L of the previous one.
 ---------------
 
 Each bank steps through the phases below (``ref_slot_phase``) while its slot
-is open. A bank that skips its refresh, and every bank of an RFM or ECSM slot,
-starts in PHASE_MAINTENANCE.
+is open. A bank that skips its refresh, and every bank of an RFM, ECSM or NRR
+slot, starts in PHASE_MAINTENANCE.
 
 =================  =========================================================
 Phase              Meaning
@@ -80,8 +81,13 @@ PHASE_RUN          job running, until ``mit_step_busy`` of the bank falls or
 The first admission after a REF grant in cycle g is decided in g+18, so its
 go is in g+19 and its first lane B operation can reach the array in g+21.
 More steps may follow in PHASE_MAINTENANCE while the slot has time, and the
-ECS chunk runs at most once per bank and slot. A bank never runs two jobs at
-once.
+ECS chunk runs at most once per bank and slot. An NRR slot admits one step
+and no further job. A bank never runs two jobs at once.
+
+An NRR slot whose step was never admitted, because other slots kept lane B
+too busy for a whole step, pulses ``ref_nrr_close`` for its bank in its last
+cycle, so that ``uod_mit`` can hold or drop the NRR's row. No job fits with
+two cycles left, so the pulse never meets an admission.
 
 3 Refresh Credit and Pointers
 =============================
@@ -113,19 +119,21 @@ late.
 ----------
 
 A bank in PHASE_MAINTENANCE chooses its job from registered copies of
-``mit_pending``, ``mit_proact``, ``mit_any``, ``ecs_want`` and ``ecs_bank``,
-which are one cycle old. The table below gives the choice.
+``mit_pending``, ``mit_proact``, ``mit_any``, ``mit_held``, ``ecs_want`` and
+``ecs_bank``, which are one cycle old. The table below gives the choice.
 
 ===========  ===============================================================
 Slot         Job of bank b
 ===========  ===============================================================
-REFAB,       step of kind PENDING if b has pending work. Otherwise, in the
-REFSB        ECS bank, the ECS chunk (manual 0) if ECS wants work, has not run
-             in this slot and wins the share. Otherwise a step of kind PROACT
-             if ``mit_proact[b]``
+REFAB,       step of kind PENDING if b has pending work. Otherwise a step of
+REFSB        kind HELD if b holds a request. Otherwise, in the ECS bank, the
+             ECS chunk (manual 0) if ECS wants work, has not run in this slot
+             and wins the share. Otherwise a step of kind PROACT if
+             ``mit_proact[b]``
 RFM          step of kind RFM if ``mit_any[b]``
 ECSM         in the ECS bank only: step of kind PENDING if it has pending
              work, else one ECS codeword (manual 1), once per slot
+NRR          one step of kind NRR, whose aggressor ``uod_mit`` chooses
 ===========  ===============================================================
 
 ECS is never started in a bank with pending work. Where a proactive step and
