@@ -641,11 +641,9 @@
     nrr_init_window(status_first, regs);
     nrr_model_init_done();
 
-    // A row command is checked in its cycle 1 (section 9.2), and a STATUS
-    // read returns the state at the start of its cycle (section 8.1), so the
-    // first command accepted is the one a cycle before the first STATUS read
-    // that shows init done. ACTs after a second reset confirm it.
-    accept = status_first - 1;
+    // Row commands are accepted from the first cycle whose STATUS read shows
+    // init done, and refused before it. ACTs after a second reset check it.
+    accept = status_first;
     $display("tb: STATUS shows init done %0d cycles after reset ends, row commands accepted from %0d", status_first,
              accept);
     reset_org(1'b0, 8);
