@@ -366,8 +366,9 @@ module uod_mit (
     endcase
   end
 
+  wire mit_pick_take = mit_slot_free & mit_pick_found;
   wire mit_pick_load = mit_slot_free & mit_pick_found & (mit_pick_pre | mit_pick_exists);
-  wire mit_pick_skip = mit_slot_free & mit_pick_found & ~mit_pick_pre & ~mit_pick_exists;
+  wire mit_pick_skip = mit_pick_take & ~mit_pick_pre & ~mit_pick_exists;
 
   always @* begin
     mit_op_grant = {NUM_BANKS{1'b0}};
@@ -387,8 +388,11 @@ module uod_mit (
       mit_round_robin_mask <= {NUM_BANKS{1'b1}};
       mit_lane_b_onehot    <= {NUM_BANKS{1'b0}};
     end else begin
-      if (mit_pick_load) begin
-        mit_lb_req <= 1'b1;
+      // A skip loads the request fields and moves the round-robin start as a
+      // load does, with the request low, so that the neighbour compare stays
+      // off the enables of these registers.
+      if (mit_pick_take) begin
+        mit_lb_req <= mit_pick_load;
         mit_lb_op <= mit_pick_pre ? UOD_AOP_PRE : UOD_AOP_ACT;
         mit_lb_bank <= mit_pick_bank;
         mit_lb_prow <= mit_pick_prow;
