@@ -1477,9 +1477,9 @@ refreshes exactly the victims of A within the slot and leaves A's counter at
 Each bank has one request holder, which can hold one physical row. The step
 of an NRR slot is chosen when it starts:
 
-* If the bank has pending work, the step is a mitigation step of that work,
-  as an RFM would run it on the bank. The NRR's row goes into the holder if
-  the holder is empty, and is dropped (section 16.4) if it is full.
+* If the bank has pending work, the step is a step of that pending work, as
+  a REFAB slot would run it. The NRR's row goes into the holder if the holder
+  is empty, and is dropped (section 16.4) if it is full.
 * Otherwise the step is the directed step on the NRR's own row. A request
   already in the holder stays there.
 
