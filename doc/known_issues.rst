@@ -105,7 +105,8 @@ which keeps it from failing ``make test``.
      - ``make gls`` runs the tests listed in ``GLS_TESTS`` on the synthesized
        netlist, without timing. Only ``wrm_flip_example``, ``rw_stream``,
        ``x4_rw_stream``, ``chk_selftest``, ``log_full_rate``,
-       ``temp_change_rule`` and ``temp_sensor`` have been run on a netlist. The
+       ``temp_change_rule``, ``temp_sensor`` and ``nrr_idle`` have been run on
+       a netlist. The
        forced-fault tests and the fault pulse monitor name nets inside the
        block and cannot run there.
    * - ECS counts predicted by the ECS tests
@@ -171,3 +172,30 @@ which keeps it from failing ``make test``.
        the injected write is issued, but not from which cycle a read of
        ECC_CTL returns it clear. ``ecc_mode_offsets`` reads it only after the
        writes have drained.
+   * - Neighbor refresh holder not proved formally
+     - The request holder, the NRR slot's single step and the rule that every
+       NRR row ends exactly once (run, held or dropped) are checked by bound
+       assertions in every simulation and by the unit testbenches of the
+       mitigation unit and the scheduler. No SymbiYosys job proves them. The
+       slot-window harness only shows that an NRR step can be reached.
+   * - ECS pass slowed by NRR traffic in REFSB slots
+     - A held request runs ahead of ECS in its bank, and a directed step
+       takes most of a REFSB slot at its floor length. In ``nrr_ecs_share``
+       with REFSB traffic that keeps a request held in the ECS bank, ECS ran
+       in none of the 31 slots that met such a request, and the row-limited
+       pass took 156 REFSB slots against 32 without NRRs. The share of
+       section 10.3 of the interface specification still holds (ECS ran in
+       32 of 63 slots that could serve it), but a host that keeps the ECS
+       bank's holder full in every REFSB slot lengthens the pass.
+   * - NRR step when the hot row is not yet the highest pick
+     - The NRR and held steps count any hot entry of the bank as pending
+       work, while a pending step takes the registered highest entry. If a
+       threshold change makes a lower entry hot in the cycle of the choice,
+       neither step runs in that NRR slot and its row is held or dropped with
+       its report. No test builds this cycle.
+   * - Row-lookup answer time of ECS argued
+     - The row unit's checker requires an ECS lookup to be answered within
+       64 cycles. NRRs share the lookup port with host ACTs, so up to 32 ACTs
+       and 32 NRRs could follow each other. At the top level ECS asks only in
+       a slot that covers at least 8 banks, which bounds the runs at 48; this
+       is reasoning, and the checker is the only check.

@@ -178,16 +178,25 @@ scaling, a draw limited to the lines that it added or changed since the
 release 1.4 commit added M58 to M65, four of each class, committed before
 they were run. Seven fell on ``uod_temp`` and one on the synchronizer
 wrapper, and all eight ran the unit testbench ``uod_temp_tb`` and were
-killed at their first run with ``--ids``. The figures come from
+killed at their first run with ``--ids``. For neighbor refresh, a draw
+limited to the lines that it added or changed since the release 1.5 commit
+added M66 to M73, four of each class, committed before they were run. Five
+fell on ``uod_mit`` and ``uod_mit_bank`` and ran ``uod_mit_tb all``, and
+three on ``uod_ref_slot``, whose test column names the scheduler bench's
+neighbor refresh test ``ref_nrr`` instead of ``ref_unit``, which sends no
+NRR slot; the column was set before any run. All eight were killed at
+their first run with ``--ids``. M32's line in ``uod_mit`` was kept word for
+word when the lane B request register changed, and M32 is still killed. The
+figures come from
 ``scripts/mutants_run.py`` on the whole table, which is what ``make mutants``
 runs. They are summarized by class in the following table.
 
 =========  ====  ======  ==========  ======  ========
 Class      Rows  Killed  Equivalent  Waived  Survived
 =========  ====  ======  ==========  ======  ========
-control    30    29      0           1       0
-data       30    26      4           0       0
-all        60    55      4           1       0
+control    34    33      0           1       0
+data       34    30      4           0       0
+all        68    63      4           1       0
 =========  ====  ======  ==========  ======  ========
 
 The rows fell on the units as in the following table.
@@ -195,9 +204,10 @@ The rows fell on the units as in the following table.
 ==========  ========================  ====  ======  =====================
 Unit        Test                      Rows  Killed  Not killed
 ==========  ========================  ====  ======  =====================
-uod_mit     uod_mit_tb all            7     6       M14 (waived)
+uod_mit     uod_mit_tb all            12    11      M14 (waived)
 uod_cmd     uod_cmd_tb cmd_unit       6     5       M16 (equivalent)
 uod_ref     uod_ref_tb ref_unit       7     5       M21, M33 (equivalent)
+uod_ref     uod_ref_tb ref_nrr        3     3
 uod_ecs     uod_ecs_tb ecs_unit       4     3       M20
 uod_act     uod_row_tb row_unit       3     3
 uod_row     uod_row_tb row_unit       2     2

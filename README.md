@@ -67,7 +67,7 @@ rows to spares.
 - Command front end with the open-row state of 32 banks, 16 programmable
   spacing minima and sticky violation flags by class.
 - Refresh scheduler with per-bank credit and group pointers, maintenance slots
-  for REFab, REFsb, RFM and manual ECS, and a second array row lane for
+  for REFab, REFsb, RFM, manual ECS and NRR, and a second array row lane for
   maintenance.
 - Activation counting in the array's per-row counter fields, aggressor tables
   and victim refresh of blast radius 1 or 2, and the alert to the host.
@@ -85,6 +85,10 @@ rows to spares.
   software, selects one of eight scales of MIT_THR and of the proactive
   window. A lower threshold takes effect at once, and a higher one waits
   until no episode is running.
+- Host-directed neighbor refresh: NRR names a row of a precharged bank, and
+  the block refreshes that row's physical neighbours in an NRR slot and
+  resets its counter, or holds the request in the bank's one holder while
+  the bank has pending mitigation work and runs it in a later refresh slot.
 
 ## Repository
 
@@ -111,7 +115,7 @@ the following targets in order:
 | `make coverage-report` | line, branch and cover-point coverage of the Verilator runs of `make test` |
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `formal/` |
-| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, 60 rows |
+| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, 68 rows |
 
 `make synth`, `make pnr`, `make eqcheck`, `make gls`, `make coverage` and
 `make ecs-full` run outside CI. `make pnr` lays out the whole block in one
@@ -156,6 +160,38 @@ and in Verilator.
 | Flops of the errant-address log | about 1,000 (estimate) | 1,230 in the netlist (of 34,257), listed in the known issues | `make synth` |
 | Formal proofs | pass | 8 jobs, 43 properties, all pass (41 unbounded, 2 to a depth of 40 cycles), the two tree checks and the temperature unit's filter, change rule and arithmetic among them | `make formal` |
 | One-line RTL mutants | at most 2 waived | 60 rows: 55 killed, 4 proved equivalent, 1 waived with its reason; the 8 rows drawn on the lines of temperature scaling all killed | `make mutants` |
+
+## Release 1.6
+
+Release 1.6 adds host-directed neighbor refresh (interface specification,
+section 16). The row lane opcode 7, reserved until now, is NRR (bg, ba,
+row): the host names a logical row of a precharged bank, and the block maps
+it through the repair tables in the command's own lookup cycle, opens an NRR
+slot of T_NRR cycles on the bank and runs exactly one step in it. With no
+pending work in the bank the step is a directed step: the victims of the
+named physical row at the programmed radius are activated in the usual order
+(a spare row's victims are the spare's physical neighbours, with no wrap),
+then the row itself, which sets its counter to 1 and removes its table
+entry. With pending work the slot runs a pending step instead and the NRR's
+row waits in the bank's one request holder, to run in a later REFab or REFsb
+slot ahead of proactive steps and ECS. An NRR that meets pending work while
+the holder is full is dropped and reported. RFM slots are unchanged. T_NRR
+(0x54, floor 120), NRR_PEND (0x58), NRR_DROP (0x5C) and MIT_STAT bit 1 are
+new, and `sw/uod_regs.h` holds them. The row command checks now take the
+initialization level in the command's own cycle, so a row command in the
+cycle before STATUS shows init done is dropped; earlier releases executed it.
+No latency, rate or write offset of the datapath changed.
+
+A directed step runs only in a bank with no pending work, so the bound of
+T + 8 (T_eff + 8 with scaled thresholds) stands with NRRs in any mix. The
+figures below were measured on the RTL of this release.
+
+| Check | Requirement | Result | Target that measured it |
+|---|---|---|---|
+| NRR in a bank with no pending work | exactly the row's victims refreshed in the slot, its counter 1 | radius 1: rows 299 and 301, then 300; radius 2: 398, 399, 401, 402, then 400; counter 1, table entry gone (`nrr_idle`, `nrr_region_ends`, `nrr_repaired`) | `make test` |
+| Activations of a row before its victims are refreshed, hammering on all 32 banks with NRRs to random rows interleaved | at most T + 8 | 41 against T + 8 = 48 (T 40, radius 2), two seeds (`nrr_bound`) | `make test` |
+| ECS share under REF traffic with NRRs | ECS keeps its share (section 10.3) | REFab: ECS in 43 of 43 serving slots, pass in 43 slots against 25 without NRRs; REFsb: ECS in 32 of 63 serving slots, pass in 156 slots against 32 (`nrr_ecs_share`) | `make test` |
+| NRR rows lost | only by a reported drop | every NRR run, held or dropped with MIT_STAT bit 1 and its bank (`nrr_bound`, `nrr_drop`) | `make test` |
 
 ## Release 1.5
 
