@@ -916,3 +916,27 @@ c_temp_rise_applied                     a waiting rise put in force in a quiet c
 c_temp_floor_clamp                      a scaled MIT_THR below 10 + 4r raised to the floor
 c_temp_window_kept                      a scaled window of 0 raised to 1
 ======================================  ===================================================
+
+11.3 Cover points
+-----------------
+
+The bound checkers of the command unit, the row mapping, the mitigation unit
+and the scheduler hold the cover points of neighbor refresh listed below.
+
+======================================  ===================================================
+Cover point                             Event
+======================================  ===================================================
+c_nrr_accepted                          an NRR dispatched with its slot and lookup
+c_nrr_drop_init                         an NRR dropped before init done
+c_nrr_drop_slot                         an NRR dropped inside a slot of its bank
+c_nrr_drop_state                        an NRR dropped with its bank open
+c_nrr_soft, c_nrr_hard, c_nrr_normal    an NRR lookup hitting a soft entry, a hard entry,
+                                        no entry
+c_directed_nrr                          a directed step on an NRR's own row
+c_request_held                          an NRR row put in the holder
+c_request_dropped                       an NRR row dropped
+c_directed_wave                         a victim of a directed step becoming hot
+c_directed_spare                        a directed step on a spare-region row
+c_nrr_closed                            an NRR slot ending without a step
+c_held_refab, c_held_refsb              a held request run in a REFAB or a REFSB slot
+======================================  ===================================================
