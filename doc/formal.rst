@@ -255,6 +255,11 @@ bmc_short     abc bmc3         skipped        PASS for cycles 0 to 14, stopped  
 cover_short   smtbmc bitwuzla  skipped        PASS, all 3 cover points reached      10 min
 ============  ===============  =============  ====================================  ======
 
+With neighbor refresh the harness also drives the NRR slot, T_NRR and the
+held-request input, and a fourth cover point reaches the step of an NRR
+slot. The cover task was run again on that harness and reached all 4 cover
+points. The prove and bounded tasks were not run again.
+
 The bounded run covers the first 15 cycles after reset, in which a slot can
 start, its REFs reach lane B and the first mitigation step and ECS chunk
 issue their first operations, as the cover task shows at steps 5 and 6.
