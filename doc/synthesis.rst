@@ -12,33 +12,40 @@ against a 2,500 ps clock (400 MHz). The table below gives the figures that
 =================================  ========================
 Figure                             Value
 =================================  ========================
-Cells                              215,061
-Registers                          34,411
-Area                               31,975.0 um\ :sup:`2`
-Worst setup slack, clock ``clk``   +178.3 ps
+Cells                              221,637
+Registers                          35,874
+Area                               32,939.8 um\ :sup:`2`
+Worst setup slack, clock ``clk``   +59.2 ps
 Total negative setup slack         0 ps
 =================================  ========================
 
 The constraints (``syn/uod_top.sdc``) define one clock, so every timed path
 falls in the single path group of ``clk``. This covers register to register
 paths as well as paths from the inputs and to the outputs, whose external
-delays are 30 % of the period. The worst path runs from the lane B
-update of the counter unit (``act_b_upd_valid``) through the table lookup of
-the mitigation unit into ``mit_a_track_cnt``. The x4 datapath, the tree
-checkers, the errant-address log and the temperature unit are not on it. The
-worst path into the log runs from its cycle-6 event key (``log_ev_key_p6``)
-through the 16 address compares and the rank of the hit into ``log_rank``,
-with a slack of +658.6 ps, which ``make synth`` reports on its own
-(``log.rpt``). Release 1.5 adds 154 registers and 397 cells to release 1.4
-(214,664 cells and 34,257 registers), about 110 of the registers in the
-temperature unit and the rest in its register group.
+delays are 30 % of the period. The worst path runs from the step state of a
+mitigation bank through the lane B pick of the mitigation unit, the
+neighbour adders of the row unit and the victim select into ``mit_lb_prow``.
+The x4 datapath, the tree checkers, the errant-address log and the
+temperature unit are not on it. The worst path into the log runs from its
+cycle-6 event key through the 16 address compares and the rank of the hit
+into ``log_rank``, with a slack of +580.5 ps, which ``make synth`` reports on
+its own (``log.rpt``). Release 1.6 adds 1,463 registers and 6,576 cells to
+release 1.5 (215,061 cells and 34,411 registers), most of them the NRR row
+register and the request holder of each bank, 19 bits each for 32 banks, and
+their selects.
+
+The first synthesis of the release 1.6 RTL missed the clock by 19.7 ps on
+the same pick path, whose enables of the lane B request register and the
+round-robin start took the neighbour region compare. The request fields now
+load on every pick and the request bit alone takes the compare, and the
+worst slack is the one in the table.
 
 2 Conditions
 ============
 
 Slacks are setup slacks with ideal clocks and with wire loads estimated from
 fan-out, before placement. Synthesis also estimates the slack after layout,
-which was met by 46 ps in the same run, on a path from the hot threshold
+which was met by 44 ps in the same run, on a path from the hot threshold
 in force (``temp_live_hot``) into the mitigation unit's lookup. The routed slack of section 3 is far
 larger, so this estimate is pessimistic for this block.
 
@@ -69,14 +76,14 @@ parasitics extracted from the routing. The table below gives the figures that
 =============================  ==============  ==============
 Figure                         WC              BC
 =============================  ==============  ==============
-Cells, without fillers         247,319         247,319
-Area                           34,348.8 um2    34,348.8 um2
-Setup WNS                      +550.7 ps       +1,204.0 ps
+Cells, without fillers         254,524         254,524
+Area                           35,375.3 um2    35,375.3 um2
+Setup WNS                      +639.2 ps       +1,242.3 ps
 Setup TNS                      0 ps            0 ps
-Hold WNS                       +42.5 ps        +16.4 ps
+Hold WNS                       +40.7 ps        +15.3 ps
 Hold TNS                       0 ps            0 ps
-Recovery WNS                   +1,135.4 ps     +1,785.8 ps
-Removal WNS                    +181.3 ps       +86.3 ps
+Recovery WNS                   +1,161.7 ps     +1,837.9 ps
+Removal WNS                    +213.4 ps       +102.4 ps
 Unrouted nets                  0               0
 Router DRC violations          0               0
 =============================  ==============  ==============
@@ -119,9 +126,9 @@ and XNOR2 cells carry an extra timing arc that the slow corner's cells lack,
 and the flow skips it with a warning. The conditional arcs of both corners
 are timed as usual.
 
-The run took about 11 minutes with synthesis on eight threads of a loaded
-machine, of which the flow's stages took 506 s and detailed routing 43 s,
-with a peak memory of 3.8 GB. It passed at the first attempt. The kept checker modules are placed and routed with the rest of the
+The layout of this release was run once, with synthesis on eight threads of
+a loaded machine, and passed at the first attempt. Its stage times were not
+recorded. The kept checker modules are placed and routed with the rest of the
 block. The netlist is the one of section 1,
 which synthesis wrote in the same ``make pnr`` call.
 
@@ -180,8 +187,8 @@ synthesis run. Each name must be a top-level test of the test list, and any
 plusargs of its own follow the name. The list holds ``wrm_flip_example``,
 ``rw_stream``, ``x4_rw_stream+org_x4=1``, which runs the x4 test with the
 strap plusarg, the checker test ``chk_selftest``, the log test
-``log_full_rate`` and the temperature tests ``temp_change_rule`` and
-``temp_sensor``. Every run is judged by
+``log_full_rate``, the temperature tests ``temp_change_rule`` and
+``temp_sensor``, and the neighbor refresh test ``nrr_idle``. Every run is judged by
 the test runner's judge and must also print the count of cycles in which the
 control outputs were checked. The target fails if any run fails, and
 ``build/gls/summary.txt`` gives the result of each. The netlist is compiled

@@ -153,7 +153,7 @@ and in Verilator.
 | Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.8 % lines, 97.5 % branches; 205 cover points (122 of bound checkers, 83 of the testbench), 193 hit and 12 excluded with their reasons, none missed | `make coverage-report` after `make test` |
 | Stuck-at faults on the encoder's check bits, the decoder's syndrome bits, the array write register and the result bus | reported by a check on the first access that each alters | 576 of 576 in x8 and 576 of 576 in x4, each on its first altering access (`chk_forced_faults`) | `make test` |
 | Cells of the two tree checkers | about 1,500 | 1,031 (518 write check, 513 read check), kept as modules with 403 and 409 weighted XOR cells | `make synth` |
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +178.3 ps, 215,061 cells, 34,411 flops, area 31,975 um2 | `make synth` |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +59.2 ps, 221,637 cells, 35,874 flops, area 32,940 um2 | `make synth` |
 | Layout of the whole block at 2.5 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | all met, see the release table below | `make pnr` |
 | Errant-address log at full read rate across bank groups | one event per cycle, none lost, x8 and x4 | 52 errant reads issued in 52 cycles, all 52 logged, the 24 oldest of 40 addresses evicted and the 16 newest in rank order, in x8 and x4 (`log_full_rate`) | `make test` |
 | Log and its counters against the reference model | equal after every test that reads them | equal in every read of the 11 log tests, x8 and x4 lines | `make test` |
@@ -183,8 +183,11 @@ cycle before STATUS shows init done is dropped; earlier releases executed it.
 No latency, rate or write offset of the datapath changed.
 
 A directed step runs only in a bank with no pending work, so the bound of
-T + 8 (T_eff + 8 with scaled thresholds) stands with NRRs in any mix. The
-figures below were measured on the RTL of this release.
+T + 8 (T_eff + 8 with scaled thresholds) stands with NRRs in any mix. With
+this release every item of the requirements' later work (the x4
+organization, the self-checking trees, the errant-address log, the
+temperature-scaled thresholds and neighbor refresh) is built and tested at
+the top level. The figures below were measured on the RTL of this release.
 
 | Check | Requirement | Result | Target that measured it |
 |---|---|---|---|
@@ -192,6 +195,20 @@ figures below were measured on the RTL of this release.
 | Activations of a row before its victims are refreshed, hammering on all 32 banks with NRRs to random rows interleaved | at most T + 8 | 41 against T + 8 = 48 (T 40, radius 2), two seeds (`nrr_bound`) | `make test` |
 | ECS share under REF traffic with NRRs | ECS keeps its share (section 10.3) | REFab: ECS in 43 of 43 serving slots, pass in 43 slots against 25 without NRRs; REFsb: ECS in 32 of 63 serving slots, pass in 156 slots against 32 (`nrr_ecs_share`) | `make test` |
 | NRR rows lost | only by a reported drop | every NRR run, held or dropped with MIT_STAT bit 1 and its bank (`nrr_bound`, `nrr_drop`) | `make test` |
+
+The release sign-off ran outside CI on the RTL of this release. The first
+synthesis missed the clock by 19.7 ps on the lane B pick of the mitigation
+unit; the RTL was changed (Ulysses-ODECC Synthesis Results, section 1) and
+the figures below are those of the changed RTL. The layout passed at the
+first attempt.
+
+| Check | Requirement | WC (slow) | BC (fast) | Target that measured it |
+|---|---|---|---|---|
+| Setup slack at 2.5 ns after layout | not negative | +639.2 ps, TNS 0 | +1,242.3 ps, TNS 0 | `make pnr` |
+| Hold slack after layout | not negative | +40.7 ps, TNS 0 | +15.3 ps, TNS 0 | `make pnr` |
+| Recovery and removal of the synchronized reset | not negative | +1,161.7 ps and +213.4 ps | +1,837.9 ps and +102.4 ps | `make pnr` |
+| Unrouted nets and router DRC violations | none | 0 and 0 | 0 and 0 | `make pnr` |
+| Cells without fillers, and area | | 254,524 cells, 35,375 um2 | same layout | `make pnr` |
 
 ## Release 1.5
 
