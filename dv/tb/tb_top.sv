@@ -656,6 +656,7 @@ module tb_top;
   `UOD_TEST(nrr_errors)
   `UOD_TEST(nrr_regs)
   `UOD_TEST(nrr_reset)
+  `UOD_TEST(nrr_slot_closed)
   `UOD_TEST(nrr_held_then_own)
   `UOD_TEST(nrr_drop)
   `UOD_TEST(nrr_rfm_held)

@@ -755,3 +755,54 @@
     nrr_expect_acts(BANK_C, ends, cycle, expected, "bank C after the reset");
     nrr_expect_regs(32'd0, 1'b0, 0, "after the REFAB");
   endtask
+
+  // ==========================================================================
+  // An NRR slot whose step another slot's step keeps off lane B
+  // ==========================================================================
+  // With T_NRR at its floor and the step of an RFM slot running, the NRR
+  // slot may end before its own step could start (interface specification,
+  // section 16.3). The row must then be held, not lost: either its victims
+  // are refreshed inside the slot and nothing is held, or no row of the bank
+  // is activated, the holder shows the bank and the next REFAB runs the row.
+  task automatic test_nrr_slot_closed();
+    localparam int RFM_BANK = 2;
+    localparam int NRR_BANK = 3;
+    localparam int RFM_ROW  = 800;
+    localparam int NRR_ROW  = 900;
+    int        expected [$];
+    int        seen [$];
+    bit [31:0] pending;
+    longint    start;
+
+    start_block(6);
+    u_host.backoff_enable = 0;
+    hammer_row(RFM_BANK, RFM_ROW, 3);
+    repeat (20) @(posedge clk);
+    #0.2ns;
+
+    u_host.rfm(3'(RFM_BANK / 4), 2'(RFM_BANK % 4));
+    nrr_issue(NRR_BANK, 17'(NRR_ROW), start);
+    goto_cycle(start + nrr_length() + 4);
+    nrr_step_rows(18'(NRR_ROW), nrr_radius(), expected);
+    lane_b_acts(NRR_BANK, start, start + nrr_length(), seen);
+    nrr_read_pend(pending);
+    $display("tb: NRR beside an RFM step: lane B ACTs of bank %0d in its slot:%s, NRR_PEND %h", NRR_BANK,
+             nrr_rows_text(seen), pending);
+
+    if (seen.size() == 0) begin
+      if (pending != (32'd1 << NRR_BANK))
+        check_fail($sformatf("NRR slot ended without a step: NRR_PEND %h, expected %h", pending,
+                             32'd1 << NRR_BANK));
+      u_host.ref_ab();
+      start = u_host.last_cycle;
+      goto_cycle(start + u_ref.slot_length(UOD_ROP_REFAB) + 4);
+      nrr_expect_acts(NRR_BANK, start, start + u_ref.slot_length(UOD_ROP_REFAB), expected,
+                      "REFAB after an NRR slot without a step");
+    end else if (seen != expected) begin
+      check_fail($sformatf("NRR beside an RFM step: lane B ACTs of bank %0d were%s, expected%s", NRR_BANK,
+                           nrr_rows_text(seen), nrr_rows_text(expected)));
+    end
+    nrr_expect_count(NRR_BANK, 18'(NRR_ROW), 1, "NRR row after its step");
+    nrr_expect_regs(32'd0, 1'b0, 0, "NRR beside an RFM step, at the end");
+    check_viol(6'h00, "NRR beside an RFM step");
+  endtask
