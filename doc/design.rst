@@ -110,7 +110,7 @@ and one arriving in cycle s+L is accepted.
 
 Row commands are refused with the init class until both ``row_init_done``
 (fuse load finished) and ``ref_init_done`` (counter initialization finished)
-are high. Column commands need an open bank, so they are refused with the
+are high in the command's cycle 0. Column commands need an open bank, so they are refused with the
 state class during that time.
 
 3.2 Row mapping and lane A (uod_row)

@@ -95,16 +95,22 @@ is executed, and so is a column command.
 =====  ====================================================  ========  ==============
 Order  Condition                                             Flag      Lane
 =====  ====================================================  ========  ==============
-1      ``row_init_done`` or ``ref_init_done`` low            init      row
+1      ``row_init_done`` or ``ref_init_done`` low in the     init      row
+       command's cycle 0
 2      a covered bank busy (section 1.5)                     slot      row, column
-3      ACT or RFM to an open bank, REFAB or ECSM with any    state     row
-       bank open, REFSB with a covered bank open
+3      ACT, RFM or NRR to an open bank, REFAB or ECSM with   state     row
+       any bank open, REFSB with a covered bank open
 4      PRE to a closed bank                                  none      row
 5      RD, WR or WRM to a closed bank                        state     column
 =====  ====================================================  ========  ==============
 
-The covered banks are the command's own bank for ACT, PRE, RFM and the column
-commands, bank ba of every bank group for REFSB, and all 32 banks for PREA,
+The init levels are registered with the command, so a row command on the
+lane in the cycle before STATUS shows init done is dropped and one in that
+cycle is executed. Releases up to 1.5 took the levels in cycle 1 and
+executed a row command that arrived one cycle before init done.
+
+The covered banks are the command's own bank for ACT, PRE, RFM, NRR and the
+column commands, bank ba of every bank group for REFSB, and all 32 banks for PREA,
 REFAB and ECSM. A column command to a bank that is busy is therefore flagged
 as slot even though the bank is also closed. Column commands are not refused
 for initialization, but every bank is closed until the first ACT is accepted,

@@ -379,3 +379,64 @@ findings. No finding eased a requirement.
      - top ``temp_proactive`` (scale 7 and scale 3), ``temp_arith``
        (worked examples), unit ``uod_temp_tb`` and the temperature proof
        (candidate against the formula)
+
+7 Host-Directed Neighbor Refresh
+================================
+
+The plan of neighbor refresh was reviewed in the same way before its design
+work, by a reviewer who had no part in it. The table below lists the
+findings. No finding eased a requirement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run that covers it
+   * - NR-1
+     - ``nrr(5, r1)`` meets pending work and is held. After the episode
+       ``nrr(5, r2)`` finds r1 held and r2 is dropped, although its own slot
+       could run a step. A host that cleared its own count for r2 never
+       sends it again.
+     - medium
+     - An NRR slot with no pending work runs its own row and leaves a held
+       request held. A row is dropped only when the bank has pending work
+       and a request is already held, and the drop sets a sticky bit and
+       records the bank (interface specification, sections 16.3 and 16.4).
+     - top ``nrr_held_then_own`` (held request run in a REFAB slot and in a
+       REFSB slot after the own NRR ran), ``nrr_drop`` (drop only with
+       pending work and a full holder, bit and first bank, clear),
+       unit ``uod_ref_tb`` test ``ref_nrr``
+   * - NR-2
+     - A held ``nrr(5, L)`` waits behind pending work, software soft-repairs
+       L, and the step maps L to the spare. The spare's neighbours are
+       refreshed, while the rows next to the physical row that took the
+       activations never are.
+     - medium
+     - The NRR's row is mapped when the command is accepted, in the row
+       lane's own lookup cycle, and the request holds the physical row
+       (section 16.1).
+     - top ``nrr_repair_held`` (old physical row's victims refreshed by the
+       held step, a later NRR reaching the spare), ``nrr_repaired``
+       (repair commit in the NRR's cycle and the cycle before), unit
+       ``uod_row_tb``
+   * - NR-3
+     - A held request runs in an RFM slot, so the RFM that the host sent for
+       the bank's highest entry does not mitigate it, and the next ACT
+       raises the alert for all banks.
+     - low
+     - RFM slots stay as released. Held requests run only in REFAB and
+       REFSB slots (section 16.3).
+     - top ``nrr_rfm_held``, unit ``uod_ref_tb`` test ``ref_nrr``
+   * - NR-4
+     - With T_NRR above its floor, a victim of the directed step becomes
+       hot and its wave step runs in the same slot, activating r again, so
+       "exactly r's victims" and "r's counter at 1" both fail.
+     - low
+     - An NRR slot runs exactly one step, and wave entries wait for the
+       bank's next slot as pending work (section 16.2).
+     - top ``nrr_wave_long`` (T_NRR 600, a victim one below hot), unit
+       ``uod_mit_tb`` test ``nrr``

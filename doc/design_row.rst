@@ -52,6 +52,13 @@ The mapping used by an ACT is the one in force in its cycle 2. A row that is
 already open keeps its physical row until its PRE, and a new mapping applies
 from the next ACT.
 
+An accepted NRR (``cmd_nrr_valid_p2``) takes the same lookup in the same
+cycles, with its bank and row on the ``cmd_row_*_p2`` bus, so a repair meets
+it exactly as it meets an ACT. Its physical row leaves on ``row_nrr_valid_p4``,
+``row_nrr_bank_p4`` and ``row_nrr_prow_p4`` in cycle 4, for the request
+registers of ``uod_mit``, and lane A stays idle. The bank and row outputs hold
+their last value while the valid is low.
+
 1.3 ECS lookups
 ---------------
 
@@ -60,16 +67,20 @@ The ECS sequencer holds ``ecs_map_req`` with bank and row until
 ACTs, which keep their fixed latency. The read port is given out in each cycle
 in this order:
 
-1. a host ACT in its cycle 2;
+1. a host ACT or NRR in its cycle 2;
 2. an ECS lookup, once the fuse load has ended, and not while a previous answer
    is in flight;
 3. the word read of a hard repair (section 3.3).
 
 An ECS lookup granted in cycle g is answered in cycle g+2 with the mapping in
 force in cycle g. The requester may drop the request in the answer cycle.
-A host ACT needs a closed bank, so at most 32 host ACTs can follow each other
-on the row lane before a PRE or PREA leaves the port free. The checker bound
-into ``uod_row`` requires an answer within 64 cycles of a request.
+A host ACT or NRR needs a closed bank, so at most 32 ACTs and 32 NRRs can
+follow each other on the row lane before a PRE or PREA leaves the port free.
+The checker bound into ``uod_row`` requires an answer within 64 cycles of a
+request. At the top level ECS asks only inside a slot that covers at least 8
+banks, which leaves at most 24 banks for ACTs and NRRs and runs of at most
+48, so the limit holds there. That is reasoning, not a proof, and the unit
+testbench breaks its runs with a PREA.
 
 2 Fuse Image and Load
 =====================

@@ -916,3 +916,64 @@ c_temp_rise_applied                     a waiting rise put in force in a quiet c
 c_temp_floor_clamp                      a scaled MIT_THR below 10 + 4r raised to the floor
 c_temp_window_kept                      a scaled window of 0 raised to 1
 ======================================  ===================================================
+
+11 Neighbor Refresh
+===================
+
+11.1 Model
+----------
+
+The reference model treats NRR as a slot command of its bank with the checks
+of RFM, a slot of T_NRR and the spacing of section 9.1 of the
+specification, and it predicts T_NRR, NRR_DROP, NRR_PEND and MIT_STAT bit 1
+where the specification fixes them. Victim refreshes and counter values are
+taken from the array model, which records every lane B activation with its
+cycle, so a test can list the rows that a slot activated and compare them
+with the victims that section 16.2 gives for the physical row.
+
+11.2 Tests
+----------
+
+The neighbor refresh tests are listed below.
+
+=======================  ========================================================
+Test                     Checks
+=======================  ========================================================
+nrr_idle                 radius 1 and 2 in an idle bank: exactly the victims
+                         activated inside the slot, the row's counter 1, its
+                         table entry removed (a later RFM takes another row)
+nrr_region_ends          logical rows 0 and 131,071 and spare rows 0 and 11, no
+                         victim across either end of either region
+nrr_repaired             soft and hard repairs, the spare's neighbours refreshed
+                         and its counter 1, a repair commit in the NRR's cycle
+                         and the cycle before
+nrr_repair_held          a request held across a soft repair of its row runs on
+                         the old physical row, a later NRR reaches the spare, a
+                         held request in neither MIT_PEND nor the alert
+nrr_errors               NRR to an open bank, inside an RFM slot and an NRR
+                         slot, before init done, and earlier than tRP, with the
+                         flags, the first violation and no activation
+nrr_regs                 T_NRR reset, write and floor, NRR_PEND latch, NRR_DROP
+                         and MIT_STAT bit 1
+nrr_reset                reset alone with requests held in two banks and a
+                         directed step running in a third, an NRR in the first
+                         cycle after reset ends and in the first cycle in which
+                         row commands are accepted
+nrr_held_then_own        a request held behind pending work, the own row of a
+                         later NRR run in its slot, the held request run in the
+                         next REFAB (seed 1) or REFSB (seed 2) slot
+nrr_drop                 drops only with pending work and a full holder, the
+                         first bank recorded, the clear, no drop in an idle bank
+nrr_rfm_held             an RFM with a request held mitigates the highest entry
+                         and the request stays held
+nrr_wave_long            T_NRR 600 and a victim one below hot: the victim becomes
+                         pending work, is not served in the NRR slot, and the
+                         row's counter stays 1
+nrr_bound                many-sided hammering on all 32 banks with NRRs to random
+                         rows interleaved, the maximum true count before the
+                         victims are refreshed against T + 8, every NRR run,
+                         held or dropped with its report
+nrr_ecs_share            an automatic row-limited ECS pass under REFAB (seed 1)
+                         or REFSB (seed 2) traffic with and without NRRs, ECS
+                         slots and reads per serving slot
+=======================  ========================================================
