@@ -12,6 +12,9 @@ KNOWN_LIST    := dv/tests/known_issues.list
 BUILD         ?= build
 JOBS          ?= $(shell n=$$(nproc); echo $$(( n < 8 ? n : 8 )))
 TEST_TIMEOUT  ?= 900
+# A Verilator build of the top-level testbench can take longer than a run on
+# a loaded machine, so it has a limit of its own.
+BUILD_TIMEOUT ?= 2400
 
 include tools/tools.mk
 
@@ -83,6 +86,7 @@ VERILATOR_RANDOM := +verilator+rand+reset+2
 RUN_TESTS      = python3 scripts/run_tests.py \
                  --tests $(TESTS_LIST) --known $(KNOWN_LIST) \
                  --build $(BUILD) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+                 --build-timeout $(BUILD_TIMEOUT) \
                  --sim-label '$(SIM_LABEL)' --sim-run '$(SIM_RUN)' \
                  --verilator '$(VERILATOR_SIM)' --plusargs '$(ECC_TABLES)' \
                  --sim-random '$(SIM_RANDOM)' --verilator-random '$(VERILATOR_RANDOM)'

@@ -145,7 +145,7 @@ def build_verilator(bench, build_jobs, args):
         "-j", str(build_jobs), "-f", file_list, "--top-module", top,
         "-Mdir", str(object_dir), "-o", f"{bench}_sim",
     ]
-    code, _ = run_logged(command, log, args.timeout)
+    code, _ = run_logged(command, log, args.build_timeout)
     binary = object_dir / f"{bench}_sim"
     if code != 0 or not binary.exists():
         return None, log
@@ -269,6 +269,8 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=float, default=900)
+    parser.add_argument("--build-timeout", type=float, default=2400,
+                        help="seconds for one Verilator build of a bench")
     parser.add_argument("--sim-label", required=True)
     parser.add_argument("--sim-run", required=True)
     parser.add_argument("--verilator", required=True)
