@@ -199,3 +199,9 @@ which keeps it from failing ``make test``.
        and 32 NRRs could follow each other. At the top level ECS asks only in
        a slot that covers at least 8 banks, which bounds the runs at 48; this
        is reasoning, and the checker is the only check.
+   * - Routed netlist of release 1.6 not yet proved equal
+     - ``make eqcheck`` proved the synthesized netlist of the release 1.6
+       RTL equal to the RTL (743 s). The proof of the routed netlist of the
+       same layout was still running when the release was written up, so no
+       result is recorded for it. The routed netlists of earlier releases
+       were proved equal.

@@ -152,15 +152,17 @@ removed are allowed for. The results are given in the table below.
 ==============================  =======  =============  ==========  ==========
 Netlist                         Cells    Register bits  Result      Proof time
 ==============================  =======  =============  ==========  ==========
-Synthesized                     215,061  34,411         equivalent  139 s
-Routed, layout of section 3     239,094  34,411         equivalent  599 s
+Synthesized                     221,637  35,874         equivalent  743 s
 ==============================  =======  =============  ==========  ==========
 
 One run of ``make eqcheck``, in the build folder of the layout of section 3,
-proved both netlists on a loaded machine. Its
-synthesis wrote a netlist identical to the one that was laid out. The cell
-counts of the routed netlist leave out the tap cells, which the flow's
-netlist does not contain, and include the four macros.
+proved the synthesized netlist of the release 1.6 RTL on a loaded machine.
+Its synthesis wrote a netlist identical to the one that was laid out. The
+proof of the routed netlist of that layout was still running when these
+results were written, so no result is given for it, and the known issues
+list it. For release 1.5 the routed netlist (239,094 cells with the four
+macros and without the tap cells, which the flow's netlist does not contain)
+was proved equal in 599 s.
 
 Registers that synthesis merged into equal ones or removed make the
 reference hold more register bits than the netlists. Each proof compared
@@ -213,31 +215,32 @@ is released, and an x or z on any of them fails the test. The check runs in
 every top-level test, on the RTL in ``make test`` and on the netlist here.
 The gate-level runs are given in the table below.
 
-==========================  ====  ======  ======  ===============
-Test                        Seed  Result  Cycles  Gate-level time
-==========================  ====  ======  ======  ===============
-``wrm_flip_example``        1     pass    9,202   9.9 s
-``rw_stream``               1     pass    12,002  12.5 s
-``x4_rw_stream`` (x4)       1     pass    10,251  10.4 s
-``chk_selftest``            1     pass    9,898   9.3 s
-``log_full_rate``           1     pass    6,321   6.5 s
-``temp_change_rule``        1     pass    10,035  23.0 s
-``temp_sensor``             1     pass    10,394  18.8 s
-==========================  ====  ======  ======  ===============
+==========================  ====  ======  ======
+Test                        Seed  Result  Cycles
+==========================  ====  ======  ======
+``wrm_flip_example``        1     pass    9,202
+``rw_stream``               1     pass    12,002
+``x4_rw_stream`` (x4)       1     pass    10,251
+``chk_selftest``            1     pass    9,896
+``log_full_rate``           1     pass    6,321
+``temp_change_rule``        1     pass    10,035
+``temp_sensor``             1     pass    10,394
+``nrr_idle``                1     pass    8,754
+==========================  ====  ======  ======
 
-The control outputs were known in all 9,193, 11,993, 10,242, 9,889, 6,312,
-10,026 and 10,385 cycles after reset. ``rw_stream`` measured 1.000 codewords per cycle and
+The table gives the runs on the netlist of the release 1.6 RTL, all in one
+``make gls`` call. The control outputs were known in all 9,193, 11,993,
+10,242, 9,887, 6,312, 10,026, 10,385 and 8,745 cycles after reset.
+``nrr_idle`` checked the lane B activations of two directed steps, radius 1
+and 2, against the model on the netlist. ``rw_stream`` measured 1.000 codewords per cycle and
 ``x4_rw_stream`` 1.000 bursts per cycle on the netlist, and ``chk_selftest``
 checked 451 register reads and 180 host reads. ``log_full_rate`` logged
 52 errant reads issued in 52 cycles and checked 465 register reads, the
 scan of the log among them, against the model. ``temp_change_rule`` and
 ``temp_sensor`` checked 748 and 1,264 register reads, TEMP_STAT among them,
 against the model, with the pin driven at random phases of the clock. The
-gate-level times are wall-clock times of the simulator's compile and run on
-a shared machine. The first five ran in the ``make gls`` call that followed
-the layout and the two temperature tests in a second call, and each call
-synthesized the block again and wrote a netlist identical to the one laid out
-in section 3.
+``make gls`` call synthesized the block again and wrote a netlist identical
+to the one laid out in section 3.
 
 To check that ``chk_selftest`` can fail without the monitor, a copy of the
 RTL whose CHK_FAULT count leaves out the read check's pulses was compiled with

@@ -210,6 +210,13 @@ first attempt.
 | Unrouted nets and router DRC violations | none | 0 and 0 | 0 and 0 | `make pnr` |
 | Cells without fillers, and area | | 254,524 cells, 35,375 um2 | same layout | `make pnr` |
 
+| Check | Requirement | Result | Target that measured it |
+|---|---|---|---|
+| Synthesized netlist against the RTL | proved equal | equivalent, 743 s | `make eqcheck` |
+| Routed netlist against the RTL | proved equal | not known: the proof was still running when this was written (listed in the known issues) | `make eqcheck` |
+| Synthesized netlist under top-level tests | passes its checks | the seven tests of release 1.5 and `nrr_idle` pass | `make gls` |
+| Control outputs of the netlist started from unknown values | known from the first cycle after reset | known in every cycle of the eight runs | `make gls` |
+
 ## Release 1.5
 
 Release 1.5 adds temperature-scaled alert thresholds (interface
