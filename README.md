@@ -150,7 +150,7 @@ and in Verilator.
 | Proactive window after scaling | never empty while MIT_PTHR is below the hot threshold | a row at P gets a proactive step at scales 7 and 3 of MIT_THR 64, MIT_PTHR 56, radius 2 (`temp_proactive`); P against the formula for every MIT_THR, MIT_PTHR, scale and radius (temperature proof) | `make test`, `make formal` |
 | Alert after the host ACT that makes a row hot | within 10 cycles | at most 7 cycles (`uod_mit_tb`) | `make test` |
 | Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 11 minutes of simulation | `make ecs-full` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.8 % lines, 97.5 % branches; 205 cover points (122 of bound checkers, 83 of the testbench), 193 hit and 12 excluded with their reasons, none missed | `make coverage-report` after `make test` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | release 1.5: 98.8 % lines, 97.5 % branches, 205 cover points, 193 hit and 12 excluded; not measured in full on release 1.6, whose 18 new cover points were each seen hit in the Verilator runs of the new tests and unit benches | `make coverage-report` after `make test` |
 | Stuck-at faults on the encoder's check bits, the decoder's syndrome bits, the array write register and the result bus | reported by a check on the first access that each alters | 576 of 576 in x8 and 576 of 576 in x4, each on its first altering access (`chk_forced_faults`) | `make test` |
 | Cells of the two tree checkers | about 1,500 | 1,031 (518 write check, 513 read check), kept as modules with 403 and 409 weighted XOR cells | `make synth` |
 | Setup slack at 2.5 ns, slow corner, before layout | not negative | +59.2 ps, 221,637 cells, 35,874 flops, area 32,940 um2 | `make synth` |
@@ -158,8 +158,8 @@ and in Verilator.
 | Errant-address log at full read rate across bank groups | one event per cycle, none lost, x8 and x4 | 52 errant reads issued in 52 cycles, all 52 logged, the 24 oldest of 40 addresses evicted and the 16 newest in rank order, in x8 and x4 (`log_full_rate`) | `make test` |
 | Log and its counters against the reference model | equal after every test that reads them | equal in every read of the 11 log tests, x8 and x4 lines | `make test` |
 | Flops of the errant-address log | about 1,000 (estimate) | 1,230 in the netlist (of 34,257), listed in the known issues | `make synth` |
-| Formal proofs | pass | 8 jobs, 43 properties, all pass (41 unbounded, 2 to a depth of 40 cycles), the two tree checks and the temperature unit's filter, change rule and arithmetic among them | `make formal` |
-| One-line RTL mutants | at most 2 waived | 60 rows: 55 killed, 4 proved equivalent, 1 waived with its reason; the 8 rows drawn on the lines of temperature scaling all killed | `make mutants` |
+| Formal proofs | pass | release 1.5: 8 jobs, 43 properties, all pass (41 unbounded, 2 to a depth of 40 cycles); for release 1.6 the jobs of the command unit, the register file and lane B were run again after the change and pass, and `make formal` was not run in full | `make formal` |
+| One-line RTL mutants | at most 2 waived | 68 rows: 63 killed, 4 proved equivalent, 1 waived with its reason; the 8 rows drawn on the lines of neighbor refresh all killed, run by row | `make mutants` |
 
 ## Release 1.6
 
