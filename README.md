@@ -150,7 +150,7 @@ and in Verilator.
 | Proactive window after scaling | never empty while MIT_PTHR is below the hot threshold | a row at P gets a proactive step at scales 7 and 3 of MIT_THR 64, MIT_PTHR 56, radius 2 (`temp_proactive`); P against the formula for every MIT_THR, MIT_PTHR, scale and radius (temperature proof) | `make test`, `make formal` |
 | Alert after the host ACT that makes a row hot | within 10 cycles | at most 7 cycles (`uod_mit_tb`) | `make test` |
 | Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 11 minutes of simulation | `make ecs-full` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | release 1.5: 98.8 % lines, 97.5 % branches, 205 cover points, 193 hit and 12 excluded; not measured in full on release 1.6, whose 18 new cover points were each seen hit in the Verilator runs of the new tests and unit benches | `make coverage-report` after `make test` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | release 1.5: 98.8 % lines, 97.5 % branches, 205 cover points, 193 hit and 12 excluded; not measured in full on release 1.6; the new cover points of the bound checkers were each seen hit in the Verilator runs of the new tests and unit benches, except the top-level copy of `c_nrr_closed`, which `nrr_slot_closed` reaches in the simulator and which has not yet run in Verilator | `make coverage-report` after `make test` |
 | Stuck-at faults on the encoder's check bits, the decoder's syndrome bits, the array write register and the result bus | reported by a check on the first access that each alters | 576 of 576 in x8 and 576 of 576 in x4, each on its first altering access (`chk_forced_faults`) | `make test` |
 | Cells of the two tree checkers | about 1,500 | 1,031 (518 write check, 513 read check), kept as modules with 403 and 409 weighted XOR cells | `make synth` |
 | Setup slack at 2.5 ns, slow corner, before layout | not negative | +59.2 ps, 221,637 cells, 35,874 flops, area 32,940 um2 | `make synth` |
