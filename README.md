@@ -158,7 +158,7 @@ and in Verilator.
 | Errant-address log at full read rate across bank groups | one event per cycle, none lost, x8 and x4 | 52 errant reads issued in 52 cycles, all 52 logged, the 24 oldest of 40 addresses evicted and the 16 newest in rank order, in x8 and x4 (`log_full_rate`) | `make test` |
 | Log and its counters against the reference model | equal after every test that reads them | equal in every read of the 11 log tests, x8 and x4 lines | `make test` |
 | Flops of the errant-address log | about 1,000 (estimate) | 1,230 in the netlist (of 34,257), listed in the known issues | `make synth` |
-| Formal proofs | pass | release 1.5: 8 jobs, 43 properties, all pass (41 unbounded, 2 to a depth of 40 cycles); for release 1.6 the jobs of the command unit, the register file and lane B were run again after the change and pass, and `make formal` was not run in full | `make formal` |
+| Formal proofs | pass | 8 jobs, all pass on the release 1.6 tree, the two tree checks and the temperature unit's filter, change rule and arithmetic among them (release 1.5: 43 properties, 41 unbounded, 2 to a depth of 40 cycles) | `make formal` |
 | One-line RTL mutants | at most 2 waived | 68 rows: 63 killed, 4 proved equivalent, 1 waived with its reason; the 8 rows drawn on the lines of neighbor refresh all killed, run by row | `make mutants` |
 
 ## Release 1.6
