@@ -542,7 +542,7 @@
     bit [31:0] full;
     bit [ 7:0] data;
 
-    neighbor_setup(7);
+    neighbor_setup(6);
     u_ref.viol_care = 6'h1F;
     u_host.backoff_enable = 1;
     neighbor_issued   = 0;
@@ -552,41 +552,42 @@
     neighbor_released = 0;
 
     // Seeds three to six rows apart, their neighbours at T-1 in the odd banks
+    // and the seeds themselves at T/2 in the even banks, so that every bank
+    // has an episode early in the run
     for (int b = 0; b < 32; b++)
       for (int s = 0; s < SEEDS; s++) begin
         seeds[b][s] = (s == 0) ? 100 + 40 * (b % 8) + $urandom % 16 : seeds[b][s-1] + 3 + $urandom % 4;
-        if (b % 2 == 1)
+        if (b % 2 == 0) u_array.preset_count(5'(b), 18'(seeds[b][s]), NEIGHBOR_THRESHOLD / 2);
+        else
           for (int d = -2; d <= 2; d++)
             if (d != 0) u_array.preset_count(5'(b), 18'(seeds[b][s] + d), NEIGHBOR_THRESHOLD - 1);
       end
 
-    for (int round = 0; round < 3 * NEIGHBOR_THRESHOLD; round++) begin
+    for (int round = 0; round < 3 * NEIGHBOR_THRESHOLD / 2; round++) begin
       for (int s = 0; s < SEEDS; s++) begin
         for (int b = 0; b < 32; b++) u_host.act(3'(b / 4), 2'(b % 4), 17'(seeds[b][s]));
         for (int b = 0; b < 32; b++) u_host.pre(3'(b / 4), 2'(b % 4));
       end
 
-      // Half the rounds send one or two NRRs, naming a seed, a seed's
-      // neighbour or any swept row. Half of them go to a bank with pending
-      // work when there is one, and to one that also holds a request when
-      // there is one, which is a drop.
-      if ($urandom % 2 == 0) begin
-        neighbor_quiet();
-        neighbor_pending(pending);
-        full = '0;
-        for (int b = 0; b < 32; b++) full[b] = pending[b] && neighbor_held[b] >= 0;
-        if (full != 0 && $urandom % 2 == 0) pending = full;
-        if (pending != 0 && $urandom % 2 == 0) begin
-          do bank = $urandom % 32; while (!pending[bank]);
-        end else bank = $urandom % 32;
-        for (int n = ($urandom % 3 == 0) ? 2 : 1; n > 0; n--) begin
-          case ($urandom % 3)
-            0:       row = seeds[bank][$urandom % SEEDS];
-            1:       row = seeds[bank][$urandom % SEEDS] + (($urandom % 2) ? 1 : -2);
-            default: row = 2 + $urandom % 2044;
-          endcase
-          neighbor_bound_request(bank, row);
-        end
+      // Every round sends one or two NRRs, naming a seed, a seed's neighbour
+      // or any swept row. Half of them go to a bank with pending work when
+      // there is one, and half of those to one that also holds a request,
+      // which makes a drop.
+      neighbor_quiet();
+      neighbor_pending(pending);
+      full = '0;
+      for (int b = 0; b < 32; b++) full[b] = pending[b] && neighbor_held[b] >= 0;
+      if (full != 0 && $urandom % 2 == 0) pending = full;
+      if (pending != 0 && $urandom % 2 == 0) begin
+        do bank = $urandom % 32; while (!pending[bank]);
+      end else bank = $urandom % 32;
+      for (int n = ($urandom % 3 == 0) ? 2 : 1; n > 0; n--) begin
+        case ($urandom % 3)
+          0:       row = seeds[bank][$urandom % SEEDS];
+          1:       row = seeds[bank][$urandom % SEEDS] + (($urandom % 2) ? 1 : -2);
+          default: row = 2 + $urandom % 1020;
+        endcase
+        neighbor_bound_request(bank, row);
       end
 
       if (round % 16 == 15) neighbor_bound_refresh();
@@ -628,8 +629,8 @@
   // ==========================================================================
   // A slot serves ECS when it is a REFAB or a REFSB covering the ECS bank. In
   // the run with NRRs every other serving slot finds a request held in the
-  // ECS bank, which goes first, and every slot follows an NRR that runs its
-  // own step in another bank.
+  // ECS bank, which goes first, and every serving slot follows an NRR that
+  // runs its own step in another bank.
   typedef struct {
     int slots;
     int serving;
@@ -698,7 +699,7 @@
 
       // An NRR in an idle bank runs its own row, and one in the ECS bank with
       // pending work is held
-      if (with_nrr) begin
+      if (with_nrr && serving) begin
         do other = $urandom % 32; while (other == ecs_bank);
         row = 100 + 8 * ($urandom % 16);
         neighbor_request(other, row, start);
