@@ -483,7 +483,9 @@
       if (held_before[b] != (neighbor_held[b] >= 0))
         check_fail($sformatf("NRR_PEND %h, bank %0d expected %s", held_before, b, (neighbor_held[b] >= 0) ? "held" : "empty"));
 
-    where = $sformatf("NRR %0d to bank %0d row %0d", neighbor_issued, bank, row);
+    where = $sformatf("NRR %0d to bank %0d row %0d%s", neighbor_issued, bank, row,
+                      pending[bank] ? " with pending work" : "");
+    $display("tb: cycle %0d: %s", cycle, where);
     neighbor_request(bank, row, start);
     neighbor_issued++;
     neighbor_status(held_after, dropped, drop_bank);
@@ -533,16 +535,18 @@
   endtask
 
   task automatic test_nrr_bound();
-    localparam int SEEDS = 4;
+    localparam int SEEDS  = 4;
+    localparam int ROUNDS = 12;
     int        seeds [32][SEEDS];
     int        bank;
     int        row;
     int        left;
     bit [31:0] pending;
     bit [31:0] full;
+    int        count;
     bit [ 7:0] data;
 
-    neighbor_setup(6);
+    neighbor_setup(5);
     u_ref.viol_care = 6'h1F;
     u_host.backoff_enable = 1;
     neighbor_issued   = 0;
@@ -551,46 +555,50 @@
     neighbor_dropped  = 0;
     neighbor_released = 0;
 
-    // Seeds three to six rows apart, their neighbours at T-1 in the odd banks
-    // and the seeds themselves at T/2 in the even banks, so that every bank
-    // has an episode early in the run
+    // Seeds three to six rows apart, each from 4 to 19 activations below hot
+    // so that every bank has an episode early in the run, and their
+    // neighbours at T-1 in every eighth bank
     for (int b = 0; b < 32; b++)
       for (int s = 0; s < SEEDS; s++) begin
         seeds[b][s] = (s == 0) ? 100 + 40 * (b % 8) + $urandom % 16 : seeds[b][s-1] + 3 + $urandom % 4;
-        if (b % 2 == 0) u_array.preset_count(5'(b), 18'(seeds[b][s]), NEIGHBOR_THRESHOLD / 2);
-        else
+        if (b % 8 == 1)
           for (int d = -2; d <= 2; d++)
             if (d != 0) u_array.preset_count(5'(b), 18'(seeds[b][s] + d), NEIGHBOR_THRESHOLD - 1);
+        u_array.preset_count(5'(b), 18'(seeds[b][s]), NEIGHBOR_HOT - 4 - $urandom % 16);
       end
 
-    for (int round = 0; round < 3 * NEIGHBOR_THRESHOLD / 2; round++) begin
+    for (int round = 0; round < ROUNDS; round++) begin
       for (int s = 0; s < SEEDS; s++) begin
         for (int b = 0; b < 32; b++) u_host.act(3'(b / 4), 2'(b % 4), 17'(seeds[b][s]));
         for (int b = 0; b < 32; b++) u_host.pre(3'(b / 4), 2'(b % 4));
       end
 
       // Every round sends one or two NRRs, naming a seed, a seed's neighbour
-      // or any swept row. Half of them go to a bank with pending work when
-      // there is one, and half of those to one that also holds a request,
-      // which makes a drop.
+      // or any swept row. Half the rounds pick a bank with pending work when
+      // there is one, preferring one that holds a request, which makes a
+      // drop, and send it two.
       neighbor_quiet();
       neighbor_pending(pending);
       full = '0;
       for (int b = 0; b < 32; b++) full[b] = pending[b] && neighbor_held[b] >= 0;
-      if (full != 0 && $urandom % 2 == 0) pending = full;
+      if (full != 0) pending = full;
       if (pending != 0 && $urandom % 2 == 0) begin
         do bank = $urandom % 32; while (!pending[bank]);
-      end else bank = $urandom % 32;
-      for (int n = ($urandom % 3 == 0) ? 2 : 1; n > 0; n--) begin
+        count = 2;
+      end else begin
+        bank  = $urandom % 32;
+        count = ($urandom % 3 == 0) ? 2 : 1;
+      end
+      for (int n = 0; n < count; n++) begin
         case ($urandom % 3)
           0:       row = seeds[bank][$urandom % SEEDS];
           1:       row = seeds[bank][$urandom % SEEDS] + (($urandom % 2) ? 1 : -2);
-          default: row = 2 + $urandom % 1020;
+          default: row = 2 + $urandom % 508;
         endcase
         neighbor_bound_request(bank, row);
       end
 
-      if (round % 16 == 15) neighbor_bound_refresh();
+      if (round % 6 == 5) neighbor_bound_refresh();
     end
 
     // End the episode, then REFABs until every holder is empty
@@ -627,13 +635,12 @@
   // ==========================================================================
   // ECS share with NRRs and held requests (+ref_kind=ab or sb)
   // ==========================================================================
-  // A slot serves ECS when it is a REFAB or a REFSB covering the ECS bank. In
-  // the run with NRRs every other serving slot finds a request held in the
-  // ECS bank, which goes first, and every serving slot follows an NRR that
-  // runs its own step in another bank.
+  // Every REF slot covers the ECS bank, a REFSB by taking that bank's ba. In
+  // the run with NRRs every slot follows an NRR that runs its own step in
+  // another bank, and every other slot finds a request held in the ECS bank,
+  // which goes first.
   typedef struct {
     int slots;
-    int serving;
     int codewords;
     int contended;
     int contended_served;
@@ -675,31 +682,27 @@
     int     passes;
     int     ecs_bank;
     int     other;
-    int     ba;
     int     mark;
     int     words;
     int     length;
     int     hot;
     int     row;
-    bit     serving;
     bit     contend;
     longint start;
     string  where;
 
-    share = '{0, 0, 0, 0, 0, 0};
+    share = '{0, 0, 0, 0, 0};
     ecs_read_passes(initial_passes);
     passes = initial_passes;
     while (passes == initial_passes && share.slots < max_slots) begin
       neighbor_quiet();
       neighbor_ecs_bank(ecs_bank);
-      ba      = same_bank ? share.slots % 4 : ecs_bank % 4;
-      serving = !same_bank || ecs_bank % 4 == ba;
-      contend = with_nrr && serving && share.serving % 2 == 1;
+      contend = with_nrr && share.slots % 2 == 1;
       where   = $sformatf("%s %0d%s", same_bank ? "REFSB" : "REFAB", share.slots, with_nrr ? " with NRRs" : "");
 
       // An NRR in an idle bank runs its own row, and one in the ECS bank with
       // pending work is held
-      if (with_nrr && serving) begin
+      if (with_nrr) begin
         do other = $urandom % 32; while (other == ecs_bank);
         row = 100 + 8 * ($urandom % 16);
         neighbor_request(other, row, start);
@@ -717,21 +720,18 @@
 
       // The REF slot
       mark = ecs_order.size();
-      neighbor_refresh(same_bank, same_bank ? ba : 0, start, length);
+      neighbor_refresh(same_bank, ecs_bank, start, length);
       ecs_wait_slots();
       words = ecs_order.size() - mark;
-      if (serving) begin
-        share.serving++;
-        share.codewords += words;
-        if (contend) begin
-          share.contended++;
-          if (words > 0) share.contended_served++;
-          neighbor_held_first(ecs_bank, row, start, length, mark, where);
-        end else if (words == 0) begin
-          share.free_unserved++;
-          check_fail($sformatf("%s: no ECS codeword in a slot serving ECS bank %0d with no held request", where,
-                               ecs_bank));
-        end
+      share.codewords += words;
+      if (contend) begin
+        share.contended++;
+        if (words > 0) share.contended_served++;
+        neighbor_held_first(ecs_bank, row, start, length, mark, where);
+      end else if (words == 0) begin
+        share.free_unserved++;
+        check_fail($sformatf("%s: no ECS codeword in a slot covering ECS bank %0d with no held request", where,
+                             ecs_bank));
       end
       share.slots++;
       ecs_read_passes(passes);
@@ -741,11 +741,12 @@
   endtask
 
   task automatic test_nrr_ecs_share();
-    localparam int MAX_SLOTS = 800;
+    localparam int MAX_SLOTS = 200;
     bit              same_bank;
     neighbor_share_t base;
     neighbor_share_t mixed;
     string           kind;
+    int              served;
 
     same_bank = neighbor_same_bank();
     kind      = same_bank ? "REFSB" : "REFAB";
@@ -759,17 +760,17 @@
     neighbor_ecs_pass(same_bank, 1'b1, MAX_SLOTS, mixed);
     void'(ecs_check_visits(ecs_key(0, 0, 0), ecs_key(0, 31, 63), {kind, " pass with NRRs"}));
 
-    $display("tb: ECS share %s without NRRs: pass in %0d slots, %0d serving ECS, %0d ECS reads in them, %0.1f per serving slot",
-             kind, base.slots, base.serving, base.codewords, real'(base.codewords) / real'(base.serving));
-    $display("tb: ECS share %s with NRRs: pass in %0d slots, %0d serving ECS, %0d ECS reads in them, %0.1f per serving slot",
-             kind, mixed.slots, mixed.serving, mixed.codewords, real'(mixed.codewords) / real'(mixed.serving));
-    $display("tb: ECS share %s with NRRs: %0d of %0d serving slots had a request held in the ECS bank, ECS ran in %0d of them",
-             kind, mixed.contended, mixed.serving, mixed.contended_served);
-    $display("tb: ECS share %s with NRRs: ECS ran in %0d of %0d serving slots (at least one in four required)", kind,
-             mixed.serving - mixed.free_unserved - mixed.contended + mixed.contended_served, mixed.serving);
-    if (mixed.contended == 0) check_fail("no serving slot found a request held in the ECS bank");
-    if (4 * (mixed.serving - mixed.free_unserved - mixed.contended + mixed.contended_served) < mixed.serving)
-      check_fail("ECS ran in fewer than one in four serving slots with NRRs");
+    served = mixed.slots - mixed.free_unserved - mixed.contended + mixed.contended_served;
+    $display("tb: ECS share %s without NRRs: pass in %0d slots, %0d ECS reads in them, %0.1f per slot", kind,
+             base.slots, base.codewords, real'(base.codewords) / real'(base.slots));
+    $display("tb: ECS share %s with NRRs: pass in %0d slots, %0d ECS reads in them, %0.1f per slot", kind,
+             mixed.slots, mixed.codewords, real'(mixed.codewords) / real'(mixed.slots));
+    $display("tb: ECS share %s with NRRs: %0d of %0d slots had a request held in the ECS bank, ECS ran in %0d of them",
+             kind, mixed.contended, mixed.slots, mixed.contended_served);
+    $display("tb: ECS share %s with NRRs: ECS ran in %0d of %0d slots (at least one in four required)", kind, served,
+             mixed.slots);
+    if (mixed.contended == 0) check_fail("no slot found a request held in the ECS bank");
+    if (4 * served < mixed.slots) check_fail("ECS ran in fewer than one in four slots with NRRs");
     if (ecs_errors != 0) check_fail($sformatf("%0d ECS watch errors", ecs_errors));
     u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
   endtask
