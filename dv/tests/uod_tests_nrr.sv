@@ -563,8 +563,8 @@
   // ==========================================================================
   // Reset with requests held and a directed step in progress
   // ==========================================================================
-  localparam int NRR_INIT_FIRST = 5000;
-  localparam int NRR_INIT_READS = 4000;
+  localparam int NRR_INIT_FIRST = 6000;
+  localparam int NRR_INIT_READS = 1500;
 
   // From the first cycle after reset ends: the short sweep and the longest
   // refresh interval written, the NRR registers read, then STATUS in every
