@@ -183,7 +183,7 @@ which keeps it from failing ``make test``.
        takes most of a REFSB slot at its floor length. In ``nrr_ecs_share``
        with REFSB traffic that keeps a request held in the ECS bank, ECS ran
        in none of the 31 slots that met such a request, and the row-limited
-       pass took 156 REFSB slots against 32 without NRRs. The share of
+       pass took 63 REFSB slots against 32 without NRRs. The share of
        section 10.3 of the interface specification still holds (ECS ran in
        32 of 63 slots that could serve it), but a host that keeps the ECS
        bank's holder full in every REFSB slot lengthens the pass.

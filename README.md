@@ -193,7 +193,7 @@ the top level. The figures below were measured on the RTL of this release.
 |---|---|---|---|
 | NRR in a bank with no pending work | exactly the row's victims refreshed in the slot, its counter 1 | radius 1: rows 299 and 301, then 300; radius 2: 398, 399, 401, 402, then 400; counter 1, table entry gone (`nrr_idle`, `nrr_region_ends`, `nrr_repaired`) | `make test` |
 | Activations of a row before its victims are refreshed, hammering on all 32 banks with NRRs to random rows interleaved | at most T + 8 | 41 against T + 8 = 48 (T 40, radius 2), two seeds (`nrr_bound`) | `make test` |
-| ECS share under REF traffic with NRRs | ECS keeps its share (section 10.3) | REFab: ECS in 43 of 43 serving slots, pass in 43 slots against 25 without NRRs; REFsb: ECS in 32 of 63 serving slots, pass in 156 slots against 32 (`nrr_ecs_share`) | `make test` |
+| ECS share under REF traffic with NRRs | ECS keeps its share (section 10.3) | REFab: ECS in 43 of 43 serving slots, pass in 43 slots against 25 without NRRs; REFsb: ECS in 32 of 63 serving slots, pass in 63 slots against 32 (`nrr_ecs_share`) | `make test` |
 | NRR rows lost | only by a reported drop | every NRR run, held or dropped with MIT_STAT bit 1 and its bank (`nrr_bound`, `nrr_drop`); an NRR slot that a running RFM step kept from starting its own holds the row, which the next REFab runs (`nrr_slot_closed`) | `make test` |
 
 The release sign-off ran outside CI on the RTL of this release. The first
