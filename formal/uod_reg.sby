@@ -26,4 +26,5 @@ rtl/include/uod_geom.vh ../rtl/include/uod_geom.vh
 rtl/include/uod_ops.vh ../rtl/include/uod_ops.vh
 rtl/include/uod_timing.vh ../rtl/include/uod_timing.vh
 rtl/include/uod_regmap.vh ../rtl/include/uod_regmap.vh
+rtl/include/uod_reg_access.vh ../rtl/include/uod_reg_access.vh
 formal/uod_reg_fv.sv ../formal/uod_reg_fv.sv

@@ -173,19 +173,7 @@ module uod_reg (
   assign reg_write = reg_req & reg_wr;
   assign reg_read  = reg_req & ~reg_wr;
 
-  function automatic write_at;
-    input [7:0] address;
-    begin
-      write_at = reg_write & (reg_addr == address);
-    end
-  endfunction
-
-  function automatic read_at;
-    input [7:0] address;
-    begin
-      read_at = reg_read & (reg_addr == address);
-    end
-  endfunction
+  `include "uod_reg_access.vh"
 
   // ==========================================================================
   // Register groups

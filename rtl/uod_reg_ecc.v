@@ -51,19 +51,7 @@ module uod_reg_ecc (
   localparam integer CHK_PULSES_W = 2;
   localparam [7:0] CHK_CNT_MAX = 8'hFF;
 
-  function automatic write_at;
-    input [7:0] address;
-    begin
-      write_at = reg_write & (reg_addr == address);
-    end
-  endfunction
-
-  function automatic read_at;
-    input [7:0] address;
-    begin
-      read_at = reg_read & (reg_addr == address);
-    end
-  endfunction
+  `include "uod_reg_access.vh"
 
   // ==========================================================================
   // ECC test modes
@@ -109,7 +97,7 @@ module uod_reg_ecc (
   wire [        BYTE_W:0] reg_chk_cnt_sum;
   wire [      BYTE_W-1:0] reg_chk_cnt_next;
 
-  assign reg_chk_clear = reg_write & (reg_addr == UOD_REG_CHK_CMD) & reg_wdata[UOD_CHK_CMD_CLEAR];
+  assign reg_chk_clear = write_at(UOD_REG_CHK_CMD) & reg_wdata[UOD_CHK_CMD_CLEAR];
   assign reg_chk_pulses = {1'b0, chk_wr_fail} + {1'b0, chk_rd_fail};
   assign reg_chk_cnt_base = reg_chk_clear ? ZERO_BYTE : reg_chk_fault_cnt;
   assign reg_chk_cnt_sum = {1'b0, reg_chk_cnt_base} + {{(BYTE_W + 1 - CHK_PULSES_W) {1'b0}},

@@ -43,19 +43,7 @@ module uod_reg_log (
   localparam integer ENTRY_SEL_W = 3;
   localparam integer CTR_LATCH_W = UOD_LOG_CTR_W - BYTE_W;
 
-  function automatic write_at;
-    input [7:0] address;
-    begin
-      write_at = reg_write & (reg_addr == address);
-    end
-  endfunction
-
-  function automatic read_at;
-    input [7:0] address;
-    begin
-      read_at = reg_read & (reg_addr == address);
-    end
-  endfunction
+  `include "uod_reg_access.vh"
 
   // ==========================================================================
   // Control, slot select and clear pulse

@@ -34,6 +34,8 @@ module uod_reg_temp (
   `include "uod_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  `include "uod_reg_access.vh"
+
   localparam integer BYTE_W = 8;
   localparam [7:0] ZERO_BYTE = 8'h00;
   localparam [7:0] BYTE1 = 8'd1;
@@ -59,7 +61,7 @@ module uod_reg_temp (
     if (!rst_n) begin
       reg_temp_force <= 1'b0;
       reg_temp_range <= {RANGE_W{1'b0}};
-    end else if (reg_write && (reg_addr == UOD_REG_TEMP_CTL)) begin
+    end else if (write_at(UOD_REG_TEMP_CTL)) begin
       reg_temp_force <= reg_wdata[UOD_TEMP_CTL_FORCE];
       reg_temp_range <= reg_wdata[UOD_TEMP_CTL_RANGE+:RANGE_W];
     end
@@ -113,7 +115,7 @@ module uod_reg_temp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_temp_stat_latch <= {STAT_LATCH_W{1'b0}};
-    end else if (reg_read && (reg_addr == UOD_REG_TEMP_STAT)) begin
+    end else if (read_at(UOD_REG_TEMP_STAT)) begin
       reg_temp_stat_latch <= reg_temp_stat_live[STAT_USED_W-1:BYTE_W];
     end
   end

@@ -90,19 +90,7 @@ module uod_reg_time (
     end
   endfunction
 
-  function automatic write_at;
-    input [7:0] address;
-    begin
-      write_at = reg_write & (reg_addr == address);
-    end
-  endfunction
-
-  function automatic read_at;
-    input [7:0] address;
-    begin
-      read_at = reg_read & (reg_addr == address);
-    end
-  endfunction
+  `include "uod_reg_access.vh"
 
   // ==========================================================================
   // Host minima
