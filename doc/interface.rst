@@ -47,7 +47,10 @@ No port accepts a transfer while the block is in reset. The register port
 accepts an access in the first cycle after reset ends. Row commands are
 refused with the init violation (section 9) until the fuse load and the
 counter initialization sweep (section 10.4) have ended, and STATUS bit 0
-shows when they have.
+shows when they have. A row command is accepted exactly when a STATUS read
+in the command's own cycle returns bit 0 set, so a row command in the last
+cycle whose STATUS read returns bit 0 clear is refused, and one in the next
+cycle is executed.
 
 The organization is captured from ``org_x4`` (0 x8, 1 x4) at the end of the
 first cycle after reset ends, so the value that the pin has in that cycle is
