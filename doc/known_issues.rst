@@ -190,9 +190,10 @@ which keeps it from failing ``make test``.
    * - NRR step when the hot row is not yet the highest pick
      - The NRR and held steps count any hot entry of the bank as pending
        work, while a pending step takes the registered highest entry. If a
-       threshold change makes a lower entry hot in the cycle of the choice,
-       neither step runs in that NRR slot and its row is held or dropped with
-       its report. No test builds this cycle.
+       count update in the cycle between the go and the choice makes a row
+       hot that the registered entry does not show, neither step runs in that
+       NRR slot and its row is held or dropped with its report. The unit test
+       ``nrr_choice`` builds this cycle and fails.
    * - Row-lookup answer time of ECS argued
      - The row unit's checker requires an ECS lookup to be answered within
        64 cycles. NRRs share the lookup port with host ACTs, so up to 32 ACTs

@@ -425,6 +425,13 @@ module uod_mit_tb;
   logic          clear_req;
   logic          row_nrr_loaded;
 
+  // Step start timed one cycle after a lane A ACT of its bank, so that the
+  // ACT's count update lands between the go and the choice. The model makes
+  // its choice in the cycle of that update, after applying it.
+  go_t           late_go;
+  logic          late_go_armed;
+  int            late_go_stage;
+
   // ACT records for the counter stand-in and the tracked-count check
   typedef struct {
     logic valid;
@@ -505,6 +512,8 @@ module uod_mit_tb;
     m_drop_flag = 1'b0;
     m_drop_bank = 0;
     nrr_load_q.delete();
+    late_go_armed = 1'b0;
+    late_go_stage = 0;
     close_req = '0;
     clear_req = 1'b0;
     m_ovf = 0;
@@ -740,6 +749,17 @@ module uod_mit_tb;
     end
   endtask
 
+  // Step start of a queued go, an NRR's with its row in the same cycle
+  task automatic issue_go(input go_t go);
+    ref_mit_go      <= 1'b1;
+    ref_mit_go_bank <= 5'(go.bank);
+    ref_mit_go_kind <= go.kind;
+    if (go.load) nrr_load(go);
+    in_slot[go.bank]   = 1'b1;
+    busy_seen[go.bank] = 1'b0;
+    slot_go[go.bank]   = cyc;
+  endtask
+
   always @(posedge clk) begin
     cyc = cyc + 1;
     if (rst_n) engine();
@@ -849,6 +869,11 @@ module uod_mit_tb;
     arr_a_op    <= UOD_AOP_ACT;
     arr_a_bank  <= 5'(lane_a_bank[UOD_ROWA_OFS-1]);
     arr_a_prow  <= lane_a_row[UOD_ROWA_OFS-1];
+    if (late_go_armed && lane_a_v[UOD_ROWA_OFS-1] &&
+        lane_a_bank[UOD_ROWA_OFS-1] == late_go.bank) begin
+      late_go_armed = 1'b0;
+      late_go_stage = 1;
+    end
 
     // Counter updates for the ACTs of two cycles back
     act_a_upd_valid <= 1'b0;
@@ -901,17 +926,20 @@ module uod_mit_tb;
     ref_mit_go <= 1'b0;
     row_nrr_valid_p4 <= 1'b0;
     row_nrr_loaded = 1'b0;
-    if (go_q.size() != 0) begin
+    if (late_go_stage == 3) begin
+      start_step(late_go.bank, late_go.kind);
+      late_go_stage = 0;
+    end
+    if (late_go_stage == 1) begin
+      late_go_stage = 2;
+    end else if (late_go_stage == 2) begin
+      issue_go(late_go);
+      late_go_stage = 3;
+    end else if (go_q.size() != 0) begin
       go_t go = go_q[0];
       if (!in_slot[go.bank] && cyc - host_last[go.bank] >= SLOT_GAP) begin
         void'(go_q.pop_front());
-        ref_mit_go      <= 1'b1;
-        ref_mit_go_bank <= 5'(go.bank);
-        ref_mit_go_kind <= go.kind;
-        if (go.load) nrr_load(go);
-        in_slot[go.bank]   = 1'b1;
-        busy_seen[go.bank] = 1'b0;
-        slot_go[go.bank]   = cyc;
+        issue_go(go);
         start_step(go.bank, go.kind);
       end
     end else if (rfm_auto || ref_rate != 0) begin
@@ -1686,6 +1714,101 @@ module uod_mit_tb;
     report("nrr_reset");
   endtask
 
+  // The choice cycles in which a bank's registered pick had not yet seen a
+  // hot entry, so that a test can show that it built that cycle
+  int stale_choices[NB];
+
+  for (genvar b = 0; b < NB; b++) begin : g_stale_choice
+    initial stale_choices[b] = 0;
+    always @(posedge clk) begin
+      if (u_dut.g_bank[b].u_bank.mit_step_choose && u_dut.g_bank[b].u_bank.mit_hot_any &&
+          !u_dut.g_bank[b].u_bank.mit_best_hot)
+        stale_choices[b]++;
+    end
+  end
+
+  // NRR or held step started one cycle after a host ACT that makes a row hot,
+  // so that the row turns hot between the go and the choice
+  task automatic late_step(int bank, logic [2:0] kind, logic [17:0] hot_row, logic [17:0] nrr_prow);
+    late_go.bank  = bank;
+    late_go.kind  = kind;
+    late_go.load  = kind == UOD_MJOB_NRR;
+    late_go.row   = nrr_prow;
+    late_go_armed = 1'b1;
+    act(bank, hot_row);
+    while (late_go_armed || late_go_stage != 0) @(posedge clk);
+    while (in_slot[bank]) @(posedge clk);
+  endtask
+
+  // A row turns hot in the cycle between an NRR or held step's go and its
+  // choice. The bank has pending work when the step is chosen, so the step
+  // mitigates the hot row, the NRR row goes to the empty holder and a held
+  // request stays held. Bank 7 holds a colder tracked row that the
+  // registered pick shows, bank 8 holds no row, and bank 9 holds a request.
+  task automatic t_nrr_choice();
+    int thr = 200;
+    int ti;
+    int steps;
+    int stale[3];
+    logic [17:0] hot_row[3] = '{18'd3000, 18'd3100, 18'd3200};
+    logic [17:0] nrr_prow[3] = '{18'd5000, 18'd5100, 18'd5200};
+    begin_test("nrr_choice");
+    do_reset(thr, 1'b1);
+    rfm_auto = 1'b0;
+    ti = thr_int();
+    for (int i = 0; i < 3; i++) begin
+      preload(7 + i, hot_row[i], ti - 1);
+      for (int d = -2; d <= 2; d++) preload(7 + i, nrr_prow[i] + 18'(d), 40);
+    end
+    preload(7, 18'd2000, ti - 46);
+    act(7, 18'd2000);
+    nrr_row(9, nrr_prow[2]);
+    close(32'd1 << 9);
+    wait_host();
+    repeat (HOST_TRC) @(posedge clk);
+    check_nrr("before the steps");
+    if (mit_held != 32'd1 << 9) fail("bank 9 holds no request before its held step");
+
+    steps = steps_done;
+    for (int i = 0; i < 3; i++) stale[i] = stale_choices[7+i];
+    late_step(7, UOD_MJOB_NRR, hot_row[0], nrr_prow[0]);
+    late_step(8, UOD_MJOB_NRR, hot_row[1], nrr_prow[1]);
+    late_step(9, UOD_MJOB_HELD, hot_row[2], nrr_prow[2]);
+    for (int i = 0; i < 3; i++) begin
+      if (stale_choices[7+i] - stale[i] != 1)
+        fail($sformatf(
+             "bank %0d: the pick had not seen the hot row in %0d choices, 1 built",
+             7 + i,
+             stale_choices[7+i] - stale[i]
+             ));
+    end
+    if (steps_done - steps != 3) fail($sformatf("%0d steps in three slots", steps_done - steps));
+    for (int i = 0; i < 3; i++) begin
+      if (get_field(7 + i, hot_row[i]) != 1)
+        fail($sformatf("bank %0d: row that turned hot before the choice not mitigated", 7 + i));
+      if (get_field(7 + i, hot_row[i] + 18'd1) != 1 || get_field(7 + i, hot_row[i] - 18'd2) != 1)
+        fail($sformatf("bank %0d: victims of the hot row not refreshed", 7 + i));
+      if (get_field(7 + i, nrr_prow[i] + 18'd1) != 40)
+        fail($sformatf("bank %0d: directed step ran beside pending work", 7 + i));
+    end
+    if (get_field(7, 18'd2000) != ti - 45) fail("bank 7: colder row refreshed or reset");
+    expect_track(7, 18'd2000, 1'b1, "colder row after the pending step");
+    check_nrr("after the steps");
+    if (mit_held[9:7] != 3'b111) fail($sformatf("holders %03b of banks 9 to 7", mit_held[9:7]));
+    if (mit_nrr_drop_flag) fail("NRR row dropped beside an empty holder");
+
+    // The held requests then run as directed steps
+    for (int i = 0; i < 3; i++) step(7 + i, UOD_MJOB_HELD);
+    for (int i = 0; i < 3; i++) begin
+      if (get_field(7 + i, nrr_prow[i]) != 1 || get_field(7 + i, nrr_prow[i] + 18'd2) != 41)
+        fail($sformatf("bank %0d: held request not run as a directed step", 7 + i));
+    end
+    check_nrr("held requests run");
+    rfm_auto = 1'b1;
+    wait_quiet();
+    report("nrr_choice");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1733,6 +1856,7 @@ module uod_mit_tb;
       t_nrr_close();
       t_nrr_reset();
     end
+    if (only == "nrr_choice") t_nrr_choice();
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
