@@ -99,10 +99,14 @@ fits in one cycle. Among equal keys the lower entry index wins. The entries are 
    the highest count;
 2. every other entry, by count.
 
-A step of kind ``UOD_MJOB_RFM`` takes the first entry whatever its count.
-``UOD_MJOB_PENDING`` takes it only if it is hot. ``UOD_MJOB_PROACT`` takes it
-if it is hot or at least the proactive threshold P in force. Otherwise no step is run and the bank
-stops being busy after the two selection cycles. Choosing a hot wave entry
+The registered pick does not see a count update written in the cycle after
+the go. When such an update leaves its entry hot and the pick is cold, the
+updated entry is chosen instead, so that the choice always agrees with the
+entries' hot flags. A step of kind ``UOD_MJOB_RFM`` takes the chosen entry
+whatever its count. ``UOD_MJOB_PENDING`` takes it only if it is hot.
+``UOD_MJOB_PROACT`` takes it if it is hot or at least the proactive
+threshold P in force. Otherwise no step is run and the bank stops being busy
+after the two selection cycles. Choosing a hot wave entry
 makes its layer the one being served, and a step gives its own victims the
 other layer bit. The wave of victim refreshes is therefore served one layer
 at a time, oldest first, which keeps it compact (section 8).
@@ -131,8 +135,8 @@ of the last PRE has run out. A radius-2 step with no wait for lane B takes
 A directed step, of kind ``UOD_MJOB_NRR`` or ``UOD_MJOB_HELD``, takes its
 aggressor from a register of the bank instead of an entry, and runs the same
 sequence. It is chosen in the same cycle as any other step, from the same
-registered pick. When the bank has a hot entry, the step runs as a pending
-step instead (section 3.1).
+choice. When the bank has a hot entry, the step runs as a pending step
+instead (section 3.1).
 
 Every bank can run a step at the same time. The unit presents one lane B
 request at a time from a register, choosing among the banks whose next
@@ -157,15 +161,20 @@ cycles later, so the row is always there when it is read. The choice in
 =======================  ==============================  =====================================
 Kind                     Bank has a hot entry            Bank has none
 =======================  ==============================  =====================================
-``UOD_MJOB_NRR``         pending step, NRR row to the    directed step on the NRR row, holder
-                         holder if empty, else dropped   unchanged
-``UOD_MJOB_HELD``        pending step, holder kept       directed step on the held row, holder
-                                                         released
+``UOD_MJOB_NRR``         step from the chosen entry,     directed step on the NRR row, holder
+                         NRR row to the holder if        unchanged
+                         empty, else dropped
+``UOD_MJOB_HELD``        step from the chosen entry,     directed step on the held row, holder
+                         holder kept                     released
 =======================  ==============================  =====================================
 
-The test for a hot entry takes the registered pick and the live hot flags
-together, so that a directed step never starts in the cycle after a row
-became hot. ``ref_nrr_close`` ends an NRR slot that started no step, and
+The test for a hot entry and the step's aggressor both come from the
+choice of section 3, which sees a row that turned hot in the cycle after
+the go, so a directed step never starts beside a hot row and the slot
+always runs one step. The live hot flags are also tested, and a bank that
+they show hot runs a step from the chosen entry whatever its count, as an
+RFM does. The bound checker asserts that the choice and the flags agree in
+every choice cycle. ``ref_nrr_close`` ends an NRR slot that started no step, and
 the NRR row then goes to the holder or is dropped in the same way. A
 directed step is never hot itself. Its victims are counted and enter the
 pending list as wave entries exactly as those of a proactive step, and A's
@@ -347,6 +356,13 @@ that one row is at the new hot threshold, and checks that the threshold, the
 bank's pending bit and the alert change in the cycles given in section 2 with
 no ACT to the rows, and that the pending step then mitigates that row. It was
 added with the temperature unit and run with seeds 1 and 2.
+
+The test ``nrr_choice`` starts two NRR steps and a held step each one cycle
+after a host ACT that makes a row of the bank hot, so that the count update
+lands between the go and the choice. It checks that each slot mitigates the
+hot row, that the NRR rows go to the empty holders and the held request
+stays held, and that the registered pick had not seen the row in each of
+the three choices. It was run with seeds 1 and 2.
 
 The target is the specification's limit of T + 8, so every max_over_T must
 be 8 or less. These figures are from the unit testbench only. The top-level

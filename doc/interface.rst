@@ -1483,6 +1483,9 @@ of an NRR slot is chosen when it starts:
 * Otherwise the step is the directed step on the NRR's own row. A request
   already in the holder stays there.
 
+Pending work includes a row made hot by any activation counted before the
+choice, so an NRR slot that starts its step always runs exactly one step.
+
 If the slot ends before a step could start, because lane B is shared with
 other slots (section 10.3), the NRR's row goes into the holder if it is empty
 and is dropped if it is full, as if it had met pending work.

@@ -187,13 +187,6 @@ which keeps it from failing ``make test``.
        section 10.3 of the interface specification still holds (ECS ran in
        32 of 63 slots that could serve it), but a host that keeps the ECS
        bank's holder full in every REFSB slot lengthens the pass.
-   * - NRR step when the hot row is not yet the highest pick
-     - The NRR and held steps count any hot entry of the bank as pending
-       work, while a pending step takes the registered highest entry. If a
-       count update in the cycle between the go and the choice makes a row
-       hot that the registered entry does not show, neither step runs in that
-       NRR slot and its row is held or dropped with its report. The unit test
-       ``nrr_choice`` builds this cycle and fails.
    * - Row-lookup answer time of ECS argued
      - The row unit's checker requires an ECS lookup to be answered within
        64 cycles. NRRs share the lookup port with host ACTs, so up to 32 ACTs

@@ -239,7 +239,8 @@ module uod_mit_bank (
   wire                  mit_miss_s2 = mit_valid_s2 & ~mit_reset_s2 & ~mit_hit_s2;
   wire                  mit_put_list_s2;
   wire                  mit_put_table_s2 = mit_miss_s2 & mit_table_ok_s2 & ~mit_put_list_s2;
-  reg  [UOD_PROW_W-1:0] mit_best_prow;
+  reg  [UOD_PROW_W-1:0] mit_choice_prow;
+  wire [   INDEX_W-1:0] mit_choice_index;
 
   assign mit_table_ok_s2 = mit_low_found &
       (mit_lane_b_s2 ? mit_table_below_b_s2 : mit_table_below_a_s2);
@@ -247,11 +248,11 @@ module uod_mit_bank (
       (mit_lane_b_s2 | ~mit_table_ok_s2);
 
   // Entry reads by index, written as muxes over the 18 entries only
-  always @* begin : p_best_prow
+  always @* begin : p_choice_prow
     integer i;
-    mit_best_prow = {UOD_PROW_W{1'b0}};
+    mit_choice_prow = {UOD_PROW_W{1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (mit_best_index == i[INDEX_W-1:0]) mit_best_prow = mit_entry_prow[i];
+      if (mit_choice_index == i[INDEX_W-1:0]) mit_choice_prow = mit_entry_prow[i];
     end
   end
 
@@ -399,8 +400,42 @@ module uod_mit_bank (
   wire [        2:0] mit_step_first_op = reg_mit_radius2 ? OP_VICTIM_M2 : OP_VICTIM_M1;
   reg  [        2:0] mit_step_next_op;
 
-  assign mit_step_take = mit_best_found & (
-      (mit_step_kind == UOD_MJOB_RFM) | mit_best_hot |
+  // ==========================================================================
+  // Choice (STEP_SELECT2)
+  // ==========================================================================
+
+  // The registered pick misses an update written in STEP_SELECT1. An update
+  // that leaves its entry hot there is kept and outranks a cold pick, so that
+  // the choice sees the entries as the hot flags do.
+  reg                mit_late_hot;
+  reg  [INDEX_W-1:0] mit_late_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mit_late_hot   <= 1'b0;
+      mit_late_index <= {INDEX_W{1'b0}};
+    end else begin
+      mit_late_hot   <= (mit_step_state == STEP_SELECT1) & mit_write_keep_s2 & mit_write_hot_s2;
+      mit_late_index <= mit_write_index_s2;
+    end
+  end
+
+  wire mit_late_take = mit_late_hot & ~mit_best_hot;
+  wire mit_choice_found = mit_best_found | mit_late_hot;
+  wire mit_choice_hot = mit_best_hot | mit_late_hot;
+
+  assign mit_choice_index = mit_late_take ? mit_late_index : mit_best_index;
+
+  // An NRR or held step that finds the bank hot runs a pending step from the
+  // chosen entry, as an RFM step does
+  wire mit_step_choose = (mit_step_state == STEP_SELECT2);
+  wire mit_kind_nrr = (mit_step_kind == UOD_MJOB_NRR);
+  wire mit_kind_held = (mit_step_kind == UOD_MJOB_HELD);
+  wire mit_bank_hot = mit_choice_hot | mit_hot_any;
+
+  assign mit_step_take = mit_choice_found & (
+      (mit_step_kind == UOD_MJOB_RFM) | mit_choice_hot |
+      ((mit_kind_nrr | mit_kind_held) & mit_bank_hot) |
       ((mit_step_kind == UOD_MJOB_PROACT) & (mit_best_count >= mit_pro_threshold)));
 
   // ==========================================================================
@@ -411,13 +446,6 @@ module uod_mit_bank (
   reg [UOD_PROW_W-1:0] mit_nrr_prow;
   reg [UOD_PROW_W-1:0] mit_held_prow;
 
-  // The choice is made in STEP_SELECT2. Pending work is any hot entry, so
-  // that a directed step never starts beside a hot row that the registered
-  // pick has not shown yet.
-  wire mit_step_choose = (mit_step_state == STEP_SELECT2);
-  wire mit_kind_nrr = (mit_step_kind == UOD_MJOB_NRR);
-  wire mit_kind_held = (mit_step_kind == UOD_MJOB_HELD);
-  wire mit_bank_hot = mit_best_hot | mit_hot_any;
   wire mit_request_valid = mit_kind_held ? mit_held : mit_nrr_valid;
   wire [UOD_PROW_W-1:0] mit_request_prow = mit_kind_held ? mit_held_prow : mit_nrr_prow;
   wire                  mit_step_directed = mit_step_choose & (mit_kind_nrr | mit_kind_held)
@@ -498,9 +526,9 @@ module uod_mit_bank (
             mit_step_pre     <= 1'b0;
             mit_step_timer   <= {TIMER_W{1'b0}};
             mit_step_radius2 <= reg_mit_radius2;
-            mit_step_hot     <= mit_best_hot & ~mit_step_directed;
-            mit_step_prow    <= mit_step_directed ? mit_request_prow : mit_best_prow;
-            if (mit_best_wave_hot && !mit_step_directed) begin
+            mit_step_hot     <= mit_choice_hot & ~mit_step_directed;
+            mit_step_prow    <= mit_step_directed ? mit_request_prow : mit_choice_prow;
+            if (mit_best_wave_hot && !mit_late_take && !mit_step_directed) begin
               mit_serve_layer <= mit_best_layer;
               mit_step_layer  <= ~mit_best_layer;
             end else begin

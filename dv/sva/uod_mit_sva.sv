@@ -303,6 +303,9 @@ module uod_mit_bank_sva (
     input logic        mit_overflow_s2,
     input logic        mit_hot_any,
     input logic        mit_best_hot,
+    input logic        mit_choice_hot,
+    input logic [ 4:0] mit_choice_index,
+    input logic        mit_step_take,
     input logic        mit_step_choose,
     input logic        mit_kind_nrr,
     input logic        mit_kind_held,
@@ -400,8 +403,23 @@ module uod_mit_bank_sva (
   ))
   else $error("holder filled other than by a parked NRR row");
 
+  // Step choice
+  a_choice_sees_hot :
+  assert property (mit_step_choose |-> mit_choice_hot == mit_hot_any)
+  else $error("choice and hot flags disagree on pending work");
+
+  a_choice_hot_row :
+  assert property (mit_step_choose && mit_step_take && mit_hot_any |-> mit_choice_index < 18 &&
+                   mit_entry_hot[mit_choice_index])
+  else $error("step chose a cold row in a bank with a hot entry");
+
+  a_request_one_step :
+  assert property (mit_step_choose && (mit_kind_nrr || mit_kind_held && mit_held) |->
+                   mit_step_directed || mit_step_take)
+  else $error("NRR or held step chose no step");
+
   a_directed_cold :
-  assert property (mit_step_directed |-> !mit_hot_any && !mit_best_hot)
+  assert property (mit_step_directed |-> !mit_hot_any && !mit_choice_hot)
   else $error("directed step started beside a hot entry");
 
   a_directed_row :
