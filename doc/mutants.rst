@@ -185,8 +185,10 @@ fell on ``uod_mit`` and ``uod_mit_bank`` and ran ``uod_mit_tb all``, and
 three on ``uod_ref_slot``, whose test column names the scheduler bench's
 neighbor refresh test ``ref_nrr`` instead of ``ref_unit``, which sends no
 NRR slot; the column was set before any run. All eight were killed at
-their first run with ``--ids``. M32's line in ``uod_mit`` was kept word for
-word when the lane B request register changed, and M32 is still killed. The
+their first run with ``--ids``. M32's line in ``uod_mit`` now forms the load
+from the take term, so the row was moved to the same fault on that line (the
+``&`` before the existing-row term made ``|``), and it is killed by
+``victims_r2`` at its run with ``--ids``. The
 figures come from
 ``scripts/mutants_run.py`` on the whole table, which is what ``make mutants``
 runs. They are summarized by class in the following table.

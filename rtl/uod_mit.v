@@ -100,18 +100,6 @@ module uod_mit (
   localparam [2:0] OP_VICTIM_P2 = 3'd3;
 
   // ==========================================================================
-  // Hot threshold
-  // ==========================================================================
-
-  // The hot flags of the entries are registered against the D input of the
-  // threshold register, so the two inputs must stay one register apart.
-  wire [UOD_CNT_W-1:0] mit_threshold;
-  wire [UOD_CNT_W-1:0] mit_threshold_next;
-
-  assign mit_threshold      = temp_hot_thr;
-  assign mit_threshold_next = temp_hot_thr_next;
-
-  // ==========================================================================
   // Lookups (cycle a) and their pipeline to the update (cycle a+2)
   // ==========================================================================
 
@@ -218,8 +206,8 @@ module uod_mit (
   wire                            mit_same_row_ab = act_a_upd_prow == arr_b_prow;
   wire                            mit_same_row_ba = act_b_upd_prow == arr_a_prow;
   wire                            mit_same_row_bb = act_b_upd_prow == arr_b_prow;
-  wire                            mit_a_hot_s2 = act_a_upd_cnt >= mit_threshold;
-  wire                            mit_b_hot_s2 = act_b_upd_cnt >= mit_threshold;
+  wire                            mit_a_hot_s2 = act_a_upd_cnt >= temp_hot_thr;
+  wire                            mit_b_hot_s2 = act_b_upd_cnt >= temp_hot_thr;
 
   genvar g;
   generate
@@ -237,8 +225,8 @@ module uod_mit (
       uod_mit_bank u_bank (
           .clk               (clk),
           .rst_n             (rst_n),
-          .mit_threshold     (mit_threshold),
-          .mit_threshold_next(mit_threshold_next),
+          .mit_threshold     (temp_hot_thr),
+          .mit_threshold_next(temp_hot_thr_next),
           .mit_pro_threshold (temp_pro_thr),
           .reg_mit_radius2   (reg_mit_radius2),
           .mit_valid_s0      (mit_a_select_s0[g] | mit_b_select_s0[g]),
@@ -367,7 +355,7 @@ module uod_mit (
   end
 
   wire mit_pick_take = mit_slot_free & mit_pick_found;
-  wire mit_pick_load = mit_slot_free & mit_pick_found & (mit_pick_pre | mit_pick_exists);
+  wire mit_pick_load = mit_pick_take & (mit_pick_pre | mit_pick_exists);
   wire mit_pick_skip = mit_pick_take & ~mit_pick_pre & ~mit_pick_exists;
 
   always @* begin

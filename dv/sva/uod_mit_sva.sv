@@ -38,8 +38,8 @@ module uod_mit_sva (
     input logic        reg_mit_nrr_clr,
     input logic        row_nrr_valid_p4,
     input logic [ 4:0] row_nrr_bank_p4,
-    input logic [10:0] mit_threshold,
-    input logic [10:0] mit_threshold_next,
+    input logic [10:0] temp_hot_thr,
+    input logic [10:0] temp_hot_thr_next,
     input logic        alert,
     input logic [31:0] mit_pending,
     input logic        mit_bo_viol_valid,
@@ -159,19 +159,19 @@ module uod_mit_sva (
       threshold_next_prev  <= '0;
     end else begin
       threshold_prev_valid <= 1'b1;
-      threshold_next_prev  <= mit_threshold_next;
+      threshold_next_prev  <= temp_hot_thr_next;
     end
   end
 
   a_threshold_register :
-  assert property (threshold_prev_valid |-> mit_threshold == threshold_next_prev)
+  assert property (threshold_prev_valid |-> temp_hot_thr == threshold_next_prev)
   else $error("hot threshold %0d differs from its D input %0d of the cycle before",
-              $sampled(mit_threshold), $sampled(threshold_next_prev));
+              $sampled(temp_hot_thr), $sampled(threshold_next_prev));
 
   // Alert
   a_alert_on_hot :
-  assert property ((act_a_upd_valid && act_a_upd_cnt >= mit_threshold) ||
-                   (act_b_upd_valid && !act_b_upd_reset && act_b_upd_cnt >= mit_threshold)
+  assert property ((act_a_upd_valid && act_a_upd_cnt >= temp_hot_thr) ||
+                   (act_b_upd_valid && !act_b_upd_reset && act_b_upd_cnt >= temp_hot_thr)
                    |=> alert)
   else $error("alert not raised the cycle after a hot count");
 
@@ -266,7 +266,7 @@ module uod_mit_sva (
     end
 
     assign directed_wave[b] = directed_running && act_b_upd_valid && !act_b_upd_reset &&
-        act_b_upd_bank == 5'(b) && act_b_upd_cnt >= mit_threshold;
+        act_b_upd_bank == 5'(b) && act_b_upd_cnt >= temp_hot_thr;
   end
 
   c_directed_nrr :
