@@ -234,33 +234,49 @@ the specification, which samples the pin at every edge, and compares S, the
 decoded range, the accepted range, the range in use, the rise-waiting bit,
 the set in force and ``temp_hot_thr_next`` in every cycle. The bench drives
 the pin with the Gray code of a range, and its model decodes S by its own
-function. Its tests are listed below, and the test list runs them all with
-seeds 1 and 2.
+function. Its tests are listed below. The test list runs all but
+``rise_after_lowering`` in one line a seed (``temp_unit``) and
+``rise_after_lowering`` in lines of its own, each with seeds 1 and 2.
 
-=============  ================================================================
-Test           Content
-=============  ================================================================
-examples       the seven worked examples of section 15.2 through the software
-               range, each checked against the table in cycle w+4
-ranges         each of the eight ranges held on the pin in random order, with a
-               different scale in every TEMP_SCALE register, and the accepted
-               range, the range in use and the set in force checked for each
-filter         pin steps at random phases of the clock, glitches of every
-               length from 1 to 15 cycles, and the cycles k+16 and k+19 of
-               each step measured. One step in four goes to the next range,
-               one in four to a range whose code differs in two or three bits
-               with the bits changed a cycle apart, one in four to such a
-               range with the bits changed at once, and one in four to any
-               range. The set in force is checked against the scale of the
-               new range
-force          software range selected and released during a filter count,
-               before and after the acceptance
-change_rule    lowerings under the alert or pending work, rises held by each
-               and applied after the first quiet cycle, a waiting rise
-               replaced by a lower candidate, and radius changes both ways
-reset          reset in mid-filter, and reset with a rise waiting
-random         40,000 cycles of random registers, pin, software range, alert
-               and pending work
-sweep          every MIT_THR at every scale and both radii, one a cycle, with
-               MIT_PTHR drawn near the hot threshold
-=============  ================================================================
+=====================  ========================================================
+Test                   Content
+=====================  ========================================================
+examples               the seven worked examples of section 15.2 through the
+                       software range, each checked against the table in cycle
+                       w+4
+ranges                 each of the eight ranges held on the pin in random
+                       order, with a different scale in every TEMP_SCALE
+                       register, and the accepted range, the range in use and
+                       the set in force checked for each
+filter                 pin steps at random phases of the clock, glitches of
+                       every length from 1 to 15 cycles, and the cycles k+16
+                       and k+19 of each step measured. One step in four goes
+                       to the next range, one in four to a range whose code
+                       differs in two or three bits with the bits changed a
+                       cycle apart, one in four to such a range with the bits
+                       changed at once, and one in four to any range. The set
+                       in force is checked against the scale of the new range
+force                  software range selected and released during a filter
+                       count, before and after the acceptance
+change_rule            lowerings under the alert or pending work, rises held by
+                       each and applied after the first quiet cycle, a waiting
+                       rise replaced by a lower candidate, and radius changes
+                       both ways
+reset                  reset in mid-filter, and reset with a rise waiting
+random                 40,000 cycles of random registers, pin, software range,
+                       alert and pending work
+sweep                  every MIT_THR at every scale and both radii, one a
+                       cycle, with MIT_PTHR drawn near the hot threshold
+rise_after_lowering    a lowering and the rise back, with the rise decided 0
+                       to 6 cycles after the lowering is in force, through
+                       TEMP_SCALE, MIT_THR, TEMP_CTL and MIT_CTL. A model of
+                       the mitigation unit gives the alert and MIT_PEND one
+                       cycle after the hot rows and runs the steps of the
+                       host's RFMs. The test fails when the hot threshold
+                       rises after a cycle in which a tracked row was hot or
+                       under its step
+=====================  ========================================================
+
+``rise_after_lowering`` fails for every rise decided in the first cycle of a
+lowering and passes for the other gaps. The case is listed in the
+Ulysses-ODECC Known Issues, section 1.

@@ -881,7 +881,11 @@ The unit testbench ``uod_temp_tb`` checks the unit against a model of its
 own: every MIT_THR at every scale and radius, the worked examples, every
 range on the pin, glitches of 1 to 15 cycles, the software range during a
 filter count, the change rule with alert and pending work driven by the
-bench, and reset in mid-filter and with a rise waiting.
+bench, and reset in mid-filter and with a rise waiting. Its test
+``rise_after_lowering`` lowers the hot threshold and raises it back 0 to 6
+cycles after the lowering is in force, with a model of the mitigation unit
+giving the alert and MIT_PEND, and fails when the threshold rises after a
+cycle in which a tracked row was hot.
 
 10.3 Mapping
 ------------

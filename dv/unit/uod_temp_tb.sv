@@ -47,6 +47,14 @@ module uod_temp_tb;
   logic [10:0] temp_hot_thr_next;
   logic [10:0] temp_pro_thr;
 
+  // The mitigation model drives the alert and MIT_PEND while it runs, and
+  // the tests drive them directly otherwise
+  logic        mit_model_on = 1'b0;
+  logic        mit_model_alert = 1'b0;
+  logic [31:0] mit_model_pending = '0;
+  wire         dut_alert = mit_model_on ? mit_model_alert : alert;
+  wire  [31:0] dut_pending = mit_model_on ? mit_model_pending : mit_pending;
+
   uod_temp u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -57,8 +65,8 @@ module uod_temp_tb;
       .reg_mit_thr      (reg_mit_thr),
       .reg_mit_pthr     (reg_mit_pthr),
       .reg_mit_radius2  (reg_mit_radius2),
-      .alert            (alert),
-      .mit_pending      (mit_pending),
+      .alert            (dut_alert),
+      .mit_pending      (dut_pending),
       .temp_range_acc   (temp_range_acc),
       .temp_range_use   (temp_range_use),
       .temp_rise_wait   (temp_rise_wait),
@@ -216,7 +224,7 @@ module uod_temp_tb;
 
     // Expected values of this cycle
     use_range = reg_temp_force ? reg_temp_range : m_accepted;
-    busy = alert || mit_pending != '0;
+    busy = dut_alert || dut_pending != '0;
     apply = m_cand.hot <= m_live.hot || !busy;
     live_next = apply ? m_cand : m_live;
     if (m_sync == m_sync_last) run_now = m_run_last + 1;
@@ -279,7 +287,149 @@ module uod_temp_tb;
     cyc++;
   endtask
 
-  always @(posedge clk) model_cycle();
+  // ==========================================================================
+  // Mitigation model
+  // ==========================================================================
+
+  // Tracked rows of up to two banks, far enough apart that no step refreshes
+  // another tracked row. The hot flags equal the compare with the H in force
+  // of the same cycle, and MIT_PEND and the alert are registered from them,
+  // so both show a lowering one cycle after it is in force (Ulysses-ODECC
+  // Mitigation Unit, sections 2, 4 and 6, and the interface specification,
+  // section 15.3). The host sends RFM to the banks in MIT_PEND while the
+  // alert is high (interface specification, section 11.4), and each RFM
+  // runs a step of the bank's highest row (Ulysses-ODECC Mitigation Unit,
+  // section 3).
+  localparam int BANKS = 32;
+  localparam int TRACKED = 6;
+  localparam int MIT_HOLD = 64;
+  localparam int GO_TO_CHOICE = 2;
+  localparam int STEP_LEN_R1 = 62;
+  localparam int STEP_LEN_R2 = 102;
+
+  int               row_bank              [TRACKED];
+  int               row_count             [TRACKED];
+  int               go_wait               [  BANKS];
+  int               step_left             [  BANKS];
+  int               step_row              [  BANKS];
+  logic             step_hot              [  BANKS];
+  int               mit_alert_len = 0;
+  logic             mit_idle = 1'b1;
+  logic             mit_alert_next = 1'b0;
+  logic [BANKS-1:0] mit_pending_next = '0;
+
+  // Pending work seen by the model, by cycle
+  logic             work_prev = 1'b0;
+  int               hot_prev = THR_MAX;
+  int               work_first_cyc = -1;
+  int               work_last_cyc = -1;
+  int               rise_cyc = -1;
+  int               n_rise_under_work = 0;
+
+  task automatic mit_model_clear();
+    for (int i = 0; i < TRACKED; i++) begin
+      row_bank[i]  = 0;
+      row_count[i] = 0;
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      go_wait[b]   = 0;
+      step_left[b] = 0;
+      step_row[b]  = 0;
+      step_hot[b]  = 1'b0;
+    end
+    mit_alert_len = 0;
+    mit_idle = 1'b1;
+    mit_alert_next = 1'b0;
+    mit_pending_next = '0;
+    work_prev = 1'b0;
+  endtask
+
+  // The highest tracked row of a bank, or -1
+  function automatic int top_row(int bank);
+    int row = -1;
+    for (int i = 0; i < TRACKED; i++) begin
+      if (row_bank[i] == bank && (row < 0 || row_count[i] > row_count[row])) row = i;
+    end
+    return row;
+  endfunction
+
+  // Called at the edge that ends the cycle, before the cycle model, and
+  // sets the alert and MIT_PEND of the next cycle
+  task automatic mit_model_cycle();
+    int hot_thr = int'(temp_hot_thr);
+    logic [BANKS-1:0] hot_banks = '0;
+    logic [BANKS-1:0] work;
+    logic busy = 1'b0;
+
+    if (!mit_model_on || !rst_n) begin
+      mit_model_clear();
+      hot_prev = hot_thr;
+      return;
+    end
+
+    // Pending work of this cycle: a hot row or an unfinished step on one
+    for (int i = 0; i < TRACKED; i++) if (row_count[i] >= hot_thr) hot_banks[row_bank[i]] = 1'b1;
+    work = hot_banks;
+    for (int b = 0; b < BANKS; b++) if (step_hot[b]) work[b] = 1'b1;
+
+    // A rise in force after a cycle with pending work
+    if (work_prev && hot_thr > hot_prev) begin
+      n_rise_under_work++;
+      fail($sformatf(
+           "H in force rose from %0d to %0d after cycle %0d, which had pending work (%s)",
+           hot_prev,
+           hot_thr,
+           cyc - 1,
+           "interface specification, sections 11.2 and 15.3"
+           ));
+    end
+    if (hot_thr > hot_prev && rise_cyc < 0) rise_cyc = cyc;
+    if (work != '0) begin
+      if (work_first_cyc < 0) work_first_cyc = cyc;
+      work_last_cyc = cyc;
+    end
+    work_prev = work != '0;
+    hot_prev  = hot_thr;
+
+    // RFM go, choice two cycles later, and the counter-reset ACT at the end
+    for (int b = 0; b < BANKS; b++) begin
+      if (step_left[b] > 0) begin
+        step_left[b]--;
+        if (step_left[b] == 0) begin
+          row_count[step_row[b]] = 1;
+          step_hot[b] = 1'b0;
+        end
+      end else if (go_wait[b] > 0) begin
+        go_wait[b]--;
+        if (go_wait[b] == 0 && top_row(b) >= 0) begin
+          step_row[b]  = top_row(b);
+          step_hot[b]  = row_count[step_row[b]] >= hot_thr;
+          step_left[b] = (reg_mit_radius2 ? STEP_LEN_R2 : STEP_LEN_R1) - GO_TO_CHOICE;
+        end
+      end else if (mit_model_pending[b] && mit_model_alert) begin
+        go_wait[b] = GO_TO_CHOICE + 1;
+      end
+      if (go_wait[b] != 0 || step_left[b] != 0) busy = 1'b1;
+    end
+
+    // Registered outputs of the next cycle
+    if (mit_model_alert) mit_alert_len++;
+    else mit_alert_len = 0;
+    mit_alert_next = hot_banks != '0 ||
+        (mit_model_alert && (mit_alert_len < MIT_HOLD || work != '0));
+    mit_pending_next = work;
+    mit_idle = !mit_alert_next && mit_pending_next == '0 && !busy;
+  endtask
+
+  // The model's outputs change 1 time unit after the edge, as the bench's
+  // other inputs do
+  always @(posedge clk) begin
+    mit_model_cycle();
+    model_cycle();
+    #1;
+    mit_model_alert   = mit_alert_next;
+    mit_model_pending = mit_pending_next;
+  end
 
   // ==========================================================================
   // Stimulus
@@ -710,6 +860,161 @@ module uod_temp_tb;
     settle();
   endtask
 
+  // Causes of a lowering and of the rise back
+  localparam int CAUSE_SCALE = 0;
+  localparam int CAUSE_THR = 1;
+  localparam int CAUSE_FORCE = 2;
+  localparam int CAUSE_RADIUS = 3;
+  localparam int CAUSES = 4;
+  localparam int GAPS = 7;
+  localparam int QUIET_LIMIT = 4000;
+
+  typedef struct {
+    logic        force_range;
+    logic [2:0]  range;
+    logic [31:0] scales;
+    int          thr;
+    int          pthr;
+    logic        radius2;
+  } temp_regs_t;
+
+  function automatic string cause_name(int cause);
+    case (cause)
+      CAUSE_SCALE: return "TEMP_SCALE";
+      CAUSE_THR:   return "MIT_THR";
+      CAUSE_FORCE: return "TEMP_CTL";
+      default:     return "MIT_CTL";
+    endcase
+  endfunction
+
+  function automatic thr_set_t set_of(temp_regs_t regs);
+    logic [2:0] range = regs.force_range ? regs.range : temp_range_acc;
+    return formula(regs.thr, regs.pthr, regs.radius2, scale_of(regs.scales, int'(range)));
+  endfunction
+
+  task automatic write_regs(temp_regs_t regs);
+    reg_temp_force  = regs.force_range;
+    reg_temp_range  = regs.range;
+    reg_temp_scale  = regs.scales;
+    reg_mit_thr     = 11'(regs.thr);
+    reg_mit_pthr    = 11'(regs.pthr);
+    reg_mit_radius2 = regs.radius2;
+  endtask
+
+  // Register values before the lowering and after it, for one cause. The
+  // rise writes the first set back.
+  task automatic draw_lowering(int cause, output temp_regs_t high, output temp_regs_t low);
+    logic lowered;
+    do begin
+      high.force_range = 1'b1;
+      high.range = 3'($urandom);
+      high.scales = distinct_scales();
+      high.thr = 400 + $urandom % (THR_MAX - 399);
+      high.pthr = high.thr - 100;
+      high.radius2 = 1'($urandom);
+      low = high;
+      case (cause)
+        CAUSE_SCALE: begin
+          high.scales[high.range*4+:4] = 4'(4 + $urandom % 12);
+          low.scales[high.range*4+:4]  = 4'($urandom % scale_of(high.scales, int'(high.range)));
+        end
+        CAUSE_THR: begin
+          low.thr   = 100 + $urandom % (high.thr - 100);
+          high.pthr = low.thr - 50;
+          low.pthr  = high.pthr;
+        end
+        CAUSE_FORCE: begin
+          high.force_range = 1'b0;
+          high.range = temp_range_acc;
+          low.range = other_range(temp_range_acc, temp_range_acc);
+        end
+        default: begin
+          high.radius2 = 1'b0;
+          low.radius2  = 1'b1;
+        end
+      endcase
+      lowered = set_of(low).hot < set_of(high).hot;
+    end while (!lowered);
+  endtask
+
+  // A lowering and the rise back, the rise decided a number of cycles (the
+  // gap) after the lowering is in force, with the mitigation model giving
+  // the alert and MIT_PEND
+  task automatic rise_round(int cause, int gap, ref int early[GAPS]);
+    temp_regs_t high;
+    temp_regs_t low;
+    thr_set_t high_set;
+    thr_set_t low_set;
+    int banks[2];
+    int w;
+    int waited = 0;
+    int under_work_start = n_rise_under_work;
+
+    // Start from the higher set, quiet, with no row hot
+    draw_lowering(cause, high, low);
+    high_set = set_of(high);
+    low_set  = set_of(low);
+    for (int i = 0; i < TRACKED; i++) row_count[i] = 0;
+    write_regs(high);
+    settle(WRITE_LAT + 4);
+    if (dut_set() != high_set) fail({"set in force ", set_text(dut_set()), " before the lowering"});
+
+    // One row at or above the lowered H, the others anywhere below the H in
+    // force
+    banks[0] = $urandom % BANKS;
+    do banks[1] = $urandom % BANKS; while (banks[1] == banks[0]);
+    for (int i = 0; i < TRACKED; i++) begin
+      int floor_count = int'(low_set.hot) - 30;
+      if (floor_count < 1) floor_count = 1;
+      row_bank[i]  = banks[$urandom%2];
+      row_count[i] = floor_count + $urandom % (int'(high_set.hot) - floor_count);
+    end
+    row_count[0] = int'(low_set.hot) + $urandom % (int'(high_set.hot - low_set.hot));
+    next_cycle(2);
+    work_first_cyc = -1;
+    work_last_cyc = -1;
+    rise_cyc = -1;
+
+    // Lowering written in cycle w, the rise in cycle w + gap + 1
+    write_regs(low);
+    w = cyc - 1;
+    next_cycle(gap + 1);
+    write_regs(high);
+    next_cycle(WRITE_LAT);
+    while (!(mit_idle && !temp_rise_wait && dut_set() == high_set) && waited < QUIET_LIMIT) begin
+      next_cycle();
+      waited++;
+    end
+    if (waited >= QUIET_LIMIT) fail($sformatf("gap %0d: rise not in force by cycle %0d", gap, cyc));
+    if (work_first_cyc != w + WRITE_LAT)
+      fail($sformatf("lowering written in cycle %0d, rows hot from cycle %0d", w, work_first_cyc));
+    if (n_rise_under_work != under_work_start) early[gap]++;
+    $display("gap %0d, %s, H %0d to %0d and back: lowered from cycle %0d, %s %0d, %s %0d", gap,
+             cause_name(cause), high_set.hot, low_set.hot, w + WRITE_LAT, "pending work until",
+             work_last_cyc, "risen from", rise_cyc);
+  endtask
+
+  task automatic t_rise_after_lowering(int rounds);
+    int early[GAPS] = '{default: 0};
+    begin_test("rise_after_lowering");
+    alert = 1'b0;
+    mit_pending = '0;
+    mit_model_on = 1'b1;
+    next_cycle();
+
+    // Gap 0 runs last, because Verilator stops at the first error and the
+    // other gaps should still be run there
+    for (int gap = GAPS - 1; gap >= 0; gap--)
+      for (int i = 0; i < rounds; i++)
+        for (int cause = 0; cause < CAUSES; cause++) rise_round(cause, gap, early);
+    for (int i = 0; i < TRACKED; i++) row_count[i] = 0;
+    mit_model_on = 1'b0;
+    for (int gap = 0; gap < GAPS; gap++)
+      $display("METRIC temp_rises_under_work_gap%0d %0d", gap, early[gap]);
+    reg_temp_force = 1'b0;
+    settle();
+  endtask
+
   // Reset in mid-filter and with a rise waiting
   task automatic t_reset();
     int pin_cyc;
@@ -833,6 +1138,9 @@ module uod_temp_tb;
     end
     if (only == "all" || only == "random") t_random(40000);
     if (only == "all" || only == "sweep") t_sweep();
+
+    // Runs on lines of its own only
+    if (only == "rise_after_lowering") t_rise_after_lowering(2);
 
     $display("METRIC temp_lowerings_under_alert %0d", n_lower_busy);
     $display("METRIC temp_rise_wait_cycles %0d", n_rise_waited);
