@@ -199,3 +199,26 @@ which keeps it from failing ``make test``.
        same layout was still running when the release was written up, so no
        result is recorded for it. The routed netlists of earlier releases
        were proved equal.
+   * - Two mutant rows on the step choice not killed or proved
+     - Rows M74 and M77 of the mutant table survive ``uod_mit_tb all``. Both
+       are equal to the original in every run that passes the bound checker
+       (Mutation Tests, section 5), but the proof of the runner cuts every
+       register free and finds a counterexample in a state that no run
+       reaches. They are not waived, so ``make mutants`` fails on them.
+   * - Fewer mutant rows on the late hot choice
+     - The lines changed since the release 1.6 commit hold only two data
+       lines to which an operator of the mutant draw applies, so the draw
+       added four rows (two of each class) instead of eight.
+   * - Hot entry replaced across a lowering
+     - A probe of the mitigation unit testbench, which is not a test of the
+       suite, lowered the hot threshold from 296 to 146 so that the new value
+       came into force in the cycle of the count update of a lane A ACT that
+       inserted a new row into a full aggressor table of cold rows. The
+       insertion replaced the lowest table entry, which the lowering had just
+       made hot, and the pending list stayed empty, with no overflow counted.
+       The mitigation design (section 1) says that a hot entry is never
+       replaced. The lowest cold entry is registered one cycle before the hot
+       flags that the lowering sets. The row keeps its count in the array, so
+       by the insertion rules its next activation tracks it again, which the
+       probe did not run. The testbench's model kept the row in the table,
+       but no check compares which row each entry holds, so the probe passed.
