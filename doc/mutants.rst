@@ -21,6 +21,12 @@ generate conditions are not logic lines. A line in the reset branch of a data
 register is also left out, because no port shows that value before the first
 valid transfer.
 
+Row M55 is the one row that lies in an include file, and it was not drawn
+there. It was drawn on the ``write_at`` function of ``uod_reg_log.v``. When
+every register group took its access functions from ``uod_reg_access.vh``,
+the row was moved to the same fault on the line of that file, which now
+faults the write decode of all the register groups at once.
+
 The candidate lines are listed by file and line number and shuffled once by
 ``shuf``. Its random source is a SHA-256 stream of a fixed seed string
 (``uod-mutants``), so the same RTL always gives the same draw. The shuffled
@@ -185,28 +191,44 @@ fell on ``uod_mit`` and ``uod_mit_bank`` and ran ``uod_mit_tb all``, and
 three on ``uod_ref_slot``, whose test column names the scheduler bench's
 neighbor refresh test ``ref_nrr`` instead of ``ref_unit``, which sends no
 NRR slot; the column was set before any run. All eight were killed at
-their first run with ``--ids``. M32's line in ``uod_mit`` now forms the load
-from the take term, so the row was moved to the same fault on that line (the
-``&`` before the existing-row term made ``|``), and it is killed by
-``victims_r2`` at its run with ``--ids``. The
-figures come from
-``scripts/mutants_run.py`` on the whole table, which is what ``make mutants``
-runs. They are summarized by class in the following table.
+their first run with ``--ids``.
+
+After release 1.6, the choice of an NRR or held step was changed to see a
+row that turns hot in its select cycle, ``uod_mit`` lost its threshold
+aliases and had its pick load rewritten, and the register groups took their
+access functions from one include file. M32's line in ``uod_mit`` now forms
+the load from the take term, so the row was moved to the same fault on that
+line (the ``&`` before the existing-row term made ``|``), and ``victims_r2``
+kills it. M55 moved to the include file, as section 1 describes, and is
+killed. A draw limited to the lines changed since the release 1.6 commit
+then added M74 to M77, committed before they were run. Those lines hold only
+two data lines to which an operator of section 2 applies, the index and the
+row read of the choice in ``uod_mit_bank``, so the draw could not give four
+of each class and took two of each. All four fell on ``uod_mit`` and
+``uod_mit_bank``. They run ``uod_mit_tb all``, which runs every faulted line,
+so the test column was kept. M75 (the hot compare of lane A made ``>``) and
+M76 (the arms of the choice's index swapped) were killed at their first run
+with ``--ids``. M74 and M77 survived, and neither is killed, proved or
+waived (section 5).
+
+The figures come from ``scripts/mutants_run.py`` on the whole table, which
+is what ``make mutants`` runs. They are summarized by class in the following
+table.
 
 =========  ====  ======  ==========  ======  ========
 Class      Rows  Killed  Equivalent  Waived  Survived
 =========  ====  ======  ==========  ======  ========
-control    34    33      0           1       0
-data       34    30      4           0       0
-all        68    63      4           1       0
+control    36    34      0           1       1
+data       36    31      4           0       1
+all        72    65      4           1       2
 =========  ====  ======  ==========  ======  ========
 
 The rows fell on the units as in the following table.
 
-==========  ========================  ====  ======  =====================
+==========  ========================  ====  ======  ======================
 Unit        Test                      Rows  Killed  Not killed
-==========  ========================  ====  ======  =====================
-uod_mit     uod_mit_tb all            12    11      M14 (waived)
+==========  ========================  ====  ======  ======================
+uod_mit     uod_mit_tb all            16    13      M14 (waived), M74, M77
 uod_cmd     uod_cmd_tb cmd_unit       6     5       M16 (equivalent)
 uod_ref     uod_ref_tb ref_unit       7     5       M21, M33 (equivalent)
 uod_ref     uod_ref_tb ref_nrr        3     3
@@ -223,7 +245,7 @@ uod_log     top log_full_rate,        5     5
             top log_ecs_spare
 uod_temp    uod_temp_tb temp_unit     7     7
 lib         uod_temp_tb temp_unit     1     1
-==========  ========================  ====  ======  =====================
+==========  ========================  ====  ======  ======================
 
 Every kill is a failed check of the bench or of a bound checker. No row
 failed to build or ran out of time.
@@ -235,7 +257,9 @@ The rows that the first runs did not kill are listed in the following table.
 Rows M16, M20, M21 and M33 are proved equal to the original module on every
 run, by the proof of section 3.1. Row M14 is the one waiver, and it is equal
 to the original by the reasoning given. Row M07 was a gap in the tests and is
-now killed.
+now killed. Rows M74 and M77 survive. Both are equal to the original in
+every run that passes the bound checker, by the reasoning given, but the
+proof of section 3.1 fails for both, and neither is waived.
 
 ====  =================  ==========================================================
 Row   Handling           Reason
@@ -266,23 +290,47 @@ M20   equivalent         The ECS chunk length is a minimum. For equal operands
 M21   equivalent         Every arm of the loop writes every bit of
                          ``ref_slot_cover_p2``, so the default assignment is never
                          seen.
+M74   survived           ``mit_bank_hot`` in ``uod_mit_bank`` joins the choice's hot
+                         flag and the live hot flags with ``|``, and the fault makes
+                         it ``&``. The signal is read only in STEP_SELECT2, where
+                         the bound checker asserts that the two flags agree
+                         (``a_choice_sees_hot``), so only a run that fails that
+                         check could show the fault. The proof of section 3.1
+                         fails on a register state that no run reaches (an entry
+                         hot but not valid). A counter-reset update in STEP_SELECT1
+                         would also make the flags differ. Only the bank's own
+                         step sends one, never in that cycle, so a proof of
+                         ``uod_mit_bank`` with free inputs cannot show the row.
+M77   survived           The default of the choice's row read in ``uod_mit_bank``
+                         is used only for an index above 17. A step takes the row
+                         only when the registered pick found an entry, whose index
+                         is then below 18, or when an update in STEP_SELECT1 left
+                         its entry hot, whose index is that of the written entry.
+                         The proof of section 3.1 fails on a register state that
+                         no run reaches (the pick found at index 26).
 ====  =================  ==========================================================
 
+The proofs of M74 and M77 were run once with ``--ids`` on a copy of the
+table that marked both rows equivalent. Both ended as unproved, and the
+solver's counterexamples are the states named above. Rows M74 and M77 also
+passed ``uod_mit_tb nrr_choice`` with seeds 1 and 2 and ``uod_mit_tb all``
+with seed 2, and M74 passed the top-level tests ``nrr_bound``,
+``nrr_rfm_held``, ``nrr_held_then_own`` and ``nrr_drop``, each run once on
+the row's copy outside ``make mutants``.
+
 The proofs of the equivalent rows took the times in the following table in
-one run of ``make mutants`` with ``JOBS=3`` on a shared 8-core machine, whose
-load average was between 30 and 40. Each time is the wall time of the Yosys
-run, from the row's line in the report. The whole run of 30 rows took
-16 min 53 s.
+one run of ``make mutants`` with ``JOBS=2`` on a shared 8-core machine, whose
+load average was about 11. Each time is the wall time of the Yosys run, from
+the row's line in the report. The whole run of 72 rows took 2 min 56 s.
 
 ===  ===========================================  ========  ======
 Row  Method                                       Run time  Result
 ===  ===========================================  ========  ======
-M20  combinational miter, registers cut (3.1)     1.1 s     proved
-M21  combinational miter, registers cut (3.1)     54.6 s    proved
-M33  combinational miter, registers cut (3.1)     4.8 s     proved
+M16  combinational miter, registers cut (3.1)     5.3 s     proved
+M20  combinational miter, registers cut (3.1)     0.4 s     proved
+M21  combinational miter, registers cut (3.1)     16.7 s    proved
+M33  combinational miter, registers cut (3.1)     1.4 s     proved
 ===  ===========================================  ========  ======
 
-Row M16 was moved from the waivers to the proved rows after that run. Its
-proof took 8.4 s when the runner was given that row alone (``--ids M16``).
-
-With these rows handled, ``make mutants`` passes, and it runs in ``make ci``.
+``make mutants`` runs in ``make ci``. It fails on rows M74 and M77 until
+each is killed, proved or waived.
