@@ -78,13 +78,13 @@ tracked rows at or above it hot in the cycle in which it is in force, and
 the alert rises in the next cycle. The mitigation checker asserts that
 ``temp_hot_thr`` follows ``temp_hot_thr_next`` by one register. The set in
 force changes by the rule of the specification's section 15.3, which keeps a
-rise waiting while the alert is high or any bank has pending work, so a
-threshold never rises under a running episode. With every TEMP_SCALE
-register at its reset value the values are those of earlier releases,
-T\ :sub:`p` = MIT_THR - 2r and P = MIT_PTHR while MIT_PTHR is below
-T\ :sub:`p`. A register write in cycle w now takes effect from cycle w+4,
-where the hot threshold took it from cycle w+2 and the proactive compare
-from cycle w+1 in earlier releases.
+rise waiting while the alert is high, any bank has pending work or a lower
+threshold has just taken effect, so a threshold never rises under a running
+episode. With every TEMP_SCALE register at its reset value the values are
+those of earlier releases, T\ :sub:`p` = MIT_THR - 2r and P = MIT_PTHR while
+MIT_PTHR is below T\ :sub:`p`. A register write in cycle w now takes effect
+from cycle w+4, where the hot threshold took it from cycle w+2 and the
+proactive compare from cycle w+1 in earlier releases.
 
 3 Steps
 =======

@@ -32,7 +32,8 @@ c+3    new set in force seen by ``uod_mit``, ``uod_act`` and TEMP_STAT
 =====  ========================================================================
 
 A settled code is therefore in force from cycle k+19 and a register write
-from cycle w+4, as section 15.3 of the specification requires.
+from cycle w+4, as section 15.3 of the specification requires, unless the
+change is a rise that the change rule holds.
 
 2 Ports
 =======
@@ -135,16 +136,28 @@ products, so that a candidate is always computed from one radius.
 
 The candidate is compared with the set in force every cycle. A candidate
 whose H is at or below the H in force is applied at the end of the cycle.
-Otherwise it is applied only at the end of a cycle with ``alert`` low and
-``mit_pending`` zero, and ``temp_rise_wait`` is set. The three registers of
-the set in force load together from the candidate, so they never hold values
-of two candidates.
+Otherwise it is applied only at the end of a quiet cycle, and
+``temp_rise_wait`` is set. A cycle is quiet when ``alert`` is low,
+``mit_pending`` is zero and ``temp_live_lowered`` is clear. The three
+registers of the set in force load together from the candidate, so they
+never hold values of two candidates.
+
+``temp_live_lowered`` is set in the cycle after a candidate whose H is below
+the H in force, which is the first cycle of the lower H. ``uod_mit``
+registers the alert and its pending bits from the hot flags, so in that
+cycle neither shows the rows that the lowering has made hot, and a rise
+decided then must not be taken. The rise waits at least one cycle more, and
+for the whole episode when a row has become hot. A rise or a candidate with
+the same H leaves the flag clear, because the alert and the pending bits
+then show rows hot under an H at or below the new one, and such a rise keeps
+its timing.
 
 ``temp_hot_thr_next`` is the D input of the H register. ``uod_mit`` compares
 it with the count of every table entry to form the registered hot bits, so
 the logic in front of it is kept to one 11-bit compare of two flops, the
-quiet term (``alert`` and the OR of the 32 ``mit_pending`` bits, all flops)
-and a two-way multiplexer.
+quiet term (``alert``, the OR of the 32 ``mit_pending`` bits and
+``temp_live_lowered``, all flops) and a two-way multiplexer. The flag's own
+compare (candidate H below the H in force) runs between flops.
 
 The rule compares H alone, as the specification does. A candidate with the
 same H is therefore applied at once even when its T_eff or P is higher. This
@@ -166,9 +179,10 @@ filter code, count and accepted range  10      0
 stage 1 valid, products and radius     28      0
 candidate T_eff, H and P               33      2047 each
 set in force T_eff, H and P            33      2047 each
+lowering flag                          1       0
 =====================================  ======  ===============================
 
-The RTL declares these 110 flops. The stage 1 valid flop is set in the first
+The RTL declares these 111 flops. The stage 1 valid flop is set in the first
 cycle after reset, and the candidate keeps its reset value until stage 1 is
 valid. With cycle 0 the cycle in which reset ends, the candidate computed
 from the registers appears in cycle 2, where it is a lowering of the reset
@@ -219,8 +233,8 @@ c_temp_filter_accept    accepted range changes
 c_temp_forced_range     software range selected and different from the
                         accepted range
 c_temp_lower_applied    candidate H below the H in force
-c_temp_rise_waiting     candidate H above the H in force with the alert or
-                        pending work
+c_temp_rise_waiting     candidate H above the H in force in a cycle that is
+                        not quiet
 c_temp_rise_applied     waiting rise followed by a quiet cycle
 c_temp_floor_clamp      threshold quotient below 10 + 4r in stage 1
 c_temp_window_kept      window product below 16 and not 0, raised to 1
@@ -274,9 +288,10 @@ rise_after_lowering    a lowering and the rise back, with the rise decided 0
                        cycle after the hot rows and runs the steps of the
                        host's RFMs. The test fails when the hot threshold
                        rises after a cycle in which a tracked row was hot or
-                       under its step
+                       under its step, and when no rise is decided in the
+                       first cycle of a lowering with the alert low
 =====================  ========================================================
 
-``rise_after_lowering`` fails for every rise decided in the first cycle of a
-lowering and passes for the other gaps. The case is listed in the
-Ulysses-ODECC Known Issues, section 1.
+With a gap of 0 the rise of ``rise_after_lowering`` is decided in the first
+cycle of the lowering. It waits for the episode that the lowering starts and
+is in force after the first quiet cycle that follows.

@@ -317,15 +317,18 @@ range while TEMP_CTL bit 7 is set and the accepted range otherwise
 (``temp_range_select``).
 
 The change rule of the interface specification, section 15.3, is checked
-against the candidate registers of the unit. The hot threshold in force
-never rises after a cycle in which ``alert`` was high or a pending bit was
-set (``temp_no_rise_busy``). When the set in force changes, all three values
-equal the candidate of the previous cycle (``temp_change_to_candidate``). A
-candidate whose H is at or below the H in force is in force in the next cycle
-(``temp_lower_at_once``), and so is a rise after a quiet cycle
-(``temp_rise_when_quiet``). The rise-waiting bit is the compare of the
-candidate's H with the H in force (``temp_rise_flag``), and
-``temp_hot_thr_next`` is the next H in force (``temp_hot_next``).
+against the candidate registers of the unit. The checker calls a cycle quiet
+when ``alert`` is low, no pending bit is set and the H in force is not below
+that of the previous cycle, and it reads the last condition from the values
+in force, not from the unit's lowering flag. The hot threshold in force
+never rises after a cycle that was not quiet (``temp_no_rise_busy``). When
+the set in force changes, all three values equal the candidate of the
+previous cycle (``temp_change_to_candidate``). A candidate whose H is at or
+below the H in force is in force in the next cycle (``temp_lower_at_once``),
+and so is a rise after a quiet cycle (``temp_rise_when_quiet``). The
+rise-waiting bit is the compare of the candidate's H with the H in force
+(``temp_rise_flag``), and ``temp_hot_thr_next`` is the next H in force
+(``temp_hot_next``).
 
 The checker delays MIT_THR, MIT_PTHR, the radius and the scale of the range
 in use by two cycles and computes the formula of section 15.2 from them. The
@@ -342,15 +345,18 @@ The arithmetic holds for every 11-bit MIT_THR and MIT_PTHR, both radii and
 all 16 scales, with no bound on the values. The task ``arith`` proves these
 six properties by k-induction on Bitwuzla with a depth of 6 cycles, which is
 enough because two cycles fix the candidate from the values that the checker
-delays. The task ``prove`` proves the other ten by PDR. Progress of a waiting
-rise is a property of one cycle (``temp_rise_when_quiet``), so it is proved
-unbounded and needs no depth. The latencies of the table in section 15.3
-(k+19 and w+4) follow from the filter, select, arithmetic and change-rule
-properties taken together, and are not stated as a property of their own.
+delays. The task ``prove`` proves the other eleven by PDR. Progress of a
+waiting rise is a property of one cycle (``temp_rise_when_quiet``), so it is
+proved unbounded and needs no depth. The latencies of the table in section
+15.3 (k+19 and w+4) follow from the filter, select, arithmetic and
+change-rule properties taken together, and are not stated as a property of
+their own.
 
 The cover task reaches an accepted range of 7, a rise that waited three busy
-cycles and was then applied, a lowering in a busy cycle, a candidate T_eff
-raised to its floor, a scaled window raised to 1 and a candidate P of 0.
+cycles and was then applied, a lowering in a busy cycle, a rise waiting in
+the first cycle of a lowering with ``alert`` low and no pending bit, a
+candidate T_eff raised to its floor, a scaled window raised to 1 and a
+candidate P of 0.
 
 4 Input Assumptions
 ===================
@@ -457,6 +463,8 @@ Unit               Fault                                                   Faile
 ``uod_temp``       filter accepts a code held for 17 cycles                temp_filter_accepts
 ``uod_temp``       software range select ignored                           temp_range_select
 ``uod_temp``       quiet test reads pending bits 15:0 only                 temp_no_rise_busy
+``uod_temp``       first cycle of a lower H taken as quiet (lowering flag  temp_no_rise_busy
+                   left out)
 ``uod_temp``       P in force taken from stage 1 instead of the candidate  temp_change_to_candidate,
                                                                            temp_lower_at_once
 ``uod_temp``       strict compare for a lowering (equal H waits)           temp_rise_flag

@@ -1289,9 +1289,16 @@ compared with the set in force:
   effect at once, and tracked rows at or above the new H are hot from the
   next cycle.
 * A candidate whose H is above the H in force replaces it only at the end of
-  a cycle in which ``alert`` is low and no bank has pending work (MIT_PEND
-  reads 0). Until then TEMP_STAT bit 3 (rise waiting) is set. An episode
-  therefore never sees its threshold rise.
+  a quiet cycle. Until then TEMP_STAT bit 3 (rise waiting) is set.
+
+A cycle is quiet when ``alert`` is low, no bank has pending work (MIT_PEND
+reads 0) and the H in force was not lowered at the end of the previous
+cycle. The third condition is needed because mitigation registers the alert
+and MIT_PEND from its hot rows, so both show the rows that a lowering makes
+hot one cycle after the lowering takes effect. A rise, or a change that
+keeps H, needs no such wait, because the alert and MIT_PEND then show rows
+that were hot under an H at or below the one in force. An episode therefore
+never sees its threshold rise.
 
 The rule compares hot thresholds, so for a fixed radius it compares T_eff. A
 radius change from 1 to 2 with T_eff unchanged lowers H by 2 and takes effect
@@ -1301,7 +1308,8 @@ candidate arrives is replaced by it, and nothing is queued.
 
 The latencies are counted from the cycle in which the cause is first visible
 to the pipeline. The set in force changes in the cycle after the decision,
-and TEMP_STAT shows it from that cycle.
+and TEMP_STAT shows it from that cycle. The table below holds for a lowering
+and for a rise whose decision cycle is quiet.
 
 ==============================================  ==============================
 Cause                                           Set in force from
@@ -1319,7 +1327,10 @@ and a rise took effect at once.
 
 A lowering raises ``alert`` in the cycle after the lower set is in force when
 a tracked row's count is at or above the new H. A rise that waits is in force
-from the cycle after the first quiet cycle at or after its decision cycle.
+from the cycle after the first quiet cycle at or after its decision cycle. A
+rise decided in the first cycle of a lower H is therefore in force one cycle
+later than the table gives at the earliest, and only after the episode ends
+when the lowering has made a tracked row hot.
 
 15.4 Registers and reset
 ------------------------

@@ -199,20 +199,3 @@ which keeps it from failing ``make test``.
        same layout was still running when the release was written up, so no
        result is recorded for it. The routed netlists of earlier releases
        were proved equal.
-   * - Rise decided in the first cycle of a lowering
-     - The change rule of the interface specification, section 15.3, applies
-       a rise at the end of a cycle in which the alert is low and MIT_PEND
-       reads 0, and the temperature unit tests these two signals. The
-       mitigation unit registers both from the hot flags, so they show the
-       rows that a lowering makes hot one cycle after the lowering is in
-       force. A rise decided in that first cycle is therefore applied,
-       although tracked rows were hot, which is pending work by section
-       11.2. The alert still rises in the next cycle, MIT_PEND shows the
-       banks for that one cycle, and the rows are no longer hot under the
-       raised set. Two writes one cycle apart that lower and then raise the
-       hot threshold (TEMP_SCALE of the range in use, MIT_THR, TEMP_CTL or
-       MIT_CTL) lead to it. The unit test ``rise_after_lowering`` fails on
-       this case with every one of these causes, and passes when the rise is
-       decided 1 to 6 cycles after the lowering is in force. A write and a
-       change of the accepted range that meet one cycle apart should lead to
-       it as well, and no top-level test drives either case.

@@ -96,6 +96,8 @@ module uod_temp_fv (
       cover_accept_hot_range : cover property (temp_range_acc == 3'd7 && acc_prev != 3'd7);
       cover_rise_waited : cover property (rise_long_prev && temp_hot_thr > hot_prev);
       cover_lower_busy : cover property (!quiet_prev && live_valid && temp_hot_thr < hot_prev);
+      cover_rise_after_lowering :
+      cover property (temp_rise_wait && !alert && mit_pending == 32'd0 && temp_hot_thr < hot_prev);
       cover_floor_raised : cover property (hist_valid && floor_raised);
       cover_window_raised : cover property (hist_valid && window_raised);
       cover_pro_zero : cover property (hist_valid && dut.temp_cand_pro_s2 == 11'd0);

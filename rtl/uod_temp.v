@@ -194,24 +194,34 @@ module uod_temp (
   reg  [THR_W-1:0] temp_live_t_eff;
   reg  [THR_W-1:0] temp_live_hot;
   reg  [THR_W-1:0] temp_live_pro;
+  reg              temp_live_lowered;
 
   // Kept to one compare and a mux, because the next hot threshold feeds the
   // hot compare of every table entry.
   wire             temp_lower_s2 = temp_cand_hot_s2 <= temp_live_hot;
-  wire             temp_quiet_s2 = ~alert & ~(|mit_pending);
+  wire             temp_quiet_s2 = ~alert & ~(|mit_pending) & ~temp_live_lowered;
   wire             temp_apply_s2 = temp_lower_s2 | temp_quiet_s2;
 
   assign temp_hot_thr_next = temp_apply_s2 ? temp_cand_hot_s2 : temp_live_hot;
 
+  // The alert and MIT_PEND are registered from the hot flags, so they show the
+  // rows that a lowering makes hot one cycle late. The first cycle of a lower
+  // H is therefore not quiet. A rise or an equal H leaves no such gap.
+  wire temp_drop_s2 = temp_cand_hot_s2 < temp_live_hot;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      temp_live_t_eff <= THR_RESET;
-      temp_live_hot   <= THR_RESET;
-      temp_live_pro   <= THR_RESET;
-    end else if (temp_apply_s2) begin
-      temp_live_t_eff <= temp_cand_t_eff_s2;
-      temp_live_hot   <= temp_cand_hot_s2;
-      temp_live_pro   <= temp_cand_pro_s2;
+      temp_live_t_eff   <= THR_RESET;
+      temp_live_hot     <= THR_RESET;
+      temp_live_pro     <= THR_RESET;
+      temp_live_lowered <= 1'b0;
+    end else begin
+      temp_live_lowered <= temp_drop_s2;
+      if (temp_apply_s2) begin
+        temp_live_t_eff <= temp_cand_t_eff_s2;
+        temp_live_hot   <= temp_cand_hot_s2;
+        temp_live_pro   <= temp_cand_pro_s2;
+      end
     end
   end
 

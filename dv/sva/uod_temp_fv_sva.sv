@@ -36,9 +36,6 @@ module uod_temp_fv_sva (
   localparam [CNT_W-1:0] FLOOR_RADIUS1 = 11'd14;
   localparam [CNT_W-1:0] FLOOR_RADIUS2 = 11'd18;
 
-  logic quiet;
-  assign quiet = !alert && mit_pending == 32'd0;
-
   // ==========================================================================
   // Run of the synchronized range
   // ==========================================================================
@@ -150,11 +147,6 @@ module uod_temp_fv_sva (
   // Set in force and its decision
   // ==========================================================================
 
-  logic lower;
-  logic apply;
-  assign lower = temp_cand_hot_s2 <= temp_hot_thr;
-  assign apply = lower || quiet;
-
   logic [      2:0] acc_prev;
   logic             lower_prev;
   logic             quiet_prev;
@@ -169,6 +161,15 @@ module uod_temp_fv_sva (
   logic             live_radius2;
   logic [      1:0] rise_busy_len;
   logic             rise_long_prev;
+
+  // The alert and MIT_PEND show a lowering one cycle late, so the first cycle
+  // of a lower H in force is not quiet.
+  logic             quiet;
+  logic             lower;
+  logic             apply;
+  assign quiet = !alert && mit_pending == 32'd0 && temp_hot_thr >= hot_prev;
+  assign lower = temp_cand_hot_s2 <= temp_hot_thr;
+  assign apply = lower || quiet;
 
   // live_valid and live_radius2 belong to the candidate last taken into force
   always_ff @(posedge clk or negedge rst_n) begin
@@ -250,7 +251,7 @@ module uod_temp_fv_sva (
 
   temp_no_rise_busy :
   assert property (@(posedge clk) disable iff (!rst_n) quiet_prev || temp_hot_thr <= hot_prev)
-  else $error("hot threshold rose after a cycle with alert or pending work");
+  else $error("hot threshold rose after a cycle that was not quiet");
 
   temp_change_to_candidate :
   assert property (@(posedge clk) disable iff (!rst_n) !set_changed || set_is_candidate)

@@ -68,20 +68,24 @@ module uod_temp_sva (
   // ==========================================================================
 
   // cand_real is set once the candidate comes from the registers, and
-  // live_real once the set in force does.
-  logic cand_real;
-  logic live_real;
+  // live_real once the set in force does. hot_last is the H in force of the
+  // previous cycle, and the first cycle of a lower H counts as busy.
+  logic        cand_real;
+  logic        live_real;
+  logic [10:0] hot_last;
 
-  wire busy = alert || mit_pending != '0;
-  wire apply = temp_cand_hot_s2 <= temp_hot_thr || !busy;
+  wire         busy = alert || mit_pending != '0 || temp_hot_thr < hot_last;
+  wire         apply = temp_cand_hot_s2 <= temp_hot_thr || !busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_real <= 1'b0;
       live_real <= 1'b0;
+      hot_last  <= ThrReset;
     end else begin
       if (temp_valid_s1) cand_real <= 1'b1;
       if (apply) live_real <= cand_real;
+      hot_last <= temp_hot_thr;
     end
   end
 

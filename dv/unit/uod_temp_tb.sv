@@ -165,6 +165,7 @@ module uod_temp_tb;
   int             m_s1_scale;
   thr_set_t       m_cand;
   thr_set_t       m_live;
+  logic           m_lowered;
   logic           m_reset_seen = 1'b0;
   logic           m_started = 1'b0;
 
@@ -180,6 +181,7 @@ module uod_temp_tb;
   int             n_lower_busy = 0;
   int             n_rise_waited = 0;
   int             n_rise_applied = 0;
+  int             n_rise_after_lowering = 0;
   int             n_accepts = 0;
   int             n_multi_bit_steps = 0;
   int             n_skewed_steps = 0;
@@ -202,6 +204,7 @@ module uod_temp_tb;
     m_s1_scale   = 0;
     m_cand       = RESET_SET;
     m_live       = RESET_SET;
+    m_lowered    = 1'b0;
   endtask
 
   function automatic string set_text(thr_set_t set);
@@ -222,9 +225,10 @@ module uod_temp_tb;
     thr_set_t dut_live;
     int run_now;
 
-    // Expected values of this cycle
+    // Expected values of this cycle. The first cycle of a lower H is busy
+    // whatever the alert and MIT_PEND show.
     use_range = reg_temp_force ? reg_temp_range : m_accepted;
-    busy = dut_alert || dut_pending != '0;
+    busy = dut_alert || dut_pending != '0 || m_lowered;
     apply = m_cand.hot <= m_live.hot || !busy;
     live_next = apply ? m_cand : m_live;
     if (m_sync == m_sync_last) run_now = m_run_last + 1;
@@ -268,6 +272,8 @@ module uod_temp_tb;
       if (m_cand.hot < m_live.hot && busy) n_lower_busy++;
       if (m_cand.hot > m_live.hot && busy) n_rise_waited++;
       if (m_cand.hot > m_live.hot && !busy) n_rise_applied++;
+      if (m_cand.hot > m_live.hot && m_lowered && !dut_alert && dut_pending == '0)
+        n_rise_after_lowering++;
       if (run_now == FILTER_LEN && range_of(m_sync) != m_accepted) n_accepts++;
 
       // Next cycle
@@ -282,6 +288,7 @@ module uod_temp_tb;
       m_s1_pthr = int'(reg_mit_pthr);
       m_s1_radius2 = reg_mit_radius2;
       m_s1_scale = scale_of(reg_temp_scale, int'(use_range));
+      m_lowered = live_next.hot < m_live.hot;
       m_live = live_next;
     end
     cyc++;
@@ -996,6 +1003,7 @@ module uod_temp_tb;
 
   task automatic t_rise_after_lowering(int rounds);
     int early[GAPS] = '{default: 0};
+    int held_start = n_rise_after_lowering;
     begin_test("rise_after_lowering");
     alert = 1'b0;
     mit_pending = '0;
@@ -1011,6 +1019,9 @@ module uod_temp_tb;
     mit_model_on = 1'b0;
     for (int gap = 0; gap < GAPS; gap++)
       $display("METRIC temp_rises_under_work_gap%0d %0d", gap, early[gap]);
+    $display("METRIC temp_rises_held_by_lowering %0d", n_rise_after_lowering - held_start);
+    if (n_rise_after_lowering == held_start)
+      fail("no rise was decided in the first cycle of a lowering with the alert low");
     reg_temp_force = 1'b0;
     settle();
   endtask
