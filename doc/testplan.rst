@@ -885,7 +885,8 @@ bench, and reset in mid-filter and with a rise waiting. Its test
 ``rise_after_lowering`` lowers the hot threshold and raises it back 0 to 6
 cycles after the lowering is in force, with a model of the mitigation unit
 giving the alert and MIT_PEND, and fails when the threshold rises after a
-cycle in which a tracked row was hot.
+cycle in which a tracked row was hot, or when no rise is decided in the
+first cycle of a lowering with the alert low.
 
 10.3 Mapping
 ------------
