@@ -318,7 +318,8 @@ counter unit, the slot scheduler and the temperature unit at the reset
 scales (section 2), computes the neighbours as row mapping
 does, and keeps a model of the array with true activation counts and its own
 model of the entries, the ranking and the step choice. It checks every
-tracked count, every step's aggressor and victims, the lane B row timing, the
+tracked count, the rows and counts that each bank's entries hold once the
+bank has settled, every step's aggressor and victims, the lane B row timing, the
 busy window, the status outputs, the back-off pulses, the overflow count, the
 alert latency and hold, and that no true count passes T + 8. The host obeys
 the back-off rule and sends RFM to the pending banks. Each test prints
@@ -363,6 +364,15 @@ lands between the go and the choice. It checks that each slot mitigates the
 hot row, that the NRR rows go to the empty holders and the held request
 stays held, and that the registered pick had not seen the row in each of
 the three choices. It was run with seeds 1 and 2.
+
+The test ``lowering_insert`` fills a bank's table with 12 cold rows and
+lowers the hot threshold so that the lower value is in force one cycle
+before, in or one cycle after the count update of a lane A ACT that inserts
+a new row. The lowering makes the 12 rows hot, and the new row is hot only
+under the lower value. The test checks that the lowering fell in the cycle
+meant, which rows the bank holds afterwards, the overflow count, the alert
+and the pending bit, and that pending steps then mitigate every hot row that
+the bank tracks. It was run with seeds 1 and 2.
 
 The target is the specification's limit of T + 8, so every max_over_T must
 be 8 or less. These figures are from the unit testbench only. The top-level

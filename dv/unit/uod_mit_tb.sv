@@ -442,20 +442,48 @@ module uod_mit_tb;
     int exp_cnt;
     longint host_cycle;
   } act_t;
-  act_t   a_pipe         [ 3];
-  act_t   b_pipe         [ 3];
+  act_t               a_pipe         [ 3];
+  act_t               b_pipe         [ 3];
 
   // Alert monitor
-  logic   alert_hist     [ 8];
-  longint alert_rise_at;
-  longint hot_since;
-  logic   hot_pending;
-  int     exp_bo         [NB];
-  logic   exp_viol;
-  int     exp_viol_bank;
-  logic   exp_viol1;
-  int     exp_viol_bank1;
-  int     viol_count     [NB];
+  logic               alert_hist     [ 8];
+  longint             alert_rise_at;
+  longint             hot_since;
+  logic               hot_pending;
+  int                 exp_bo         [NB];
+  logic               exp_viol;
+  int                 exp_viol_bank;
+  logic               exp_viol1;
+  int                 exp_viol_bank1;
+  int                 viol_count     [NB];
+
+  // Entries of every bank, read from the DUT
+  wire    [ENT_N-1:0] dut_valid      [NB];
+  wire    [     17:0] dut_row        [NB] [ENT_N];
+  wire    [     10:0] dut_cnt        [NB] [ENT_N];
+
+  for (genvar b = 0; b < NB; b++) begin : g_dut_entries
+    assign dut_valid[b] = u_dut.g_bank[b].u_bank.mit_entry_valid;
+    for (genvar i = 0; i < ENT_N; i++) begin : g_entry
+      assign dut_row[b][i] = u_dut.g_bank[b].u_bank.mit_entry_prow[i];
+      assign dut_cnt[b][i] = u_dut.g_bank[b].u_bank.mit_entry_count[i];
+    end
+  end
+
+  // Cycle in which the hot threshold in force last changed, and the cycle of
+  // the last lane A count update of each row, so that a test can show which
+  // cycle it built
+  longint        mon_cycle = 0;
+  longint        thr_change_at = -1;
+  logic   [10:0] hot_thr_seen = '1;
+  longint        a_upd_at           [key_t];
+
+  always @(posedge clk) begin
+    mon_cycle++;
+    if (temp_hot_thr !== hot_thr_seen) thr_change_at = mon_cycle;
+    hot_thr_seen = temp_hot_thr;
+    if (act_a_upd_valid) a_upd_at[row_key(int'(act_a_upd_bank), act_a_upd_prow)] = mon_cycle;
+  end
 
   // ==========================================================================
   // Checks
@@ -464,6 +492,41 @@ module uod_mit_tb;
   task automatic fail(string msg);
     errors++;
     $error("[%0d] %s: %s", cyc, test_name, msg);
+  endtask
+
+  // Entry of the DUT that holds a row, -1 for none
+  function automatic int dut_find(int bank, logic [17:0] prow);
+    for (int i = 0; i < ENT_N; i++) if (dut_valid[bank][i] && dut_row[bank][i] == prow) return i;
+    return -1;
+  endfunction
+
+  // The rows and counts that a bank's entries hold, against the model's
+  task automatic check_entries(int bank);
+    for (int i = 0; i < ENT_N; i++) begin
+      int m;
+      if (!dut_valid[bank][i]) continue;
+      m = m_find(bank, dut_row[bank][i]);
+      if (m < 0)
+        fail($sformatf(
+             "bank %0d entry %0d holds row %05h, which the model does not track",
+             bank,
+             i,
+             dut_row[bank][i]
+             ));
+      else if (m_cnt[bank][m] != int'(dut_cnt[bank][i]))
+        fail($sformatf(
+             "bank %0d row %05h held at %0d, model %0d",
+             bank,
+             dut_row[bank][i],
+             dut_cnt[bank][i],
+             m_cnt[bank][m]
+             ));
+    end
+    for (int i = 0; i < ENT_N; i++) begin
+      if (m_valid[bank][i] && dut_find(bank, m_row[bank][i]) < 0)
+        fail($sformatf("bank %0d row %05h tracked by the model is in no entry", bank, m_row[bank][i]
+             ));
+    end
   endtask
 
   function automatic logic model_hot_any();
@@ -833,6 +896,7 @@ module uod_mit_tb;
       if (mit_any[b] !== (best >= 0)) fail($sformatf("any of bank %0d is %0b", b, mit_any[b]));
       if (mit_proact[b] !== (best >= 0 && m_cnt[b][best] >= pro_int()))
         fail($sformatf("proact of bank %0d is %0b", b, mit_proact[b]));
+      check_entries(b);
     end
 
     // Step ends
@@ -1476,6 +1540,94 @@ module uod_mit_tb;
     report("lowering");
   endtask
 
+  // A lower hot threshold comes into force one cycle before, in or one cycle
+  // after the count update of a lane A ACT that inserts a new row into a
+  // table of 12 cold rows. The lowering makes all 12 rows hot, and the new
+  // row is hot under the lower threshold only. When the lower value is in
+  // force at the update, the table has no cold entry, so the new row takes a
+  // list entry and the 12 rows stay. One cycle later, the insertion is an
+  // ordinary one under the old value and replaces the lowest row.
+  task automatic t_lowering_insert();
+    int          thr = 300;
+    int          low = 150;
+    int          bank = 6;
+    logic [17:0] new_row = 18'd3000;
+    begin_test("lowering_insert");
+    for (int offset = -1; offset <= 1; offset++) begin
+      logic lowered_first = offset <= 0;
+      int   slot;
+      int   built;
+      do_reset(thr, 1'b1);
+      rfm_auto = 1'b0;
+      for (int i = 0; i < TAB_N; i++) begin
+        preload(bank, 18'(2000 + 8 * i), 150 + i);
+        act(bank, 18'(2000 + 8 * i));
+      end
+      preload(bank, new_row, 199);
+      act(bank, new_row);
+
+      // Lower the threshold relative to the new row's ACT on lane A (cycle a),
+      // whose count update falls in cycle a+2
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!(arr_a_valid && int'(arr_a_bank) == bank && arr_a_prow == new_row));
+      repeat (offset + 1) @(posedge clk);
+      reg_mit_thr <= 11'(low);
+      m_changed[bank] = cyc;
+      wait_host();
+      repeat (8) @(posedge clk);
+
+      built = int'(thr_change_at - a_upd_at[row_key(bank, new_row)]);
+      if (built != offset)
+        fail($sformatf("lowering in force %0d cycles from the update, %0d meant", built, offset));
+
+      // Rows held afterwards, by the insertion rules
+      for (int i = 0; i < TAB_N; i++) begin
+        logic [17:0] row = 18'(2000 + 8 * i);
+        logic keep = lowered_first || i != 0;
+        if ((dut_find(bank, row) >= 0) != keep)
+          fail($sformatf(
+               "offset %0d: row %05h at count %0d tracked %0b, rule says %0b",
+               offset,
+               row,
+               151 + i,
+               dut_find(
+                   bank, row
+               ) >= 0,
+               keep
+               ));
+      end
+      slot = dut_find(bank, new_row);
+      if (slot < 0) fail($sformatf("offset %0d: new row not tracked", offset));
+      else if ((slot >= TAB_N) != lowered_first)
+        fail($sformatf("offset %0d: new row in entry %0d", offset, slot));
+      if (mit_ovf_cnt != 16'd0)
+        fail($sformatf("offset %0d: overflow count %0d", offset, mit_ovf_cnt));
+      if (!alert || mit_pending != 32'd1 << bank)
+        fail($sformatf("offset %0d: alert %0b, pending banks %08h", offset, alert, mit_pending));
+
+      // Pending steps take the hot rows, highest count first
+      for (int i = 0; i <= TAB_N; i++) step(bank, UOD_MJOB_PENDING);
+      if (get_field(bank, new_row) != 1)
+        fail($sformatf("offset %0d: new row not mitigated", offset));
+      for (int i = 0; i < TAB_N; i++) begin
+        int want = (lowered_first || i != 0) ? 1 : 151;
+        if (get_field(bank, 18'(2000 + 8 * i)) != want)
+          fail($sformatf(
+               "offset %0d: row %05h at %0d after the steps, expected %0d",
+               offset,
+               18'(2000 + 8 * i),
+               get_field(
+                   bank, 18'(2000 + 8 * i)
+               ),
+               want
+               ));
+      end
+    end
+    report("lowering_insert");
+  endtask
+
   // ==========================================================================
   // Neighbor refresh tests
   // ==========================================================================
@@ -1857,6 +2009,7 @@ module uod_mit_tb;
       t_nrr_reset();
     end
     if (only == "nrr_choice") t_nrr_choice();
+    if (only == "lowering_insert") t_lowering_insert();
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
