@@ -37,6 +37,13 @@ marks the entry as a wave entry and gives it the step's layer bit (section
 3). This applies to a tracked entry that the step touches as well as to a
 new one. An ACT that lane B carries for ECS does not mark its row.
 
+The lowest cold table entry is picked from the hot flags of the cycle before
+the update. A lower threshold that comes into force in the cycle of the
+update can have made that entry hot, and then every table entry is hot, so
+the update treats the table as full whenever the picked entry's hot flag is
+set. The mitigation checker asserts that no insertion writes an entry that
+is hot under the threshold in force.
+
 The lookup of an ACT sees an update applied to the same bank in the same
 cycle. Two ACTs to one bank, on either lane, are at least two cycles apart.
 The slot rules and the host ACT spacing guarantee this, and the bound

@@ -1361,8 +1361,10 @@ H2 = T2 - 2r, and both T1 and T2 at least 10 + 4r. Each bank tracks rows in an
 aggressor table of E = 12 entries, and its mitigation job keeps the victims
 that it finds hot in a pending list of L = 6 entries, which the job mitigates
 before it ends. A tracked hot row stays tracked until its own step, and the
-table takes no victim. A hot row that the host activates while every table
-entry is hot takes a list entry. An activation of a hot row that finds room in
+table takes no victim. A new row never replaces a hot entry, and a row that
+a lowering makes hot counts as hot from the first cycle in which the lower
+set is in force. A hot row that the host activates while every table entry
+is hot takes a list entry. An activation of a hot row that finds room in
 neither is an overflow: the row stays untracked, MIT_STAT bit 0 is set and
 MIT_OVFCNT counts one. V is the number of overflows of one row since the
 lowering.

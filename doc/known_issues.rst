@@ -223,15 +223,3 @@ which keeps it from failing ``make test``.
      - The lines changed since the release 1.6 commit hold only two data
        lines to which an operator of the mutant draw applies, so the draw
        added four rows (two of each class) instead of eight.
-   * - Hot entry replaced across a lowering
-     - When a lower hot threshold comes into force in the cycle of the count
-       update of a lane A ACT that inserts a new row into an aggressor table
-       of cold rows, the insertion replaces the lowest table entry, which the
-       lowering has just made hot. The pending list stays empty and no
-       overflow is counted. The mitigation design (section 1) says that a hot
-       entry is never replaced. The lowest cold entry is registered one cycle
-       before the hot flags that the lowering sets. The row keeps its count
-       in the array, so by the insertion rules its next activation tracks it
-       again. The unit test ``lowering_insert`` builds the lowering one cycle
-       before, in and one cycle after the update and fails in the middle case,
-       on the check of the rows that the table holds.

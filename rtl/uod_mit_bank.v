@@ -235,6 +235,7 @@ module uod_mit_bank (
   wire                  mit_table_below_b_s2 = mit_low_count < mit_b_count_s2;
   wire                  mit_own_step_s2 = mit_lane_b_s2 & mit_step_busy;
   wire                  mit_wave_s2 = mit_own_step_s2 & mit_hot_s2;
+  wire                  mit_low_hot_s2 = |(mit_low_win & mit_entry_hot[TABLE_ENTRIES-1:0]);
   wire                  mit_table_ok_s2;
   wire                  mit_miss_s2 = mit_valid_s2 & ~mit_reset_s2 & ~mit_hit_s2;
   wire                  mit_put_list_s2;
@@ -242,7 +243,10 @@ module uod_mit_bank (
   reg  [UOD_PROW_W-1:0] mit_choice_prow;
   wire [   INDEX_W-1:0] mit_choice_index;
 
-  assign mit_table_ok_s2 = mit_low_found &
+  // The lowest cold entry is picked a cycle before the hot flags. A threshold
+  // lowered in between can make it hot, and every table entry with it, so the
+  // table then has no room.
+  assign mit_table_ok_s2 = mit_low_found & ~mit_low_hot_s2 &
       (mit_lane_b_s2 ? mit_table_below_b_s2 : mit_table_below_a_s2);
   assign mit_put_list_s2 = mit_miss_s2 & mit_hot_s2 & mit_list_free &
       (mit_lane_b_s2 | ~mit_table_ok_s2);

@@ -286,8 +286,8 @@ module uod_mit_bank_sva (
     input logic        clk,
     input logic        rst_n,
     input logic [17:0] mit_entry_valid,
-    input logic [17:0] mit_entry_prow   [0:17],
-    input logic [10:0] mit_entry_count  [0:17],
+    input logic [17:0] mit_entry_prow     [0:17],
+    input logic [10:0] mit_entry_count    [0:17],
     input logic [17:0] mit_entry_hot,
     input logic [10:0] mit_threshold,
     input logic        mit_valid_s0,
@@ -300,6 +300,7 @@ module uod_mit_bank_sva (
     input logic        mit_hit_s2,
     input logic [ 4:0] mit_index_s2,
     input logic [10:0] mit_hit_count_s2,
+    input logic [17:0] mit_write_onehot_s2,
     input logic        mit_overflow_s2,
     input logic        mit_hot_any,
     input logic        mit_best_hot,
@@ -359,6 +360,14 @@ module uod_mit_bank_sva (
   a_go_when_idle :
   assert property (mit_go |-> !mit_step_busy)
   else $error("step start while a step runs");
+
+  // Insertion into a free or cold entry only
+  wire insert_s2 = mit_valid_s2 && !mit_hit_s2 && !mit_reset_s2;
+  wire [17:0] hot_in_force = hot_by_count(mit_entry_valid, mit_entry_count, mit_threshold);
+
+  a_insert_cold :
+  assert property (insert_s2 |-> (mit_write_onehot_s2 & hot_in_force) == '0)
+  else $error("insertion replaced an entry that is hot under the threshold in force");
 
   a_ovf_only_miss :
   assert property (mit_overflow_s2 |-> mit_valid_s2 && !mit_hit_s2 && !mit_reset_s2)
