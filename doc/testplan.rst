@@ -468,6 +468,10 @@ chk_clear_with_pulse                        a pulse in the cycle of a CHK_CMD cl
 chk_count_saturated                         a pulse with the count already at 255
 chk_write_skipped                           a host write skipped by the write check
 chk_test_write, chk_test_read               a check made with its checker test enabled
+nrr_hot_before_step_pending                 rows of an NRR's bank turned hot by a lowering
+                                            after the NRR and before its step, then the
+                                            pending step
+nrr_hot_before_step_directed                the same, then the directed step
 ==========================================  ==============================================
 
 The monitor ``uod_chk_monitor`` adds cover properties for pulses under a
@@ -980,6 +984,13 @@ nrr_bound                many-sided hammering on all 32 banks with NRRs to rando
 nrr_ecs_share            an automatic row-limited ECS pass under REFAB (seed 1)
                          or REFSB (seed 2) traffic with and without NRRs, ECS
                          slots and reads per serving slot
+nrr_choice_lowering      a lowering of T_eff committed from 8 cycles before to
+                         24 cycles after an NRR, with three tracked rows turning
+                         hot: exactly one step in every slot, the pending step
+                         with the row held (or dropped with the holder full)
+                         when the rows were hot at the NRR, the directed step
+                         when they turned hot after its first activation, the
+                         alert in the cycle after the lower set is in force
 =======================  ========================================================
 
 11.3 Cover points

@@ -416,6 +416,8 @@ module uod_ref_model;
     names.push_back("write_forwarded_mark");
     names.push_back("strap_change_after_capture");
     names.push_back("nrr_spare_row");
+    names.push_back("nrr_hot_before_step_pending");
+    names.push_back("nrr_hot_before_step_directed");
     foreach (log_names[i]) names.push_back(log_names[i]);
     for (int cls = 0; cls < 5; cls++) names.push_back($sformatf("violation_class_%0d", cls));
     for (int op = 3; op <= 7; op++) names.push_back($sformatf("slot_op_%0d", op));
