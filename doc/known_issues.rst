@@ -187,6 +187,37 @@ which keeps it from failing ``make test``.
        section 10.3 of the interface specification still holds (ECS ran in
        32 of 63 slots that could serve it), but a host that keeps the ECS
        bank's holder full in every REFSB slot lengthens the pass.
+   * - NRR choice after a late count update tested in the unit only
+     - An NRR or held step whose bank turns hot in the cycle after its go is
+       tested by the mitigation unit test ``nrr_choice`` only. No sequence
+       of host commands puts a count update of the bank in that cycle. The
+       last host ACT to the bank comes at least two cycles before the NRR,
+       because the bank must be closed and the row lane carries one command
+       a cycle, so its update lands no later than the earliest go. The slot
+       then drops every host command to the bank, and lane B serves the bank
+       for that slot alone. The top-level test ``nrr_choice_lowering`` sweeps
+       a lowering of T_eff across the choice instead. A lowering makes every
+       tracked row at or above the new hot threshold hot in one cycle, the
+       highest entry among them, and both release 1.6 and the current design
+       ran exactly one step at every offset from 8 cycles before to 24 after
+       the NRR.
+   * - Counts lost after a PRE that breaks tRAS
+     - A host PRE one or two cycles after its ACT breaks tRAS, which sets the
+       spacing flag, and is executed (interface specification, section 9.1).
+       The PRE then reaches the array before the ACT's counter write-back,
+       which the array drops, so the activation is not counted in the array.
+       In a run outside the test list, ten such ACTs to one row left its
+       counter field at 0 with the PRE one or two cycles after the ACT, and
+       at 10 with the PRE three or four cycles after it. The specification does not give this outcome, and no
+       test in the list covers it.
+   * - Lane B row timing after a slot command that breaks tRP
+     - An NRR one cycle after a PRE of its bank breaks tRP, which sets the
+       spacing flag, and is executed. In a run outside the test list, the
+       slot's first lane B ACT then
+       reached the array 6 cycles after the lane A PRE, below the array's
+       minimum of 7, which the specification says the block keeps on lane B
+       (section 6.1). Other slot commands were not tried, and no test in the
+       list covers it.
    * - Row-lookup answer time of ECS argued
      - The row unit's checker requires an ECS lookup to be answered within
        64 cycles. NRRs share the lookup port with host ACTs, so up to 32 ACTs
