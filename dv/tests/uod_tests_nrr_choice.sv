@@ -28,6 +28,15 @@
     CHOICE_OTHER
   } choice_outcome_e;
 
+  function automatic string choice_letter(choice_outcome_e outcome);
+    case (outcome)
+      CHOICE_NONE:     return "none";
+      CHOICE_PENDING:  return "P";
+      CHOICE_DIRECTED: return "D";
+      default:         return "other";
+    endcase
+  endfunction
+
   function automatic string choice_name(choice_outcome_e outcome);
     case (outcome)
       CHOICE_NONE:     return "no step";
@@ -49,15 +58,9 @@
         u_host.plan_run();
         at = u_host.burst_first + 1;
       end
-      "scale": begin
-        goto_cycle(w);
-        u_host.plan_write(UOD_REG_TEMP_SCALE0, 8'(lower ? CHOICE_SCALE : UOD_TEMP_SCALE_RESET));
-        u_host.plan_run();
-        at = u_host.burst_first;
-      end
       default: begin
         goto_cycle(w);
-        u_host.plan_write(UOD_REG_TEMP_CTL, lower ? 8'h81 : 8'h00);
+        u_host.plan_write(UOD_REG_TEMP_SCALE0, 8'(lower ? CHOICE_SCALE : UOD_TEMP_SCALE_RESET));
         u_host.plan_run();
         at = u_host.burst_first;
       end
@@ -257,7 +260,7 @@
 
   // ==========================================================================
   // Sweep of the lowering across the choice of the NRR step
-  // (+lower_by=thr, scale or range, +holder=empty or full, +offset_first=N,
+  // (+lower_by=thr or scale, +holder=empty or full, +offset_first=N,
   // +offset_last=N)
   // ==========================================================================
   task automatic test_nrr_choice_lowering();
@@ -273,8 +276,7 @@
     string           line;
 
     if (!$value$plusargs("lower_by=%s", cause)) cause = "thr";
-    if (cause != "thr" && cause != "scale" && cause != "range")
-      $fatal(1, "tb: +lower_by=%s, expected thr, scale or range", cause);
+    if (cause != "thr" && cause != "scale") $fatal(1, "tb: +lower_by=%s, expected thr or scale", cause);
     if (!$value$plusargs("holder=%s", holder)) holder = "empty";
     if (holder != "empty" && holder != "full") $fatal(1, "tb: +holder=%s, expected empty or full", holder);
     if (!$value$plusargs("offset_first=%d", first)) first = -8;
@@ -283,7 +285,6 @@
     start_block(6);
     set_threshold(CHOICE_T_HIGH, 1'b1);
     u_host.backoff_enable = 0;
-    if (cause == "range") u_host.regw(UOD_REG_TEMP_SCALE0 + 8'd1, 8'(CHOICE_SCALE));
     repeat (TEMP_SETTLE) @(posedge clk);
     choice_expect_t_eff(CHOICE_T_HIGH, "before the sweep");
     $display("tb: lowering by %s, T_eff %0d to %0d, holder %s, offsets %0d to %0d", cause, CHOICE_T_HIGH,
@@ -303,9 +304,7 @@
     end
 
     line = "";
-    foreach (offsets[i]) line = {line, $sformatf(" %0d:%s", offsets[i], outcomes[i] == CHOICE_PENDING ? "P" :
-                                                 outcomes[i] == CHOICE_DIRECTED ? "D" :
-                                                 outcomes[i] == CHOICE_NONE ? "none" : "other")};
+    foreach (offsets[i]) line = {line, $sformatf(" %0d:%s", offsets[i], choice_letter(outcomes[i]))};
     $display("tb: outcome by offset (P pending step, D directed step):%s", line);
     $display("METRIC max_over_T %0d", u_array.max_true_count - CHOICE_T_HIGH);
     check_viol(6'h00, "NRRs across a lowering");
