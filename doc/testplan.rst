@@ -934,8 +934,9 @@ c_temp_window_kept                      a scaled window of 0 raised to 1
 
 The reference model treats NRR as a slot command of its bank with the checks
 of RFM, a slot of T_NRR and the spacing of section 9.1 of the
-specification, and it predicts T_NRR, NRR_DROP, NRR_PEND and MIT_STAT bit 1
-where the specification fixes them. Victim refreshes and counter values are
+specification, and it predicts T_NRR. It does not track pending work or the
+request holders, so NRR_PEND, NRR_DROP and MIT_STAT bit 1 are checked by the
+tests themselves against section 16.3 of the specification. Victim refreshes and counter values are
 taken from the array model, which records every lane B activation with its
 cycle, so a test can list the rows that a slot activated and compare them
 with the victims that section 16.2 gives for the physical row.
