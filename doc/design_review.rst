@@ -440,3 +440,61 @@ findings. No finding eased a requirement.
        bank's next slot as pending work (section 16.2).
      - top ``nrr_wave_long`` (T_NRR 600, a victim one below hot), unit
        ``uod_mit_tb`` test ``nrr``
+
+8 Review of the Released Units of Releases 1.4 to 1.6
+=====================================================
+
+The RTL and tests of releases 1.4 to 1.6 were read again after release 1.6.
+The reading found the case NR-5, and the tests and probes written for it
+found TS-3 and TS-4, one with a unit test and one with a probe of the
+mitigation unit. The table below lists them. No finding eased a
+requirement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run that covers it
+   * - NR-5
+     - A count update makes a row hot in the cycle between the go of an NRR
+       or held step and its choice. The choice counted any hot entry as
+       pending work, while the pending step took the registered highest
+       entry, which was still cold, so the NRR slot ran no step and its row
+       was held or dropped.
+     - medium
+     - Each bank keeps the entry that such an update left hot, and the
+       choice takes it when the registered pick is cold. An NRR or held
+       step that finds the bank hot runs a pending step from the chosen
+       entry, as an RFM step does (interface specification, section 16.3).
+       No host command sequence reaches this cycle, so the fix is tested in
+       the mitigation unit.
+     - unit ``uod_mit_tb`` test ``nrr_choice`` (fails on release 1.6), top
+       ``nrr_choice_lowering`` (a lowering swept across the choice, one
+       step at every offset), bound assertions of the choice
+   * - TS-3
+     - Two register writes one cycle apart lower and then raise the hot
+       threshold. The rise is decided in the first cycle of the lower set,
+       while ``alert`` and MIT_PEND, registered from the hot flags, do not
+       yet show the rows that the lowering made hot, so the episode sees its
+       threshold rise.
+     - medium
+     - A cycle counts as quiet only when the hot threshold in force was not
+       lowered at the end of the cycle before (section 15.3).
+     - unit ``uod_temp_tb`` test ``rise_after_lowering`` (fails on release
+       1.6 with each cause of a change), the temperature proof
+   * - TS-4
+     - A lowering comes into force in the cycle of the count update that
+       inserts a new row into a full table of cold rows. The insertion
+       replaces the lowest cold entry of the cycle before, which the lowering
+       has just made hot, so a hot row leaves the table unseen and uncounted.
+     - medium
+     - An insertion never replaces an entry whose hot flag is set in the
+       insertion cycle. The table then counts as full, so a hot new row takes
+       a pending list entry or counts as overflow (section 15.5).
+     - unit ``uod_mit_tb`` test ``lowering_insert`` (fails on release 1.6),
+       bound assertion ``a_insert_cold``, a check of the rows of every bank
+       against the model in every mitigation unit test
