@@ -12,41 +12,46 @@ against a 2,500 ps clock (400 MHz). The table below gives the figures that
 =================================  ========================
 Figure                             Value
 =================================  ========================
-Cells                              221,637
-Registers                          35,874
-Area                               32,939.8 um\ :sup:`2`
-Worst setup slack, clock ``clk``   +59.2 ps
+Cells                              223,167
+Registers                          36,067
+Area                               33,154.8 um\ :sup:`2`
+Worst setup slack, clock ``clk``   +11.3 ps
 Total negative setup slack         0 ps
 =================================  ========================
 
 The constraints (``syn/uod_top.sdc``) define one clock, so every timed path
 falls in the single path group of ``clk``. This covers register to register
 paths as well as paths from the inputs and to the outputs, whose external
-delays are 30 % of the period. The worst path runs from the step state of a
-mitigation bank through the lane B pick of the mitigation unit, the
-neighbour adders of the row unit and the victim select into ``mit_lb_prow``.
-The x4 datapath, the tree checkers, the errant-address log and the
-temperature unit are not on it. The worst path into the log runs from its
+delays are 30 % of the period. The worst path runs from the counter field
+input of lane A (``arr_a_cnt_rdata``), which arrives 30 % into the cycle,
+through the parity check and the increment of the activation counting unit
+into its parity error counter (``act_perr_cnt``). The paths of the
+mitigation unit that release 1.7 changed have more slack. The x4 datapath,
+the tree checkers, the errant-address log and the temperature unit are not
+on the worst path. The worst path into the log runs from its
 cycle-6 event key through the 16 address compares and the rank of the hit
-into ``log_rank``, with a slack of +580.5 ps, which ``make synth`` reports on
-its own (``log.rpt``). Release 1.6 adds 1,463 registers and 6,576 cells to
+into ``log_rank``, with a slack of +498.6 ps, which ``make synth`` reports on
+its own (``log.rpt``). Release 1.7 adds 193 registers and 1,530 cells to
+release 1.6, most of them the late hot entry of each bank's step choice (6
+flops for each of 32 banks). Release 1.6 added 1,463 registers and 6,576 cells to
 release 1.5 (215,061 cells and 34,411 registers), most of them the NRR row
 register and the request holder of each bank, 19 bits each for 32 banks, and
 their selects.
 
 The first synthesis of the release 1.6 RTL missed the clock by 19.7 ps on
-the same pick path, whose enables of the lane B request register and the
-round-robin start took the neighbour region compare. The request fields now
-load on every pick and the request bit alone takes the compare, and the
-worst slack is the one in the table.
+the lane B pick path of the mitigation unit, whose enables of the lane B
+request register and the round-robin start took the neighbour region
+compare. The request fields now load on every pick and the request bit alone
+takes the compare. The release 1.7 RTL met the clock at its first
+synthesis.
 
 2 Conditions
 ============
 
 Slacks are setup slacks with ideal clocks and with wire loads estimated from
 fan-out, before placement. Synthesis also estimates the slack after layout,
-which was met by 44 ps in the same run, on a path from the hot threshold
-in force (``temp_live_hot``) into the mitigation unit's lookup. The routed slack of section 3 is far
+which was met by 44 ps in the same run, on a path from the lane B request
+of the mitigation unit (``mit_lb_req``) into the step operation of a bank. The routed slack of section 3 is far
 larger, so this estimate is pessimistic for this block.
 
 The libraries are the ASAP7 RVT standard cells at the SS corner (NLDM
@@ -76,14 +81,14 @@ parasitics extracted from the routing. The table below gives the figures that
 =============================  ==============  ==============
 Figure                         WC              BC
 =============================  ==============  ==============
-Cells, without fillers         254,524         254,524
-Area                           35,375.3 um2    35,375.3 um2
-Setup WNS                      +639.2 ps       +1,242.3 ps
+Cells, without fillers         257,764         257,764
+Area                           35,711.5 um2    35,711.5 um2
+Setup WNS                      +619.3 ps       +1,229.3 ps
 Setup TNS                      0 ps            0 ps
-Hold WNS                       +40.7 ps        +15.3 ps
+Hold WNS                       +45.4 ps        +14.3 ps
 Hold TNS                       0 ps            0 ps
-Recovery WNS                   +1,161.7 ps     +1,837.9 ps
-Removal WNS                    +213.4 ps       +102.4 ps
+Recovery WNS                   +874.4 ps       +1,709.2 ps
+Removal WNS                    +267.4 ps       +127.4 ps
 Unrouted nets                  0               0
 Router DRC violations          0               0
 =============================  ==============  ==============
@@ -126,9 +131,9 @@ and XNOR2 cells carry an extra timing arc that the slow corner's cells lack,
 and the flow skips it with a warning. The conditional arcs of both corners
 are timed as usual.
 
-The layout of this release was run once, with synthesis on eight threads of
-a loaded machine, and passed at the first attempt. Its stage times were not
-recorded. The kept checker modules are placed and routed with the rest of the
+The layout of this release was run once, on four threads of a loaded
+machine, and passed at the first attempt. The flow took 929 s from the
+netlist to the reports. The kept checker modules are placed and routed with the rest of the
 block. The netlist is the one of section 1,
 which synthesis wrote in the same ``make pnr`` call.
 
@@ -152,22 +157,21 @@ removed are allowed for. The results are given in the table below.
 ==============================  =======  =============  ==========  ==========
 Netlist                         Cells    Register bits  Result      Proof time
 ==============================  =======  =============  ==========  ==========
-Synthesized                     221,637  35,874         equivalent  743 s
+Synthesized                     223,167  36,067         equivalent  505 s
+Routed                          257,764  see below      equivalent  213 s
 ==============================  =======  =============  ==========  ==========
 
-One run of ``make eqcheck``, in the build folder of the layout of section 3,
-proved the synthesized netlist of the release 1.6 RTL on a loaded machine.
-Its synthesis wrote a netlist identical to the one that was laid out. The
-proof of the routed netlist of that layout was still running when these
-results were written, so no result is given for it, and the known issues
-list it. For release 1.5 the routed netlist (239,094 cells with the four
-macros and without the tap cells, which the flow's netlist does not contain)
-was proved equal in 599 s.
+Both proofs ran on the release 1.7 RTL in the build folder of the layout of
+section 3, on a loaded machine, with the job of ``make eqcheck`` (the proof
+script of ``tools/`` called on each netlist in turn). The cells of the routed
+netlist are those of section 3.1. For release 1.6 the routed proof did not
+finish before its results were written, and the routed netlist of release
+1.7 was proved in its place.
 
 Registers that synthesis merged into equal ones or removed make the
 reference hold more register bits than the netlists. Each proof compared
 every output bit and every macro pin on every clock and had a budget of
-3,600 s.
+10,800 s.
 
 The checker's rule against pulses on clocks and clears is turned off. With
 it on, an earlier run of the synthesized netlist ended without an answer,
@@ -228,7 +232,7 @@ Test                        Seed  Result  Cycles
 ``nrr_idle``                1     pass    8,754
 ==========================  ====  ======  ======
 
-The table gives the runs on the netlist of the release 1.6 RTL, all in one
+The table gives the runs on the netlist of the release 1.7 RTL, all in one
 ``make gls`` call. The control outputs were known in all 9,193, 11,993,
 10,242, 9,887, 6,312, 10,026, 10,385 and 8,745 cycles after reset.
 ``nrr_idle`` checked the lane B activations of two directed steps, radius 1
