@@ -10,7 +10,11 @@ SIM                := poppy sim
 # A run ends at its 100th error. A fault that breaks reset otherwise fails an
 # assertion in every cycle and writes a log of several gigabytes.
 SIM_FLAGS          := --stop-after-errors 100
-SIM_RUN             = $(SIM) $(SIM_FLAGS) -f {filelist} --top {top} --seed {seed}
+# Compiled benches are kept in the build folder and used again while the
+# sources and options are unchanged. The path is absolute, because the mutant
+# runs start the simulator inside their own copies of the tree.
+SIM_CACHE          := --cache $(abspath $(BUILD))/sim_cache
+SIM_RUN             = $(SIM) $(SIM_FLAGS) $(SIM_CACHE) -f {filelist} --top {top} --seed {seed}
 SIM_RANDOM          = --two-state=random:{seed} --two-state-module {module}
 
 # ----------------------------------------------------------------------------
