@@ -73,12 +73,18 @@ lint:
 # ----------------------------------------------------------------------------
 ECC_TABLES    := +ecc_double_table=$(BUILD)/ecc_double_table.hex \
                  +ecc_single_table=$(BUILD)/ecc_single_table.hex
-# The testbench C++ is compiled without optimization: the build then takes a
-# third of the time, and the tests run about a fifth slower.
+# The design and Verilator's runtime are compiled at -O2, and the tests and
+# other slow code at -O0 (dv/verilator.mk). The long top-level tests then run
+# about four times faster than with everything at -O0, for about a third more
+# compiler time. Each generated file is compiled on its own, so that the
+# levels can differ by class and no compiler needs more than about 3 GB. The
+# default groups one file for each build job, which took up to 7 GB a
+# compiler at -j 2.
 VERILATOR_SIM := verilator --binary --timing --assert \
                  --coverage-line --coverage-user \
                  --x-assign unique --x-initial unique \
-                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+                 --output-groups 0 \
+                 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2 -f $(CURDIR)/dv/verilator.mk" \
                  -Wno-fatal -Wno-lint -Wno-style dv/coverage.vlt
 # Runs with a random start state take random values for every variable that
 # has no initial value, seeded by the test seed.
