@@ -20,7 +20,8 @@ include tools/tools.mk
 
 need_command   = command -v $(1) >/dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
 
-.PHONY: ci lint test elab coverage coverage-report formal mutants ecs-full synth eqcheck gls pnr \
+.PHONY: ci lint test regress elab coverage coverage-report formal mutants ecs-full synth eqcheck \
+        gls pnr \
               pnr-report clean
 
 ci:
@@ -111,14 +112,26 @@ COVERAGE_DIR  := $(BUILD)/coverage
 COVERAGE_MIN  := 90
 COVER_EXCLUDE := dv/cover_excluded.list
 
-# coverage runs the Verilator half of the test list and reports. CI reports
-# instead from the data that make test has just written (coverage-report).
-coverage:
-	@$(call need_command,verilator_coverage)
+# regress runs every line of the test list in both simulators and coverage
+# every line in Verilator alone, the lines marked ci=simulator included, and
+# both then report. CI reports instead from the data that make test has just
+# written (coverage-report).
+define run_then_report
 	$(ecc_tables)
 	rm -rf $(COVERAGE_DIR)
-	$(RUN_TESTS) --simulators verilator || touch $(COVERAGE_DIR)/tests_failed
+	$(RUN_TESTS) --ignore-ci $(1) || touch $(COVERAGE_DIR)/tests_failed
 	$(MAKE) coverage-report
+endef
+
+regress:
+	@$(call need_command,$(firstword $(SIM)))
+	@$(call need_command,verilator)
+	@$(call need_command,verilator_coverage)
+	$(call run_then_report,)
+
+coverage:
+	@$(call need_command,verilator_coverage)
+	$(call run_then_report,--simulators verilator)
 
 coverage-report:
 	@$(call need_command,verilator_coverage)

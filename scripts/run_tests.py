@@ -4,7 +4,7 @@
 # ============================================================================
 
 import argparse
-import concurrent.futures
+import heapq
 import os
 import re
 import shlex
@@ -32,6 +32,13 @@ FAIL_LINE = re.compile(
 )
 METRIC_LINE = re.compile(r"^\s*METRIC\s+(\S+)\s+(\S+)\s*$", re.MULTILINE)
 
+# Words of a test-list line besides plusargs and random-state=<module>
+LONG_MARK = "long"
+CI_SIMULATOR_ONLY = "ci=simulator"
+
+# List of the runs made, which the coverage report reads
+RUNS_FILE = "runs.tsv"
+
 
 @dataclass
 class Test:
@@ -41,6 +48,9 @@ class Test:
     plusargs: list
     random_state: str
     run_id: str
+    long: bool = False
+    ci_simulator_only: bool = False
+    order: int = 0
 
 
 @dataclass
@@ -74,19 +84,27 @@ def read_tests(path):
         bench, name, seed = words[0], words[1], int(words[2])
         plusargs = []
         random_state = ""
+        marks = set()
         for word in words[3:]:
             if word.startswith("random-state="):
                 random_state = word.split("=", 1)[1]
             elif word.startswith("+"):
                 plusargs.append(word)
+            elif word in marks:
+                sys.exit(f"error: {path}:{number}: '{word}' is given twice")
+            elif word in (LONG_MARK, CI_SIMULATOR_ONLY):
+                marks.add(word)
             else:
-                sys.exit(f"error: {path}:{number}: '{word}' is neither a plusarg "
-                         f"nor random-state=<module>")
+                sys.exit(f"error: {path}:{number}: '{word}' is not a plusarg, "
+                         f"random-state=<module>, {LONG_MARK} or {CI_SIMULATOR_ONLY}")
         run_id = f"{bench}.{name}.{seed}"
         seen[run_id] = seen.get(run_id, 0) + 1
         if seen[run_id] > 1:
             run_id += f".{seen[run_id]}"
-        tests.append(Test(bench, name, seed, plusargs, random_state, run_id))
+        tests.append(Test(bench, name, seed, plusargs, random_state, run_id,
+                          long=LONG_MARK in marks,
+                          ci_simulator_only=CI_SIMULATOR_ONLY in marks,
+                          order=len(tests)))
     return tests
 
 
@@ -222,9 +240,97 @@ def test_plusargs(test, args):
 
 
 # ----------------------------------------------------------------------------
+# Scheduling
+# ----------------------------------------------------------------------------
+class Scheduler:
+    """Jobs on a fixed number of cores, lowest key first."""
+
+    def __init__(self, cores):
+        self.cores = max(1, cores)
+        self.free = self.cores
+        self.queue = []
+        self.active = 0
+        self.count = 0
+        self.failure = None
+        self.condition = threading.Condition()
+
+    def submit(self, key, cores, function, *arguments):
+        with self.condition:
+            self.count += 1
+            heapq.heappush(self.queue, (key, self.count, min(cores, self.cores), function,
+                                        arguments))
+            self.condition.notify_all()
+
+    def _work(self, cores, function, arguments):
+        try:
+            function(*arguments)
+        except BaseException as error:  # noqa: BLE001, reported by run()
+            with self.condition:
+                self.failure = self.failure or error
+        finally:
+            with self.condition:
+                self.free += cores
+                self.active -= 1
+                self.condition.notify_all()
+
+    def run(self):
+        # A job that needs more cores than are free waits at the head of the
+        # queue, so that short runs never starve a build of several cores.
+        with self.condition:
+            while self.queue or self.active:
+                if self.queue and self.queue[0][2] <= self.free and not self.failure:
+                    _, _, cores, function, arguments = heapq.heappop(self.queue)
+                    self.free -= cores
+                    self.active += 1
+                    threading.Thread(target=self._work, args=(cores, function, arguments),
+                                     daemon=True).start()
+                elif self.failure and not self.active:
+                    break
+                else:
+                    self.condition.wait()
+        if self.failure:
+            raise self.failure
+
+
+def run_key(test, simulator):
+    # Builds first. Verilator goes ahead of the simulator among lines of one
+    # length class because its runs are several times slower.
+    return (1, not test.long, simulator != VERILATOR, test.order)
+
+
+def build_cores(bench, jobs):
+    """Cores that a Verilator build holds, and its compile jobs."""
+    # The top-level build is by far the longest, and its runs wait for it, so
+    # it holds half of the cores. It compiles with at least two jobs: on two
+    # cores the second is then shared with the runs only while it compiles,
+    # and left to them while Verilator itself runs on one thread.
+    if bench != TOP_BENCH:
+        return 1, 1
+    cores = max(1, jobs // 2)
+    return cores, min(max(1, jobs), max(2, cores))
+
+
+# ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
-def write_summary(results, known, tests, path):
+def write_runs(results, path):
+    """One row a run, for the coverage report."""
+    rows = ["\t".join(("run", "bench", "test", "seed", "simulator", "result", "log"))]
+    for result in sorted(results, key=lambda r: (r.test.order, r.simulator)):
+        test = result.test
+        rows.append("\t".join((test.run_id, test.bench, test.name, str(test.seed),
+                               result.simulator, result.status, str(result.log))))
+    Path(path).write_text("\n".join(rows) + "\n")
+
+
+def read_runs(path):
+    """Rows of write_runs, as dictionaries."""
+    lines = Path(path).read_text().splitlines()
+    header = lines[0].split("\t") if lines else []
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line]
+
+
+def write_summary(results, known, tests, notes, path):
     rows = [("test", "simulator", "result", "seconds")]
     for result in sorted(results, key=lambda r: (r.test.run_id, r.simulator)):
         rows.append((result.test.run_id, result.simulator, result.status,
@@ -251,7 +357,7 @@ def write_summary(results, known, tests, path):
                   f"{counts.get('UNEXPECTED-PASS', 0)} unexpected passes")
     closing = f"{passed} passed, {failed} failed"
 
-    text = "\n".join(table + [""] + metrics + ([""] if metrics else []) + stale +
+    text = "\n".join(table + [""] + metrics + ([""] if metrics else []) + stale + notes +
                      [known_line, closing]) + "\n"
     Path(path).write_text(text)
     print()
@@ -267,7 +373,7 @@ def main():
     parser.add_argument("--tests", required=True)
     parser.add_argument("--known", required=True)
     parser.add_argument("--build", default="build")
-    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=1, help="cores to use")
     parser.add_argument("--timeout", type=float, default=900)
     parser.add_argument("--build-timeout", type=float, default=2400,
                         help="seconds for one Verilator build of a bench")
@@ -280,6 +386,8 @@ def main():
     parser.add_argument("--verilator-random", default="",
                         help="Verilator runtime options of a random start state")
     parser.add_argument("--simulators", default="all", choices=["all", "verilator"])
+    parser.add_argument("--ignore-ci", action="store_true",
+                        help=f"run the lines marked {CI_SIMULATOR_ONLY} in Verilator too")
     args = parser.parse_args()
 
     if not Path(args.tests).exists():
@@ -287,20 +395,30 @@ def main():
     tests = read_tests(args.tests)
     if not tests:
         sys.exit(f"error: test list {args.tests} holds no test")
-    missing = [test.run_id for test in tests if test.random_state and not args.sim_random]
+    sim_tests = tests if args.simulators == "all" else []
+    verilator_tests = [test for test in tests if args.ignore_ci or not test.ci_simulator_only]
+    if not sim_tests and not verilator_tests:
+        sys.exit(f"error: no line of {args.tests} runs in Verilator without --ignore-ci")
+    missing = [test.run_id for test in sim_tests if test.random_state and not args.sim_random]
     if missing:
         sys.exit(f"error: {', '.join(missing)} ask for a random start state, "
                  f"and the simulator has no option for it")
-    missing = [test.run_id for test in tests if test.random_state and not args.verilator_random]
+    missing = [test.run_id for test in verilator_tests
+               if test.random_state and not args.verilator_random]
     if missing:
         sys.exit(f"error: {', '.join(missing)} ask for a random start state, "
                  f"and Verilator has no option for it")
     known = read_known_issues(args.known)
+    build = Path(args.build)
     for folder in ("tests", "verilator", "coverage/data"):
-        (Path(args.build) / folder).mkdir(parents=True, exist_ok=True)
+        (build / folder).mkdir(parents=True, exist_ok=True)
+    # Coverage data left by an earlier call would be merged with this one's.
+    for stale in (build / "coverage" / "data").glob("*.dat"):
+        stale.unlink()
 
     results = []
     lock = threading.Lock()
+    scheduler = Scheduler(args.jobs)
 
     def finish(result):
         if is_known(known, result.test.name, result.test.seed):
@@ -310,34 +428,32 @@ def main():
             print(f"{result.status:<15} {result.test.run_id:<40} {result.simulator:<10} "
                   f"{result.seconds:7.1f} s  {result.log}", flush=True)
 
-    benches = sorted({test.bench for test in tests})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        # Builds share the cores, and runs take the cores that they free. The
-        # top-level bench is by far the largest build and sets the wall time,
-        # so it takes half of the cores and the unit benches share the rest.
-        unit_benches = [bench for bench in benches if bench != TOP_BENCH]
-        top_jobs = max(1, args.jobs // 2) if TOP_BENCH in benches else 0
-        unit_jobs = max(1, (args.jobs - top_jobs) // max(1, len(unit_benches)))
-        builds = {pool.submit(build_verilator, bench,
-                              top_jobs if bench == TOP_BENCH else unit_jobs, args): bench
-                  for bench in benches}
-        runs = []
-        if args.simulators == "all":
-            runs += [pool.submit(run_simulator, test, args) for test in tests]
-        for future in concurrent.futures.as_completed(builds):
-            bench = builds[future]
-            binary, build_log = future.result()
-            for test in (t for t in tests if t.bench == bench):
-                if binary is None:
-                    finish(Result(test, VERILATOR, "BUILD-FAIL", 0.0, build_log))
-                else:
-                    runs.append(pool.submit(run_verilator, test, binary, args))
-        for future in concurrent.futures.as_completed(runs):
-            finish(future.result())
+    def run_one(runner, test, *rest):
+        finish(runner(test, *rest, args))
 
-    failed = write_summary(results, known, tests, Path(args.build) / "test_summary.txt")
+    def build_then_run(bench, compile_jobs):
+        binary, build_log = build_verilator(bench, compile_jobs, args)
+        for test in (t for t in verilator_tests if t.bench == bench):
+            if binary is None:
+                finish(Result(test, VERILATOR, "BUILD-FAIL", 0.0, build_log))
+            else:
+                scheduler.submit(run_key(test, VERILATOR), 1, run_one, run_verilator, test,
+                                 binary)
+
+    for bench in sorted({test.bench for test in verilator_tests}):
+        cores, compile_jobs = build_cores(bench, args.jobs)
+        scheduler.submit((0, bench != TOP_BENCH, bench), cores, build_then_run, bench,
+                         compile_jobs)
+    for test in sim_tests:
+        scheduler.submit(run_key(test, args.sim_label), 1, run_one, run_simulator, test)
+    scheduler.run()
+
+    write_runs(results, build / "tests" / RUNS_FILE)
+    not_in_verilator = len(tests) - len(verilator_tests)
+    notes = [f"{not_in_verilator} lines not run in Verilator, marked {CI_SIMULATOR_ONLY} "
+             f"(--ignore-ci runs them)"] if not_in_verilator else []
+    failed = write_summary(results, known, tests, notes, build / "test_summary.txt")
     return 1 if failed else 0
-
 
 if __name__ == "__main__":
     sys.exit(main())

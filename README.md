@@ -111,14 +111,16 @@ the following targets in order:
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall`, slang and the formal proofs' reader (Yosys `read_slang`, then `proc` and `check`) on the shipped file list, each failing on any warning |
-| `make test` | every line of `dv/tests/tests.list` in the simulator and in Verilator |
-| `make coverage-report` | line, branch and cover-point coverage of the Verilator runs of `make test` |
+| `make test` | every line of `dv/tests/tests.list` in the simulator, and in Verilator every line not marked `ci=simulator` |
+| `make coverage-report` | line, branch and checker cover-point coverage of the Verilator runs of `make test`, and the testbench cover points of its runs in both simulators |
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `formal/` |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, 68 rows |
 
-`make synth`, `make pnr`, `make eqcheck`, `make gls`, `make coverage` and
-`make ecs-full` run outside CI. `make pnr` lays out the whole block in one
+`make regress`, `make synth`, `make pnr`, `make eqcheck`, `make gls`,
+`make coverage` and `make ecs-full` run outside CI. `make regress` runs every
+line of the test list in both simulators and then the coverage report of
+those runs, and `make coverage` does the same with Verilator alone. `make pnr` lays out the whole block in one
 piece, not unit by unit, and fails unless every pass criterion of the layout
 is met at both corners. `make synth` fails when either tree checker is
 missing from the netlist or has lost its syndrome trees. `make pnr-report`
