@@ -158,7 +158,7 @@ coverage-report:
 	  fi; \
 	done; \
 	python3 scripts/cover_report.py --merged $(COVERAGE_DIR)/merged.dat \
-	  --data $(COVERAGE_DIR)/data --logs $(BUILD)/tests --excluded $(COVER_EXCLUDE) \
+	  --data $(COVERAGE_DIR)/data --runs $(BUILD)/tests/runs.tsv --excluded $(COVER_EXCLUDE) \
 	  --known $(KNOWN_LIST) \
 	  --output $(COVERAGE_DIR)/cover_points.txt || status=1; \
 	if [ -e $(COVERAGE_DIR)/tests_failed ]; then \

@@ -8,9 +8,8 @@ import re
 import sys
 from pathlib import Path
 
-from run_tests import is_known
+from run_tests import TOP_BENCH, VERILATOR, is_known, read_runs
 
-TOP_PREFIX = "top."
 COVER_LINE = re.compile(r"^COVER\b.*$", re.MULTILINE)
 COVER_FIELDS = re.compile(r"^COVER (\S+) (\d+)$")
 DATA_LINE = re.compile(r"^C '(.*)' (\d+)$")
@@ -45,21 +44,30 @@ def checker_points(path, errors):
     return points
 
 
-def bench_points(data_dir, log_dir, known, errors, notes):
-    """COVER lines that the top-level testbench printed, summed over its runs."""
+def bench_points(runs, data_dir, known, errors, notes):
+    """COVER lines of the top-level testbench, summed over every simulator that
+    ran each line, and the number of logs read in each simulator."""
     points = {}
-    runs = sorted(path.stem for path in Path(data_dir).glob("*.dat"))
-    top_runs = [run for run in runs if run.startswith(TOP_PREFIX)]
+    logs = {}
+    for run in runs:
+        if run["simulator"] == VERILATOR and \
+                not (Path(data_dir) / f"{run['run']}.dat").exists():
+            message = f"the Verilator run {run['run']} left no coverage data in {data_dir}"
+            if is_known(known, run["test"], run["seed"]):
+                notes.append(message + " (known issue)")
+            else:
+                errors.append(message)
+    top_runs = [run for run in runs if run["bench"] == TOP_BENCH]
     if not top_runs:
-        errors.append(f"no top-level run in {data_dir}")
+        errors.append("no top-level run in the list of runs")
     for run in top_runs:
-        log = Path(log_dir) / f"{run}.verilator.log"
+        log = Path(run["log"])
         if not log.exists():
             errors.append(f"{log} is missing")
             continue
+        logs[run["simulator"]] = logs.get(run["simulator"], 0) + 1
         lines = COVER_LINE.findall(log.read_text(errors="replace"))
-        name, seed = run.split(".")[1:3]
-        if not lines and is_known(known, name, seed):
+        if not lines and is_known(known, run["test"], run["seed"]):
             notes.append(f"{log} holds no cover report (known issue)")
         elif not lines:
             errors.append(f"{log} holds no cover report")
@@ -69,7 +77,7 @@ def bench_points(data_dir, log_dir, known, errors, notes):
                 errors.append(f"{log}: unparsed line '{line.strip()}'")
                 continue
             points[match.group(1)] = points.get(match.group(1), 0) + int(match.group(2))
-    return points
+    return points, logs
 
 
 def listed(path, errors):
@@ -93,7 +101,7 @@ def main():
     parser = argparse.ArgumentParser(description="Report every cover point as hit, excluded or missed.")
     parser.add_argument("--merged", required=True, help="merged Verilator coverage data")
     parser.add_argument("--data", required=True, help="folder of the per-run coverage data")
-    parser.add_argument("--logs", required=True, help="folder of the run logs")
+    parser.add_argument("--runs", required=True, help="list of runs that the test runner wrote")
     parser.add_argument("--excluded", required=True, help="list of excluded cover points")
     parser.add_argument("--known", required=True, help="list of tests known to fail")
     parser.add_argument("--output", required=True)
@@ -101,11 +109,12 @@ def main():
 
     errors = []
     notes = []
-    for path in (args.merged, args.excluded, args.known):
+    for path in (args.merged, args.runs, args.excluded, args.known):
         if not Path(path).exists():
             sys.exit(f"error: {path} is missing")
     checkers = checker_points(args.merged, errors)
-    bench = bench_points(args.data, args.logs, listed(args.known, errors), errors, notes)
+    bench, logs = bench_points(read_runs(args.runs), args.data, listed(args.known, errors),
+                               errors, notes)
     excluded = listed(args.excluded, errors)
     if not checkers:
         errors.append(f"no cover point of a bound checker in {args.merged}")
@@ -137,7 +146,8 @@ def main():
              for row in rows]
     closing = (f"cover points: {len(entries)}, {counts['hit']} hit, {counts['excluded']} excluded, "
                f"{counts['missed']} missed ({len(checkers)} of bound checkers, "
-               f"{len(bench)} of the testbench)")
+               f"{len(bench)} of the testbench, from the top-level logs of "
+               f"{', '.join(f'{count} {name}' for name, count in sorted(logs.items()))} runs)")
     text = "\n".join(table + [""] + notes + [closing]) + "\n"
     Path(args.output).write_text(text)
     print(text, end="")
