@@ -419,8 +419,10 @@ a second pair of flops in the checker could sample it differently from the
 unit.
 
 Every top-level test of the test list is compiled with ``dv/sva.f``, which
-binds these checkers, so ``make test`` runs them in both simulators on every
-top-level run, and a failed property fails the run.
+binds these checkers, so they run in every top-level run, and a failed
+property fails the run. ``make regress`` runs every line in both simulators,
+and ``make test`` runs the lines marked ``ci=simulator`` in the simulator
+alone.
 
 6 Planted Faults
 ================

@@ -129,8 +129,9 @@ prints the figures of the last run again. The tools behind each target are liste
 ## Measured results
 
 The table gives the requirement's targets and what the named make target
-measured on this tree. Figures from `make test` are the same in the simulator
-and in Verilator.
+measured on this tree. Figures from the test list are the same in the
+simulator and in Verilator. `make regress` runs every line in both, and
+`make test` runs the lines marked `ci=simulator` in the simulator alone.
 
 | Target | Requirement | Measured | Target that measured it |
 |---|---|---|---|
