@@ -21,8 +21,7 @@ include tools/tools.mk
 need_command   = command -v $(1) >/dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
 
 .PHONY: ci lint test regress elab coverage coverage-report formal mutants ecs-full synth eqcheck \
-        gls pnr \
-              pnr-report clean
+              gls pnr pnr-report clean
 
 ci:
 	$(MAKE) lint

@@ -120,7 +120,8 @@ the following targets in order:
 `make regress`, `make synth`, `make pnr`, `make eqcheck`, `make gls`,
 `make coverage` and `make ecs-full` run outside CI. `make regress` runs every
 line of the test list in both simulators and then the coverage report of
-those runs, and `make coverage` does the same with Verilator alone. `make pnr` lays out the whole block in one
+those runs, and `make coverage` does the same with Verilator alone.
+`make pnr` lays out the whole block in one
 piece, not unit by unit, and fails unless every pass criterion of the layout
 is met at both corners. `make synth` fails when either tree checker is
 missing from the netlist or has lost its syndrome trees. `make pnr-report`
