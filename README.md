@@ -111,14 +111,17 @@ the following targets in order:
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall`, slang and the formal proofs' reader (Yosys `read_slang`, then `proc` and `check`) on the shipped file list, each failing on any warning |
-| `make test` | every line of `dv/tests/tests.list` in the simulator and in Verilator |
-| `make coverage-report` | line, branch and cover-point coverage of the Verilator runs of `make test` |
+| `make test` | every line of `dv/tests/tests.list` in the simulator, and in Verilator every line not marked `ci=simulator` |
+| `make coverage-report` | line, branch and checker cover-point coverage of the Verilator runs of `make test`, and the testbench cover points of its runs in both simulators |
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `formal/` |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, 72 rows |
 
-`make synth`, `make pnr`, `make eqcheck`, `make gls`, `make coverage` and
-`make ecs-full` run outside CI. `make pnr` lays out the whole block in one
+`make regress`, `make synth`, `make pnr`, `make eqcheck`, `make gls`,
+`make coverage` and `make ecs-full` run outside CI. `make regress` runs every
+line of the test list in both simulators and then the coverage report of
+those runs, and `make coverage` does the same with Verilator alone.
+`make pnr` lays out the whole block in one
 piece, not unit by unit, and fails unless every pass criterion of the layout
 is met at both corners. `make synth` fails when either tree checker is
 missing from the netlist or has lost its syndrome trees. `make pnr-report`
@@ -127,8 +130,9 @@ prints the figures of the last run again. The tools behind each target are liste
 ## Measured results
 
 The table gives the requirement's targets and what the named make target
-measured on this tree. Figures from `make test` are the same in the simulator
-and in Verilator.
+measured on this tree. Figures from the test list are the same in the
+simulator and in Verilator. `make regress` runs every line in both, and
+`make test` runs the lines marked `ci=simulator` in the simulator alone.
 
 | Target | Requirement | Measured | Target that measured it |
 |---|---|---|---|
