@@ -15,3 +15,4 @@ dv/sva/uod_mit_sva.sv
 dv/sva/uod_formal_props_sva.sv
 dv/sva/uod_temp_sva.sv
 dv/sva/uod_temp_fv_sva.sv
+dv/sva/uod_mit_bank_fv_sva.sv

@@ -4,4 +4,5 @@ rtl/uod_mit_bank.v
 rtl/uod_mit_alert.v
 rtl/uod_mit.v
 dv/sva/uod_mit_sva.sv
+dv/sva/uod_mit_bank_fv_sva.sv
 dv/unit/uod_mit_tb.sv
