@@ -18,7 +18,9 @@ ends in PASS. An error, a time-out or an undecided result is a failure. The
 slot-window job ``formal/long/uod_ref_window.sby`` runs far longer than
 ``make formal`` allows, so ``formal/run.sh`` does not run it. It is run by
 hand with ``sby -f uod_ref_window.sby TASK`` in ``formal/long``
-(section 3.6).
+(section 3.6). The job ``formal/long/uod_mit_bank_pending.sby`` holds one
+failing property of the holder checker and is run by hand in the same way
+(section 3.9).
 
 Every job has a prove task and a cover task. The cover task must reach the
 cover points of the harness, which show that the checked case (a forwarded
@@ -81,11 +83,19 @@ temp_cand_pro               ``uod_temp``        smtbmc bitwuzla       unbounded 
 temp_set_hot_margin         ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
 temp_set_t_eff_floor        ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
 temp_set_pro_below_hot      ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
+mit_nrr_one_outcome         ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
+mit_nrr_no_stray            ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
+mit_nrr_cold_directed       ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
+mit_held_release_own        ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
+mit_held_cold_runs          ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
+mit_nrr_kept_pending        ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
+mit_nrr_one_step            ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
+mit_nrr_step_starts         ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
 ==========================  ==================  ====================  ===============  ======  ======
 
 The two tree-check proofs are
-k-inductions that closed within 5 and 7 cycles, and the temperature
-arithmetic one with a depth of 6. The PDR proofs take no depth.
+k-inductions that closed within 5 and 7 cycles, the temperature
+arithmetic one with a depth of 6 and the holder proof with a depth of 8. The PDR proofs take no depth.
 Properties of one unit are proved in one job and share its time, except that
 the temperature job has two prove tasks with a time each (section 3.8). The
 unit of the two tree-check rows is the checker with the encoder or the decoder
@@ -93,7 +103,9 @@ in front of it (section 3.7). The seven jobs before the temperature job, with
 their cover tasks, took about 2 min 15 s in one run of ``make formal``. The
 times of the temperature job come from a later run of ``make formal`` on a
 clean clone, in which its cover task took 19 s and all eight jobs about
-3 min 45 s. The slot-window
+3 min 45 s. The holder job (section 3.9) was added later. In the run of ``make
+formal`` that gave its times, its cover task took 7 s and all nine jobs
+1 min 36 s. The slot-window
 property is not in the table, because its job is not part of ``make formal``
 and has no proof. Its runs are given in section 3.6.
 
@@ -352,6 +364,74 @@ The cover task reaches an accepted range of 7, a rise that waited three busy
 cycles and was then applied, a lowering in a busy cycle, a candidate T_eff
 raised to its floor, a scaled window raised to 1 and a candidate P of 0.
 
+3.9 Neighbor refresh holder
+---------------------------
+
+The harness ``uod_mit_bank_fv`` holds one ``uod_mit_bank`` at its full size
+(12 table entries, 6 list entries, 18-bit rows and 11-bit counts). The
+properties are those of the bound checker ``uod_mit_bank_fv_sva``, which the
+harness reads with the unit, as in section 3.8. The checker watches the ports
+and, for the pending-step property, the hot flags and rows of the entries.
+It keeps plain flops of its own: the go kind and the cycles after it, the
+outstanding NRR row, the row that went into the holder and the steps of the
+last NRR. A step is chosen two cycles after its go and has started when
+``mit_step_busy`` is still high in the next cycle, whose ``mit_step_prow`` is
+its aggressor. Pending work at the choice is a hot entry (``mit_hot_any``).
+
+A row loaded with ``mit_nrr_load`` ends at the choice of its NRR step or at
+``mit_nrr_close``. In the cycle after its end exactly one outcome is seen: a
+directed step on that row chosen without pending work, the holder filling
+from empty, or ``mit_nrr_drop`` with the holder already full
+(``mit_nrr_one_outcome``). Neither a holder fill nor a drop is seen in any
+other cycle (``mit_nrr_no_stray``). An NRR choice without pending work starts
+the directed step on its row (``mit_nrr_cold_directed``).
+
+The holder empties exactly when a step of a held choice starts without
+pending work with the held row as aggressor (``mit_held_release_own``), and
+such a choice always starts that step (``mit_held_cold_runs``). At an NRR or
+held choice with pending work the request is kept: the NRR row goes to the
+holder or is dropped, and a held request stays held
+(``mit_nrr_kept_pending``). With the two outcome properties this shows that
+a request is used only by a step chosen without pending work, so that a
+directed step never starts while the bank has pending work.
+
+An NRR choice always starts a step (``mit_nrr_step_starts``), and the
+steps started from NRR choices between two loads number at most one
+(``mit_nrr_one_step``), so an NRR slot runs exactly one step.
+
+The proof is a k-induction on Bitwuzla with a depth of 8. The harness
+asserts, and so proves, eleven helper properties that tie the checker's
+flops to registers of the unit (the step state and kind, the NRR row and
+valid bit and the held row), which the induction needs because a row can
+wait in the holder for any time. PDR found no result for the job within
+15 minutes.
+
+The checker also asserts that the step of an NRR or held choice with
+pending work has a hot entry's row as aggressor
+(``mit_nrr_pending_step``). This property fails, and ``make formal`` leaves
+it out of its prove task. The job ``formal/long/uod_mit_bank_pending.sby``
+checks it alone with a bounded run of 20 cycles, which fails at step 18 in
+about 4 minutes on 2 cores. The reduced case is as follows.
+
+#. The bank holds a wave entry W with count 36 and a table entry E with
+   count 300. The hot threshold is 1067, no entry is hot and the bank's
+   pending bit is low.
+#. Cycle g: a go of kind held (or NRR).
+#. Cycle g+1: the hot threshold falls to 0. W and E are hot, and the pick
+   registered for the choice ranks W first as a hot wave entry.
+#. Cycle g+2, the choice: the threshold rises to 256, which the change rule
+   allows because the pending bit of cycle g+1 is registered from cycle g.
+   E is hot and W is not.
+
+The specification (interface specification, section 16.3) asks for a step
+of the pending work. The unit keeps the request, as it should, but starts a
+step on W, a cold row, and E waits for the next slot. The case is listed in
+the known issues.
+
+The cover task reaches a directed step, an NRR row that goes into the holder
+at its choice and one that goes there at a close, a drop and a held step
+that releases the holder.
+
 4 Input Assumptions
 ===================
 
@@ -377,7 +457,49 @@ uod_ref_window_fv   one reset at the start, slots only after the sweep and never
                     busy bank, slot lengths constant and at or above their floors,
                     requesters that keep the requester contract (section 3.6)
 uod_temp_fv         one reset at the start
+uod_mit_bank_fv     one reset at the start, the threshold in force a register of the
+                    next one and never rising after a cycle with the bank's pending bit
+                    high, the scheduler contract of section 4.1, no count update in the
+                    two cycles after a go
 ==================  ===================================================================
+
+4.1 Scheduler contract of the holder proof
+------------------------------------------
+
+The holder proof takes the inputs of the bank as the refresh scheduler and
+the row unit drive them, as listed below. The first five are assertions of
+the checker, named ``mit_nrr_in_*``, which the job turns into assumptions,
+so every simulation checks them. The last three are assumptions of the
+harness only.
+
+* A go comes only while ``mit_step_busy`` is low, because the scheduler
+  starts a job in a bank only after the bank's last job ended.
+* The go kind is one of the five step kinds of the scheduler.
+* An NRR row is loaded only while the bank is idle, no go came in the
+  previous cycle and no earlier row of the bank is waiting for its go or
+  close. An NRR slot covers its bank for T_NRR cycles and drops every
+  command to it, and its row arrives in cycle 4, the cycle of its earliest
+  go (interface specification, sections 10.1 and 16.1).
+* After a load the scheduler sends either one go of kind NRR, in the cycle
+  of the load or later, or one ``mit_nrr_close`` in a cycle without a go.
+* No go of another kind comes while a loaded row waits for its go or close,
+  because an NRR slot runs only its own step.
+* The hot threshold in force is the register of ``mit_threshold_next``,
+  as ``temp_hot_next`` proves of ``uod_temp``, and it does not rise after a
+  cycle in which the bank's ``mit_pending`` was high, a weaker form of
+  ``temp_no_rise_busy``.
+* No count update reaches the bank in the two cycles after a go. A host ACT
+  must be closed by a PRE before the slot command, so its update comes no
+  later than the slot's earliest go, and the bank's own activations end
+  with its previous job.
+* Reset is applied once, at the start.
+
+All other inputs are free in every cycle, among them the lookups and count
+updates with their hit flags, indices and counts, the proactive threshold,
+the radius, the grants and skips of lane B and the rows. The unit also
+tolerates a count update in the cycle after a go, which its own unit
+testbench drives in the test ``nrr_choice``, but the proof does not cover
+that case.
 
 5 Simulation Checkers
 =====================
@@ -417,6 +539,14 @@ are the properties of the harness itself and have no simulation twin,
 because a testbench may move the pin in the time step of a clock edge, where
 a second pair of flops in the checker could sample it differently from the
 unit.
+
+The holder checker ``dv/sva/uod_mit_bank_fv_sva.sv`` is likewise the file
+that the proof of section 3.9 reads. It is bound into every
+``uod_mit_bank``, listed in ``dv/sva.f`` and in the file list of the
+mitigation unit testbench, and asserts both the properties and the
+contract items of section 4.1. In simulation it does not check the aggressor
+of a choice in whose cycle a count update was written, because it compares
+the aggressor with the entries of the next cycle.
 
 Every top-level test of the test list is compiled with ``dv/sva.f``, which
 binds these checkers, so ``make test`` runs them in both simulators on every
@@ -474,6 +604,15 @@ Unit               Fault                                                   Faile
                                                                            temp_cand_pro
 ``uod_temp``       synchronized code taken as the range, no Gray decode    temp_range_gray
 ``uod_sync``       one flop per bit instead of two                         temp_sync_two_flops
+``uod_mit_bank``   drop reported also beside an empty holder               mit_nrr_one_outcome
+``uod_mit_bank``   holder released by every held choice                    mit_held_release_own,
+                                                                           mit_nrr_kept_pending
+``uod_mit_bank``   close leaves the NRR row without an outcome             mit_nrr_one_outcome
+``uod_mit_bank``   directed NRR step takes the held row                    mit_nrr_cold_directed,
+                                                                           mit_nrr_one_outcome
+``uod_mit_bank``   bank hot from the chosen entry only, not the hot flags  none (induction fails)
+``uod_mit_bank``   NRR or held step taken only from a hot pick             none (induction fails)
+``uod_mit_bank``   step returns to the choice instead of idle              none (induction fails)
 =================  ======================================================  =======================
 
 The ``uod_ecs`` fault with no failed property survives because a go in the
@@ -494,8 +633,28 @@ first property that it finds broken, so a fault in the task ``prove`` can
 break more properties than its row lists. The base case of ``arith`` names
 every property broken in its failing step.
 
+The ``uod_mit_bank`` faults were run with the task ``prove`` of the holder
+job. The first four failed in its base case with a trace from reset at steps
+4 to 7. The other three passed the base case of 8 cycles and failed the
+induction step, so ``make formal`` fails on them, but with no trace from
+reset. Two of them differ from the unit only after a threshold rise at the
+choice (section 3.9), and the third only after a whole step, both beyond 8
+cycles. The first fault was also run in the simulator with the mitigation
+unit testbench and its test ``nrr_choice``, and ``mit_nrr_one_outcome``
+failed.
+
 7 Limits
 ========
+
+* The holder proof assumes that no count update reaches the bank in the two
+  cycles after a go (section 4.1). The late hot entry that the unit keeps
+  for an update in the cycle after a go is therefore not covered by it.
+* ``mit_nrr_pending_step`` fails (section 3.9) and is left out of
+  ``make formal``.
+* The holder checker and harness read the unit's hot flags, entry rows,
+  step state and kind, NRR row and held row by name, so a rename in
+  ``uod_mit_bank`` must be copied into them. The choice is taken to fall two
+  cycles after the go, as the mitigation design document gives.
 
 * That lane B addresses a bank only inside its slot window is not proved
   formally (section 3.6). PDR gave no result and the bounded check stops
