@@ -37,6 +37,13 @@ marks the entry as a wave entry and gives it the step's layer bit (section
 3). This applies to a tracked entry that the step touches as well as to a
 new one. An ACT that lane B carries for ECS does not mark its row.
 
+The lowest cold table entry is picked from the hot flags of the cycle before
+the update. A lower threshold that comes into force in the cycle of the
+update can have made that entry hot, and then every table entry is hot, so
+the update treats the table as full whenever the picked entry's hot flag is
+set. The mitigation checker asserts that no insertion writes an entry that
+is hot under the threshold in force.
+
 The lookup of an ACT sees an update applied to the same bank in the same
 cycle. Two ACTs to one bank, on either lane, are at least two cycles apart.
 The slot rules and the host ACT spacing guarantee this, and the bound
@@ -78,13 +85,13 @@ tracked rows at or above it hot in the cycle in which it is in force, and
 the alert rises in the next cycle. The mitigation checker asserts that
 ``temp_hot_thr`` follows ``temp_hot_thr_next`` by one register. The set in
 force changes by the rule of the specification's section 15.3, which keeps a
-rise waiting while the alert is high or any bank has pending work, so a
-threshold never rises under a running episode. With every TEMP_SCALE
-register at its reset value the values are those of earlier releases,
-T\ :sub:`p` = MIT_THR - 2r and P = MIT_PTHR while MIT_PTHR is below
-T\ :sub:`p`. A register write in cycle w now takes effect from cycle w+4,
-where the hot threshold took it from cycle w+2 and the proactive compare
-from cycle w+1 in earlier releases.
+rise waiting while the alert is high, any bank has pending work or a lower
+threshold has just taken effect, so a threshold never rises under a running
+episode. With every TEMP_SCALE register at its reset value the values are
+those of earlier releases, T\ :sub:`p` = MIT_THR - 2r and P = MIT_PTHR while
+MIT_PTHR is below T\ :sub:`p`. A register write in cycle w now takes effect
+from cycle w+4, where the hot threshold took it from cycle w+2 and the
+proactive compare from cycle w+1 in earlier releases.
 
 3 Steps
 =======
@@ -318,7 +325,8 @@ counter unit, the slot scheduler and the temperature unit at the reset
 scales (section 2), computes the neighbours as row mapping
 does, and keeps a model of the array with true activation counts and its own
 model of the entries, the ranking and the step choice. It checks every
-tracked count, every step's aggressor and victims, the lane B row timing, the
+tracked count, the rows and counts that each bank's entries hold once the
+bank has settled, every step's aggressor and victims, the lane B row timing, the
 busy window, the status outputs, the back-off pulses, the overflow count, the
 alert latency and hold, and that no true count passes T + 8. The host obeys
 the back-off rule and sends RFM to the pending banks. Each test prints
@@ -363,6 +371,15 @@ lands between the go and the choice. It checks that each slot mitigates the
 hot row, that the NRR rows go to the empty holders and the held request
 stays held, and that the registered pick had not seen the row in each of
 the three choices. It was run with seeds 1 and 2.
+
+The test ``lowering_insert`` fills a bank's table with 12 cold rows and
+lowers the hot threshold so that the lower value is in force one cycle
+before, in or one cycle after the count update of a lane A ACT that inserts
+a new row. The lowering makes the 12 rows hot, and the new row is hot only
+under the lower value. The test checks that the lowering fell in the cycle
+meant, which rows the bank holds afterwards, the overflow count, the alert
+and the pending bit, and that pending steps then mitigate every hot row that
+the bank tracks. It was run with seeds 1 and 2.
 
 The target is the specification's limit of T + 8, so every max_over_T must
 be 8 or less. These figures are from the unit testbench only. The top-level

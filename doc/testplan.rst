@@ -468,6 +468,10 @@ chk_clear_with_pulse                        a pulse in the cycle of a CHK_CMD cl
 chk_count_saturated                         a pulse with the count already at 255
 chk_write_skipped                           a host write skipped by the write check
 chk_test_write, chk_test_read               a check made with its checker test enabled
+nrr_hot_before_step_pending                 rows of an NRR's bank turned hot by a lowering
+                                            after the NRR and before its step, then the
+                                            pending step
+nrr_hot_before_step_directed                the same, then the directed step
 ==========================================  ==============================================
 
 The monitor ``uod_chk_monitor`` adds cover properties for pulses under a
@@ -881,7 +885,12 @@ The unit testbench ``uod_temp_tb`` checks the unit against a model of its
 own: every MIT_THR at every scale and radius, the worked examples, every
 range on the pin, glitches of 1 to 15 cycles, the software range during a
 filter count, the change rule with alert and pending work driven by the
-bench, and reset in mid-filter and with a rise waiting.
+bench, and reset in mid-filter and with a rise waiting. Its test
+``rise_after_lowering`` lowers the hot threshold and raises it back 0 to 6
+cycles after the lowering is in force, with a model of the mitigation unit
+giving the alert and MIT_PEND, and fails when the threshold rises after a
+cycle in which a tracked row was hot, or when no rise is decided in the
+first cycle of a lowering with the alert low.
 
 10.3 Mapping
 ------------
@@ -925,8 +934,9 @@ c_temp_window_kept                      a scaled window of 0 raised to 1
 
 The reference model treats NRR as a slot command of its bank with the checks
 of RFM, a slot of T_NRR and the spacing of section 9.1 of the
-specification, and it predicts T_NRR, NRR_DROP, NRR_PEND and MIT_STAT bit 1
-where the specification fixes them. Victim refreshes and counter values are
+specification, and it predicts T_NRR. It does not track pending work or the
+request holders, so NRR_PEND, NRR_DROP and MIT_STAT bit 1 are checked by the
+tests themselves against section 16.3 of the specification. Victim refreshes and counter values are
 taken from the array model, which records every lane B activation with its
 cycle, so a test can list the rows that a slot activated and compare them
 with the victims that section 16.2 gives for the physical row.
@@ -980,6 +990,13 @@ nrr_bound                many-sided hammering on all 32 banks with NRRs to rando
 nrr_ecs_share            an automatic row-limited ECS pass under REFAB (seed 1)
                          or REFSB (seed 2) traffic with and without NRRs, ECS
                          slots and reads per serving slot
+nrr_choice_lowering      a lowering of T_eff committed from 8 cycles before to
+                         24 cycles after an NRR, with three tracked rows turning
+                         hot: exactly one step in every slot, the pending step
+                         with the row held (or dropped with the holder full)
+                         when the rows were hot at the NRR, the directed step
+                         when they turned hot after its first activation, the
+                         alert in the cycle after the lower set is in force
 =======================  ========================================================
 
 11.3 Cover points
