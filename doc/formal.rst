@@ -18,9 +18,7 @@ ends in PASS. An error, a time-out or an undecided result is a failure. The
 slot-window job ``formal/long/uod_ref_window.sby`` runs far longer than
 ``make formal`` allows, so ``formal/run.sh`` does not run it. It is run by
 hand with ``sby -f uod_ref_window.sby TASK`` in ``formal/long``
-(section 3.6). The job ``formal/long/uod_mit_bank_pending.sby`` holds one
-failing property of the holder checker and is run by hand in the same way
-(section 3.9).
+(section 3.6).
 
 Every job has a prove task and a cover task. The cover task must reach the
 cover points of the harness, which show that the checked case (a forwarded
@@ -91,6 +89,7 @@ mit_held_cold_runs          ``uod_mit_bank``    smtbmc bitwuzla       unbounded 
 mit_nrr_kept_pending        ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
 mit_nrr_one_step            ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
 mit_nrr_step_starts         ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
+mit_nrr_pending_step        ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
 ==========================  ==================  ====================  ===============  ======  ======
 
 The two tree-check proofs are
@@ -105,7 +104,9 @@ times of the temperature job come from a later run of ``make formal`` on a
 clean clone, in which its cover task took 19 s and all eight jobs about
 3 min 45 s. The holder job (section 3.9) was added later. In the run of ``make
 formal`` that gave its times, its cover task took 7 s and all nine jobs
-1 min 36 s. The slot-window
+1 min 36 s. ``mit_nrr_pending_step`` joined the prove task afterwards, and a
+run of the holder job alone then took 25 s for the prove task and 19 s for
+the cover task on a loaded machine. The slot-window
 property is not in the table, because its job is not part of ``make formal``
 and has no proof. Its runs are given in section 3.6.
 
@@ -414,25 +415,18 @@ wait in the holder for any time. PDR found no result for the job within
 
 The checker also asserts that the step of an NRR or held choice with
 pending work has a hot entry's row as aggressor
-(``mit_nrr_pending_step``). This property fails, and ``make formal`` leaves
-it out of its prove task. The job ``formal/long/uod_mit_bank_pending.sby``
-checks it alone with a bounded run of 20 cycles, which fails at step 18 in
-about 4 minutes on 2 cores. The reduced case is as follows.
-
-#. The bank holds a wave entry W with count 36 and a table entry E with
-   count 300. The hot threshold is 1067, no entry is hot and the bank's
-   pending bit is low.
-#. Cycle g: a go of kind held (or NRR).
-#. Cycle g+1: the hot threshold falls to 0. W and E are hot, and the pick
-   registered for the choice ranks W first as a hot wave entry.
-#. Cycle g+2, the choice: the threshold rises to 256, which the change rule
-   allows because the pending bit of cycle g+1 is registered from cycle g.
-   E is hot and W is not.
-
-The specification (interface specification, section 16.3) asks for a step
-of the pending work. The unit keeps the request, as it should, but starts a
-step on W, a cold row, and E waits for the next slot. The case is listed in
-the known issues.
+(``mit_nrr_pending_step``), and the prove task proves it by the same
+induction. The harness takes the change rule of the temperature unit as it
+stands since release 1.7: the hot threshold never rises after a cycle in
+which the bank had pending work, nor in the cycle after a lowering
+(interface specification, section 15.3). Under the rule of release 1.6,
+which allowed a rise in the first cycle of a lowering, a bounded run of 20
+cycles failed the property at step 18. A wave entry W and a table entry E
+became hot when the threshold fell in the cycle after the go, the pick
+registered for the choice ranked W first, and the threshold rose again at
+the choice, so the step ran on W, now cold, while E was hot. The temperature
+unit's proof (section 3.8) shows that its change rule no longer allows that
+rise.
 
 The cover task reaches a directed step, an NRR row that goes into the holder
 at its choice and one that goes there at a close, a drop and a held step
@@ -465,8 +459,8 @@ uod_ref_window_fv   one reset at the start, slots only after the sweep and never
 uod_temp_fv         one reset at the start
 uod_mit_bank_fv     one reset at the start, the threshold in force a register of the
                     next one and never rising after a cycle with the bank's pending bit
-                    high, the scheduler contract of section 4.1, no count update in the
-                    two cycles after a go
+                    high or in the cycle after a lowering, the scheduler contract of
+                    section 4.1, no count update in the two cycles after a go
 ==================  ===================================================================
 
 4.1 Scheduler contract of the holder proof
@@ -492,8 +486,8 @@ harness only.
   because an NRR slot runs only its own step.
 * The hot threshold in force is the register of ``mit_threshold_next``,
   as ``temp_hot_next`` proves of ``uod_temp``, and it does not rise after a
-  cycle in which the bank's ``mit_pending`` was high, a weaker form of
-  ``temp_no_rise_busy``.
+  cycle in which the bank's ``mit_pending`` was high, nor in the cycle after
+  a lowering, a weaker form of ``temp_no_rise_busy``.
 * No count update reaches the bank in the two cycles after a go. A host ACT
   must be closed by a PRE before the slot command, so its update comes no
   later than the slot's earliest go, and the bank's own activations end
@@ -646,7 +640,7 @@ job. The first four failed in its base case with a trace from reset at steps
 4 to 7. The other three passed the base case of 8 cycles and failed the
 induction step, so ``make formal`` fails on them, but with no trace from
 reset. Two of them differ from the unit only after a threshold rise at the
-choice (section 3.9), and the third only after a whole step, both beyond 8
+choice, and the third only after a whole step, both beyond 8
 cycles. The first fault was also run in the simulator with the mitigation
 unit testbench and its test ``nrr_choice``, and ``mit_nrr_one_outcome``
 failed.
@@ -657,8 +651,6 @@ failed.
 * The holder proof assumes that no count update reaches the bank in the two
   cycles after a go (section 4.1). The late hot entry that the unit keeps
   for an update in the cycle after a go is therefore not covered by it.
-* ``mit_nrr_pending_step`` fails (section 3.9) and is left out of
-  ``make formal``.
 * The holder checker and harness read the unit's hot flags, entry rows,
   step state and kind, NRR row and held row by name, so a rename in
   ``uod_mit_bank`` must be copied into them. The choice is taken to fall two

@@ -169,21 +169,6 @@ which keeps it from failing ``make test``.
        the injected write is issued, but not from which cycle a read of
        ECC_CTL returns it clear. ``ecc_mode_offsets`` reads it only after the
        writes have drained.
-   * - NRR or held step on a cold row after a threshold rise
-     - The holder job of ``make formal`` proves that every NRR row ends
-       exactly once, that the holder is released only by its own step, that
-       no request is used while the bank has a hot entry and that an NRR
-       slot starts exactly one step (Ulysses-ODECC Formal Proofs, section
-       3.9). Its property ``mit_nrr_pending_step``, that such a step is on a
-       hot row, fails. If the hot threshold falls in the cycle after the go
-       and rises again at the choice, a wave entry that was hot one cycle
-       earlier still heads the registered pick while a row above the new
-       threshold is hot. The bank is hot, so the request is kept, but the step
-       runs on the cold wave entry and the hot row waits for the next slot.
-       The rise is allowed because the bank's MIT_PEND bit is registered and
-       still low. No test builds this case, and it has not been shown that the
-       temperature unit can move the threshold down and up in two successive
-       cycles.
    * - ECS pass slowed by NRR traffic in REFSB slots
      - A held request runs ahead of ECS in its bank, and a directed step
        takes most of a REFSB slot at its floor length. In ``nrr_ecs_share``

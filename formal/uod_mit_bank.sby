@@ -17,9 +17,7 @@ read_slang -I rtl/include rtl/uod_mit_pick.v rtl/uod_mit_bank.v dv/sva/uod_mit_b
 prep -top uod_mit_bank_fv
 chformal -assert2assume uod_mit_bank_fv/dut.u_bank_fv_sva.mit_nrr_in_*
 select -assert-count 5 uod_mit_bank_fv/dut.u_bank_fv_sva.mit_nrr_in_* r:FLAVOR=assume %i
-# The pending-step property fails and is run by hand in formal/long
-prove: chformal -assert -remove uod_mit_bank_fv/dut.u_bank_fv_sva.mit_nrr_pending_step
-prove: select -assert-count 19 t:$check r:FLAVOR=assert %i
+prove: select -assert-count 20 t:$check r:FLAVOR=assert %i
 
 [files]
 rtl/uod_mit_pick.v ../rtl/uod_mit_pick.v

@@ -114,9 +114,17 @@ module uod_mit_bank_fv (
   always @(*) assume (rst_n == started);
 
   // The change rule of uod_temp: the hot threshold never rises after a cycle
-  // in which the bank had pending work
+  // in which the bank had pending work, nor in the cycle after a lowering
+  reg mit_threshold_lowered;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mit_threshold_lowered <= 1'b0;
+    else mit_threshold_lowered <= mit_threshold_next < mit_threshold;
+  end
+
   always @(*) begin
     if (rst_n) assume (!mit_pending || mit_threshold_next <= mit_threshold);
+    if (rst_n) assume (!mit_threshold_lowered || mit_threshold_next <= mit_threshold);
   end
 
   // ==========================================================================
