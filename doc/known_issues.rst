@@ -169,12 +169,6 @@ which keeps it from failing ``make test``.
        the injected write is issued, but not from which cycle a read of
        ECC_CTL returns it clear. ``ecc_mode_offsets`` reads it only after the
        writes have drained.
-   * - Neighbor refresh holder not proved formally
-     - The request holder, the NRR slot's single step and the rule that every
-       NRR row ends exactly once (run, held or dropped) are checked by bound
-       assertions in every simulation and by the unit testbenches of the
-       mitigation unit and the scheduler. No SymbiYosys job proves them. The
-       slot-window harness only shows that an NRR step can be reached.
    * - ECS pass slowed by NRR traffic in REFSB slots
      - A held request runs ahead of ECS in its bank, and a directed step
        takes most of a REFSB slot at its floor length. In ``nrr_ecs_share``
