@@ -1031,75 +1031,35 @@ c_held_refab, c_held_refsb              a held request run in a REFAB or a REFSB
 12.1 Selection
 --------------
 
-The simulator runs every line of ``dv/tests/tests.list``. Verilator runs the
-same testbench for line and branch coverage and for the cover properties of
-the bound checkers, and a top-level run takes many times longer there than
-in the simulator. CI therefore runs part of the top-level lines in the
-simulator alone. Such a line carries the word ``ci=simulator``, and the
-targets below run the list as follows.
+``make test``, and so every CI run, runs every line of
+``dv/tests/tests.list`` in the simulator and in Verilator. Verilator gives
+the line and branch coverage and the hits of the cover properties of the
+bound checkers. The Verilator model compiles the design and Verilator's
+runtime at ``-O2`` and the testbench's own class, which holds the tests and
+most of the generated code but little of the run time, at ``-O0``
+(``dv/verilator.mk``). Each generated file is compiled on its own, which
+keeps a compiler under 3 GB. With everything at ``-O0``, as in release 1.6,
+the four longest top-level lines took 1,089 CPU seconds in Verilator, and
+this model takes 256, with identical logs and coverage data. The whole list
+then fits the CI time on two cores (section 12.4), so no line is left to the
+simulator alone.
+
+The runner still knows the word ``ci=simulator``, which would keep a line
+out of the Verilator half of ``make test``. ``make regress`` runs every line
+in both simulators whatever its marks, and then the coverage report. No line
+carries the mark, so ``make regress`` and ``make test`` followed by ``make
+coverage-report`` run the same.
 
 ==================  ==================  ==================================  ====================
 Target              Simulator           Verilator                           Report
 ==================  ==================  ==================================  ====================
 ``make test``       every line          every line not marked               none
-                                        ``ci=simulator``
+                                        ``ci=simulator`` (all of them)
 ``make regress``    every line          every line                          coverage report
 ``make coverage``   none                every line                          coverage report
 ==================  ==================  ==================================  ====================
 
 ``make ci`` runs ``make test`` and then ``make coverage-report`` on its data.
-Every unit testbench line runs in both simulators in CI. A top-level line is
-marked only when the Verilator runs of the lines left unmarked still reach
-the line and branch minimum of 90 % and hit every checker cover point that
-``dv/cover_excluded.list`` does not name. The marked lines are still checked
-in the simulator by every CI run and in Verilator by ``make regress``.
-
-Of the 151 top-level lines, CI runs the 22 below in Verilator as well, and
-the other 129 carry ``ci=simulator``. Each of the 22 hits at least one checker
-cover point of the top level that none of the other 21 hits, and the table
-names those cover points. The longest top-level runs in Verilator
-(``hammer_t8``, ``temp_bound_scales``, ``refresh_phases`` and ``nrr_bound``)
-all carry ``ci=simulator``.
-
-=====================================  ================================================
-Line                                   Checker cover points hit by no other line
-=====================================  ================================================
-ecs_read_starved 1                     c_read_withdrawn
-ecs_bypass_abort 1                     c_bypass_abort
-ecs_clear_at_pass_end 1                c_clear_meets_end, c_manual_job
-ecs_clear_mid_chunk 1                  c_clear_mid_row
-repair_full_tables 1                   c_rel_rows
-repair_commit_act 1                    c_ram_rd_wr
-x4_double_gap_sweep 1 (x4)             c_mark_both_to_lo, c_mark_lo_to_lo,
-                                       c_org_pin_moved, c_x4_half_outside_mark
-x4_random_init 1 (x4)                  c_x4_mark_hi_not_fill, c_x4_mark_lo_not_fill
-x8_wrm_clear_half 1                    c_mark_both_to_both, c_mark_both_to_none,
-                                       c_x8_poison_mark_syn
-chk_forced_faults 1 (x4)               c_fault_forced, c_read_pulse_forced,
-                                       c_write_pulse_forced, log_count_saturated
-chk_count 1                            c_both_checks_fail, c_clear_meets_pulse,
-                                       c_count_saturated, c_fault_by_test,
-                                       c_both_pulses, c_pulse_with_clear,
-                                       c_read_pulse_under_test, c_write_pulse_under_test
-log_scan_running 1                     c_log_entry_changed, log_event_disabled,
-                                       log_event_with_clear
-log_repair 1                           log_retire
-temp_sensor 1                          c_temp_filter_reject
-temp_arith 2                           c_temp_floor_clamp, c_temp_window_kept
-temp_same_cycle 1                      c_temp_rise_applied, c_temp_rise_waiting
-nrr_repaired 1                         c_directed_spare, c_nrr_hard, c_nrr_soft
-nrr_errors 1                           c_nrr_drop_init, c_nrr_drop_slot, c_nrr_drop_state
-nrr_regs 1                             c_request_dropped
-nrr_slot_closed 1                      c_nrr_closed
-nrr_held_then_own 2 (REFSB)            c_held_refsb
-nrr_wave_long 1                        c_directed_wave
-=====================================  ================================================
-
-The selection was made from the Verilator coverage data of the unit
-testbench lines and of one line of each top-level test, the four tests named
-above left out. A change to a test or to the RTL can move a cover point to
-another line, and ``make coverage-report`` in CI then fails on it, so the
-marks are revised from the data of ``make regress``.
 
 12.2 Order
 ----------
@@ -1117,14 +1077,14 @@ The mark states the expected length in the list itself, so the order never
 depends on the log of an earlier run. A line is marked ``long`` when its
 Verilator run is among the longest of the list.
 
-12.3 Cover points in a split run
---------------------------------
+12.3 Cover points of both simulators
+------------------------------------
 
 The test runner writes ``runs.tsv`` in the tests folder of the build, one
 row for each run with its simulator, result and log. The coverage report
 reads the testbench cover points from the log of every top-level run in it
-and adds them up over both simulators where both ran the line, so a line run
-in the simulator alone still counts. The checker cover points come from the
+and adds them up over both simulators, so a line run in the simulator alone
+would still count. The checker cover points come from the
 Verilator coverage data only. A top-level log without a cover report, or a
 Verilator run without its coverage data, fails the report unless the line is
 a known issue.
