@@ -1,7 +1,10 @@
-=====================Ulysses-ODECC Known Issues
-=====================
+============================
+Ulysses-ODECC Known Issues
+============================
+
 1 Open Items
-=====
+============
+
 The list below holds every failing test, missed target, unbuilt feature and
 known weakness of the block as it stands, with its reason. A failing test
 stays in the test list and is named in the known-issues list of the tests,
@@ -215,19 +218,17 @@ which keeps it from failing ``make test``.
        and 32 NRRs could follow each other. At the top level ECS asks only in
        a slot that covers at least 8 banks, which bounds the runs at 48; this
        is reasoning, and the checker is the only check.
-   * - Routed netlist of release 1.6 not yet proved equal
-     - ``make eqcheck`` proved the synthesized netlist of the release 1.6
-       RTL equal to the RTL (743 s). The proof of the routed netlist of the
-       same layout was still running when the release was written up, so no
-       result is recorded for it. The routed netlists of earlier releases
-       were proved equal.
    * - Two mutant rows on the step choice not killed or proved
      - Rows M74 and M77 of the mutant table survive ``uod_mit_tb all``. Both
        are equal to the original in every run that passes the bound checker
        (Mutation Tests, section 5), but the proof of the runner cuts every
        register free and finds a counterexample in a state that no run
        reaches. They are not waived, so ``make mutants`` fails on them.
-   * - Fewer mutant rows on the late hot choice
+   * - Fewer mutant rows on the changes of release 1.7
      - The lines changed since the release 1.6 commit hold only two data
        lines to which an operator of the mutant draw applies, so the draw
-       added four rows (two of each class) instead of eight.
+       added four rows (two of each class) instead of eight. The later fixes
+       of the temperature unit's change rule and of the table insertion
+       changed only control lines, so a draw limited to them cannot give a
+       data row, and the table script refused it (``--per-class 1``). No row
+       was drawn on those lines.
