@@ -173,6 +173,9 @@ mutants:
 	@$(call need_command,$(firstword $(SIM)))
 	@$(call need_command,slang)
 	@$(call need_command,yosys)
+	@$(call need_command,sby)
+	@$(call need_command,yosys-smtbmc)
+	@$(call need_command,bitwuzla)
 	python3 scripts/mutants_run.py --table $(MUTANT_TABLE) --build $(MUTANT_DIR) \
 	  --sim-run '$(SIM_RUN)' --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  $(if $(strip $(MUTANT_UNITS)),--units '$(strip $(MUTANT_UNITS))')

@@ -34,9 +34,9 @@ HEADER = """\
 # old and new are the code of the line before and after the fault. test is the
 # bench and the test name as in the regression test list. status is the
 # outcome of the last run: not run, killed, survived, build-error, line-gone,
-# or waived or equivalent with the reason after a colon. A row leaves the
-# table only when it does not build or its line is gone, and later draws only
-# add rows.
+# or waived, equivalent or equivalent-sequential with the reason after a
+# colon. A row leaves the table only when it does not build or its line is
+# gone, and later draws only add rows.
 """
 
 # ----------------------------------------------------------------------------

@@ -23,7 +23,9 @@ import run_tests  # noqa: E402
 COPY_FOLDERS = ("rtl", "dv")
 UNIT_DIR = Path("dv/unit")
 MAX_WAIVED = 2
-ACCEPTED = ("waived", "equivalent")
+EQUIVALENT = "equivalent"
+SEQUENTIAL = "equivalent-sequential"
+ACCEPTED = ("waived", EQUIVALENT, SEQUENTIAL)
 COULD_NOT_RUN = ("build-error", "line-gone", "timeout", "baseline-fail", "no-bench",
                  "unproved")
 # The simulator compiles and runs in one step. A compiler diagnostic in its log
@@ -32,6 +34,10 @@ DIAGNOSTIC = re.compile(r"^\S+:\d+(:\d+)?:\s*error\b", re.IGNORECASE | re.MULTIL
 # Printed by the SAT solver when the miter has no counterexample, which the
 # equivalence proof needs on top of a zero exit code.
 PROVED = "SAT proof finished - no model found: SUCCESS!"
+# Sequential proof: harness folder, k-induction depth and cover depth
+HARNESS_DIR = Path("formal/mutants")
+INDUCTION_DEPTH = 1
+COVER_DEPTH = 10
 
 
 # ----------------------------------------------------------------------------
@@ -184,7 +190,7 @@ def parse_test(text):
     return words[0], words[1]
 
 
-def run_row(row, args, settings, plusargs, baselines):
+def run_row(row, args, settings, plusargs, baselines, lemmas):
     folder = Path(args.build) / row["id"]
     test = parse_test(row["test"])
     if not bench_list(test[0])[0].exists():
@@ -203,9 +209,13 @@ def run_row(row, args, settings, plusargs, baselines):
     if result == "TIMEOUT":
         return "timeout", detail, log
     if result == "PASS":
-        if row["status"].startswith("equivalent"):
+        word = status_word(row)
+        if word in (EQUIVALENT, SEQUENTIAL):
             baseline = Path(args.build) / "baseline" / ".".join(test)
-            proved, message = prove_equivalent(row, folder, baseline, args.timeout)
+            if word == SEQUENTIAL:
+                proved, message = prove_sequential(row, folder, baseline, lemmas, args.timeout)
+            else:
+                proved, message = prove_equivalent(row, folder, baseline, args.timeout)
             if not proved:
                 return "unproved", f"{detail} {message}", log
             return "survived", f"{detail} {message}", log
@@ -238,23 +248,124 @@ def equivalence_script(top, files, gold, gate):
     return "\n".join(script) + "\n"
 
 
+def module_of(root, row):
+    match = re.search(r"^\s*module\s+(\w+)", (root / row["file"]).read_text(), re.MULTILINE)
+    return match.group(1) if match else None
+
+
+def rtl_files(folder, bench):
+    return [line.strip() for line in (folder / f"{bench}.rtl.f").read_text().splitlines()
+            if line.strip().startswith("rtl/")]
+
+
 def prove_equivalent(row, folder, baseline, timeout):
     """Prove the mutated module equal to the original, register for register."""
     if shutil.which("yosys") is None:
         return False, "yosys is not on PATH"
-    match = re.search(r"^\s*module\s+(\w+)", (baseline / row["file"]).read_text(), re.MULTILINE)
-    if not match:
+    top = module_of(baseline, row)
+    if not top:
         return False, f"no module in {row['file']}"
-    files = [line.strip() for line in (folder / f"{parse_test(row['test'])[0]}.rtl.f")
-             .read_text().splitlines() if line.strip().startswith("rtl/")]
-    (folder / "equivalence.ys").write_text(equivalence_script(match.group(1), files, baseline,
-                                                              folder))
+    files = rtl_files(folder, parse_test(row["test"])[0])
+    (folder / "equivalence.ys").write_text(equivalence_script(top, files, baseline, folder))
     log = folder / "equivalence.log"
     code, seconds = run_logged(["yosys", "-s", "equivalence.ys"], log, folder, timeout)
     if code == 0 and PROVED in log.read_text(errors="replace"):
         return True, f"proved equivalent in {seconds:.1f} s"
     reason = "timed out" if code is None else f"exit code {code}"
     return False, f"not proved equivalent ({reason}), see {log}"
+
+
+# ----------------------------------------------------------------------------
+# Sequential proof
+# ----------------------------------------------------------------------------
+def read_copy(top, files, root, name):
+    """Yosys lines that read one copy, make its registers outputs and stash it."""
+    root = root.resolve()
+    reads = " ".join(str(root / path) for path in files)
+    return [f"read_slang -I {root / 'rtl/include'} {reads} --top {top}",
+            f"prep -flatten -top {top}",
+            "memory_map",
+            "opt_clean",
+            "expose -dff",
+            f"rename {top} {name}",
+            f"design -stash {name}"]
+
+
+def sequential_sby(top, files, gold, gate, mode, depth, check):
+    """SymbiYosys file of the miter of two copies inside the module's harness.
+
+    With check, the miter asserts that every output and register of the two
+    copies is equal, and the harness lemmas become assumptions. Without it the
+    two copies are the original, and the harness lemmas are what is proved."""
+    harness = (HARNESS_DIR / f"{top}_seq.sv").resolve()
+    script = read_copy(top, files, gold, "gold") + read_copy(top, files, gate, "gate")
+    script += ["design -copy-from gold -as gold gold",
+               "design -copy-from gate -as gate gate",
+               "miter -equiv -flatten -make_outputs" + (" -make_assert" if check else "") +
+               " gold gate miter",
+               f"read_verilog -sv -formal -I {gold.resolve() / 'rtl/include'} {harness}",
+               f"hierarchy -top {top}_seq",
+               "proc"]
+    asserts = "t:$assert t:$check r:FLAVOR=assert %i %u"
+    if check:
+        script += [f"chformal -assert2assume {top}_seq",
+                   f"select -assert-count 1 {asserts}"]
+    else:
+        script += [f"select -assert-min 1 {asserts}"]
+    script += [f"prep -top {top}_seq", "flatten", "opt_clean"]
+    return "\n".join(["[options]", f"mode {mode}", f"depth {depth}", "",
+                      "[engines]", "smtbmc bitwuzla", "",
+                      "[script]"] + script) + "\n"
+
+
+def run_sby(folder, name, text, timeout):
+    """Run one SymbiYosys file. Only a PASS status counts."""
+    (folder / f"{name}.sby").write_text(text)
+    log = folder / f"{name}.log"
+    code, seconds = run_logged(["sby", "-f", "-j", "1", f"{name}.sby"], log, folder, timeout)
+    status_file = folder / name / "status"
+    status = status_file.read_text().split()[0] if status_file.exists() else "NO-STATUS"
+    if code is None:
+        status = "TIMEOUT"
+    return status == "PASS", status, seconds, log
+
+
+def prove_lemmas(top, bench, args):
+    """Prove the harness lemmas and reach its cover points on the original module."""
+    if not (HARNESS_DIR / f"{top}_seq.sv").exists():
+        return top, False, f"no harness {HARNESS_DIR / (top + '_seq.sv')}"
+    folder = Path(args.build) / "sequential" / top
+    make_copy(folder)
+    rtl_list(folder, bench)
+    files = rtl_files(folder, bench)
+    times = []
+    for name, mode, depth in (("lemmas", "prove", INDUCTION_DEPTH), ("cover", "cover", COVER_DEPTH)):
+        text = sequential_sby(top, files, folder, folder, mode, depth, check=False)
+        passed, status, seconds, log = run_sby(folder, name, text, args.timeout)
+        if not passed:
+            return top, False, f"{name} of {top} ended {status}, see {log}"
+        times.append(seconds)
+    return top, True, f"lemmas of {top} proved in {times[0]:.1f} s, cover in {times[1]:.1f} s"
+
+
+def prove_sequential(row, folder, baseline, lemmas, timeout):
+    """Prove the mutated module equal to the original from reset, by k-induction."""
+    for tool in ("yosys", "sby", "yosys-smtbmc", "bitwuzla"):
+        if shutil.which(tool) is None:
+            return False, f"{tool} is not on PATH"
+    top = module_of(baseline, row)
+    if not top:
+        return False, f"no module in {row['file']}"
+    proved, note = lemmas.get(top, (False, f"no lemma proof of {top}"))
+    if not proved:
+        return False, f"not proved equivalent ({note})"
+    files = rtl_files(folder, parse_test(row["test"])[0])
+    text = sequential_sby(top, files, baseline, folder, "prove", INDUCTION_DEPTH, check=True)
+    passed, status, seconds, log = run_sby(folder, "sequential", text, timeout)
+    if not passed:
+        return False, f"not proved equivalent ({status}), see {log}"
+    return True, (f"proved equivalent from reset by k-induction of depth {INDUCTION_DEPTH} "
+                  f"in {seconds:.1f} s ({note})")
 
 
 def run_baseline(test, args, settings, plusargs):
@@ -272,8 +383,12 @@ def run_baseline(test, args, settings, plusargs):
 # ----------------------------------------------------------------------------
 # Main
 # ----------------------------------------------------------------------------
+def status_word(row):
+    return row["status"].split(":", 1)[0].strip()
+
+
 def accepted(row):
-    return row["status"].split(":", 1)[0].strip() in ACCEPTED
+    return status_word(row) in ACCEPTED
 
 
 def main():
@@ -320,13 +435,28 @@ def main():
     settings = test_settings(args.tests)
 
     tests = sorted({parse_test(row["test"]) for row in selected})
+    # The lemmas of a module with sequential rows are proved once, on the
+    # original, beside the baseline runs
+    sequential = {}
+    for row in selected:
+        if status_word(row) == SEQUENTIAL:
+            top = module_of(Path("."), row)
+            if top:
+                sequential.setdefault(top, parse_test(row["test"])[0])
     baselines = {}
+    lemmas = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        lemma_futures = [pool.submit(prove_lemmas, top, bench, args)
+                         for top, bench in sorted(sequential.items())]
         for test, status, log in pool.map(
                 lambda item: run_baseline(item, args, settings, plusargs), tests):
             baselines[test] = status
             print(f"baseline {' '.join(test):<28} {status:<10} {log or ''}", flush=True)
-        futures = {pool.submit(run_row, row, args, settings, plusargs, baselines): row
+        for future in lemma_futures:
+            top, proved, note = future.result()
+            lemmas[top] = (proved, note)
+            print(f"lemmas   {top:<28} {'PASS' if proved else 'FAIL':<10} {note}", flush=True)
+        futures = {pool.submit(run_row, row, args, settings, plusargs, baselines, lemmas): row
                    for row in selected}
         outcomes = {}
         for future in concurrent.futures.as_completed(futures):
