@@ -18,7 +18,9 @@ ends in PASS. An error, a time-out or an undecided result is a failure. The
 slot-window job ``formal/long/uod_ref_window.sby`` runs far longer than
 ``make formal`` allows, so ``formal/run.sh`` does not run it. It is run by
 hand with ``sby -f uod_ref_window.sby TASK`` in ``formal/long``
-(section 3.6).
+(section 3.6). The harnesses of ``formal/mutants`` are not jobs of ``make
+formal``. The mutant runner writes their SymbiYosys files and runs them in
+``make mutants`` (Mutation Tests, section 3.2).
 
 Every job has a prove task and a cover task. The cover task must reach the
 cover points of the harness, which show that the checked case (a forwarded

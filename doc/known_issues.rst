@@ -120,9 +120,11 @@ which keeps it from failing ``make test``.
    * - Mutant proofs without eqy
      - The equivalent mutant rows are proved with one SAT call on a miter in
        which every register is cut into ports (Mutation Tests, section 3.1),
-       because the partitioned eqy proof of one row ran past the time limit.
-       This method cannot prove a fault that changes a register's reset value
-       even where no port shows it, so row M14 stays waived by reasoning.
+       because the partitioned eqy proof of one row ran past the time limit,
+       or from reset by k-induction on a miter whose registers are outputs
+       (section 3.2). Neither method can prove a fault that changes a
+       register's reset value even where no port shows it, so row M14 stays
+       waived by reasoning.
    * - Same-cycle rule of a clear checked within a window
      - The interface specification does not give the latency from an ECS
        array read to its result, so ``ecs_clear_mid_chunk`` cannot place the
@@ -212,13 +214,13 @@ which keeps it from failing ``make test``.
        this case with every one of these causes, and passes when the rise is
        decided 1 to 6 cycles after the lowering is in force. A write and a
        change of the accepted range that meet one cycle apart should lead to
-       it as well, and no top-level test drives either case.
-   * - Two mutant rows on the step choice not killed or proved
-     - Rows M74 and M77 of the mutant table survive ``uod_mit_tb all``. Both
-       are equal to the original in every run that passes the bound checker
-       (Mutation Tests, section 5), but the proof of the runner cuts every
-       register free and finds a counterexample in a state that no run
-       reaches. They are not waived, so ``make mutants`` fails on them.
+       it as well, and no top-level test drives either case. The sequential
+       proof of mutant row M74 assumes the rule of the specification. With
+       the bank's threshold inputs following the rule as built, a bounded
+       run of one bank from reset finds a trace in which the choice of an
+       NRR step and the hot flags disagree, which the bound checker's
+       ``a_choice_sees_hot`` reports and in which M74 changes the step
+       (Mutation Tests, section 3.3). No test or top-level run drives it.
    * - Fewer mutant rows on the late hot choice
      - The lines changed since the release 1.6 commit hold only two data
        lines to which an operator of the mutant draw applies, so the draw

@@ -97,7 +97,9 @@ the bound checkers, and its parse and equivalence proof read the RTL of
 The unchanged design is run first on every bench that the rows use, and a row
 whose bench fails there is not run. A row whose status reads ``equivalent``
 must, when it survives, also be proved equal to the original module, as
-described in section 3.1. The outcomes are listed in the following table.
+described in section 3.1. A row whose status reads ``equivalent-sequential``
+must instead be proved equal from reset, as described in section 3.2. The
+outcomes are listed in the following table.
 
 ==============  ==========================================================  ========
 Outcome         Meaning                                                     Fails
@@ -149,6 +151,112 @@ The proof passes only when Yosys exits with zero and its log holds the
 solver's success line. A counterexample, a crash, a missing Yosys or a run
 past the wall-clock limit of ``make mutants`` (``TEST_TIMEOUT``, 900 s) ends
 the row as ``unproved``.
+
+3.2 Sequential Proof
+--------------------
+
+The proof of section 3.1 compares the copies in every register state, also in
+states that no run from reset reaches. A fault that changes the module only in
+such states fails it. A row of this kind has the status
+``equivalent-sequential`` and is proved from reset by SymbiYosys instead.
+
+Both copies are read through ``read_slang`` and flattened, and Yosys's
+``expose -dff`` makes every register an output. ``miter -equiv`` joins the
+original and the faulted copy into one module in which they share every
+input, with one assertion that every output of the two copies, the registers
+included, is equal in every cycle. A harness of the module,
+``formal/mutants/<module>_seq.sv``, instantiates this miter. It holds reset
+in the first cycle, constrains the inputs by the module's contract with its
+surroundings (section 3.3), and states lemmas on the original module's
+registers, which it reads through the miter's ``gold_`` outputs. The lemmas
+are the invariants that an induction of one cycle needs: no row is held by
+two entries, a lookup in flight still matches the entries, every hot flag
+equals the compare of its count with the threshold in force, the registered
+lowest cold entry is one-hot and current, and in ``STEP_SELECT2`` the choice
+is hot exactly when a hot flag is set and its index is below 18.
+
+The runner writes the SymbiYosys files and runs them in two steps, with the
+engine smtbmc and the solver bitwuzla. Once in every run, beside the baseline
+runs, the original module is joined with itself, without the equality
+assertion. Its lemmas are proved by k-induction of depth 1, and a cover job
+of 10 cycles must reach every cover point of the harness, which shows that
+the contract leaves a counter reset, a hit update and each case of the choice
+reachable. Each row then proves its miter's assertion by k-induction of depth
+1, with the lemmas as assumptions. This is sound because the lemmas hold in
+every state reached from reset under the same contract. A proof by
+k-induction holds for any number of cycles, so the result is unbounded. Like
+the proof of section 3.1 it pairs the registers of the copies, so it cannot
+prove a fault of a reset value either.
+
+A row passes only when its own job and both jobs of its module end in PASS.
+A failed, undecided or erroneous job, a missing tool or harness and a run
+past ``TEST_TIMEOUT`` end the row as ``unproved``. The row's line of the
+report gives the time of its job and of the two jobs of its module.
+
+3.3 Contract of the Bank
+------------------------
+
+The harness ``formal/mutants/uod_mit_bank_seq.sv`` constrains the inputs of
+``uod_mit_bank`` as in the following table, which also names the rows that
+need each assumption. These are all its assumptions.
+Every other input, the counts, the hot flag of the update, the go and its
+kind, the NRR row, its close and the lane B grant and skip included, is free
+in every cycle, and so is the reset after the first cycle.
+
+===  ===============================================  ===============================================  ========
+No.  Assumption                                       Reason                                           Rows
+===  ===============================================  ===============================================  ========
+1    ``mit_threshold`` equals ``mit_threshold_next``  The hot threshold in force is a register whose   M74
+     of the cycle before                              D input is ``temp_hot_thr_next`` (mitigation
+                                                      design, section 2).
+2    ``mit_threshold_next`` is above                  A rise waits for a cycle in which no bank has    M74
+     ``mit_threshold`` only in a cycle in which no    pending work (interface specification, section
+     entry of the bank is hot                         15.3), and a hot row is pending work (section
+                                                      11.2).
+3    no lookup in the cycle after a lookup            Two ACTs to one bank are at least two cycles     M74, M77
+                                                      apart (mitigation design, section 1).
+4    an update follows a lookup two cycles earlier    The new count of an ACT arrives in cycle a+2,    M74, M77
+     and carries its row, hit flag and index          and ``uod_mit`` carries the lookup's result to
+                                                      it (mitigation design, section 1).
+5    ``mit_same_row_s2`` is the compare of            ``uod_mit`` forms it from the rows of the two    M74, M77
+     ``mit_prow_s2`` with ``mit_prow_s0``             lanes for the forward of section 1 of the
+                                                      mitigation design.
+6    a counter reset arrives only while               The reset ACT is the aggressor ACT of the        M74
+     ``mit_op_pre`` is high                           bank's own step (mitigation design, section 3).
+                                                      Lane B places it in the cycle after its grant,
+                                                      and its update follows two cycles later, while
+                                                      the PRE grant comes at least tRAS after the ACT
+                                                      grant.
+===  ===============================================  ===============================================  ========
+
+Every assumption was checked to be needed by a bounded run of the same
+miter from reset, without the lemmas and with that assumption left out. The
+run finds a trace in which M74 differs from the original within 8 cycles
+without assumption 1, 2, 3, 4 or 6 and within 13 cycles without 5. It finds
+one in which M77 differs within 13 cycles without assumption 3 or 4 and
+within 17 cycles without 5. M77 was not run without assumption 1, 2 or 6.
+Its proof runs under all six, because the harness serves every row of the
+module.
+
+Assumption 2 is the rule of the specification. ``uod_temp`` applies a rise
+at the end of a cycle in which ``alert`` is low and MIT_PEND reads 0, and
+both are registered from the hot flags of the cycle before, so a rise decided
+in the first cycle of a lowering breaks the assumption (known issues). The
+same bounded run was made with assumption 2 replaced by that rule as one bank
+sees it (no rise while the bank's MIT_PEND bit is set or in the cycle after a
+hot entry or a hot update of the bank), and with the update's hot flag tied
+to its count. It finds a trace of 8 cycles in which M74 changes the step. The
+run chose the threshold values freely, and some lie below the floor of the
+specification. A victim update of the bank's own step writes a hot count in a
+cycle at whose end the threshold rises, so its entry keeps the wave mark while
+it is cold. Later a lowering makes that entry and a table entry with a higher
+count hot in the ``STEP_SELECT1`` cycle of an NRR step, and a rise to a value
+between the two counts is decided in the same cycle. In ``STEP_SELECT2`` the
+registered pick, the wave entry, is cold again while the table entry is hot.
+The original module then runs a step on the cold wave entry and parks or
+drops the NRR row, and M74 runs the directed step on the NRR row. The original
+module breaks the bound checker's ``a_choice_sees_hot`` in that trace, so a
+test built on it would fail on the unchanged design as well.
 
 4 Results
 =========
