@@ -330,8 +330,15 @@ def run_sby(folder, name, text, timeout):
     return status == "PASS", status, seconds, log
 
 
+def missing_formal_tool():
+    return next((tool for tool in ("yosys", "sby", "yosys-smtbmc", "bitwuzla")
+                 if shutil.which(tool) is None), None)
+
+
 def prove_lemmas(top, bench, args):
     """Prove the harness lemmas and reach its cover points on the original module."""
+    if missing_formal_tool():
+        return top, False, f"{missing_formal_tool()} is not on PATH"
     if not (HARNESS_DIR / f"{top}_seq.sv").exists():
         return top, False, f"no harness {HARNESS_DIR / (top + '_seq.sv')}"
     folder = Path(args.build) / "sequential" / top
@@ -339,7 +346,8 @@ def prove_lemmas(top, bench, args):
     rtl_list(folder, bench)
     files = rtl_files(folder, bench)
     times = []
-    for name, mode, depth in (("lemmas", "prove", INDUCTION_DEPTH), ("cover", "cover", COVER_DEPTH)):
+    for name, mode, depth in (("lemmas", "prove", INDUCTION_DEPTH),
+                              ("cover", "cover", COVER_DEPTH)):
         text = sequential_sby(top, files, folder, folder, mode, depth, check=False)
         passed, status, seconds, log = run_sby(folder, name, text, args.timeout)
         if not passed:
@@ -350,9 +358,8 @@ def prove_lemmas(top, bench, args):
 
 def prove_sequential(row, folder, baseline, lemmas, timeout):
     """Prove the mutated module equal to the original from reset, by k-induction."""
-    for tool in ("yosys", "sby", "yosys-smtbmc", "bitwuzla"):
-        if shutil.which(tool) is None:
-            return False, f"{tool} is not on PATH"
+    if missing_formal_tool():
+        return False, f"{missing_formal_tool()} is not on PATH"
     top = module_of(baseline, row)
     if not top:
         return False, f"no module in {row['file']}"
