@@ -162,18 +162,20 @@ such states fails it. A row of this kind has the status
 
 Both copies are read through ``read_slang`` and flattened, and Yosys's
 ``expose -dff`` makes every register an output. ``miter -equiv`` joins the
-original and the faulted copy into one module in which they share every
-input, with one assertion that every output of the two copies, the registers
+original and the faulted copy into one module in which they share every input,
+with one assertion that every output of the two copies, the registers
 included, is equal in every cycle. A harness of the module,
-``formal/mutants/<module>_seq.sv``, instantiates this miter. It holds reset
-in the first cycle, constrains the inputs by the module's contract with its
+``formal/mutants/<module>_seq.sv``, instantiates this miter. It holds reset in
+the first cycle, constrains the inputs by the module's contract with its
 surroundings (section 3.3), and states lemmas on the original module's
 registers, which it reads through the miter's ``gold_`` outputs. The lemmas
-are the invariants that an induction of one cycle needs: no row is held by
-two entries, a lookup in flight still matches the entries, every hot flag
-equals the compare of its count with the threshold in force, the registered
-lowest cold entry is one-hot and current, and in ``STEP_SELECT2`` the choice
-is hot exactly when a hot flag is set and its index is below 18.
+are the invariants that an induction of one cycle needs. For ``uod_mit_bank``
+no row is held by two entries, a lookup in flight still matches the entries,
+every hot flag equals the compare of its count with the threshold in force,
+the registered lowest cold entry is one-hot and current, the registered pick's
+index is below 18, and the PRE flag of a step is set only in ``STEP_RUN``. In
+``STEP_SELECT2`` the choice is hot exactly when a hot flag is set, and a late
+choice has an index below 18.
 
 The runner writes the SymbiYosys files and runs them in two steps, with the
 engine smtbmc and the solver bitwuzla. Once in every run, beside the baseline
@@ -238,25 +240,26 @@ within 17 cycles without 5. M77 was not run without assumption 1, 2 or 6.
 Its proof runs under all six, because the harness serves every row of the
 module.
 
-Assumption 2 is the rule of the specification. ``uod_temp`` applies a rise
-at the end of a cycle in which ``alert`` is low and MIT_PEND reads 0, and
-both are registered from the hot flags of the cycle before, so a rise decided
-in the first cycle of a lowering breaks the assumption (known issues). The
-same bounded run was made with assumption 2 replaced by that rule as one bank
-sees it (no rise while the bank's MIT_PEND bit is set or in the cycle after a
-hot entry or a hot update of the bank), and with the update's hot flag tied
-to its count. It finds a trace of 8 cycles in which M74 changes the step. The
-run chose the threshold values freely, and some lie below the floor of the
-specification. A victim update of the bank's own step writes a hot count in a
-cycle at whose end the threshold rises, so its entry keeps the wave mark while
-it is cold. Later a lowering makes that entry and a table entry with a higher
-count hot in the ``STEP_SELECT1`` cycle of an NRR step, and a rise to a value
-between the two counts is decided in the same cycle. In ``STEP_SELECT2`` the
-registered pick, the wave entry, is cold again while the table entry is hot.
-The original module then runs a step on the cold wave entry and parks or
-drops the NRR row, and M74 runs the directed step on the NRR row. The original
-module breaks the bound checker's ``a_choice_sees_hot`` in that trace, so a
-test built on it would fail on the unchanged design as well.
+Assumption 2 is the rule of the specification. ``uod_temp`` applies a rise at
+the end of a cycle in which ``alert`` is low and MIT_PEND reads 0, and both
+are registered from the hot flags of the cycle before, so a rise decided in
+the first cycle of a lowering breaks the assumption (known issues). The same
+bounded run was made with assumption 2 replaced by that rule as one bank sees
+it (no rise while the bank's MIT_PEND bit is set or in the cycle after a hot
+entry or a hot update of the bank), and with the update's hot flag tied to its
+count. It finds a trace of 8 cycles in which M74 changes the step. The run
+chose the threshold values freely, and some lie below the floor of the
+specification. A lane B update while the bank's step is busy, which the bank
+takes for a victim of its own step, writes a hot count in a cycle at whose end
+the threshold rises, so its entry keeps the wave mark while it is cold. Later
+a lowering makes that entry and a table entry with a higher count hot in the
+``STEP_SELECT1`` cycle of an NRR step, and a rise to a value between the two
+counts is decided in the same cycle. In ``STEP_SELECT2`` the registered pick,
+the wave entry, is cold again while the table entry is hot. The original
+module then runs a step on the cold wave entry and parks or drops the NRR row,
+and M74 runs the directed step on the NRR row. The original module breaks the
+bound checker's ``a_choice_sees_hot`` in that trace, so a test built on it
+would fail on the unchanged design as well.
 
 4 Results
 =========
@@ -316,8 +319,12 @@ of each class and took two of each. All four fell on ``uod_mit`` and
 ``uod_mit_bank``. They run ``uod_mit_tb all``, which runs every faulted line,
 so the test column was kept. M75 (the hot compare of lane A made ``>``) and
 M76 (the arms of the choice's index swapped) were killed at their first run
-with ``--ids``. M74 and M77 survived, and neither is killed, proved or
-waived (section 5).
+with ``--ids``. M74 and M77 survived, and the proof of section 3.1 fails for
+both. The sequential proof of section 3.2 was then added, and it proves both
+equal to the original from reset (section 5). The rule that an insertion
+never replaces an entry made hot by a lowering in the cycle of the insertion
+then moved the lines of ``uod_mit_bank.v``, and the line column of its rows
+was updated. The whole table was run again on that tree.
 
 The figures come from ``scripts/mutants_run.py`` on the whole table, which
 is what ``make mutants`` runs. They are summarized by class in the following
@@ -326,9 +333,9 @@ table.
 =========  ====  ======  ==========  ======  ========
 Class      Rows  Killed  Equivalent  Waived  Survived
 =========  ====  ======  ==========  ======  ========
-control    36    34      0           1       1
-data       36    31      4           0       1
-all        72    65      4           1       2
+control    36    34      1           1       0
+data       36    31      5           0       0
+all        72    65      6           1       0
 =========  ====  ======  ==========  ======  ========
 
 The rows fell on the units as in the following table.
@@ -337,6 +344,7 @@ The rows fell on the units as in the following table.
 Unit        Test                      Rows  Killed  Not killed
 ==========  ========================  ====  ======  ======================
 uod_mit     uod_mit_tb all            16    13      M14 (waived), M74, M77
+                                                    (equivalent)
 uod_cmd     uod_cmd_tb cmd_unit       6     5       M16 (equivalent)
 uod_ref     uod_ref_tb ref_unit       7     5       M21, M33 (equivalent)
 uod_ref     uod_ref_tb ref_nrr        3     3
@@ -363,11 +371,10 @@ failed to build or ran out of time.
 
 The rows that the first runs did not kill are listed in the following table.
 Rows M16, M20, M21 and M33 are proved equal to the original module on every
-run, by the proof of section 3.1. Row M14 is the one waiver, and it is equal
-to the original by the reasoning given. Row M07 was a gap in the tests and is
-now killed. Rows M74 and M77 survive. Both are equal to the original in
-every run that passes the bound checker, by the reasoning given, but the
-proof of section 3.1 fails for both, and neither is waived.
+run, by the proof of section 3.1, and rows M74 and M77 by the sequential
+proof of section 3.2. Row M14 is the one waiver, and it is equal to the
+original by the reasoning given. Row M07 was a gap in the tests and is now
+killed.
 
 ====  =================  ==========================================================
 Row   Handling           Reason
@@ -380,8 +387,10 @@ M14   waived             ``mit_step_timer`` in ``uod_mit_bank`` is read only in
                          STEP_RUN and STEP_DONE, and the only entry to STEP_RUN
                          loads it with zero, so its reset value is never seen. The
                          proof of section 3.1 pairs the registers and sees the
-                         reset values differ. A sequential miter proof
-                         (SymbiYosys, abc pdr) did not finish in 20 minutes.
+                         reset values differ, and so does the proof of section
+                         3.2. A sequential miter proof that compared the ports
+                         only (SymbiYosys, abc pdr) did not finish in 20
+                         minutes.
 M16   equivalent         ``lowest_bank`` in ``uod_cmd`` returns its default only for
                          an empty mask. A violation is raised only for a known
                          command, which covers at least one bank, so the default
@@ -398,47 +407,51 @@ M20   equivalent         The ECS chunk length is a minimum. For equal operands
 M21   equivalent         Every arm of the loop writes every bit of
                          ``ref_slot_cover_p2``, so the default assignment is never
                          seen.
-M74   survived           ``mit_bank_hot`` in ``uod_mit_bank`` joins the choice's hot
-                         flag and the live hot flags with ``|``, and the fault makes
+M74   equivalent,        ``mit_bank_hot`` in ``uod_mit_bank`` joins the choice's hot
+      sequential         flag and the live hot flags with ``|``, and the fault makes
                          it ``&``. The signal is read only in STEP_SELECT2, where
-                         the bound checker asserts that the two flags agree
-                         (``a_choice_sees_hot``), so only a run that fails that
-                         check could show the fault. The proof of section 3.1
+                         the choice and the hot flags agree in every state reached
+                         from reset under the contract of section 3.3, which the
+                         lemmas of the harness prove. The proof of section 3.1
                          fails on a register state that no run reaches (an entry
-                         hot but not valid). A counter-reset update in STEP_SELECT1
-                         would also make the flags differ. Only the bank's own
-                         step sends one, never in that cycle, so a proof of
-                         ``uod_mit_bank`` with free inputs cannot show the row.
-M77   survived           The default of the choice's row read in ``uod_mit_bank``
-                         is used only for an index above 17. A step takes the row
+                         hot but not valid). Under the rise rule as built, which
+                         breaks assumption 2, a trace exists in which the fault
+                         changes the step (section 3.3).
+M77   equivalent,        The default of the choice's row read in ``uod_mit_bank``
+      sequential         is used only for an index above 17. A step takes the row
                          only when the registered pick found an entry, whose index
                          is then below 18, or when an update in STEP_SELECT1 left
-                         its entry hot, whose index is that of the written entry.
-                         The proof of section 3.1 fails on a register state that
-                         no run reaches (the pick found at index 26).
+                         its entry hot, whose index is that of the written entry
+                         and below 18 because no row is held by two entries. The
+                         proof of section 3.1 fails on a register state that no
+                         run reaches (the pick found at index 26).
 ====  =================  ==========================================================
 
-The proofs of M74 and M77 were run once with ``--ids`` on a copy of the
-table that marked both rows equivalent. Both ended as unproved, and the
-solver's counterexamples are the states named above. Rows M74 and M77 also
-passed ``uod_mit_tb nrr_choice`` with seeds 1 and 2 and ``uod_mit_tb all``
-with seed 2, and M74 passed the top-level tests ``nrr_bound``,
-``nrr_rfm_held``, ``nrr_held_then_own`` and ``nrr_drop``, each run once on
-the row's copy outside ``make mutants``.
+The proofs of section 3.1 for M74 and M77 were run once with ``--ids`` on a
+copy of the table that marked both rows equivalent. Both ended as unproved,
+and the solver's counterexamples are the states named above. Rows M74 and M77
+also passed ``uod_mit_tb nrr_choice`` with seeds 1 and 2 and ``uod_mit_tb
+all`` with seed 2, and M74 passed the top-level tests ``nrr_bound``,
+``nrr_rfm_held``, ``nrr_held_then_own`` and ``nrr_drop``, each run once on the
+row's copy outside ``make mutants``.
 
 The proofs of the equivalent rows took the times in the following table in
-one run of ``make mutants`` with ``JOBS=2`` on a shared 8-core machine, whose
-load average was about 11. Each time is the wall time of the Yosys run, from
-the row's line in the report. The whole run of 72 rows took 2 min 56 s.
+one run of ``make mutants`` with ``JOBS=2``, pinned to 6 of the 8 cores of a
+shared machine whose load average was about 8. Each time is the wall time of
+the proof, from the row's line in the report. The two jobs of section 3.2 on
+the original ``uod_mit_bank`` took 16.5 s (lemmas) and 5.5 s (cover) in the
+same run, once for both rows. The whole run of 72 rows took 1 min 53 s.
 
-===  ===========================================  ========  ======
-Row  Method                                       Run time  Result
-===  ===========================================  ========  ======
-M16  combinational miter, registers cut (3.1)     5.3 s     proved
-M20  combinational miter, registers cut (3.1)     0.4 s     proved
-M21  combinational miter, registers cut (3.1)     16.7 s    proved
-M33  combinational miter, registers cut (3.1)     1.4 s     proved
-===  ===========================================  ========  ======
+===  ===============================================  ========  ======
+Row  Method                                           Run time  Result
+===  ===============================================  ========  ======
+M16  combinational miter, registers cut (3.1)         2.7 s     proved
+M20  combinational miter, registers cut (3.1)         0.3 s     proved
+M21  combinational miter, registers cut (3.1)         12.5 s    proved
+M33  combinational miter, registers cut (3.1)         1.2 s     proved
+M74  miter from reset, k-induction of depth 1 (3.2)   14.9 s    proved
+M77  miter from reset, k-induction of depth 1 (3.2)   16.9 s    proved
+===  ===============================================  ========  ======
 
-``make mutants`` runs in ``make ci``. It fails on rows M74 and M77 until
-each is killed, proved or waived.
+``make mutants`` runs in ``make ci``. Every row is killed, proved or waived,
+and the run above passed.

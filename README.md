@@ -159,7 +159,7 @@ and in Verilator.
 | Log and its counters against the reference model | equal after every test that reads them | equal in every read of the 11 log tests, x8 and x4 lines | `make test` |
 | Flops of the errant-address log | about 1,000 (estimate) | 1,230 in the netlist (of 34,257), listed in the known issues | `make synth` |
 | Formal proofs | pass | 8 jobs, all pass on the release 1.6 tree, the two tree checks and the temperature unit's filter, change rule and arithmetic among them (release 1.5: 43 properties, 41 unbounded, 2 to a depth of 40 cycles) | `make formal` |
-| One-line RTL mutants | at most 2 waived | 72 rows: 65 killed, 4 proved equivalent, 1 waived with its reason, and 2 not killed and not proved (M74 and M77, on the choice of a step), so `make mutants` fails; listed in the known issues | `make mutants` |
+| One-line RTL mutants | at most 2 waived | 72 rows: 65 killed, 6 proved equivalent (M74 and M77 from reset, under the contract of the bank's inputs given in the mutation test document), 1 waived with its reason | `make mutants` |
 
 ## Release 1.6
 
