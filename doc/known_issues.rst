@@ -123,9 +123,11 @@ which keeps it from failing ``make test``.
    * - Mutant proofs without eqy
      - The equivalent mutant rows are proved with one SAT call on a miter in
        which every register is cut into ports (Mutation Tests, section 3.1),
-       because the partitioned eqy proof of one row ran past the time limit.
-       This method cannot prove a fault that changes a register's reset value
-       even where no port shows it, so row M14 stays waived by reasoning.
+       because the partitioned eqy proof of one row ran past the time limit,
+       or from reset by k-induction on a miter whose registers are outputs
+       (section 3.2). Neither method can prove a fault that changes a
+       register's reset value even where no port shows it, so row M14 stays
+       waived by reasoning.
    * - Same-cycle rule of a clear checked within a window
      - The interface specification does not give the latency from an ECS
        array read to its result, so ``ecs_clear_mid_chunk`` cannot place the
@@ -218,12 +220,18 @@ which keeps it from failing ``make test``.
        and 32 NRRs could follow each other. At the top level ECS asks only in
        a slot that covers at least 8 banks, which bounds the runs at 48; this
        is reasoning, and the checker is the only check.
-   * - Two mutant rows on the step choice not killed or proved
-     - Rows M74 and M77 of the mutant table survive ``uod_mit_tb all``. Both
-       are equal to the original in every run that passes the bound checker
-       (Mutation Tests, section 5), but the proof of the runner cuts every
-       register free and finds a counterexample in a state that no run
-       reaches. They are not waived, so ``make mutants`` fails on them.
+   * - Rise in the cycle of a count update that makes a row hot
+     - A rise of the hot threshold is applied at the end of a quiet cycle,
+       one in which ``alert`` is low, MIT_PEND reads 0 and the threshold was
+       not lowered at the end of the cycle before (interface specification,
+       section 15.3). MIT_PEND shows a row that a count update has just made
+       hot one cycle late, so a rise decided in the cycle after that update
+       is applied while the row is hot. The row is cold again under the
+       raised threshold, and the alert it raises may stand for MIT_HOLD
+       cycles with no bank pending. This is reasoning, and no test drives it.
+       The sequential proof of mutant row M74 assumes that the threshold
+       never rises while an entry of the bank is hot (Mutation Tests,
+       section 3.3), which this case breaks.
    * - Fewer mutant rows on the changes of release 1.7
      - The lines changed since the release 1.6 commit hold only two data
        lines to which an operator of the mutant draw applies, so the draw

@@ -97,7 +97,9 @@ the bound checkers, and its parse and equivalence proof read the RTL of
 The unchanged design is run first on every bench that the rows use, and a row
 whose bench fails there is not run. A row whose status reads ``equivalent``
 must, when it survives, also be proved equal to the original module, as
-described in section 3.1. The outcomes are listed in the following table.
+described in section 3.1. A row whose status reads ``equivalent-sequential``
+must instead be proved equal from reset, as described in section 3.2. The
+outcomes are listed in the following table.
 
 ==============  ==========================================================  ========
 Outcome         Meaning                                                     Fails
@@ -149,6 +151,112 @@ The proof passes only when Yosys exits with zero and its log holds the
 solver's success line. A counterexample, a crash, a missing Yosys or a run
 past the wall-clock limit of ``make mutants`` (``TEST_TIMEOUT``, 900 s) ends
 the row as ``unproved``.
+
+3.2 Sequential Proof
+--------------------
+
+The proof of section 3.1 compares the copies in every register state, also in
+states that no run from reset reaches. A fault that changes the module only in
+such states fails it. A row of this kind has the status
+``equivalent-sequential`` and is proved from reset by SymbiYosys instead.
+
+Both copies are read through ``read_slang`` and flattened, and Yosys's
+``expose -dff`` makes every register an output. ``miter -equiv`` joins the
+original and the faulted copy into one module in which they share every input,
+with one assertion that every output of the two copies, the registers
+included, is equal in every cycle. A harness of the module,
+``formal/mutants/<module>_seq.sv``, instantiates this miter. It holds reset in
+the first cycle, constrains the inputs by the module's contract with its
+surroundings (section 3.3), and states lemmas on the original module's
+registers, which it reads through the miter's ``gold_`` outputs. The lemmas
+are the invariants that an induction of one cycle needs. For ``uod_mit_bank``
+no row is held by two entries, a lookup in flight still matches the entries,
+every hot flag equals the compare of its count with the threshold in force,
+the registered lowest cold entry is one-hot and current, the registered pick's
+index is below 18, and the PRE flag of a step is set only in ``STEP_RUN``. In
+``STEP_SELECT2`` the choice is hot exactly when a hot flag is set, and a late
+choice has an index below 18.
+
+The runner writes the SymbiYosys files and runs them in two steps, with the
+engine smtbmc and the solver bitwuzla. Once in every run, beside the baseline
+runs, the original module is joined with itself, without the equality
+assertion. Its lemmas are proved by k-induction of depth 1, and a cover job
+of 10 cycles must reach every cover point of the harness, which shows that
+the contract leaves a counter reset, a hit update and each case of the choice
+reachable. Each row then proves its miter's assertion by k-induction of depth
+1, with the lemmas as assumptions. This is sound because the lemmas hold in
+every state reached from reset under the same contract. A proof by
+k-induction holds for any number of cycles, so the result is unbounded. Like
+the proof of section 3.1 it pairs the registers of the copies, so it cannot
+prove a fault of a reset value either.
+
+A row passes only when its own job and both jobs of its module end in PASS.
+A failed, undecided or erroneous job, a missing tool or harness and a run
+past ``TEST_TIMEOUT`` end the row as ``unproved``. The row's line of the
+report gives the time of its job and of the two jobs of its module.
+
+3.3 Contract of the Bank
+------------------------
+
+The harness ``formal/mutants/uod_mit_bank_seq.sv`` constrains the inputs of
+``uod_mit_bank`` as in the following table, which also names the rows that
+need each assumption. These are all its assumptions.
+Every other input, the counts, the hot flag of the update, the go and its
+kind, the NRR row, its close and the lane B grant and skip included, is free
+in every cycle, and so is the reset after the first cycle.
+
+===  ===============================================  ===============================================  ========
+No.  Assumption                                       Reason                                           Rows
+===  ===============================================  ===============================================  ========
+1    ``mit_threshold`` equals ``mit_threshold_next``  The hot threshold in force is a register whose   M74
+     of the cycle before                              D input is ``temp_hot_thr_next`` (mitigation
+                                                      design, section 2).
+2    ``mit_threshold_next`` is above                  A rise waits for a cycle in which no bank has    M74
+     ``mit_threshold`` only in a cycle in which no    pending work (interface specification, section
+     entry of the bank is hot                         15.3), and a hot row is pending work (section
+                                                      11.2).
+3    no lookup in the cycle after a lookup            Two ACTs to one bank are at least two cycles     M74, M77
+                                                      apart (mitigation design, section 1).
+4    an update follows a lookup two cycles earlier    The new count of an ACT arrives in cycle a+2,    M74, M77
+     and carries its row, hit flag and index          and ``uod_mit`` carries the lookup's result to
+                                                      it (mitigation design, section 1).
+5    ``mit_same_row_s2`` is the compare of            ``uod_mit`` forms it from the rows of the two    M74, M77
+     ``mit_prow_s2`` with ``mit_prow_s0``             lanes for the forward of section 1 of the
+                                                      mitigation design.
+6    a counter reset arrives only while               The reset ACT is the aggressor ACT of the        M74
+     ``mit_op_pre`` is high                           bank's own step (mitigation design, section 3).
+                                                      Lane B places it in the cycle after its grant,
+                                                      and its update follows two cycles later, while
+                                                      the PRE grant comes at least tRAS after the ACT
+                                                      grant.
+===  ===============================================  ===============================================  ========
+
+Every assumption was checked to be needed by a bounded run of the same
+miter from reset, without the lemmas and with that assumption left out. The
+run finds a trace in which M74 differs from the original within 8 cycles
+without assumption 1, 2, 3, 4 or 6 and within 13 cycles without 5. It finds
+one in which M77 differs within 13 cycles without assumption 3 or 4 and
+within 17 cycles without 5. M77 was not run without assumption 1, 2 or 6.
+Its proof runs under all six, because the harness serves every row of the
+module.
+
+Assumption 2 is the rule of the specification. The rule that ``uod_temp``
+applied up to release 1.6 allowed a rise in the first cycle of a lowering,
+because ``alert`` and MIT_PEND are registered from the hot flags of the cycle
+before. A bounded run of the harness with assumption 2 replaced by that rule
+as one bank sees it found a trace of 8 cycles in which M74 changes the step.
+A lowering made a cold wave entry and a table entry with a higher count hot
+in the ``STEP_SELECT1`` cycle of an NRR step, a rise to a value between the
+two counts was decided in the same cycle, and in ``STEP_SELECT2`` the
+registered pick, the wave entry, was cold again while the table entry was
+hot. The original module broke the bound checker's ``a_choice_sees_hot`` in
+that trace. Release 1.7 holds a rise decided in the first cycle of a
+lowering (interface specification, section 15.3), which rules that trace
+out. The rule as built still lets a rise be decided in the cycle in which a
+count update has just made an entry hot, because MIT_PEND shows that entry
+one cycle later. The bounded run was not repeated with the rule of release
+1.7, so the proof of M74 rests on assumption 2, and the known issues list
+this.
 
 4 Results
 =========
@@ -208,8 +316,12 @@ of each class and took two of each. All four fell on ``uod_mit`` and
 ``uod_mit_bank``. They run ``uod_mit_tb all``, which runs every faulted line,
 so the test column was kept. M75 (the hot compare of lane A made ``>``) and
 M76 (the arms of the choice's index swapped) were killed at their first run
-with ``--ids``. M74 and M77 survived, and neither is killed, proved or
-waived (section 5).
+with ``--ids``. M74 and M77 survived, and the proof of section 3.1 fails for
+both. The sequential proof of section 3.2 was then added, and it proves both
+equal to the original from reset (section 5). The rule that an insertion
+never replaces an entry made hot by a lowering in the cycle of the insertion
+then moved the lines of ``uod_mit_bank.v``, and the line column of its rows
+was updated. The whole table was run again on that tree.
 
 The figures come from ``scripts/mutants_run.py`` on the whole table, which
 is what ``make mutants`` runs. They are summarized by class in the following
@@ -218,9 +330,9 @@ table.
 =========  ====  ======  ==========  ======  ========
 Class      Rows  Killed  Equivalent  Waived  Survived
 =========  ====  ======  ==========  ======  ========
-control    36    34      0           1       1
-data       36    31      4           0       1
-all        72    65      4           1       2
+control    36    34      1           1       0
+data       36    31      5           0       0
+all        72    65      6           1       0
 =========  ====  ======  ==========  ======  ========
 
 The rows fell on the units as in the following table.
@@ -229,6 +341,7 @@ The rows fell on the units as in the following table.
 Unit        Test                      Rows  Killed  Not killed
 ==========  ========================  ====  ======  ======================
 uod_mit     uod_mit_tb all            16    13      M14 (waived), M74, M77
+                                                    (equivalent)
 uod_cmd     uod_cmd_tb cmd_unit       6     5       M16 (equivalent)
 uod_ref     uod_ref_tb ref_unit       7     5       M21, M33 (equivalent)
 uod_ref     uod_ref_tb ref_nrr        3     3
@@ -255,11 +368,10 @@ failed to build or ran out of time.
 
 The rows that the first runs did not kill are listed in the following table.
 Rows M16, M20, M21 and M33 are proved equal to the original module on every
-run, by the proof of section 3.1. Row M14 is the one waiver, and it is equal
-to the original by the reasoning given. Row M07 was a gap in the tests and is
-now killed. Rows M74 and M77 survive. Both are equal to the original in
-every run that passes the bound checker, by the reasoning given, but the
-proof of section 3.1 fails for both, and neither is waived.
+run, by the proof of section 3.1, and rows M74 and M77 by the sequential
+proof of section 3.2. Row M14 is the one waiver, and it is equal to the
+original by the reasoning given. Row M07 was a gap in the tests and is now
+killed.
 
 ====  =================  ==========================================================
 Row   Handling           Reason
@@ -272,8 +384,10 @@ M14   waived             ``mit_step_timer`` in ``uod_mit_bank`` is read only in
                          STEP_RUN and STEP_DONE, and the only entry to STEP_RUN
                          loads it with zero, so its reset value is never seen. The
                          proof of section 3.1 pairs the registers and sees the
-                         reset values differ. A sequential miter proof
-                         (SymbiYosys, abc pdr) did not finish in 20 minutes.
+                         reset values differ, and so does the proof of section
+                         3.2. A sequential miter proof that compared the ports
+                         only (SymbiYosys, abc pdr) did not finish in 20
+                         minutes.
 M16   equivalent         ``lowest_bank`` in ``uod_cmd`` returns its default only for
                          an empty mask. A violation is raised only for a known
                          command, which covers at least one bank, so the default
@@ -290,47 +404,50 @@ M20   equivalent         The ECS chunk length is a minimum. For equal operands
 M21   equivalent         Every arm of the loop writes every bit of
                          ``ref_slot_cover_p2``, so the default assignment is never
                          seen.
-M74   survived           ``mit_bank_hot`` in ``uod_mit_bank`` joins the choice's hot
-                         flag and the live hot flags with ``|``, and the fault makes
+M74   equivalent,        ``mit_bank_hot`` in ``uod_mit_bank`` joins the choice's hot
+      sequential         flag and the live hot flags with ``|``, and the fault makes
                          it ``&``. The signal is read only in STEP_SELECT2, where
-                         the bound checker asserts that the two flags agree
-                         (``a_choice_sees_hot``), so only a run that fails that
-                         check could show the fault. The proof of section 3.1
+                         the choice and the hot flags agree in every state reached
+                         from reset under the contract of section 3.3, which the
+                         lemmas of the harness prove. The proof of section 3.1
                          fails on a register state that no run reaches (an entry
-                         hot but not valid). A counter-reset update in STEP_SELECT1
-                         would also make the flags differ. Only the bank's own
-                         step sends one, never in that cycle, so a proof of
-                         ``uod_mit_bank`` with free inputs cannot show the row.
-M77   survived           The default of the choice's row read in ``uod_mit_bank``
-                         is used only for an index above 17. A step takes the row
+                         hot but not valid). The proof assumes the rise rule of
+                         the specification (section 3.3).
+M77   equivalent,        The default of the choice's row read in ``uod_mit_bank``
+      sequential         is used only for an index above 17. A step takes the row
                          only when the registered pick found an entry, whose index
                          is then below 18, or when an update in STEP_SELECT1 left
-                         its entry hot, whose index is that of the written entry.
-                         The proof of section 3.1 fails on a register state that
-                         no run reaches (the pick found at index 26).
+                         its entry hot, whose index is that of the written entry
+                         and below 18 because no row is held by two entries. The
+                         proof of section 3.1 fails on a register state that no
+                         run reaches (the pick found at index 26).
 ====  =================  ==========================================================
 
-The proofs of M74 and M77 were run once with ``--ids`` on a copy of the
-table that marked both rows equivalent. Both ended as unproved, and the
-solver's counterexamples are the states named above. Rows M74 and M77 also
-passed ``uod_mit_tb nrr_choice`` with seeds 1 and 2 and ``uod_mit_tb all``
-with seed 2, and M74 passed the top-level tests ``nrr_bound``,
-``nrr_rfm_held``, ``nrr_held_then_own`` and ``nrr_drop``, each run once on
-the row's copy outside ``make mutants``.
+The proofs of section 3.1 for M74 and M77 were run once with ``--ids`` on a
+copy of the table that marked both rows equivalent. Both ended as unproved,
+and the solver's counterexamples are the states named above. Rows M74 and M77
+also passed ``uod_mit_tb nrr_choice`` with seeds 1 and 2 and ``uod_mit_tb
+all`` with seed 2, and M74 passed the top-level tests ``nrr_bound``,
+``nrr_rfm_held``, ``nrr_held_then_own`` and ``nrr_drop``, each run once on the
+row's copy outside ``make mutants``.
 
 The proofs of the equivalent rows took the times in the following table in
-one run of ``make mutants`` with ``JOBS=2`` on a shared 8-core machine, whose
-load average was about 11. Each time is the wall time of the Yosys run, from
-the row's line in the report. The whole run of 72 rows took 2 min 56 s.
+one run of ``make mutants`` with ``JOBS=2``, pinned to 6 of the 8 cores of a
+shared machine whose load average was about 8. Each time is the wall time of
+the proof, from the row's line in the report. The two jobs of section 3.2 on
+the original ``uod_mit_bank`` took 16.5 s (lemmas) and 5.5 s (cover) in the
+same run, once for both rows. The whole run of 72 rows took 1 min 53 s.
 
-===  ===========================================  ========  ======
-Row  Method                                       Run time  Result
-===  ===========================================  ========  ======
-M16  combinational miter, registers cut (3.1)     5.3 s     proved
-M20  combinational miter, registers cut (3.1)     0.4 s     proved
-M21  combinational miter, registers cut (3.1)     16.7 s    proved
-M33  combinational miter, registers cut (3.1)     1.4 s     proved
-===  ===========================================  ========  ======
+===  ===============================================  ========  ======
+Row  Method                                           Run time  Result
+===  ===============================================  ========  ======
+M16  combinational miter, registers cut (3.1)         2.7 s     proved
+M20  combinational miter, registers cut (3.1)         0.3 s     proved
+M21  combinational miter, registers cut (3.1)         12.5 s    proved
+M33  combinational miter, registers cut (3.1)         1.2 s     proved
+M74  miter from reset, k-induction of depth 1 (3.2)   14.9 s    proved
+M77  miter from reset, k-induction of depth 1 (3.2)   16.9 s    proved
+===  ===============================================  ========  ======
 
-``make mutants`` runs in ``make ci``. It fails on rows M74 and M77 until
-each is killed, proved or waived.
+``make mutants`` runs in ``make ci``. Every row is killed, proved or waived,
+and the run above passed.
