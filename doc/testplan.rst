@@ -432,9 +432,8 @@ In the top level, ``c_bypass_abort``, ``c_clear_meets_end`` and
 them. ``c_read_withdrawn`` is reached by ``ecs_refsb_only`` and
 ``ecs_read_starved``, and ``c_clear_mid_row`` by ``ecs_clear_mid_chunk`` and
 the ECS unit testbench. The datapath unit testbench reaches every cover point
-of its own ``uod_rmw_sva`` and ``uod_dec_sva`` instances. No top-level test
-drives the x4 organization yet, so the top-level instances of these eleven
-cover points are not reached by the current test list.
+of its own ``uod_rmw_sva`` and ``uod_dec_sva`` instances, and the x4 tests
+of section 8 reach their top-level instances.
 
 5.2 Testbench
 -------------
@@ -1001,6 +1000,25 @@ nrr_choice_lowering      a lowering of T_eff committed from 8 cycles before to
                          alert in the cycle after the lower set is in force
 =======================  ========================================================
 
+The mitigation unit testbench adds two tests for the step choice and the
+table insertion that release 1.7 changed, and checks the rows that every
+bank holds against its model after every test.
+
+=======================  ========================================================
+Test                     Checks
+=======================  ========================================================
+nrr_choice               a host ACT whose count update makes a row hot between
+                         the go and the choice of an NRR step (a bank with a
+                         colder tracked row, an empty bank) and of a held step:
+                         the hot row mitigated, the NRR row held, the held
+                         request kept (design review NR-5)
+lowering_insert          a lowering in force one cycle before, in and after the
+                         count update that inserts a row into a table of 12
+                         cold rows: no hot entry replaced, the overflow count,
+                         the alert and pending bit, every hot row mitigated
+                         (design review TS-4)
+=======================  ========================================================
+
 11.3 Cover points
 -----------------
 
@@ -1092,18 +1110,49 @@ a known issue.
 12.4 Wall time
 --------------
 
-The table below is for the wall time of ``make ci`` on a clean clone before
-and after the split, on two and on eight cores. A cell that reads "not
-measured" has no measurement yet.
+The table below gives the wall time of each step of ``bash .ci/run`` on a
+clean clone with an empty HOME, before and after the changes of release
+1.7. The runs after were made on the release 1.7 tree, one pinned to two
+cores of an 8-core machine (``taskset``, so that ``nproc`` and the runner
+saw two), the other on all eight, each while no other test work ran on its
+cores. Every run started with the Python packages already installed, so the
+installation took about a second.
 
-=========================  ==============  ==============  ==============  ==============
-Step                       2 cores before  2 cores after   8 cores before  8 cores after
-=========================  ==============  ==============  ==============  ==============
-``make lint``              not measured    not measured    not measured    not measured
-``make test``              not measured    not measured    not measured    not measured
-``make coverage-report``   not measured    not measured    not measured    not measured
-``make elab``              not measured    not measured    not measured    not measured
-``make formal``            not measured    not measured    not measured    not measured
-``make mutants``           not measured    not measured    not measured    not measured
-``make ci``                not measured    not measured    not measured    not measured
-=========================  ==============  ==============  ==============  ==============
+=========================  ==================  ==============  ===============  ===============
+Step                       2 cores before      2 cores after   8 cores before   8 cores after
+=========================  ==================  ==============  ===============  ===============
+``make lint``              13 s                15 s            not recorded     14 s
+``make test``              stopped, see below  2,349 s         not recorded     761 s
+``make coverage-report``   not reached         1 s             not recorded     2 s
+``make elab``              not reached         under 1 s       not recorded     under 1 s
+``make formal``            not reached         157 s           not recorded     152 s
+``make mutants``           not reached         166 s           not recorded     80 s
+``bash .ci/run``           over 3 hours        2,689 s         3,176 s          1,011 s
+                           (estimate)          (44.8 min)      (52.9 min)       (16.9 min)
+=========================  ==================  ==============  ===============  ===============
+
+Before, on eight cores, the CI run that landed release 1.6 passed in
+3,176 s, and a later clean-clone run of the same tree failed after 65
+minutes in ``make test``, in which the top-level Verilator build had taken
+16 minutes, the simulator's runs 11 minutes and the Verilator runs 53
+minutes, with ``hammer_t8`` over the 900 s limit of a run. Neither run
+recorded the time of each step.
+
+Before, on two cores, ``make test`` was stopped after 1,175 s, when the
+kernel ended the compiler of the top-level Verilator build for lack of
+memory. That build compiled all 285 MB of generated C++ as one translation
+unit, and other work on the machine held memory at the same time. The
+simulator's runs of all 171 lines had taken 1,036 s and the Verilator runs of
+the unit benches 368 s, one after another. The Verilator runs of the
+top-level lines did not run. On eight cores they had taken 53 minutes, so on
+two cores they alone would take more than three hours, which is the estimate
+in the table.
+
+After, on two cores, ``make test`` ran 358 runs (179 lines in each
+simulator) and all passed, and so did the same runs on eight cores. The unit bench builds and the top-level build
+took the first 18 minutes, because the top-level build holds one of the two
+cores and the unit builds share the other. The longest runs were
+``hammer_t8`` at 104 s in Verilator and ``temp_bound_scales`` at 13 s in the
+simulator, far below the 900 s limit of a run. ``make formal`` runs its jobs
+one after another with two engines each, so it takes as long on eight cores
+as on two.

@@ -111,7 +111,7 @@ the following targets in order:
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall`, slang and the formal proofs' reader (Yosys `read_slang`, then `proc` and `check`) on the shipped file list, each failing on any warning |
-| `make test` | every line of `dv/tests/tests.list` in the simulator, and in Verilator every line not marked `ci=simulator` |
+| `make test` | every line of `dv/tests/tests.list` in the simulator and in Verilator |
 | `make coverage-report` | line, branch and checker cover-point coverage of the Verilator runs of `make test`, and the testbench cover points of its runs in both simulators |
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `formal/` |
@@ -120,7 +120,9 @@ the following targets in order:
 `make regress`, `make synth`, `make pnr`, `make eqcheck`, `make gls`,
 `make coverage` and `make ecs-full` run outside CI. `make regress` runs every
 line of the test list in both simulators and then the coverage report of
-those runs, and `make coverage` does the same with Verilator alone.
+those runs, and `make coverage` does the same with Verilator alone. A test
+list line marked `ci=simulator` would run in the simulator alone under
+`make test`. No line is marked, so `make test` runs as `make regress` does.
 `make pnr` lays out the whole block in one
 piece, not unit by unit, and fails unless every pass criterion of the layout
 is met at both corners. `make synth` fails when either tree checker is
@@ -131,8 +133,7 @@ prints the figures of the last run again. The tools behind each target are liste
 
 The table gives the requirement's targets and what the named make target
 measured on this tree. Figures from the test list are the same in the
-simulator and in Verilator. `make regress` runs every line in both, and
-`make test` runs the lines marked `ci=simulator` in the simulator alone.
+simulator and in Verilator.
 
 | Target | Requirement | Measured | Target that measured it |
 |---|---|---|---|
@@ -154,16 +155,82 @@ simulator and in Verilator. `make regress` runs every line in both, and
 | Proactive window after scaling | never empty while MIT_PTHR is below the hot threshold | a row at P gets a proactive step at scales 7 and 3 of MIT_THR 64, MIT_PTHR 56, radius 2 (`temp_proactive`); P against the formula for every MIT_THR, MIT_PTHR, scale and radius (temperature proof) | `make test`, `make formal` |
 | Alert after the host ACT that makes a row hot | within 10 cycles | at most 7 cycles (`uod_mit_tb`) | `make test` |
 | Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 11 minutes of simulation | `make ecs-full` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | release 1.5: 98.8 % lines, 97.5 % branches, 205 cover points, 193 hit and 12 excluded; not measured in full on release 1.6; the new cover points of the bound checkers were each seen hit in the Verilator runs of the new tests and unit benches, except the top-level copy of `c_nrr_closed`, which `nrr_slot_closed` reaches in the simulator and which has not yet run in Verilator | `make coverage-report` after `make test` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.8 % lines, 97.8 % branches, 239 cover points: 227 hit, 12 excluded with reasons, 0 missed | `make coverage-report` after `make test` |
 | Stuck-at faults on the encoder's check bits, the decoder's syndrome bits, the array write register and the result bus | reported by a check on the first access that each alters | 576 of 576 in x8 and 576 of 576 in x4, each on its first altering access (`chk_forced_faults`) | `make test` |
 | Cells of the two tree checkers | about 1,500 | 1,031 (518 write check, 513 read check), kept as modules with 403 and 409 weighted XOR cells | `make synth` |
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +59.2 ps, 221,637 cells, 35,874 flops, area 32,940 um2 | `make synth` |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +11.3 ps, 223,167 cells, 36,067 flops, area 33,155 um2 | `make synth` |
 | Layout of the whole block at 2.5 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | all met, see the release table below | `make pnr` |
 | Errant-address log at full read rate across bank groups | one event per cycle, none lost, x8 and x4 | 52 errant reads issued in 52 cycles, all 52 logged, the 24 oldest of 40 addresses evicted and the 16 newest in rank order, in x8 and x4 (`log_full_rate`) | `make test` |
 | Log and its counters against the reference model | equal after every test that reads them | equal in every read of the 11 log tests, x8 and x4 lines | `make test` |
 | Flops of the errant-address log | about 1,000 (estimate) | 1,230 in the netlist (of 34,257), listed in the known issues | `make synth` |
-| Formal proofs | pass | 8 jobs, all pass on the release 1.6 tree, the two tree checks and the temperature unit's filter, change rule and arithmetic among them (release 1.5: 43 properties, 41 unbounded, 2 to a depth of 40 cycles) | `make formal` |
+| Formal proofs | pass | 9 jobs, all pass on the release 1.7 tree, the two tree checks, the temperature unit's filter, change rule and arithmetic, and the NRR request holder among them (52 properties, 50 unbounded, 2 to a depth of 40 cycles) | `make formal` |
 | One-line RTL mutants | at most 2 waived | 72 rows: 65 killed, 6 proved equivalent (M74 and M77 from reset, under the contract of the bank's inputs given in the mutation test document), 1 waived with its reason | `make mutants` |
+
+## Release 1.7
+
+Release 1.7 brings CI within its time limit on a two-core machine, completes
+the sign-off that release 1.6 left open, and fixes the faults that a second
+reading of releases 1.4 to 1.6 and its tests found (Ulysses-ODECC Design
+Review, section 8). No latency, rate, write offset or register address
+changed.
+
+CI runs every line of the test list in both simulators. The Verilator model
+now compiles the design and Verilator's runtime at `-O2` and the testbench's
+own class, which holds the tests and most of the generated code, at `-O0`,
+each generated file on its own. The four longest top-level lines take 256
+CPU seconds in Verilator instead of 1,089, with the same logs and coverage
+data, and no compiler needs more than 3 GB. The test runner starts the
+builds first and then the lines marked `long`, and the simulator keeps its
+compiled benches in the build folder. The coverage report counts the
+testbench cover points of both simulators. The wall times are given in the
+test plan (Ulysses-ODECC Test Plan, section 12.4) and in the table below.
+
+The RTL changes are these:
+- An NRR or held step whose bank turns hot between its go and its choice
+  runs the pending step from the row that turned hot, where it used to start
+  no step (NR-5). The choice and the hot flags now see the same rows.
+- A rise of the hot threshold is held for one more cycle when it is decided
+  in the first cycle of a lowering, so an episode never sees its threshold
+  rise (TS-3, interface specification, section 15.3).
+- A table insertion never replaces an entry that a lowering has made hot in
+  the insertion cycle (TS-4).
+- The register groups share one pair of access decode functions, and the
+  mitigation unit takes the thresholds of the temperature unit by their own
+  names.
+
+The NRR request holder is now proved (Ulysses-ODECC Formal Proofs, section
+3.9), and the specification states that a row command is accepted exactly
+when a STATUS read in its own cycle shows init done. Mutant rows M32 and M55
+moved with their lines, and four rows (M74 to M77) were drawn on the changed
+lines and committed before any run. M75 and M76 are killed, and M74 and M77
+are proved equal to the original from reset by a sequential proof that
+`make mutants` runs on every call.
+
+| Check | Requirement | Result | Target that measured it |
+|---|---|---|---|
+| NRR slot whose bank turns hot before its choice | exactly one step | one step on the row that turned hot, in an NRR, a held and an empty-bank case; release 1.6 ran none (`uod_mit_tb` test `nrr_choice`); a threshold lowering swept from 8 cycles before to 24 after an NRR runs one step at every offset (`nrr_choice_lowering`) | `make test` |
+| Rise decided in the first cycle of a lowering | no episode sees its threshold rise | no rise under pending work at gaps of 0 to 6 cycles, with each cause of a change (`uod_temp_tb` test `rise_after_lowering`); release 1.6 failed at gap 0 | `make test` |
+| Insertion in the cycle a lowering makes the table hot | no hot entry replaced | every tracked row kept, with the lowering one cycle before, in and after the insertion (`uod_mit_tb` test `lowering_insert`); release 1.6 lost the row | `make test` |
+| CI wall time on two cores | within 120 minutes | 44.8 min (2,689 s), every line in both simulators, 358 runs passed; release 1.6 did not finish (estimated over 3 hours) | `.ci/run` |
+| CI wall time on eight cores | about 30 minutes | 16.9 min (1,011 s), the same 358 runs passed; release 1.6 took 52.9 min in the CI run that landed it | `.ci/run` |
+
+The sign-off ran outside CI on the RTL of this release. Synthesis met the
+clock at its first run, and the layout passed at its first attempt.
+
+| Check | Requirement | WC (slow) | BC (fast) | Target that measured it |
+|---|---|---|---|---|
+| Setup slack at 2.5 ns after layout | not negative | +619.3 ps, TNS 0 | +1,229.3 ps, TNS 0 | `make pnr` |
+| Hold slack after layout | not negative | +45.4 ps, TNS 0 | +14.3 ps, TNS 0 | `make pnr` |
+| Recovery and removal of the synchronized reset | not negative | +874.4 ps and +267.4 ps | +1,709.2 ps and +127.4 ps | `make pnr` |
+| Unrouted nets and router DRC violations | none | 0 and 0 | 0 and 0 | `make pnr` |
+| Cells without fillers, and area | | 257,764 cells, 35,711.5 um2 | same layout | `make pnr` |
+
+| Check | Requirement | Result | Target that measured it |
+|---|---|---|---|
+| Synthesized netlist against the RTL | proved equal | equivalent, 505 s | `make eqcheck` |
+| Routed netlist against the RTL | proved equal | equivalent, 213 s | `make eqcheck` |
+| Synthesized netlist under top-level tests | passes its checks | the eight tests of release 1.6 pass | `make gls` |
+| Control outputs of the netlist started from unknown values | known from the first cycle after reset | known in every cycle of the eight runs | `make gls` |
 
 ## Release 1.6
 
@@ -217,7 +284,7 @@ first attempt.
 | Check | Requirement | Result | Target that measured it |
 |---|---|---|---|
 | Synthesized netlist against the RTL | proved equal | equivalent, 743 s | `make eqcheck` |
-| Routed netlist against the RTL | proved equal | not known: the proof was still running when this was written (listed in the known issues) | `make eqcheck` |
+| Routed netlist against the RTL | proved equal | not known: the proof was still running when this was written, and the routed netlist of release 1.7 was proved in its place | `make eqcheck` |
 | Synthesized netlist under top-level tests | passes its checks | the seven tests of release 1.5 and `nrr_idle` pass | `make gls` |
 | Control outputs of the netlist started from unknown values | known from the first cycle after reset | known in every cycle of the eight runs | `make gls` |
 
