@@ -213,6 +213,7 @@ are proved equal to the original from reset by a sequential proof that
 | Insertion in the cycle a lowering makes the table hot | no hot entry replaced | every tracked row kept, with the lowering one cycle before, in and after the insertion (`uod_mit_tb` test `lowering_insert`); release 1.6 lost the row | `make test` |
 | CI wall time on two cores | within 120 minutes | 44.8 min (2,689 s), every line in both simulators, 358 runs passed; release 1.6 did not finish (estimated over 3 hours) | `.ci/run` |
 | CI wall time on eight cores | about 30 minutes | 16.9 min (1,011 s), the same 358 runs passed; release 1.6 took 52.9 min in the CI run that landed it | `.ci/run` |
+| Every line in both simulators, then the coverage report | every run passes, 90 % coverage, every cover point | 358 runs passed, 98.8 % lines, 97.8 % branches, 239 cover points with 0 missed, in 723 s on eight cores | `make regress` |
 
 The sign-off ran outside CI on the RTL of this release. Synthesis met the
 clock at its first run, and the layout passed at its first attempt.
