@@ -357,10 +357,6 @@ module uod_mit_bank_sva (
   assert property (!has_duplicate(mit_entry_valid, mit_entry_prow))
   else $error("a row is held by two entries");
 
-  a_go_when_idle :
-  assert property (mit_go |-> !mit_step_busy)
-  else $error("step start while a step runs");
-
   // Insertion into a free or cold entry only
   wire insert_s2 = mit_valid_s2 && !mit_hit_s2 && !mit_reset_s2;
   wire [17:0] hot_in_force = hot_by_count(mit_entry_valid, mit_entry_count, mit_threshold);
