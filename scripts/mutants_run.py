@@ -337,8 +337,9 @@ def missing_formal_tool():
 
 def prove_lemmas(top, bench, args):
     """Prove the harness lemmas and reach its cover points on the original module."""
-    if missing_formal_tool():
-        return top, False, f"{missing_formal_tool()} is not on PATH"
+    tool = missing_formal_tool()
+    if tool:
+        return top, False, f"{tool} is not on PATH"
     if not (HARNESS_DIR / f"{top}_seq.sv").exists():
         return top, False, f"no harness {HARNESS_DIR / (top + '_seq.sv')}"
     folder = Path(args.build) / "sequential" / top
@@ -358,8 +359,9 @@ def prove_lemmas(top, bench, args):
 
 def prove_sequential(row, folder, baseline, lemmas, timeout):
     """Prove the mutated module equal to the original from reset, by k-induction."""
-    if missing_formal_tool():
-        return False, f"{missing_formal_tool()} is not on PATH"
+    tool = missing_formal_tool()
+    if tool:
+        return False, f"{tool} is not on PATH"
     top = module_of(baseline, row)
     if not top:
         return False, f"no module in {row['file']}"
