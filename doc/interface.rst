@@ -647,7 +647,7 @@ Addr     Name          Bytes   Type   Reset        Fields
                                                    3 repair busy, 4 x4 (section 2)
 0x03     OPEN          4       RO     0            open-bank bit map
 0x08     VIOL          1       W1C    0            0 spacing, 1 state, 2 slot, 3 init,
-                                                   4 back-off, 5 refresh
+                                                   4 back-off, 5 refresh, 6 table
 0x09     VIOL_FCLASS   1       RO     0            7 valid, 2:0 class of first violation
 0x0A     VIOL_FBANK    1       RO     0            4:0 bank of first violation
 0x10     T_RCD         1       RW     7            minimum, floor 3
@@ -744,6 +744,15 @@ Addr     Name          Bytes   Type   Reset        Fields
 0xBD     TEMP_SCALE5   1       RW     0x0F         3:0 scale s of range 5
 0xBE     TEMP_SCALE6   1       RW     0x0F         3:0 scale s of range 6
 0xBF     TEMP_SCALE7   1       RW     0x0F         3:0 scale s of range 7
+0xC0     RTAB_CTL      1       RW     0x01         0 table scrub enable (section 13.4)
+0xC1     RTAB_CMD      1       WO     0            0 reload, 1 clear RTAB_CECNT and
+                                                   RTAB_STAT bit 0 (section 13.5)
+0xC2     RTAB_STAT     1       RO     0            0 corrected read seen, 1 reload
+                                                   running, 2 a bank is lost,
+                                                   3 write-back waiting
+0xC3     RTAB_CECNT    1       RO     0            corrected table reads, saturating
+0xC4     RTAB_FLOST    1       RO     0            7 valid, 4:0 first lost bank
+0xC8     RTAB_LOST     4       RO     0            lost banks (section 13.3)
 =======  ============  ======  =====  ===========  ====================================
 
 The effective value of a minimum or slot length is the larger of the
@@ -804,13 +813,15 @@ REFSB with a covered bank open                       state     dropped
 RFM or NRR to an open bank                           state     dropped
 Any command to a bank inside a slot                  slot      dropped
 PREA, REFAB or ECSM while any bank is in a slot      slot      dropped
+ACT or NRR to a lost bank, or during a reload        table     dropped
+RD, WR or WRM to an untrusted open row (13.3)        table     dropped, no rvalid
 PRE to a closed bank                                 none      no operation
 ===================================================  ========  =================
 
 A spacing, state, slot or init flag is set by the check in cycle 1 of the
 command and reads set from cycle 2, so a register read issued in cycle 2
 returns it. A command that meets several drop conditions sets one flag, the
-first of init, slot and state. Spacing is checked only between executed
+first of init, slot, state and table. Spacing is checked only between executed
 commands, so a dropped command neither sets the spacing flag nor counts as
 the earlier command of a minimum. Back-off violations (section 11) and
 refresh violations (section 10) are flagged and never drop a command. When several violations occur in one
@@ -1005,7 +1016,194 @@ RPR_CMD bit 0 releases every soft entry of RPR_BANK. Writing the top byte of
 HPPR_ROW takes the next free hard entry of RPR_BANK, programs the fuse and
 makes the entry live on the acknowledge, with RPR_STAT bit 0 high meanwhile.
 A full table, or a request during the fuse load or during a program, sets
-RPR_STAT bit 1 and changes nothing.
+RPR_STAT bit 1 and changes nothing. A hard repair of a lost bank, and any
+repair during a reload, is refused in the same way (section 13.3).
+
+13.1 Protected hard table
+-------------------------
+
+The hard entries are held in a RAM of 32 words, one word per bank, and every
+entry is stored with six check bits of an extended Hamming code. Entry i of a
+bank word occupies word bits 24i+23 to 24i. The table below gives the layout
+of one entry.
+
+=======  =========  ==============================================
+Bits     Field      Content
+=======  =========  ==============================================
+16:0     row        logical row of the repair
+17       valid      the entry is in use
+23:18    check      check bits c5 to c0, c0 in bit 18
+=======  =========  ==============================================
+
+Bits 17:0 are the data bits d17 to d0 of the code. They take the Hamming
+positions 3, 5, 6, 7, 9 to 15 and 17 to 23 in ascending order, so d0 is at
+position 3 and d17 at position 23. Check bit cj (j from 0 to 4) is the XOR of
+the data bits whose position has bit j set, and c5 is the XOR of the other
+23 bits of the entry. The decoder recomputes c0 to c4 from the stored data
+bits and XORs them with the stored c0 to c4 to form the syndrome s, and it
+forms the parity q of all 24 stored bits.
+
+==========  ==========================  ==========================================
+q           s                           Result
+==========  ==========================  ==========================================
+0           0                           clean
+1           0                           corrected (c5 flipped)
+1           1 to 23                     corrected (the bit at position s flipped)
+1           24 to 31                    uncorrectable
+0           not 0                       uncorrectable
+==========  ==========================  ==========================================
+
+Every single flip in the 24 bits of an entry is therefore corrected and every
+double flip is uncorrectable. The check bits are computed wherever the block
+writes a word (the fuse load, the commit of a hard repair and the table
+write-back of section 13.4). The fuse image and the fuse port are unchanged.
+
+13.2 Reads of the table
+-----------------------
+
+The table has one read port. The table below gives its users in priority
+order and the cycle r in which each reads. Every read decodes all 8 entries
+of its word in cycle r+1, and a single flip is corrected before the entry is
+compared with a row or used in any other way.
+
+=========================  ====================================================
+Read                       Cycle r
+=========================  ====================================================
+host ACT or NRR lookup     cycle 2 of the command
+ECS lookup                 its grant, answered in cycle r+2
+hard repair word read      first free cycle after the request is taken
+table scrub                first free cycle after the scrub timer expires
+=========================  ====================================================
+
+The lookup timing of earlier releases is unchanged: an ACT reaches array
+lane A in its cycle 4, and an NRR's physical row reaches mitigation in its
+cycle 4. Nothing that a read finds is checked, counted, marked or written
+back before the fuse load after reset has ended. No read of the table is
+made before then.
+
+A read with at least one corrected entry and no uncorrectable one is a
+corrected read. It adds one to RTAB_CECNT (saturating at 255), sets RTAB_STAT
+bit 0 and offers its corrected word for a write-back (section 13.4). A read
+in which any entry is uncorrectable marks its bank lost and is not counted.
+Its correctable entries are corrected and used, and its uncorrectable entries
+are treated as invalid, so a lookup maps the row as if those entries were
+empty. A read's effects are visible from cycle r+2: the lost bit and
+RTAB_LOST, RTAB_FLOST, RTAB_CECNT and RTAB_STAT read in cycle r+2 or later
+show them, and a row command whose cycle 1 is r+2 or later sees the bank
+lost. RTAB_FLOST records the bank of the read that marks a bank lost while
+no bank is lost.
+
+13.3 Lost banks
+---------------
+
+A lost bank refuses the commands that need its mapping. An ACT or NRR to a
+lost bank is dropped with the table flag (VIOL bit 6, section 9.2), and a
+hard repair of it is refused with RPR_STAT bit 1. Every command that works
+on physical rows is served as before: PRE, PREA, REFAB, REFSB, RFM and ECSM,
+so that refresh and mitigation go on and an open row can always be closed.
+Soft repairs of a lost bank are served, and a soft entry maps its row as
+usual once the bank is back in service.
+
+The ACT whose own lookup marks its bank lost has been accepted. It opens the
+row that its lookup mapped and marks the bank's open row untrusted. From the
+ACT's cycle 4, a RD, WR or WRM to the bank whose cycle 1 is 4 or later after
+the ACT's cycle 0 (that is, whose cycle 0 is 3 or more after the ACT's) is
+dropped with the table flag, and a dropped RD returns no ``rvalid``. The mark
+is cleared by the bank's PRE or by PREA, whatever a reload does meanwhile. A
+column command in the cycle of that PRE still sees the mark (section 9.3). A
+column command 1 or 2 cycles after the ACT is executed and breaks the tRCD
+floor of 3, which sets the spacing flag. Rows opened before the error was
+found keep being served, because their lookups decoded a correct word.
+
+An NRR whose own lookup marks its bank lost has its row dropped. The drop is
+reported as an NRR drop (MIT_STAT bit 1 and NRR_DROP, section 16.4), the
+request holder is left as it was, and the NRR slot runs the bank's pending
+step if the bank has pending work and no step otherwise.
+
+ECS starts no chunk while any bank is lost or a reload runs. An ECS lookup
+is answered as not served when a bank is lost or a reload runs in any cycle
+from its grant to its answer, or when its own read marks a bank lost. A
+lookup that is waiting for the read port when this happens is granted at
+once without a read and answered as not served two cycles later. A chunk
+whose lookup is not served ends without any codeword read, and the ECS
+position does not advance, so every pass still visits every codeword exactly
+once. In an ECSM slot no ECS codeword is then checked, and the slot runs a
+mitigation step if the ECS bank has pending work.
+
+13.4 Table scrub and write-back
+-------------------------------
+
+The table scrub reads one word every 256 cycles, in bank order from word 0
+and wrapping after word 31. Its timer counts every cycle in which RTAB_CTL
+bit 0 is set, no load runs and no scrub read waits. When the timer has
+counted 256 cycles, a scrub read of the next word waits for a cycle in which
+the read port has no other user, and the timer restarts in that cycle. The
+timer starts when the fuse load after reset ends, so all 32 words are read
+within 8,192 cycles plus the cycles in which the port was taken by other
+reads. Clearing RTAB_CTL bit 0 holds the timer and withdraws a waiting scrub
+read, and correction on every read stays as it is.
+
+The write-back slot holds one word. A corrected read enters it at the end of
+its cycle r+1 when the slot is empty or holds the same word, and the newer
+word replaces it. A corrected read of another word while the slot is full is
+counted but not queued, and the scrub finds that word again. The slot is
+written to the RAM in the first cycle after entry in which no other write
+takes the port (the fuse load and the hard repair commit come first).
+
+A write-back is cancelled by any write to its word from the cycle r of the
+read that found the error up to the cycle of the write-back itself, because
+that write holds newer contents. A read that finds an uncorrectable entry is
+never written back, and a reload (section 13.5) cancels the slot in the cycle
+in which it starts. RTAB_STAT bit 3 shows a write-back waiting in the slot.
+
+13.5 Reload
+-----------
+
+Writing RTAB_CMD bit 0 in cycle w starts a reload, which runs the fuse load
+of section 7.1 again from bit 0 and writes all 32 words with fresh check
+bits. A reload is refused, with RPR_STAT bit 1 set and nothing else changed,
+while a hard repair is busy or a load is running.
+
+The reload runs from cycle w+2 (RTAB_STAT bit 1 reads set from cycle w+2),
+and ``fuse_load_req`` rises in cycle w+3. While it runs every bank counts as
+lost. An ACT or NRR whose cycle 0 is w+1 or later is dropped with the table
+flag, and one whose cycle 0 is w or earlier is served with the table as it
+was. Repair requests, soft and hard, are refused with RPR_STAT bit 1, and
+soft entries are kept. REFAB, REFSB, RFM, ECSM, PRE and PREA are served, and
+STATUS bit 0 stays set. The scrub timer is held and a waiting scrub read is
+withdrawn.
+
+The load ends in the second cycle after the cycle in which the last fuse bit
+is taken. In that cycle RTAB_STAT bit 1, the lost vector and RTAB_FLOST
+clear, and an ACT or NRR whose cycle 1 is that cycle or later is mapped with
+the new table. The lost vector clears at the end of every load, the load
+after reset included. A reset during a reload ends it, and the load that
+follows every reset starts again from bit 0.
+
+13.6 Registers and reset
+------------------------
+
+The table registers are listed below. RTAB_LOST is latched when its low
+byte is read (section 8.1).
+
+===========  ===============================================================
+Register     Fields
+===========  ===============================================================
+RTAB_CTL     0 scrub enable (reset 1)
+RTAB_CMD     0 reload, 1 clear RTAB_CECNT and RTAB_STAT bit 0 (write only)
+RTAB_STAT    0 corrected read seen (sticky), 1 reload running, 2 a bank is
+             lost, 3 write-back waiting
+RTAB_CECNT   corrected reads, saturating at 255
+RTAB_FLOST   7 valid, 4:0 first lost bank
+RTAB_LOST    31:0 lost banks, bit b for bank b
+===========  ===============================================================
+
+A clear written in cycle w applies to the corrected reads whose cycle r+1 is
+w or earlier. A corrected read whose cycle r+1 is w+1 or later is counted
+after the clear. Reset clears the lost vector, RTAB_FLOST, RTAB_CECNT,
+RTAB_STAT, the untrusted marks, the write-back slot, the scrub timer and
+word pointer, and sets RTAB_CTL to 0x01. The RAM's contents are not reset,
+and the load after reset rewrites every word before any read.
 
 14 Errant-Address Log
 =====================
@@ -1675,4 +1873,31 @@ without a step                                   own holder, the lower bank
                                                  recorded first (16.4)
 Host ACT and maintenance ACT on one bank         cannot happen: a bank in a slot
                                                  takes no host command
+Table read that finds an error and a write of    the write-back is cancelled, and
+the same word (load, repair commit) in the       the word holds what the write
+read's cycle or before its write-back            wrote (13.4)
+Hard repair commit and a corrected read of the   the read in the commit cycle
+same bank word in the commit cycle               returns the old word and its
+                                                 write-back is cancelled, so the
+                                                 repair is kept (13.4)
+Reload start and a waiting write-back            the write-back is cancelled
+                                                 (13.5)
+Reload start and an ACT or NRR                   cycle 0 of w or earlier is
+                                                 served with the old table,
+                                                 w+1 or later is dropped (13.5)
+End of a load and a read that finds an error     cannot happen: no read is made
+                                                 while a load runs, except the
+                                                 lookups of commands accepted
+                                                 before the reload, which end
+                                                 thousands of cycles earlier
+Bank marked lost and an ECS lookup waiting or    not served, the chunk ends
+in flight                                        without advancing (13.3)
+Detecting ACT and a column command to its row    cycle 0 of 3 or more after the
+                                                 ACT: dropped with the table
+                                                 flag; 1 or 2: executed, with
+                                                 the spacing flag (13.3)
+PRE of an untrusted row and a column command     the column command sees the
+to it in one cycle                               mark and is dropped (9.3)
+RTAB_CMD clear and a corrected read in one       the read is counted after the
+cycle                                            clear (13.6)
 ===============================================  ================================

@@ -39,6 +39,7 @@
 #define UOD_VIOL_INIT             3
 #define UOD_VIOL_BACKOFF          4
 #define UOD_VIOL_REFRESH          5
+#define UOD_VIOL_TABLE            6
 #define UOD_VIOL_FCLASS_VALID     7
 #define UOD_VIOL_FCLASS_MASK      0x07u
 #define UOD_VIOL_FBANK_MASK       0x1Fu
@@ -341,5 +342,24 @@
 #define UOD_TEMP_F_PTHR           24
 #define UOD_TEMP_RANGE_MASK       0x07u
 #define UOD_TEMP_THR_MASK         0x7FFu
+
+/* Protected hard-repair table */
+#define UOD_REG_RTAB_CTL          0xC0u
+#define UOD_REG_RTAB_CMD          0xC1u
+#define UOD_REG_RTAB_STAT         0xC2u
+#define UOD_REG_RTAB_CECNT        0xC3u
+#define UOD_REG_RTAB_FLOST        0xC4u
+#define UOD_REG_RTAB_LOST         0xC8u
+
+#define UOD_RTAB_CTL_SCRUB        0
+#define UOD_RTAB_CMD_RELOAD       0
+#define UOD_RTAB_CMD_CLEAR        1
+#define UOD_RTAB_STAT_CE          0
+#define UOD_RTAB_STAT_RELOAD      1
+#define UOD_RTAB_STAT_LOST        2
+#define UOD_RTAB_STAT_WBPEND      3
+#define UOD_RTAB_FLOST_VALID      7
+#define UOD_RTAB_FLOST_BANK_MASK  0x1Fu
+#define UOD_RTAB_LOST_BYTES       4u
 
 #endif /* UOD_REGS_H */

@@ -62,6 +62,12 @@ localparam integer UOD_FUSE_ENT_W  = 18;
 localparam integer UOD_FUSE_BANK_W = 144;
 localparam integer UOD_FUSE_BITS   = 4608;
 
+// Hard table word: per entry the fuse entry in [17:0] and six check bits of
+// an extended Hamming code in [23:18], eight entries per bank word
+localparam integer UOD_RTAB_CHK_W  = 6;
+localparam integer UOD_RTAB_ENT_W  = 24;
+localparam integer UOD_RTAB_WORD_W = 192;
+
 // Errant-address log: 16 slots, 8-bit occurrence count, 16-bit event
 // counters, and a 5-bit tag of the physical row (bit 4 spare, 3:0 index)
 localparam integer UOD_LOG_ENTRIES = 16;

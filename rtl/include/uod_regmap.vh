@@ -180,3 +180,21 @@ localparam integer UOD_TEMP_F_RISE       = 3;
 localparam integer UOD_TEMP_F_RANGE      = 4;
 localparam integer UOD_TEMP_F_TEFF       = 8;
 localparam integer UOD_TEMP_F_PTHR       = 24;
+
+// Protected hard-repair table
+localparam [7:0] UOD_REG_RTAB_CTL    = 8'hC0;
+localparam [7:0] UOD_REG_RTAB_CMD    = 8'hC1;
+localparam [7:0] UOD_REG_RTAB_STAT   = 8'hC2;
+localparam [7:0] UOD_REG_RTAB_CECNT  = 8'hC3;
+localparam [7:0] UOD_REG_RTAB_FLOST  = 8'hC4;
+localparam [7:0] UOD_REG_RTAB_LOST   = 8'hC8;
+
+localparam integer UOD_RTAB_CTL_SCRUB   = 0;
+localparam integer UOD_RTAB_CMD_RELOAD  = 0;
+localparam integer UOD_RTAB_CMD_CLEAR   = 1;
+localparam integer UOD_RTAB_STAT_CE     = 0;
+localparam integer UOD_RTAB_STAT_RELOAD = 1;
+localparam integer UOD_RTAB_STAT_LOST   = 2;
+localparam integer UOD_RTAB_STAT_WBPEND = 3;
+localparam integer UOD_RTAB_FLOST_VALID = 7;
+localparam integer UOD_RTAB_LOST_BYTES  = 4;
