@@ -37,7 +37,9 @@ module uod_ecs (
     output wire [ 4:0] ecs_map_bank,
     output wire [16:0] ecs_map_row,
     input  wire        row_ecs_map_valid,
+    input  wire        row_ecs_map_served,
     input  wire [17:0] row_ecs_map_prow,
+    input  wire        row_rtab_block_ecs,
 
     // Codeword reads
     output reg         ecs_col_req,

@@ -56,6 +56,7 @@ module uod_mit (
 
     // Neighbor refresh rows from row mapping (cycle 4)
     input wire        row_nrr_valid_p4,
+    input wire        row_nrr_lost_p4,
     input wire [ 4:0] row_nrr_bank_p4,
     input wire [17:0] row_nrr_prow_p4,
 
