@@ -23,6 +23,7 @@ module uod_row (
     output reg        row_nrr_valid_p4,
     output reg [ 4:0] row_nrr_bank_p4,
     output reg [17:0] row_nrr_prow_p4,
+    output reg        row_nrr_lost_p4,
 
     // Status
     output wire row_init_done,
@@ -43,6 +44,7 @@ module uod_row (
     input  wire [16:0] ecs_map_row,
     output reg         row_ecs_map_valid,
     output reg  [17:0] row_ecs_map_prow,
+    output reg         row_ecs_map_served,
 
     // Neighbours
     input  wire [17:0] mit_nbr_prow,
@@ -68,10 +70,26 @@ module uod_row (
     // Hard table RAM
     output wire         row_ram_rd_en,
     output wire [  4:0] row_ram_rd_addr,
-    input  wire [143:0] row_ram_rd_data,
+    input  wire [191:0] row_ram_rd_data,
     output wire         row_ram_wr_en,
     output wire [  4:0] row_ram_wr_addr,
-    output wire [143:0] row_ram_wr_data,
+    output wire [191:0] row_ram_wr_data,
+
+    // Table protection
+    input  wire        reg_rtab_scrub_en,
+    input  wire        reg_rtab_reload,
+    input  wire        reg_rtab_clear,
+    output wire [31:0] row_rtab_refuse,
+    output wire        row_rtab_untrust_valid,
+    output wire [ 4:0] row_rtab_untrust_bank,
+    output wire        row_rtab_block_ecs,
+    output wire [ 7:0] row_rtab_ce_cnt,
+    output wire        row_rtab_ce_seen,
+    output wire        row_rtab_reloading,
+    output wire [31:0] row_rtab_lost,
+    output wire        row_rtab_first_valid,
+    output wire [ 4:0] row_rtab_first_bank,
+    output wire        row_rtab_wb_pend,
 
     // Repair retire to the errant-address log
     output reg        row_log_ret_valid,
@@ -92,6 +110,8 @@ module uod_row (
 
   localparam integer ENT_W = UOD_FUSE_ENT_W;
   localparam integer WORD_W = UOD_FUSE_BANK_W;
+  localparam integer RAM_ENT_W = UOD_RTAB_ENT_W;
+  localparam integer RAM_WORD_W = UOD_RTAB_WORD_W;
   localparam integer SOFT_BASE = UOD_NUM_HARD;
   localparam integer SPARE_PAD_W = UOD_PROW_W - 1 - UOD_SPARE_W;
   localparam integer LOAD_BIT_W = 5;
@@ -161,6 +181,19 @@ module uod_row (
   // ==========================================================================
   // Repair tables
   // ==========================================================================
+
+  wire [WORD_W-1:0] row_ram_rd_word;
+  wire [RAM_WORD_W-1:0] row_ram_wr_word;
+  wire [WORD_W-1:0] row_ram_wr_plain;
+
+  genvar field;
+  generate
+    for (field = 0; field < UOD_NUM_HARD; field = field + 1) begin : g_field
+      assign row_ram_rd_word[field*ENT_W+:ENT_W] = row_ram_rd_data[field*RAM_ENT_W+:ENT_W];
+      assign row_ram_wr_word[field*RAM_ENT_W+:RAM_ENT_W] = {{(RAM_ENT_W - ENT_W) {1'b0}},
+                                                             row_ram_wr_plain[field*ENT_W+:ENT_W]};
+    end
+  endgenerate
 
   reg  [UOD_NUM_SOFT-1:0] row_soft_valid_q   [             0:UOD_NUM_BANKS-1];
   reg  [   UOD_ROW_W-1:0] row_soft_row_q     [0:UOD_NUM_BANKS*UOD_NUM_SOFT-1];
@@ -399,7 +432,7 @@ module uod_row (
   generate
     for (entry = 0; entry < UOD_NUM_HARD; entry = entry + 1) begin : g_ins
       assign rpr_word_ins[entry*ENT_W+:ENT_W] = (rpr_entry_q == entry) ? {1'b1, rpr_row_q}
-                                                : row_ram_rd_data[entry*ENT_W+:ENT_W];
+                                                : row_ram_rd_word[entry*ENT_W+:ENT_W];
     end
   endgenerate
 
@@ -485,8 +518,8 @@ module uod_row (
 
   generate
     for (entry = 0; entry < UOD_NUM_HARD; entry = entry + 1) begin : g_hard_hit
-      assign row_hard_hit_p3[entry] = row_ram_rd_data[entry*ENT_W+ENT_W-1] &
-          (row_ram_rd_data[entry*ENT_W+:UOD_ROW_W] == row_look_row_p3);
+      assign row_hard_hit_p3[entry] = row_ram_rd_word[entry*ENT_W+ENT_W-1] &
+          (row_ram_rd_word[entry*ENT_W+:UOD_ROW_W] == row_look_row_p3);
     end
   endgenerate
 
@@ -510,6 +543,8 @@ module uod_row (
       row_nrr_prow_p4   <= {UOD_PROW_W{1'b0}};
       row_ecs_map_valid <= 1'b0;
       row_ecs_map_prow  <= {UOD_PROW_W{1'b0}};
+      row_ecs_map_served <= 1'b0;
+      row_nrr_lost_p4   <= 1'b0;
     end else begin
       arr_a_valid       <= row_lane_valid_p3;
       arr_a_op          <= row_lane_op_p3;
@@ -517,6 +552,8 @@ module uod_row (
       arr_a_prow        <= row_look_host_p3 ? row_prow_p3 : {UOD_PROW_W{1'b0}};
       row_nrr_valid_p4  <= row_look_nrr_p3;
       row_ecs_map_valid <= row_look_ecs_p3;
+      row_ecs_map_served <= row_look_ecs_p3;
+      row_nrr_lost_p4   <= 1'b0;
       if (row_look_nrr_p3) begin
         row_nrr_bank_p4 <= row_lane_bank_p3;
         row_nrr_prow_p4 <= row_prow_p3;
@@ -633,7 +670,21 @@ module uod_row (
   // load has ended.
   assign row_ram_wr_en   = row_load_wr_q | (rpr_state_q == RPR_COMMIT);
   assign row_ram_wr_addr = row_load_wr_q ? row_load_wr_bank_q : rpr_bank_q;
-  assign row_ram_wr_data = row_load_wr_q ? row_load_word_q : rpr_word_q;
+  assign row_ram_wr_plain = row_load_wr_q ? row_load_word_q : rpr_word_q;
+  assign row_ram_wr_data = row_ram_wr_word;
+
+  // Table protection outputs at idle until the protection logic is in
+  assign row_rtab_refuse = {UOD_NUM_BANKS{1'b0}};
+  assign row_rtab_untrust_valid = 1'b0;
+  assign row_rtab_untrust_bank = {UOD_BANK_W{1'b0}};
+  assign row_rtab_block_ecs = 1'b0;
+  assign row_rtab_ce_cnt = 8'd0;
+  assign row_rtab_ce_seen = 1'b0;
+  assign row_rtab_reloading = 1'b0;
+  assign row_rtab_lost = {UOD_NUM_BANKS{1'b0}};
+  assign row_rtab_first_valid = 1'b0;
+  assign row_rtab_first_bank = {UOD_BANK_W{1'b0}};
+  assign row_rtab_wb_pend = 1'b0;
 
   // ==========================================================================
   // Neighbours

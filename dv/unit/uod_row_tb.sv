@@ -101,10 +101,10 @@ module uod_row_tb;
 
   logic                        row_ram_rd_en;
   logic  [     UOD_BANK_W-1:0] row_ram_rd_addr;
-  logic  [UOD_FUSE_BANK_W-1:0] row_ram_rd_data;
+  logic  [UOD_RTAB_WORD_W-1:0] row_ram_rd_data;
   logic                        row_ram_wr_en;
   logic  [     UOD_BANK_W-1:0] row_ram_wr_addr;
-  logic  [UOD_FUSE_BANK_W-1:0] row_ram_wr_data;
+  logic  [UOD_RTAB_WORD_W-1:0] row_ram_wr_data;
 
   logic                        row_log_ret_valid;
   logic  [     UOD_BANK_W-1:0] row_log_ret_bank;
@@ -146,7 +146,7 @@ module uod_row_tb;
   uod_ram_1r1w #(
       .DEPTH (UOD_NUM_BANKS),
       .ADDR_W(UOD_BANK_W),
-      .WIDTH (UOD_FUSE_BANK_W)
+      .WIDTH (UOD_RTAB_WORD_W)
   ) u_hard_ram (
       .clk    (clk),
       .rd_en  (row_ram_rd_en),
