@@ -10,6 +10,8 @@ rtl/uod_reg_maint.v
 rtl/uod_reg_log.v
 rtl/uod_reg_temp.v
 rtl/uod_reg.v
+rtl/uod_rtab_enc.v
+rtl/uod_rtab_dec.v
 rtl/uod_row.v
 rtl/uod_enc.v
 rtl/uod_dec.v
