@@ -12,6 +12,7 @@ rtl/uod_reg_temp.v
 rtl/uod_reg.v
 rtl/uod_rtab_enc.v
 rtl/uod_rtab_dec.v
+rtl/uod_row_tab.v
 rtl/uod_row.v
 rtl/uod_enc.v
 rtl/uod_dec.v

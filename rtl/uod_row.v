@@ -80,8 +80,8 @@ module uod_row (
     input  wire        reg_rtab_reload,
     input  wire        reg_rtab_clear,
     output wire [31:0] row_rtab_refuse,
-    output wire        row_rtab_untrust_valid,
-    output wire [ 4:0] row_rtab_untrust_bank,
+    output reg         row_rtab_untrust_valid,
+    output reg  [ 4:0] row_rtab_untrust_bank,
     output wire        row_rtab_block_ecs,
     output wire [ 7:0] row_rtab_ce_cnt,
     output wire        row_rtab_ce_seen,
@@ -110,8 +110,6 @@ module uod_row (
 
   localparam integer ENT_W = UOD_FUSE_ENT_W;
   localparam integer WORD_W = UOD_FUSE_BANK_W;
-  localparam integer RAM_ENT_W = UOD_RTAB_ENT_W;
-  localparam integer RAM_WORD_W = UOD_RTAB_WORD_W;
   localparam integer SOFT_BASE = UOD_NUM_HARD;
   localparam integer SPARE_PAD_W = UOD_PROW_W - 1 - UOD_SPARE_W;
   localparam integer LOAD_BIT_W = 5;
@@ -182,18 +180,10 @@ module uod_row (
   // Repair tables
   // ==========================================================================
 
-  wire [WORD_W-1:0] row_ram_rd_word;
-  wire [RAM_WORD_W-1:0] row_ram_wr_word;
-  wire [WORD_W-1:0] row_ram_wr_plain;
-
-  genvar field;
-  generate
-    for (field = 0; field < UOD_NUM_HARD; field = field + 1) begin : g_field
-      assign row_ram_rd_word[field*ENT_W+:ENT_W] = row_ram_rd_data[field*RAM_ENT_W+:ENT_W];
-      assign row_ram_wr_word[field*RAM_ENT_W+:RAM_ENT_W] = {{(RAM_ENT_W - ENT_W) {1'b0}},
-                                                             row_ram_wr_plain[field*ENT_W+:ENT_W]};
-    end
-  endgenerate
+  // Table check results and state
+  wire [      WORD_W-1:0] tab_rd_word;
+  wire                    tab_rd_ue;
+  wire                    tab_reload_refused;
 
   reg  [UOD_NUM_SOFT-1:0] row_soft_valid_q   [             0:UOD_NUM_BANKS-1];
   reg  [   UOD_ROW_W-1:0] row_soft_row_q     [0:UOD_NUM_BANKS*UOD_NUM_SOFT-1];
@@ -211,6 +201,10 @@ module uod_row (
   reg  [      WORD_W-1:0] row_load_word_q;
   reg                     row_load_wr_q;
   reg  [  UOD_BANK_W-1:0] row_load_wr_bank_q;
+  reg                     row_init_q;
+  wire                    row_load_run;
+  wire                    row_load_end;
+  wire                    tab_reload_go;
 
   wire                    row_load_take;
   wire [       ENT_W-1:0] row_load_entry_val;
@@ -218,8 +212,11 @@ module uod_row (
   wire                    row_load_bank_end;
   wire                    row_load_last;
 
+  // The load after reset sets init done, which a reload leaves set.
   assign fuse_load_req = (row_load_state_q == LOAD_SHIFT);
-  assign row_init_done = (row_load_state_q == LOAD_DONE);
+  assign row_init_done = row_init_q;
+  assign row_load_run = (row_load_state_q != LOAD_DONE);
+  assign row_load_end = (row_load_state_q == LOAD_FLUSH);
 
   assign row_load_take = fuse_load_req & fuse_load_valid;
   assign row_load_entry_val = {row_load_shift_q[ENT_W-2:0], fuse_load_bit};
@@ -235,20 +232,33 @@ module uod_row (
       row_load_bank_q    <= {UOD_BANK_W{1'b0}};
       row_load_wr_q      <= 1'b0;
       row_load_wr_bank_q <= {UOD_BANK_W{1'b0}};
+      row_init_q         <= 1'b0;
     end else begin
       case (row_load_state_q)
         LOAD_START: row_load_state_q <= LOAD_SHIFT;
         LOAD_SHIFT: if (row_load_last) row_load_state_q <= LOAD_FLUSH;
-        default:    row_load_state_q <= LOAD_DONE;
+        LOAD_FLUSH: row_load_state_q <= LOAD_DONE;
+        default:    if (tab_reload_go) row_load_state_q <= LOAD_START;
       endcase
 
-      if (row_load_take) begin
+      if (row_load_end) begin
+        row_init_q <= 1'b1;
+      end
+
+      // A reload starts from bit 0 of the image
+      if (tab_reload_go) begin
+        row_load_bit_q <= {LOAD_BIT_W{1'b0}};
+      end else if (row_load_take) begin
         row_load_bit_q <= row_load_entry_end ? {LOAD_BIT_W{1'b0}} : row_load_bit_q + 1'b1;
       end
-      if (row_load_entry_end) begin
+      if (tab_reload_go) begin
+        row_load_entry_q <= {UOD_HARD_W{1'b0}};
+      end else if (row_load_entry_end) begin
         row_load_entry_q <= row_load_entry_q + 1'b1;
       end
-      if (row_load_bank_end) begin
+      if (tab_reload_go) begin
+        row_load_bank_q <= {UOD_BANK_W{1'b0}};
+      end else if (row_load_bank_end) begin
         row_load_bank_q <= row_load_bank_q + 1'b1;
       end
 
@@ -300,6 +310,8 @@ module uod_row (
   wire                    rpr_soft_take;
   wire                    rpr_hard_take;
   wire                    rpr_rd_gnt_p2;
+  wire                    rpr_abandon;
+  wire                    rpr_lost;
   wire [      WORD_W-1:0] rpr_word_ins;
 
   always @(posedge clk or negedge rst_n) begin
@@ -332,9 +344,10 @@ module uod_row (
   assign rpr_soft_next = next_soft(rpr_soft_cur);
   assign rpr_hard_next = next_hard(rpr_hard_cur);
 
-  assign rpr_blocked   = ~row_init_done | row_rpr_busy;
+  assign rpr_lost      = row_rtab_lost[rpr_bank_r1];
+  assign rpr_blocked   = ~row_init_done | row_rpr_busy | row_rtab_reloading;
   assign rpr_soft_err  = rpr_soft_req_r1 & (rpr_blocked | rpr_soft_cur[UOD_NUM_SOFT-1]);
-  assign rpr_hard_err  = rpr_hard_req_r1 & (rpr_blocked | rpr_hard_cur[UOD_NUM_HARD-1]);
+  assign rpr_hard_err  = rpr_hard_req_r1 & (rpr_blocked | rpr_hard_cur[UOD_NUM_HARD-1] | rpr_lost);
   assign rpr_soft_take = rpr_soft_req_r1 & ~rpr_soft_err;
   assign rpr_hard_take = rpr_hard_req_r1 & ~rpr_hard_err;
 
@@ -342,7 +355,8 @@ module uod_row (
     if (!rst_n) begin
       row_rpr_err <= 1'b0;
     end else begin
-      row_rpr_err <= rpr_soft_err | rpr_hard_err | (row_rpr_err & ~rpr_err_clr_r1);
+      row_rpr_err <= rpr_soft_err | rpr_hard_err | tab_reload_refused | rpr_abandon |
+                     (row_rpr_err & ~rpr_err_clr_r1);
     end
   end
 
@@ -413,8 +427,12 @@ module uod_row (
           if (rpr_rd_gnt_p2) rpr_state_q <= RPR_WAIT;
         end
         RPR_WAIT: begin
-          rpr_state_q   <= RPR_PROG;
-          fuse_prog_req <= 1'b1;
+          if (rpr_abandon) begin
+            rpr_state_q <= RPR_IDLE;
+          end else begin
+            rpr_state_q   <= RPR_PROG;
+            fuse_prog_req <= 1'b1;
+          end
         end
         RPR_PROG: begin
           if (fuse_prog_ack) begin
@@ -427,12 +445,16 @@ module uod_row (
     end
   end
 
+  // A word read with an uncorrectable entry would write a wrong entry back,
+  // so the repair ends before the fuse is programmed.
+  assign rpr_abandon = (rpr_state_q == RPR_WAIT) & tab_rd_ue;
+
   // Read-modify-write of the bank word, since the RAM has no write mask
   genvar entry;
   generate
     for (entry = 0; entry < UOD_NUM_HARD; entry = entry + 1) begin : g_ins
       assign rpr_word_ins[entry*ENT_W+:ENT_W] = (rpr_entry_q == entry) ? {1'b1, rpr_row_q}
-                                                : row_ram_rd_word[entry*ENT_W+:ENT_W];
+                                                : tab_rd_word[entry*ENT_W+:ENT_W];
     end
   endgenerate
 
@@ -449,6 +471,12 @@ module uod_row (
   wire                    row_host_act_p2;
   wire                    row_host_look_p2;
   wire                    row_ecs_gnt_p2;
+  wire                    row_ecs_skip_p2;
+  wire                    row_ecs_wait_p2;
+  wire                    tab_scrub_rd;
+  wire [  UOD_BANK_W-1:0] tab_scrub_bank;
+  wire                    tab_port_busy;
+  wire                    tab_block_next;
   wire [  UOD_BANK_W-1:0] row_look_bank_p2;
   wire [   UOD_ROW_W-1:0] row_look_row_p2;
   wire [UOD_NUM_SOFT-1:0] row_soft_hit_p2;
@@ -459,17 +487,22 @@ module uod_row (
   reg                     row_look_host_p3;
   reg                     row_look_nrr_p3;
   reg                     row_look_ecs_p3;
+  reg                     row_look_ecs_read_p3;
   reg  [   UOD_ROW_W-1:0] row_look_row_p3;
   reg  [UOD_NUM_SOFT-1:0] row_soft_hit_p3;
 
-  // Host ACTs and NRRs own the RAM read port, then ECS, then the repair read.
-  // ECS is not granted again until its answer has been seen. An NRR is looked
-  // up exactly as an ACT, so a repair meets it with the ACT's timing.
+  // Host ACTs and NRRs own the RAM read port, then ECS, then the repair read,
+  // then the table scrub. ECS is not granted again until its answer has been
+  // seen. An NRR is looked up exactly as an ACT, so a repair meets it with the
+  // ACT's timing. While ECS is blocked its lookup is granted without a read and
+  // answered as not served.
   assign row_host_act_p2 = cmd_row_valid_p2 & (cmd_row_op_p2 == UOD_AOP_ACT);
   assign row_host_look_p2 = row_host_act_p2 | cmd_nrr_valid_p2;
-  assign row_ecs_gnt_p2 = ecs_map_req & row_init_done & ~row_host_look_p2 &
-                          ~row_look_ecs_p3 & ~row_ecs_map_valid;
+  assign row_ecs_wait_p2 = ecs_map_req & row_init_done & ~row_look_ecs_p3 & ~row_ecs_map_valid;
+  assign row_ecs_gnt_p2 = row_ecs_wait_p2 & ~row_rtab_block_ecs & ~row_host_look_p2;
+  assign row_ecs_skip_p2 = row_ecs_wait_p2 & row_rtab_block_ecs;
   assign rpr_rd_gnt_p2 = (rpr_state_q == RPR_READ) & ~row_host_look_p2 & ~row_ecs_gnt_p2;
+  assign tab_port_busy = row_host_look_p2 | row_ecs_gnt_p2 | (rpr_state_q == RPR_READ);
 
   assign row_look_bank_p2 = row_host_look_p2 ? cmd_row_bank_p2 : ecs_map_bank;
   assign row_look_row_p2 = row_host_look_p2 ? cmd_row_row_p2 : ecs_map_row;
@@ -482,9 +515,10 @@ module uod_row (
     end
   endgenerate
 
-  assign row_ram_rd_en = row_host_look_p2 | row_ecs_gnt_p2 | rpr_rd_gnt_p2;
+  assign row_ram_rd_en = row_host_look_p2 | row_ecs_gnt_p2 | rpr_rd_gnt_p2 | tab_scrub_rd;
   assign row_ram_rd_addr = row_host_look_p2 ? cmd_row_bank_p2 :
-                           row_ecs_gnt_p2  ? ecs_map_bank    : rpr_bank_q;
+                           row_ecs_gnt_p2   ? ecs_map_bank    :
+                           rpr_rd_gnt_p2    ? rpr_bank_q      : tab_scrub_bank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -502,9 +536,18 @@ module uod_row (
       row_lane_bank_p3  <= cmd_row_bank_p2;
       row_look_host_p3  <= row_host_act_p2;
       row_look_nrr_p3   <= cmd_nrr_valid_p2;
-      row_look_ecs_p3   <= row_ecs_gnt_p2;
+      row_look_ecs_p3   <= row_ecs_gnt_p2 | row_ecs_skip_p2;
       row_look_row_p3   <= row_look_row_p2;
       row_soft_hit_p3   <= row_soft_hit_p2;
+    end
+  end
+
+  // ECS lookup that read the table, as opposed to one granted while blocked
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_look_ecs_read_p3 <= 1'b0;
+    end else begin
+      row_look_ecs_read_p3 <= row_ecs_gnt_p2;
     end
   end
 
@@ -518,8 +561,8 @@ module uod_row (
 
   generate
     for (entry = 0; entry < UOD_NUM_HARD; entry = entry + 1) begin : g_hard_hit
-      assign row_hard_hit_p3[entry] = row_ram_rd_word[entry*ENT_W+ENT_W-1] &
-          (row_ram_rd_word[entry*ENT_W+:UOD_ROW_W] == row_look_row_p3);
+      assign row_hard_hit_p3[entry] = tab_rd_word[entry*ENT_W+ENT_W-1] &
+          (tab_rd_word[entry*ENT_W+:UOD_ROW_W] == row_look_row_p3);
     end
   endgenerate
 
@@ -543,8 +586,6 @@ module uod_row (
       row_nrr_prow_p4   <= {UOD_PROW_W{1'b0}};
       row_ecs_map_valid <= 1'b0;
       row_ecs_map_prow  <= {UOD_PROW_W{1'b0}};
-      row_ecs_map_served <= 1'b0;
-      row_nrr_lost_p4   <= 1'b0;
     end else begin
       arr_a_valid       <= row_lane_valid_p3;
       arr_a_op          <= row_lane_op_p3;
@@ -552,15 +593,35 @@ module uod_row (
       arr_a_prow        <= row_look_host_p3 ? row_prow_p3 : {UOD_PROW_W{1'b0}};
       row_nrr_valid_p4  <= row_look_nrr_p3;
       row_ecs_map_valid <= row_look_ecs_p3;
-      row_ecs_map_served <= row_look_ecs_p3;
-      row_nrr_lost_p4   <= 1'b0;
       if (row_look_nrr_p3) begin
         row_nrr_bank_p4 <= row_lane_bank_p3;
         row_nrr_prow_p4 <= row_prow_p3;
       end
       if (row_look_ecs_p3) begin
-        row_ecs_map_prow <= row_prow_p3;
+        row_ecs_map_prow <= row_look_ecs_read_p3 ? row_prow_p3 : {UOD_PROW_W{1'b0}};
       end
+    end
+  end
+
+  // Table results of the lookup
+  wire row_untrust_p3;
+
+  assign row_untrust_p3 = row_look_host_p3 & tab_rd_ue;
+
+  // An ECS answer is not served when ECS is blocked in any cycle up to the
+  // answer. The next block state takes in a bank marked lost by this read.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_nrr_lost_p4        <= 1'b0;
+      row_ecs_map_served     <= 1'b0;
+      row_rtab_untrust_valid <= 1'b0;
+      row_rtab_untrust_bank  <= {UOD_BANK_W{1'b0}};
+    end else begin
+      row_nrr_lost_p4 <= row_look_nrr_p3 & tab_rd_ue;
+      row_ecs_map_served     <= row_look_ecs_read_p3 & ~row_rtab_block_ecs & ~tab_block_next &
+                                ~tab_rd_ue;
+      row_rtab_untrust_valid <= row_untrust_p3;
+      row_rtab_untrust_bank <= row_untrust_p3 ? row_lane_bank_p3 : {UOD_BANK_W{1'b0}};
     end
   end
 
@@ -663,28 +724,53 @@ module uod_row (
   end
 
   // ==========================================================================
-  // RAM write port
+  // Table check, scrub, write port and reload
   // ==========================================================================
 
   // The load and a program never overlap, because repair is refused until the
-  // load has ended.
-  assign row_ram_wr_en   = row_load_wr_q | (rpr_state_q == RPR_COMMIT);
-  assign row_ram_wr_addr = row_load_wr_q ? row_load_wr_bank_q : rpr_bank_q;
-  assign row_ram_wr_plain = row_load_wr_q ? row_load_word_q : rpr_word_q;
-  assign row_ram_wr_data = row_ram_wr_word;
-
-  // Table protection outputs at idle until the protection logic is in
-  assign row_rtab_refuse = {UOD_NUM_BANKS{1'b0}};
-  assign row_rtab_untrust_valid = 1'b0;
-  assign row_rtab_untrust_bank = {UOD_BANK_W{1'b0}};
-  assign row_rtab_block_ecs = 1'b0;
-  assign row_rtab_ce_cnt = 8'd0;
-  assign row_rtab_ce_seen = 1'b0;
-  assign row_rtab_reloading = 1'b0;
-  assign row_rtab_lost = {UOD_NUM_BANKS{1'b0}};
-  assign row_rtab_first_valid = 1'b0;
-  assign row_rtab_first_bank = {UOD_BANK_W{1'b0}};
-  assign row_rtab_wb_pend = 1'b0;
+  // load has ended and during a reload, and a reload is refused while a
+  // repair is busy.
+  uod_row_tab u_tab (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tab_init_done       (row_init_q),
+      .tab_load_run        (row_load_run),
+      .tab_load_end        (row_load_end),
+      .tab_rpr_busy        (row_rpr_busy),
+      .tab_rpr_take        (rpr_hard_take),
+      .reg_rtab_scrub_en   (reg_rtab_scrub_en),
+      .reg_rtab_reload     (reg_rtab_reload),
+      .reg_rtab_clear      (reg_rtab_clear),
+      .tab_rd_en           (row_ram_rd_en),
+      .tab_rd_addr         (row_ram_rd_addr),
+      .tab_port_busy       (tab_port_busy),
+      .tab_scrub_rd        (tab_scrub_rd),
+      .tab_scrub_bank      (tab_scrub_bank),
+      .row_ram_rd_data     (row_ram_rd_data),
+      .tab_rd_word         (tab_rd_word),
+      .tab_rd_ue           (tab_rd_ue),
+      .tab_load_wr         (row_load_wr_q),
+      .tab_load_bank       (row_load_wr_bank_q),
+      .tab_load_word       (row_load_word_q),
+      .tab_commit_wr       (ret_hard_take),
+      .tab_commit_bank     (rpr_bank_q),
+      .tab_commit_word     (rpr_word_q),
+      .row_ram_wr_en       (row_ram_wr_en),
+      .row_ram_wr_addr     (row_ram_wr_addr),
+      .row_ram_wr_data     (row_ram_wr_data),
+      .tab_reload_go       (tab_reload_go),
+      .tab_reload_refused  (tab_reload_refused),
+      .tab_block_next      (tab_block_next),
+      .row_rtab_refuse     (row_rtab_refuse),
+      .row_rtab_block_ecs  (row_rtab_block_ecs),
+      .row_rtab_ce_cnt     (row_rtab_ce_cnt),
+      .row_rtab_ce_seen    (row_rtab_ce_seen),
+      .row_rtab_reloading  (row_rtab_reloading),
+      .row_rtab_lost       (row_rtab_lost),
+      .row_rtab_first_valid(row_rtab_first_valid),
+      .row_rtab_first_bank (row_rtab_first_bank),
+      .row_rtab_wb_pend    (row_rtab_wb_pend)
+  );
 
   // ==========================================================================
   // Neighbours

@@ -34,6 +34,8 @@ module uod_row_sva (
     input logic        row_rpr_busy,
     input logic        row_ram_rd_en,
     input logic        row_ram_wr_en,
+    input logic        row_rtab_reloading,
+    input logic        row_rtab_wb_pend,
     input logic        row_load_last,
     input logic [ 3:0] row_soft_valid_q [32],
     input logic        row_log_ret_valid,
@@ -113,8 +115,9 @@ module uod_row_sva (
   a_load_drop : assert property ($fell(fuse_load_req) |-> $past(row_load_last))
   else $error("fuse load request dropped before the last bit");
 
-  a_load_once : assert property (!fuse_load_req && row_init_done |=> !fuse_load_req)
-  else $error("fuse load request raised again");
+  a_load_once : assert property (!fuse_load_req && row_init_done && !row_rtab_reloading |=>
+      !fuse_load_req)
+  else $error("fuse load request raised again outside a reload");
 
   a_init_stays : assert property (row_init_done |=> row_init_done)
   else $error("init done fell without a reset");
@@ -133,8 +136,9 @@ module uod_row_sva (
   a_prog_busy : assert property (fuse_prog_req |-> row_rpr_busy && row_init_done)
   else $error("fuse program outside a busy repair");
 
-  a_ram_write_legal : assert property (row_ram_wr_en |-> !row_init_done || row_rpr_busy)
-  else $error("hard table written outside the load and a repair");
+  a_ram_write_legal : assert property (row_ram_wr_en |->
+      !row_init_done || row_rtab_reloading || row_rpr_busy || row_rtab_wb_pend)
+  else $error("hard table written outside a load, a repair and a write-back");
 
   // ECS mapping handshake
   a_ecs_answer_has_req : assert property (row_ecs_map_valid |-> $past(ecs_map_req, 2))

@@ -44,6 +44,7 @@ module uod_row_tb;
   logic                        row_nrr_valid_p4;
   logic  [     UOD_BANK_W-1:0] row_nrr_bank_p4;
   prow_t                       row_nrr_prow_p4;
+  logic                        row_nrr_lost_p4;
 
   logic                        arr_a_valid;
   logic  [                2:0] arr_a_op;
@@ -79,6 +80,7 @@ module uod_row_tb;
   row_t                        ecs_map_row = '0;
   logic                        row_ecs_map_valid;
   prow_t                       row_ecs_map_prow;
+  logic                        row_ecs_map_served;
 
   prow_t                       mit_nbr_prow = '0;
   prow_t                       row_nbr_prow_m2;
@@ -105,6 +107,21 @@ module uod_row_tb;
   logic                        row_ram_wr_en;
   logic  [     UOD_BANK_W-1:0] row_ram_wr_addr;
   logic  [UOD_RTAB_WORD_W-1:0] row_ram_wr_data;
+
+  logic                        reg_rtab_scrub_en = 1'b1;
+  logic                        reg_rtab_reload = 1'b0;
+  logic                        reg_rtab_clear = 1'b0;
+  logic  [  UOD_NUM_BANKS-1:0] row_rtab_refuse;
+  logic                        row_rtab_untrust_valid;
+  logic  [     UOD_BANK_W-1:0] row_rtab_untrust_bank;
+  logic                        row_rtab_block_ecs;
+  logic  [                7:0] row_rtab_ce_cnt;
+  logic                        row_rtab_ce_seen;
+  logic                        row_rtab_reloading;
+  logic  [  UOD_NUM_BANKS-1:0] row_rtab_lost;
+  logic                        row_rtab_first_valid;
+  logic  [     UOD_BANK_W-1:0] row_rtab_first_bank;
+  logic                        row_rtab_wb_pend;
 
   logic                        row_log_ret_valid;
   logic  [     UOD_BANK_W-1:0] row_log_ret_bank;
@@ -172,6 +189,7 @@ module uod_row_tb;
       .row_nrr_valid_p4 (row_nrr_valid_p4),
       .row_nrr_bank_p4  (row_nrr_bank_p4),
       .row_nrr_prow_p4  (row_nrr_prow_p4),
+      .row_nrr_lost_p4  (row_nrr_lost_p4),
       .row_init_done    (row_init_done),
       .fuse_load_req    (fuse_load_req),
       .fuse_load_valid  (fuse_load_valid),
@@ -186,6 +204,7 @@ module uod_row_tb;
       .ecs_map_row      (ecs_map_row),
       .row_ecs_map_valid(row_ecs_map_valid),
       .row_ecs_map_prow (row_ecs_map_prow),
+      .row_ecs_map_served(row_ecs_map_served),
       .mit_nbr_prow     (mit_nbr_prow),
       .row_nbr_prow_m2  (row_nbr_prow_m2),
       .row_nbr_prow_m1  (row_nbr_prow_m1),
@@ -209,6 +228,20 @@ module uod_row_tb;
       .row_ram_wr_en    (row_ram_wr_en),
       .row_ram_wr_addr  (row_ram_wr_addr),
       .row_ram_wr_data  (row_ram_wr_data),
+      .reg_rtab_scrub_en     (reg_rtab_scrub_en),
+      .reg_rtab_reload       (reg_rtab_reload),
+      .reg_rtab_clear        (reg_rtab_clear),
+      .row_rtab_refuse       (row_rtab_refuse),
+      .row_rtab_untrust_valid(row_rtab_untrust_valid),
+      .row_rtab_untrust_bank (row_rtab_untrust_bank),
+      .row_rtab_block_ecs    (row_rtab_block_ecs),
+      .row_rtab_ce_cnt       (row_rtab_ce_cnt),
+      .row_rtab_ce_seen      (row_rtab_ce_seen),
+      .row_rtab_reloading    (row_rtab_reloading),
+      .row_rtab_lost         (row_rtab_lost),
+      .row_rtab_first_valid  (row_rtab_first_valid),
+      .row_rtab_first_bank   (row_rtab_first_bank),
+      .row_rtab_wb_pend      (row_rtab_wb_pend),
       .row_log_ret_valid(row_log_ret_valid),
       .row_log_ret_bank (row_log_ret_bank),
       .row_log_ret_row  (row_log_ret_row),
