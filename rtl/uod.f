@@ -9,6 +9,7 @@ rtl/uod_reg_ecc.v
 rtl/uod_reg_maint.v
 rtl/uod_reg_log.v
 rtl/uod_reg_temp.v
+rtl/uod_reg_rtab.v
 rtl/uod_reg.v
 rtl/uod_rtab_enc.v
 rtl/uod_rtab_dec.v

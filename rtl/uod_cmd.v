@@ -40,12 +40,17 @@ module uod_cmd (
     input wire [7:0] reg_t_rtw,
     input wire [7:0] reg_t_wr,
     input wire [7:0] reg_t_rtp,
-    input wire [5:0] reg_viol_clr,
+    input wire [6:0] reg_viol_clr,
 
     // Slot and initialization state
     input wire [31:0] ref_busy,
     input wire        ref_init_done,
     input wire        row_init_done,
+
+    // Hard-table state of the row unit
+    input wire [31:0] row_rtab_refuse,
+    input wire        row_rtab_untrust_valid,
+    input wire [ 4:0] row_rtab_untrust_bank,
 
     // Violation events of other units
     input wire       mit_bo_viol_valid,
@@ -79,7 +84,7 @@ module uod_cmd (
     output reg cmd_org_x4,
 
     // Violations and bank state
-    output reg  [ 5:0] cmd_viol_flags,
+    output reg  [ 6:0] cmd_viol_flags,
     output reg         cmd_viol_first_valid,
     output reg  [ 2:0] cmd_viol_first_class,
     output reg  [ 4:0] cmd_viol_first_bank,
@@ -223,14 +228,23 @@ module uod_cmd (
   // ==========================================================================
 
   reg  [UOD_NUM_BANKS-1:0] cmd_open_q;
-  reg  [    UOD_ROW_W-1:0] cmd_open_row_q    [0:UOD_NUM_BANKS-1];
+  reg  [    UOD_ROW_W-1:0] cmd_open_row_q     [0:UOD_NUM_BANKS-1];
   reg  [UOD_NUM_BANKS-1:0] cmd_slot_cover_p2;
+  reg  [UOD_NUM_BANKS-1:0] cmd_untrust_q;
   wire [UOD_NUM_BANKS-1:0] cmd_busy_p1;
+  wire [UOD_NUM_BANKS-1:0] cmd_untrust_set_p1;
+  wire [UOD_NUM_BANKS-1:0] cmd_untrust_p1;
 
   assign cmd_open_banks = cmd_open_q;
 
   // The slot dispatched last cycle is not yet in ref_busy, so cover it here.
-  assign cmd_busy_p1    = ref_busy | cmd_slot_cover_p2;
+  assign cmd_busy_p1 = ref_busy | cmd_slot_cover_p2;
+
+  // The row unit's untrust pulse is used in the cycle it arrives, because a
+  // column command 3 cycles after the detecting ACT is checked in that cycle.
+  assign cmd_untrust_set_p1 = row_rtab_untrust_valid ?
+      ({{(UOD_NUM_BANKS - 1) {1'b0}}, 1'b1} << row_rtab_untrust_bank) : NO_BANKS;
+  assign cmd_untrust_p1 = cmd_untrust_q | cmd_untrust_set_p1;
 
   // ==========================================================================
   // Row lane checks
@@ -243,6 +257,7 @@ module uod_cmd (
   wire                     cmd_row_init_viol_p1;
   wire                     cmd_row_slot_viol_p1;
   wire                     cmd_row_state_viol_p1;
+  wire                     cmd_row_table_viol_p1;
   wire                     cmd_row_noop_p1;
   wire                     cmd_row_accept_p1;
 
@@ -254,12 +269,17 @@ module uod_cmd (
   assign cmd_row_state_viol_p1 = (cmd_row_act_p1 | cmd_row_slot_p1) & cmd_init_done_p1 &
       ~(|cmd_row_busy_mask_p1) & (|cmd_row_open_mask_p1);
 
+  // Only ACT and NRR need the bank's mapping, so only they are refused.
+  assign cmd_row_table_viol_p1 = (cmd_row_act_p1 | cmd_row_nrr_p1) & cmd_init_done_p1 &
+      ~(|cmd_row_busy_mask_p1) & ~(|cmd_row_open_mask_p1) &
+      (|(cmd_row_cover_p1 & row_rtab_refuse));
+
   // PRE to a closed bank is legal and does nothing
   assign cmd_row_noop_p1 = cmd_row_pre_p1 & cmd_init_done_p1 & ~(|cmd_row_busy_mask_p1) &
       ~(|cmd_row_open_mask_p1);
 
   assign cmd_row_accept_p1 = cmd_row_known_p1 & cmd_init_done_p1 & ~cmd_row_slot_viol_p1 &
-      ~cmd_row_state_viol_p1 & ~cmd_row_noop_p1;
+      ~cmd_row_state_viol_p1 & ~cmd_row_table_viol_p1 & ~cmd_row_noop_p1;
 
   // ==========================================================================
   // Column lane checks
@@ -270,6 +290,7 @@ module uod_cmd (
   wire cmd_col_known_p1;
   wire cmd_col_slot_viol_p1;
   wire cmd_col_state_viol_p1;
+  wire cmd_col_table_viol_p1;
   wire cmd_col_accept_p1;
   wire cmd_col_space_viol_p1;
 
@@ -279,7 +300,10 @@ module uod_cmd (
   assign cmd_col_slot_viol_p1 = cmd_col_known_p1 & cmd_busy_p1[cmd_col_bank_p1];
   assign cmd_col_state_viol_p1 = cmd_col_known_p1 & ~cmd_busy_p1[cmd_col_bank_p1] &
       ~cmd_open_q[cmd_col_bank_p1];
-  assign cmd_col_accept_p1 = cmd_col_known_p1 & ~cmd_col_slot_viol_p1 & ~cmd_col_state_viol_p1;
+  assign cmd_col_table_viol_p1 = cmd_col_known_p1 & ~cmd_busy_p1[cmd_col_bank_p1] &
+      cmd_open_q[cmd_col_bank_p1] & cmd_untrust_p1[cmd_col_bank_p1];
+  assign cmd_col_accept_p1 = cmd_col_known_p1 & ~cmd_col_slot_viol_p1 & ~cmd_col_state_viol_p1 &
+      ~cmd_col_table_viol_p1;
 
   // ==========================================================================
   // Spacing
@@ -323,15 +347,26 @@ module uod_cmd (
   // Bank state update
   // ==========================================================================
 
+  reg [UOD_NUM_BANKS-1:0] cmd_open_next_p1;
+
+  always @(*) begin
+    cmd_open_next_p1 = cmd_open_q;
+    if (cmd_row_accept_p1 & cmd_row_act_p1) begin
+      cmd_open_next_p1 = cmd_open_q | cmd_row_onehot_p1;
+    end else if (cmd_row_accept_p1 & cmd_row_close_p1) begin
+      cmd_open_next_p1 = cmd_open_q & ~cmd_row_cover_p1;
+    end
+  end
+
+  // A mark lives only on an open bank. A PRE or PREA in the cycle of the
+  // untrust pulse closes the bank and leaves no mark behind.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmd_open_q <= NO_BANKS;
-    end else if (cmd_row_accept_p1) begin
-      if (cmd_row_act_p1) begin
-        cmd_open_q <= cmd_open_q | cmd_row_onehot_p1;
-      end else if (cmd_row_close_p1) begin
-        cmd_open_q <= cmd_open_q & ~cmd_row_cover_p1;
-      end
+      cmd_open_q    <= NO_BANKS;
+      cmd_untrust_q <= NO_BANKS;
+    end else begin
+      cmd_open_q    <= cmd_open_next_p1;
+      cmd_untrust_q <= cmd_untrust_p1 & cmd_open_next_p1;
     end
   end
 
@@ -434,8 +469,8 @@ module uod_cmd (
   reg                  cmd_col_viol_p1;
   reg [   CLASS_W-1:0] cmd_col_class_p1;
 
-  // Each command raises at most one class: init, then slot, then state, and
-  // spacing only for a command that is executed.
+  // Each command raises at most one class: init, then slot, then state, then
+  // table, and spacing only for a command that is executed.
   always @(*) begin
     cmd_row_viol_p1      = 1'b1;
     cmd_row_class_p1     = UOD_VIOL_SPACING;
@@ -448,6 +483,8 @@ module uod_cmd (
     end else if (cmd_row_state_viol_p1) begin
       cmd_row_class_p1     = UOD_VIOL_STATE;
       cmd_row_viol_bank_p1 = lowest_bank(cmd_row_open_mask_p1);
+    end else if (cmd_row_table_viol_p1) begin
+      cmd_row_class_p1 = UOD_VIOL_TABLE;
     end else if (cmd_row_accept_p1 & cmd_row_space_viol_p1) begin
       if (|cmd_row_space_mask_p1) begin
         cmd_row_viol_bank_p1 = lowest_bank(cmd_row_space_mask_p1);
@@ -464,6 +501,8 @@ module uod_cmd (
       cmd_col_class_p1 = UOD_VIOL_SLOT;
     end else if (cmd_col_state_viol_p1) begin
       cmd_col_class_p1 = UOD_VIOL_STATE;
+    end else if (cmd_col_table_viol_p1) begin
+      cmd_col_class_p1 = UOD_VIOL_TABLE;
     end else if (!(cmd_col_accept_p1 & cmd_col_space_viol_p1)) begin
       cmd_col_viol_p1 = 1'b0;
     end
@@ -474,13 +513,18 @@ module uod_cmd (
   // ==========================================================================
 
   reg  [UOD_NUM_VIOL-1:0] cmd_viol_set;
+  reg                     cmd_lane_viol;
+  reg  [     CLASS_W-1:0] cmd_lane_class;
+  reg  [  UOD_BANK_W-1:0] cmd_lane_bank;
+  reg                     cmd_lane_first;
   reg                     cmd_first_take;
   reg  [     CLASS_W-1:0] cmd_first_class;
   reg  [  UOD_BANK_W-1:0] cmd_first_bank;
   wire [UOD_NUM_VIOL-1:0] cmd_viol_kept;
   wire [UOD_NUM_VIOL-1:0] cmd_viol_next;
 
-  // Lowest class wins, and the row lane wins a tie with the column lane.
+  // Lowest class wins, and the row lane wins a tie with the column lane. The
+  // table class of a lane ranks after the back-off and refresh events.
   always @(*) begin
     cmd_viol_set = {UOD_NUM_VIOL{1'b0}};
     if (cmd_row_viol_p1) begin
@@ -492,21 +536,32 @@ module uod_cmd (
     cmd_viol_set[UOD_VIOL_BACKOFF] = mit_bo_viol_valid;
     cmd_viol_set[UOD_VIOL_REFRESH] = ref_ref_viol_valid;
 
+    cmd_lane_viol = cmd_row_viol_p1 | cmd_col_viol_p1;
+    cmd_lane_class = cmd_col_class_p1;
+    cmd_lane_bank = cmd_col_bank_p1;
+    if (cmd_row_viol_p1 & (!cmd_col_viol_p1 | (cmd_row_class_p1 <= cmd_col_class_p1))) begin
+      cmd_lane_class = cmd_row_class_p1;
+      cmd_lane_bank  = cmd_row_viol_bank_p1;
+    end
+    cmd_lane_first = cmd_lane_viol &
+        (!mit_bo_viol_valid | (cmd_lane_class < UOD_VIOL_BACKOFF)) &
+        (!ref_ref_viol_valid | (cmd_lane_class < UOD_VIOL_REFRESH));
+
     cmd_first_take = 1'b1;
     cmd_first_class = UOD_VIOL_SPACING;
     cmd_first_bank = {UOD_BANK_W{1'b0}};
-    if (cmd_row_viol_p1 & (!cmd_col_viol_p1 | (cmd_row_class_p1 <= cmd_col_class_p1))) begin
-      cmd_first_class = cmd_row_class_p1;
-      cmd_first_bank  = cmd_row_viol_bank_p1;
-    end else if (cmd_col_viol_p1) begin
-      cmd_first_class = cmd_col_class_p1;
-      cmd_first_bank  = cmd_col_bank_p1;
+    if (cmd_lane_first) begin
+      cmd_first_class = cmd_lane_class;
+      cmd_first_bank  = cmd_lane_bank;
     end else if (mit_bo_viol_valid) begin
       cmd_first_class = UOD_VIOL_BACKOFF;
       cmd_first_bank  = mit_bo_viol_bank;
     end else if (ref_ref_viol_valid) begin
       cmd_first_class = UOD_VIOL_REFRESH;
       cmd_first_bank  = ref_ref_viol_bank;
+    end else if (cmd_lane_viol) begin
+      cmd_first_class = cmd_lane_class;
+      cmd_first_bank  = cmd_lane_bank;
     end else begin
       cmd_first_take = 1'b0;
     end

@@ -42,7 +42,7 @@ module uod_reg (
     output wire [ 4:0] reg_ref_sel,
     output wire        reg_ref_init_short,
     output wire [ 3:0] reg_ref_init_k,
-    output reg  [ 5:0] reg_viol_clr,
+    output reg  [ 6:0] reg_viol_clr,
 
     // ECC test modes
     output wire       reg_ecc_bypass,
@@ -89,7 +89,7 @@ module uod_reg (
 
     // Status from the units
     input wire        cmd_org_x4,
-    input wire [ 5:0] cmd_viol_flags,
+    input wire [ 6:0] cmd_viol_flags,
     input wire        cmd_viol_first_valid,
     input wire [ 2:0] cmd_viol_first_class,
     input wire [ 4:0] cmd_viol_first_bank,
@@ -144,7 +144,19 @@ module uod_reg (
     input  wire [ 2:0] temp_range_use,
     input  wire        temp_rise_wait,
     input  wire [10:0] temp_t_eff,
-    input  wire [10:0] temp_pro_thr
+    input  wire [10:0] temp_pro_thr,
+
+    // Protected hard-repair table
+    output wire        reg_rtab_scrub_en,
+    output wire        reg_rtab_reload,
+    output wire        reg_rtab_clear,
+    input  wire [ 7:0] row_rtab_ce_cnt,
+    input  wire        row_rtab_ce_seen,
+    input  wire        row_rtab_reloading,
+    input  wire [31:0] row_rtab_lost,
+    input  wire        row_rtab_first_valid,
+    input  wire [ 4:0] row_rtab_first_bank,
+    input  wire        row_rtab_wb_pend
 );
 
   // The include files hold more constants than this unit uses.
@@ -184,6 +196,7 @@ module uod_reg (
   wire [BYTE_W-1:0] reg_maint_rdata;
   wire [BYTE_W-1:0] reg_log_rdata;
   wire [BYTE_W-1:0] reg_temp_rdata;
+  wire [BYTE_W-1:0] reg_rtab_rdata;
 
   uod_reg_time u_time (
       .clk               (clk),
@@ -329,6 +342,26 @@ module uod_reg (
       .reg_temp_rdata(reg_temp_rdata)
   );
 
+  uod_reg_rtab u_rtab (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .reg_write           (reg_write),
+      .reg_read            (reg_read),
+      .reg_addr            (reg_addr),
+      .reg_wdata           (reg_wdata),
+      .reg_rtab_scrub_en   (reg_rtab_scrub_en),
+      .reg_rtab_reload     (reg_rtab_reload),
+      .reg_rtab_clear      (reg_rtab_clear),
+      .row_rtab_ce_cnt     (row_rtab_ce_cnt),
+      .row_rtab_ce_seen    (row_rtab_ce_seen),
+      .row_rtab_reloading  (row_rtab_reloading),
+      .row_rtab_lost       (row_rtab_lost),
+      .row_rtab_first_valid(row_rtab_first_valid),
+      .row_rtab_first_bank (row_rtab_first_bank),
+      .row_rtab_wb_pend    (row_rtab_wb_pend),
+      .reg_rtab_rdata      (reg_rtab_rdata)
+  );
+
   // ==========================================================================
   // Command pulses
   // ==========================================================================
@@ -382,7 +415,7 @@ module uod_reg (
       UOD_REG_OPEN0 + BYTE1: reg_status_rdata = reg_open_latch[0+:BYTE_W];
       UOD_REG_OPEN0 + BYTE2: reg_status_rdata = reg_open_latch[BYTE_W+:BYTE_W];
       UOD_REG_OPEN0 + BYTE3: reg_status_rdata = reg_open_latch[2*BYTE_W+:BYTE_W];
-      UOD_REG_VIOL:          reg_status_rdata = {2'b00, cmd_viol_flags};
+      UOD_REG_VIOL:          reg_status_rdata = {1'b0, cmd_viol_flags};
       UOD_REG_VIOL_FCLASS: begin
         reg_status_rdata = {cmd_viol_first_valid, 4'b0000, cmd_viol_first_class};
       end
@@ -399,7 +432,7 @@ module uod_reg (
   wire [BYTE_W-1:0] reg_read_data;
 
   assign reg_read_data = reg_status_rdata | reg_time_rdata | reg_ecc_rdata | reg_maint_rdata |
-                         reg_log_rdata | reg_temp_rdata;
+                         reg_log_rdata | reg_temp_rdata | reg_rtab_rdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

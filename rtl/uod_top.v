@@ -108,7 +108,7 @@ module uod_top (
   wire [  5:0] cmd_col_col_p2;
   wire         cmd_col_half_p2;
   wire         cmd_org_x4;
-  wire [  5:0] cmd_viol_flags;
+  wire [  6:0] cmd_viol_flags;
   wire         cmd_viol_first_valid;
   wire [  2:0] cmd_viol_first_class;
   wire [  4:0] cmd_viol_first_bank;
@@ -140,7 +140,7 @@ module uod_top (
   wire [  4:0] reg_ref_sel;
   wire         reg_ref_init_short;
   wire [  3:0] reg_ref_init_k;
-  wire [  5:0] reg_viol_clr;
+  wire [  6:0] reg_viol_clr;
   wire         reg_ecc_bypass;
   wire         reg_chk_ovr_en;
   wire [  7:0] reg_chk_ovr_val;
@@ -180,14 +180,19 @@ module uod_top (
   wire         reg_temp_force;
   wire [  2:0] reg_temp_range;
   wire [ 31:0] reg_temp_scale;
+  wire         reg_rtab_scrub_en;
+  wire         reg_rtab_reload;
+  wire         reg_rtab_clear;
 
   // uod_row
   wire         row_init_done;
   wire         row_nrr_valid_p4;
   wire [  4:0] row_nrr_bank_p4;
   wire [ 17:0] row_nrr_prow_p4;
+  wire         row_nrr_lost_p4;
   wire         row_ecs_map_valid;
   wire [ 17:0] row_ecs_map_prow;
+  wire         row_ecs_map_served;
   wire [ 17:0] row_nbr_prow_m2;
   wire [ 17:0] row_nbr_prow_m1;
   wire [ 17:0] row_nbr_prow_p1;
@@ -199,10 +204,10 @@ module uod_top (
   wire [  7:0] row_hard_used;
   wire         row_ram_rd_en;
   wire [  4:0] row_ram_rd_addr;
-  wire [143:0] row_ram_rd_data;
+  wire [191:0] row_ram_rd_data;
   wire         row_ram_wr_en;
   wire [  4:0] row_ram_wr_addr;
-  wire [143:0] row_ram_wr_data;
+  wire [191:0] row_ram_wr_data;
   wire         row_log_ret_valid;
   wire [  4:0] row_log_ret_bank;
   wire [ 16:0] row_log_ret_row;
@@ -211,6 +216,17 @@ module uod_top (
   wire [  4:0] row_log_rel_bank;
   wire [  3:0] row_log_rel_mask;
   wire [ 67:0] row_log_rel_rows;
+  wire [ 31:0] row_rtab_refuse;
+  wire         row_rtab_untrust_valid;
+  wire [  4:0] row_rtab_untrust_bank;
+  wire         row_rtab_block_ecs;
+  wire [  7:0] row_rtab_ce_cnt;
+  wire         row_rtab_ce_seen;
+  wire         row_rtab_reloading;
+  wire [ 31:0] row_rtab_lost;
+  wire         row_rtab_first_valid;
+  wire [  4:0] row_rtab_first_bank;
+  wire         row_rtab_wb_pend;
 
   // Column datapath
   wire         rmw_rd_valid;
@@ -366,7 +382,7 @@ module uod_top (
   uod_ram_1r1w #(
       .DEPTH (32),
       .ADDR_W(5),
-      .WIDTH (144)
+      .WIDTH (192)
   ) u_hard_ram (
       .clk    (clk),
       .rd_en  (row_ram_rd_en),
@@ -382,63 +398,66 @@ module uod_top (
   // ==========================================================================
 
   uod_cmd u_cmd (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .org_x4              (org_x4),
-      .host_row_valid      (host_row_valid),
-      .host_row_op         (host_row_op),
-      .host_row_bg         (host_row_bg),
-      .host_row_ba         (host_row_ba),
-      .host_row_row        (host_row_row),
-      .host_col_valid      (host_col_valid),
-      .host_col_op         (host_col_op),
-      .host_col_bg         (host_col_bg),
-      .host_col_ba         (host_col_ba),
-      .host_col_col        (host_col_col),
-      .reg_t_rcd           (reg_t_rcd),
-      .reg_t_rp            (reg_t_rp),
-      .reg_t_ras           (reg_t_ras),
-      .reg_t_rc            (reg_t_rc),
-      .reg_t_rrd_s         (reg_t_rrd_s),
-      .reg_t_rrd_l         (reg_t_rrd_l),
-      .reg_t_faw           (reg_t_faw),
-      .reg_t_ccd_s         (reg_t_ccd_s),
-      .reg_t_ccd_l         (reg_t_ccd_l),
-      .reg_t_ccd_l_wr      (reg_t_ccd_l_wr),
-      .reg_t_ccd_m         (reg_t_ccd_m),
-      .reg_t_wtr_s         (reg_t_wtr_s),
-      .reg_t_wtr_l         (reg_t_wtr_l),
-      .reg_t_rtw           (reg_t_rtw),
-      .reg_t_wr            (reg_t_wr),
-      .reg_t_rtp           (reg_t_rtp),
-      .reg_viol_clr        (reg_viol_clr),
-      .ref_busy            (ref_busy),
-      .ref_init_done       (ref_init_done),
-      .row_init_done       (row_init_done),
-      .mit_bo_viol_valid   (mit_bo_viol_valid),
-      .mit_bo_viol_bank    (mit_bo_viol_bank),
-      .ref_ref_viol_valid  (ref_ref_viol_valid),
-      .ref_ref_viol_bank   (ref_ref_viol_bank),
-      .cmd_row_valid_p2    (cmd_row_valid_p2),
-      .cmd_row_op_p2       (cmd_row_op_p2),
-      .cmd_row_bank_p2     (cmd_row_bank_p2),
-      .cmd_row_row_p2      (cmd_row_row_p2),
-      .cmd_slot_valid_p2   (cmd_slot_valid_p2),
-      .cmd_slot_op_p2      (cmd_slot_op_p2),
-      .cmd_slot_bank_p2    (cmd_slot_bank_p2),
-      .cmd_nrr_valid_p2    (cmd_nrr_valid_p2),
-      .cmd_col_valid_p2    (cmd_col_valid_p2),
-      .cmd_col_op_p2       (cmd_col_op_p2),
-      .cmd_col_bank_p2     (cmd_col_bank_p2),
-      .cmd_col_row_p2      (cmd_col_row_p2),
-      .cmd_col_col_p2      (cmd_col_col_p2),
-      .cmd_col_half_p2     (cmd_col_half_p2),
-      .cmd_org_x4          (cmd_org_x4),
-      .cmd_viol_flags      (cmd_viol_flags),
-      .cmd_viol_first_valid(cmd_viol_first_valid),
-      .cmd_viol_first_class(cmd_viol_first_class),
-      .cmd_viol_first_bank (cmd_viol_first_bank),
-      .cmd_open_banks      (cmd_open_banks)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .org_x4                (org_x4),
+      .host_row_valid        (host_row_valid),
+      .host_row_op           (host_row_op),
+      .host_row_bg           (host_row_bg),
+      .host_row_ba           (host_row_ba),
+      .host_row_row          (host_row_row),
+      .host_col_valid        (host_col_valid),
+      .host_col_op           (host_col_op),
+      .host_col_bg           (host_col_bg),
+      .host_col_ba           (host_col_ba),
+      .host_col_col          (host_col_col),
+      .reg_t_rcd             (reg_t_rcd),
+      .reg_t_rp              (reg_t_rp),
+      .reg_t_ras             (reg_t_ras),
+      .reg_t_rc              (reg_t_rc),
+      .reg_t_rrd_s           (reg_t_rrd_s),
+      .reg_t_rrd_l           (reg_t_rrd_l),
+      .reg_t_faw             (reg_t_faw),
+      .reg_t_ccd_s           (reg_t_ccd_s),
+      .reg_t_ccd_l           (reg_t_ccd_l),
+      .reg_t_ccd_l_wr        (reg_t_ccd_l_wr),
+      .reg_t_ccd_m           (reg_t_ccd_m),
+      .reg_t_wtr_s           (reg_t_wtr_s),
+      .reg_t_wtr_l           (reg_t_wtr_l),
+      .reg_t_rtw             (reg_t_rtw),
+      .reg_t_wr              (reg_t_wr),
+      .reg_t_rtp             (reg_t_rtp),
+      .reg_viol_clr          (reg_viol_clr),
+      .ref_busy              (ref_busy),
+      .ref_init_done         (ref_init_done),
+      .row_init_done         (row_init_done),
+      .row_rtab_refuse       (row_rtab_refuse),
+      .row_rtab_untrust_valid(row_rtab_untrust_valid),
+      .row_rtab_untrust_bank (row_rtab_untrust_bank),
+      .mit_bo_viol_valid     (mit_bo_viol_valid),
+      .mit_bo_viol_bank      (mit_bo_viol_bank),
+      .ref_ref_viol_valid    (ref_ref_viol_valid),
+      .ref_ref_viol_bank     (ref_ref_viol_bank),
+      .cmd_row_valid_p2      (cmd_row_valid_p2),
+      .cmd_row_op_p2         (cmd_row_op_p2),
+      .cmd_row_bank_p2       (cmd_row_bank_p2),
+      .cmd_row_row_p2        (cmd_row_row_p2),
+      .cmd_slot_valid_p2     (cmd_slot_valid_p2),
+      .cmd_slot_op_p2        (cmd_slot_op_p2),
+      .cmd_slot_bank_p2      (cmd_slot_bank_p2),
+      .cmd_nrr_valid_p2      (cmd_nrr_valid_p2),
+      .cmd_col_valid_p2      (cmd_col_valid_p2),
+      .cmd_col_op_p2         (cmd_col_op_p2),
+      .cmd_col_bank_p2       (cmd_col_bank_p2),
+      .cmd_col_row_p2        (cmd_col_row_p2),
+      .cmd_col_col_p2        (cmd_col_col_p2),
+      .cmd_col_half_p2       (cmd_col_half_p2),
+      .cmd_org_x4            (cmd_org_x4),
+      .cmd_viol_flags        (cmd_viol_flags),
+      .cmd_viol_first_valid  (cmd_viol_first_valid),
+      .cmd_viol_first_class  (cmd_viol_first_class),
+      .cmd_viol_first_bank   (cmd_viol_first_bank),
+      .cmd_open_banks        (cmd_open_banks)
   );
 
   uod_reg u_reg (
@@ -561,7 +580,17 @@ module uod_top (
       .temp_range_use      (temp_range_use),
       .temp_rise_wait      (temp_rise_wait),
       .temp_t_eff          (temp_t_eff),
-      .temp_pro_thr        (temp_pro_thr)
+      .temp_pro_thr        (temp_pro_thr),
+      .reg_rtab_scrub_en   (reg_rtab_scrub_en),
+      .reg_rtab_reload     (reg_rtab_reload),
+      .reg_rtab_clear      (reg_rtab_clear),
+      .row_rtab_ce_cnt     (row_rtab_ce_cnt),
+      .row_rtab_ce_seen    (row_rtab_ce_seen),
+      .row_rtab_reloading  (row_rtab_reloading),
+      .row_rtab_lost       (row_rtab_lost),
+      .row_rtab_first_valid(row_rtab_first_valid),
+      .row_rtab_first_bank (row_rtab_first_bank),
+      .row_rtab_wb_pend    (row_rtab_wb_pend)
   );
 
   // ==========================================================================
@@ -569,65 +598,81 @@ module uod_top (
   // ==========================================================================
 
   uod_row u_row (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .cmd_row_valid_p2 (cmd_row_valid_p2),
-      .cmd_row_op_p2    (cmd_row_op_p2),
-      .cmd_row_bank_p2  (cmd_row_bank_p2),
-      .cmd_row_row_p2   (cmd_row_row_p2),
-      .cmd_nrr_valid_p2 (cmd_nrr_valid_p2),
-      .arr_a_valid      (arr_a_valid),
-      .arr_a_op         (arr_a_op),
-      .arr_a_bank       (arr_a_bank),
-      .arr_a_prow       (arr_a_prow),
-      .row_nrr_valid_p4 (row_nrr_valid_p4),
-      .row_nrr_bank_p4  (row_nrr_bank_p4),
-      .row_nrr_prow_p4  (row_nrr_prow_p4),
-      .row_init_done    (row_init_done),
-      .fuse_load_req    (fuse_load_req),
-      .fuse_load_valid  (fuse_load_valid),
-      .fuse_load_bit    (fuse_load_bit),
-      .fuse_prog_req    (fuse_prog_req),
-      .fuse_prog_bank   (fuse_prog_bank),
-      .fuse_prog_entry  (fuse_prog_entry),
-      .fuse_prog_row    (fuse_prog_row),
-      .fuse_prog_ack    (fuse_prog_ack),
-      .ecs_map_req      (ecs_map_req),
-      .ecs_map_bank     (ecs_map_bank),
-      .ecs_map_row      (ecs_map_row),
-      .row_ecs_map_valid(row_ecs_map_valid),
-      .row_ecs_map_prow (row_ecs_map_prow),
-      .mit_nbr_prow     (mit_nbr_prow),
-      .row_nbr_prow_m2  (row_nbr_prow_m2),
-      .row_nbr_prow_m1  (row_nbr_prow_m1),
-      .row_nbr_prow_p1  (row_nbr_prow_p1),
-      .row_nbr_prow_p2  (row_nbr_prow_p2),
-      .row_nbr_valid    (row_nbr_valid),
-      .reg_rpr_bank     (reg_rpr_bank),
-      .reg_sppr_req     (reg_sppr_req),
-      .reg_sppr_row     (reg_sppr_row),
-      .reg_hppr_req     (reg_hppr_req),
-      .reg_hppr_row     (reg_hppr_row),
-      .reg_sppr_clr     (reg_sppr_clr),
-      .reg_rpr_err_clr  (reg_rpr_err_clr),
-      .row_rpr_busy     (row_rpr_busy),
-      .row_rpr_err      (row_rpr_err),
-      .row_soft_used    (row_soft_used),
-      .row_hard_used    (row_hard_used),
-      .row_ram_rd_en    (row_ram_rd_en),
-      .row_ram_rd_addr  (row_ram_rd_addr),
-      .row_ram_rd_data  (row_ram_rd_data),
-      .row_ram_wr_en    (row_ram_wr_en),
-      .row_ram_wr_addr  (row_ram_wr_addr),
-      .row_ram_wr_data  (row_ram_wr_data),
-      .row_log_ret_valid(row_log_ret_valid),
-      .row_log_ret_bank (row_log_ret_bank),
-      .row_log_ret_row  (row_log_ret_row),
-      .row_log_ret_tag  (row_log_ret_tag),
-      .row_log_rel_valid(row_log_rel_valid),
-      .row_log_rel_bank (row_log_rel_bank),
-      .row_log_rel_mask (row_log_rel_mask),
-      .row_log_rel_rows (row_log_rel_rows)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .cmd_row_valid_p2      (cmd_row_valid_p2),
+      .cmd_row_op_p2         (cmd_row_op_p2),
+      .cmd_row_bank_p2       (cmd_row_bank_p2),
+      .cmd_row_row_p2        (cmd_row_row_p2),
+      .cmd_nrr_valid_p2      (cmd_nrr_valid_p2),
+      .arr_a_valid           (arr_a_valid),
+      .arr_a_op              (arr_a_op),
+      .arr_a_bank            (arr_a_bank),
+      .arr_a_prow            (arr_a_prow),
+      .row_nrr_valid_p4      (row_nrr_valid_p4),
+      .row_nrr_bank_p4       (row_nrr_bank_p4),
+      .row_nrr_prow_p4       (row_nrr_prow_p4),
+      .row_nrr_lost_p4       (row_nrr_lost_p4),
+      .row_init_done         (row_init_done),
+      .fuse_load_req         (fuse_load_req),
+      .fuse_load_valid       (fuse_load_valid),
+      .fuse_load_bit         (fuse_load_bit),
+      .fuse_prog_req         (fuse_prog_req),
+      .fuse_prog_bank        (fuse_prog_bank),
+      .fuse_prog_entry       (fuse_prog_entry),
+      .fuse_prog_row         (fuse_prog_row),
+      .fuse_prog_ack         (fuse_prog_ack),
+      .ecs_map_req           (ecs_map_req),
+      .ecs_map_bank          (ecs_map_bank),
+      .ecs_map_row           (ecs_map_row),
+      .row_ecs_map_valid     (row_ecs_map_valid),
+      .row_ecs_map_prow      (row_ecs_map_prow),
+      .row_ecs_map_served    (row_ecs_map_served),
+      .mit_nbr_prow          (mit_nbr_prow),
+      .row_nbr_prow_m2       (row_nbr_prow_m2),
+      .row_nbr_prow_m1       (row_nbr_prow_m1),
+      .row_nbr_prow_p1       (row_nbr_prow_p1),
+      .row_nbr_prow_p2       (row_nbr_prow_p2),
+      .row_nbr_valid         (row_nbr_valid),
+      .reg_rpr_bank          (reg_rpr_bank),
+      .reg_sppr_req          (reg_sppr_req),
+      .reg_sppr_row          (reg_sppr_row),
+      .reg_hppr_req          (reg_hppr_req),
+      .reg_hppr_row          (reg_hppr_row),
+      .reg_sppr_clr          (reg_sppr_clr),
+      .reg_rpr_err_clr       (reg_rpr_err_clr),
+      .row_rpr_busy          (row_rpr_busy),
+      .row_rpr_err           (row_rpr_err),
+      .row_soft_used         (row_soft_used),
+      .row_hard_used         (row_hard_used),
+      .row_ram_rd_en         (row_ram_rd_en),
+      .row_ram_rd_addr       (row_ram_rd_addr),
+      .row_ram_rd_data       (row_ram_rd_data),
+      .row_ram_wr_en         (row_ram_wr_en),
+      .row_ram_wr_addr       (row_ram_wr_addr),
+      .row_ram_wr_data       (row_ram_wr_data),
+      .reg_rtab_scrub_en     (reg_rtab_scrub_en),
+      .reg_rtab_reload       (reg_rtab_reload),
+      .reg_rtab_clear        (reg_rtab_clear),
+      .row_rtab_refuse       (row_rtab_refuse),
+      .row_rtab_untrust_valid(row_rtab_untrust_valid),
+      .row_rtab_untrust_bank (row_rtab_untrust_bank),
+      .row_rtab_block_ecs    (row_rtab_block_ecs),
+      .row_rtab_ce_cnt       (row_rtab_ce_cnt),
+      .row_rtab_ce_seen      (row_rtab_ce_seen),
+      .row_rtab_reloading    (row_rtab_reloading),
+      .row_rtab_lost         (row_rtab_lost),
+      .row_rtab_first_valid  (row_rtab_first_valid),
+      .row_rtab_first_bank   (row_rtab_first_bank),
+      .row_rtab_wb_pend      (row_rtab_wb_pend),
+      .row_log_ret_valid     (row_log_ret_valid),
+      .row_log_ret_bank      (row_log_ret_bank),
+      .row_log_ret_row       (row_log_ret_row),
+      .row_log_ret_tag       (row_log_ret_tag),
+      .row_log_rel_valid     (row_log_rel_valid),
+      .row_log_rel_bank      (row_log_rel_bank),
+      .row_log_rel_mask      (row_log_rel_mask),
+      .row_log_rel_rows      (row_log_rel_rows)
   );
 
   // ==========================================================================
@@ -793,6 +838,8 @@ module uod_top (
       .ecs_map_row       (ecs_map_row),
       .row_ecs_map_valid (row_ecs_map_valid),
       .row_ecs_map_prow  (row_ecs_map_prow),
+      .row_ecs_map_served(row_ecs_map_served),
+      .row_rtab_block_ecs(row_rtab_block_ecs),
       .ecs_col_req       (ecs_col_req),
       .ecs_col_bank      (ecs_col_bank),
       .ecs_col_row       (ecs_col_row),
@@ -1040,6 +1087,7 @@ module uod_top (
       .row_nrr_valid_p4 (row_nrr_valid_p4),
       .row_nrr_bank_p4  (row_nrr_bank_p4),
       .row_nrr_prow_p4  (row_nrr_prow_p4),
+      .row_nrr_lost_p4  (row_nrr_lost_p4),
       .mit_step_busy    (mit_step_busy),
       .mit_lb_req       (mit_lb_req),
       .mit_lb_op        (mit_lb_op),

@@ -13,8 +13,11 @@ module uod_cmd_sva (
     input logic [16:0] host_row_row,
     input logic        host_col_valid,
     input logic [ 6:0] host_col_col,
-    input logic [ 5:0] reg_viol_clr,
+    input logic [ 6:0] reg_viol_clr,
     input logic [31:0] ref_busy,
+    input logic [31:0] row_rtab_refuse,
+    input logic        row_rtab_untrust_valid,
+    input logic [ 4:0] row_rtab_untrust_bank,
     input logic        mit_bo_viol_valid,
     input logic        ref_ref_viol_valid,
     input logic        cmd_row_valid_p2,
@@ -31,13 +34,16 @@ module uod_cmd_sva (
     input logic [ 5:0] cmd_col_col_p2,
     input logic        cmd_col_half_p2,
     input logic        cmd_org_x4,
-    input logic [ 5:0] cmd_viol_flags,
+    input logic [ 6:0] cmd_viol_flags,
     input logic        cmd_viol_first_valid,
     input logic [31:0] cmd_open_banks,
     input logic        cmd_row_nrr_p1,
     input logic        cmd_row_init_viol_p1,
     input logic        cmd_row_slot_viol_p1,
-    input logic        cmd_row_state_viol_p1
+    input logic        cmd_row_state_viol_p1,
+    input logic        cmd_row_table_viol_p1,
+    input logic        cmd_col_table_viol_p1,
+    input logic [31:0] cmd_untrust_q
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -157,6 +163,70 @@ module uod_cmd_sva (
   else $error("slot command dispatched over an open bank");
 
   // ==========================================================================
+  // Hard-table refusal and untrusted rows
+  // ==========================================================================
+
+  // The untrusted map is rebuilt from the row unit's pulses and the open map:
+  // a pulse marks its bank, and the mark lasts while the bank stays open.
+  logic [UOD_NUM_BANKS-1:0] untrust_pulse;
+  logic [UOD_NUM_BANKS-1:0] untrust_held;
+  logic [UOD_NUM_BANKS-1:0] untrust_shadow;
+  logic [UOD_NUM_BANKS-1:0] untrust_seen_prev;
+  logic [UOD_NUM_BANKS-1:0] refuse_prev;
+
+  always_comb begin
+    untrust_pulse = '0;
+    if (row_rtab_untrust_valid) untrust_pulse[row_rtab_untrust_bank] = 1'b1;
+  end
+
+  assign untrust_shadow = untrust_held & cmd_open_banks;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      untrust_held      <= '0;
+      untrust_seen_prev <= '0;
+      refuse_prev       <= '0;
+    end else begin
+      untrust_held      <= untrust_shadow | untrust_pulse;
+      untrust_seen_prev <= untrust_shadow | untrust_pulse;
+      refuse_prev       <= row_rtab_refuse;
+    end
+  end
+
+  a_untrust_map :
+  assert property (cmd_untrust_q == untrust_shadow)
+  else $error("untrusted map differs from the pulses and the open banks");
+
+  a_untrust_open :
+  assert property ((cmd_untrust_q & ~cmd_open_banks) == '0)
+  else $error("untrusted mark on a closed bank");
+
+  a_col_trusted :
+  assert property (cmd_col_valid_p2 |-> !untrust_seen_prev[cmd_col_bank_p2])
+  else $error("column command dispatched to an untrusted row");
+
+  a_act_not_refused :
+  assert property (cmd_row_valid_p2 && cmd_row_op_p2 == UOD_AOP_ACT |->
+      !refuse_prev[cmd_row_bank_p2])
+  else $error("ACT dispatched to a bank that refuses it");
+
+  a_nrr_not_refused :
+  assert property (cmd_nrr_valid_p2 |-> !refuse_prev[cmd_row_bank_p2])
+  else $error("NRR dispatched to a bank that refuses it");
+
+  c_act_refused :
+  cover property (cmd_row_table_viol_p1 && !cmd_row_nrr_p1);
+
+  c_nrr_refused :
+  cover property (cmd_row_table_viol_p1 && cmd_row_nrr_p1);
+
+  c_col_untrusted_pulse :
+  cover property (cmd_col_table_viol_p1 && row_rtab_untrust_valid);
+
+  c_col_untrusted_mark :
+  cover property (cmd_col_table_viol_p1 && !row_rtab_untrust_valid);
+
+  // ==========================================================================
   // Neighbor refresh
   // ==========================================================================
 
@@ -265,10 +335,12 @@ module uod_cmd_sva (
     else $error("violation flag %0d fell without a clear", index);
   end
 
-  for (genvar index = 0; index < 4; index++) begin : g_lane_flag
-    a_lane_cause :
-    assert property ($rose(cmd_viol_flags[index]) |-> lane_prev2)
-    else $error("lane violation flag %0d set without a host command", index);
+  for (genvar index = 0; index < UOD_NUM_VIOL; index++) begin : g_lane_flag
+    if (index != UOD_VIOL_BACKOFF && index != UOD_VIOL_REFRESH) begin : g_lane
+      a_lane_cause :
+      assert property ($rose(cmd_viol_flags[index]) |-> lane_prev2)
+      else $error("lane violation flag %0d set without a host command", index);
+    end
   end
 
   a_backoff_cause :

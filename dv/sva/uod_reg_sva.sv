@@ -24,7 +24,7 @@ module uod_reg_sva (
     input logic [11:0] reg_t_nrr,
     input logic [15:0] reg_t_refi,
     input logic [ 5:0] reg_ecs_hours,
-    input logic [ 5:0] reg_viol_clr,
+    input logic [ 6:0] reg_viol_clr,
     input logic        reg_trn_clear,
     input logic        reg_ecs_preset,
     input logic        reg_sppr_req,
@@ -49,11 +49,22 @@ module uod_reg_sva (
     input logic [ 2:0] temp_range_use,
     input logic        temp_rise_wait,
     input logic [10:0] temp_t_eff,
-    input logic [10:0] temp_pro_thr
+    input logic [10:0] temp_pro_thr,
+    input logic        reg_rtab_scrub_en,
+    input logic        reg_rtab_reload,
+    input logic        reg_rtab_clear,
+    input logic [ 7:0] row_rtab_ce_cnt,
+    input logic        row_rtab_ce_seen,
+    input logic        row_rtab_reloading,
+    input logic [31:0] row_rtab_lost,
+    input logic        row_rtab_first_valid,
+    input logic [ 4:0] row_rtab_first_bank,
+    input logic        row_rtab_wb_pend
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "uod_geom.vh"
+  `include "uod_ops.vh"
   `include "uod_timing.vh"
   `include "uod_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -118,7 +129,7 @@ module uod_reg_sva (
 
   a_viol_clr :
   assert property (reg_viol_clr == ((write_prev && addr_prev == UOD_REG_VIOL) ?
-      wdata_prev[5:0] : 6'd0))
+      wdata_prev[UOD_NUM_VIOL-1:0] : {UOD_NUM_VIOL{1'b0}}))
   else $error("violation clear differs from the VIOL write");
 
   a_trn_clear :
@@ -333,8 +344,81 @@ module uod_reg_sva (
   a_temp_zero :
   assert property (reg_rvalid && (addr_prev == UOD_REG_TEMP_CTL + 8'd1 ||
       (addr_prev > TEMP_STAT_LAST && addr_prev < UOD_REG_TEMP_SCALE0) ||
-      addr_prev > TEMP_SCALE_LAST) |-> reg_rdata == '0)
+      (addr_prev > TEMP_SCALE_LAST && addr_prev < UOD_REG_RTAB_CTL)) |-> reg_rdata == '0)
   else $error("undefined address 0x%02x read %02x", $sampled(addr_prev), $sampled(reg_rdata));
+
+  // ==========================================================================
+  // Hard-table registers and the RTAB_LOST latch
+  // ==========================================================================
+
+  localparam logic [7:0] RTAB_LOST_LAST = UOD_REG_RTAB_LOST + UOD_RTAB_LOST_BYTES - 1;
+
+  logic [31:0] rtab_lost_snap;
+  logic [ 7:0] rtab_stat_live;
+
+  assign rtab_stat_live = {4'd0, row_rtab_wb_pend, |row_rtab_lost, row_rtab_reloading,
+                           row_rtab_ce_seen};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rtab_lost_snap <= '0;
+    else if (reg_req && !reg_wr && reg_addr == UOD_REG_RTAB_LOST) rtab_lost_snap <= row_rtab_lost;
+  end
+
+  a_rtab_reload :
+  assert property (reg_rtab_reload == (write_prev && addr_prev == UOD_REG_RTAB_CMD &&
+      wdata_prev[UOD_RTAB_CMD_RELOAD]))
+  else $error("table reload differs from the RTAB_CMD write");
+
+  a_rtab_clear :
+  assert property (reg_rtab_clear == (write_prev && addr_prev == UOD_REG_RTAB_CMD &&
+      wdata_prev[UOD_RTAB_CMD_CLEAR]))
+  else $error("table count clear differs from the RTAB_CMD write");
+
+  a_rtab_scrub_en :
+  assert property (reg_rtab_scrub_en == ((write_prev && addr_prev == UOD_REG_RTAB_CTL) ?
+      wdata_prev[UOD_RTAB_CTL_SCRUB] : $past(reg_rtab_scrub_en)))
+  else $error("table scrub enable differs from the last RTAB_CTL write");
+
+  a_rtab_ctl_read :
+  assert property (reg_rvalid && addr_prev == UOD_REG_RTAB_CTL |->
+      reg_rdata == {7'd0, $past(reg_rtab_scrub_en)})
+  else $error("RTAB_CTL read %02x", $sampled(reg_rdata));
+
+  a_rtab_stat_read :
+  assert property (reg_rvalid && addr_prev == UOD_REG_RTAB_STAT |->
+      reg_rdata == $past(rtab_stat_live))
+  else $error("RTAB_STAT read %02x", $sampled(reg_rdata));
+
+  a_rtab_cecnt_read :
+  assert property (reg_rvalid && addr_prev == UOD_REG_RTAB_CECNT |->
+      reg_rdata == $past(row_rtab_ce_cnt))
+  else $error("RTAB_CECNT read %02x", $sampled(reg_rdata));
+
+  a_rtab_flost_read :
+  assert property (reg_rvalid && addr_prev == UOD_REG_RTAB_FLOST |->
+      reg_rdata == {$past(row_rtab_first_valid), 2'd0, $past(row_rtab_first_bank)})
+  else $error("RTAB_FLOST read %02x", $sampled(reg_rdata));
+
+  a_rtab_lost_low :
+  assert property (reg_rvalid && addr_prev == UOD_REG_RTAB_LOST |->
+      reg_rdata == $past(row_rtab_lost[7:0]))
+  else $error("RTAB_LOST byte 0 differs from the lost vector of the read's cycle");
+
+  a_rtab_lost_latched :
+  assert property (reg_rvalid && addr_prev > UOD_REG_RTAB_LOST && addr_prev <= RTAB_LOST_LAST |->
+      reg_rdata == rtab_lost_snap[8*(addr_prev-UOD_REG_RTAB_LOST)+:8])
+  else $error("RTAB_LOST byte %0d not read from the latch",
+              $sampled(addr_prev) - UOD_REG_RTAB_LOST);
+
+  a_rtab_zero :
+  assert property (reg_rvalid && (addr_prev == UOD_REG_RTAB_CMD ||
+      (addr_prev > UOD_REG_RTAB_FLOST && addr_prev < UOD_REG_RTAB_LOST) ||
+      addr_prev > RTAB_LOST_LAST) |-> reg_rdata == '0)
+  else $error("write-only or undefined address 0x%02x read %02x", $sampled(addr_prev),
+              $sampled(reg_rdata));
+
+  c_rtab_lost_changed :
+  cover property (reg_rvalid && addr_prev == RTAB_LOST_LAST && row_rtab_lost != rtab_lost_snap);
 
   // ==========================================================================
   // Effective values never below their floors

@@ -6,6 +6,7 @@ rtl/uod_reg_ecc.v
 rtl/uod_reg_maint.v
 rtl/uod_reg_log.v
 rtl/uod_reg_temp.v
+rtl/uod_reg_rtab.v
 rtl/uod_reg.v
 dv/sva/uod_cmd_sva.sv
 dv/sva/uod_reg_sva.sv

@@ -116,6 +116,18 @@ module uod_cmd_tb;
   logic        chk_wr_fail = 1'b0;
   logic        chk_rd_fail = 1'b0;
 
+  // Hard-table stand-ins of the row unit
+  logic [31:0] row_rtab_refuse = '0;
+  logic        row_rtab_untrust_valid = 1'b0;
+  logic [ 4:0] row_rtab_untrust_bank = '0;
+  logic [ 7:0] row_rtab_ce_cnt = '0;
+  logic        row_rtab_ce_seen = 1'b0;
+  logic        row_rtab_reloading = 1'b0;
+  logic [31:0] row_rtab_lost = '0;
+  logic        row_rtab_first_valid = 1'b0;
+  logic [ 4:0] row_rtab_first_bank = '0;
+  logic        row_rtab_wb_pend = 1'b0;
+
   // Log stand-in: the entry follows the slot select without a register, as
   // the log drives it
   logic [63:0] log_slot                  [16];
@@ -145,7 +157,7 @@ module uod_cmd_tb;
   logic [ 4:0] reg_ref_sel;
   logic        reg_ref_init_short;
   logic [ 3:0] reg_ref_init_k;
-  logic [ 5:0] reg_viol_clr;
+  logic [ 6:0] reg_viol_clr;
   logic        reg_ecc_bypass;
   logic        reg_chk_ovr_en;
   logic [ 7:0] reg_chk_ovr_val;
@@ -185,6 +197,9 @@ module uod_cmd_tb;
   logic        reg_temp_force;
   logic [ 2:0] reg_temp_range;
   logic [31:0] reg_temp_scale;
+  logic        reg_rtab_scrub_en;
+  logic        reg_rtab_reload;
+  logic        reg_rtab_clear;
 
   // Command outputs
   logic        cmd_row_valid_p2;
@@ -202,7 +217,7 @@ module uod_cmd_tb;
   logic [ 5:0] cmd_col_col_p2;
   logic        cmd_col_half_p2;
   logic        cmd_org_x4;
-  logic [ 5:0] cmd_viol_flags;
+  logic [ 6:0] cmd_viol_flags;
   logic        cmd_viol_first_valid;
   logic [ 2:0] cmd_viol_first_class;
   logic [ 4:0] cmd_viol_first_bank;
@@ -246,6 +261,9 @@ module uod_cmd_tb;
       .ref_busy            (ref_busy),
       .ref_init_done       (ref_init_done),
       .row_init_done       (row_init_done),
+      .row_rtab_refuse       (row_rtab_refuse),
+      .row_rtab_untrust_valid(row_rtab_untrust_valid),
+      .row_rtab_untrust_bank (row_rtab_untrust_bank),
       .mit_bo_viol_valid   (mit_bo_viol_valid),
       .mit_bo_viol_bank    (mit_bo_viol_bank),
       .ref_ref_viol_valid  (ref_ref_viol_valid),
@@ -392,7 +410,17 @@ module uod_cmd_tb;
       .temp_range_use      (temp_range_use),
       .temp_rise_wait      (temp_rise_wait),
       .temp_t_eff          (temp_t_eff),
-      .temp_pro_thr        (temp_pro_thr)
+      .temp_pro_thr        (temp_pro_thr),
+      .reg_rtab_scrub_en   (reg_rtab_scrub_en),
+      .reg_rtab_reload     (reg_rtab_reload),
+      .reg_rtab_clear      (reg_rtab_clear),
+      .row_rtab_ce_cnt     (row_rtab_ce_cnt),
+      .row_rtab_ce_seen    (row_rtab_ce_seen),
+      .row_rtab_reloading  (row_rtab_reloading),
+      .row_rtab_lost       (row_rtab_lost),
+      .row_rtab_first_valid(row_rtab_first_valid),
+      .row_rtab_first_bank (row_rtab_first_bank),
+      .row_rtab_wb_pend    (row_rtab_wb_pend)
   );
 
   // ==========================================================================
@@ -453,7 +481,7 @@ module uod_cmd_tb;
   logic [27:0] m_preset_pos;
 
   // Pulses expected in the current cycle
-  logic [ 5:0] m_viol_clr;
+  logic [ 6:0] m_viol_clr;
   logic        m_mit_ovf_clr;
   logic        m_mit_nrr_clr;
   logic        m_mit_cnt_clr;
@@ -464,6 +492,8 @@ module uod_cmd_tb;
   logic        m_sppr_clr;
   logic        m_rpr_err_clr;
   logic        m_log_clr;
+  logic        m_rtab_reload;
+  logic        m_rtab_clear;
 
   // Self-checking tree faults
   bit          m_chk_wr;
@@ -498,7 +528,7 @@ module uod_cmd_tb;
     define_reg('h01, 1, KIND_RO, 'h01, 'hFF);
     define_reg('h02, 1, KIND_RO, 0, 'h1F);
     define_reg('h03, 4, KIND_RO, 0, 'hFFFF_FFFF);
-    define_reg('h08, 1, KIND_W1C, 0, 'h3F);
+    define_reg('h08, 1, KIND_W1C, 0, 'h7F);
     define_reg('h09, 1, KIND_RO, 0, 'h87);
     define_reg('h0A, 1, KIND_RO, 0, 'h1F);
     for (int index = 0; index < 16; index++)
@@ -565,6 +595,12 @@ module uod_cmd_tb;
     define_reg('hB0, 1, KIND_RW, 0, 'h87);
     define_reg('hB2, 5, KIND_RO, 0, 'h07_FF07_FF7F);
     for (int index = 0; index < 8; index++) define_reg('hB8 + index, 1, KIND_RW, 15, 'h0F);
+    define_reg('hC0, 1, KIND_RW, 1, 'h01);
+    define_reg('hC1, 1, KIND_WO, 0, 'h03);
+    define_reg('hC2, 1, KIND_RO, 0, 'h0F);
+    define_reg('hC3, 1, KIND_RO, 0, 'hFF);
+    define_reg('hC4, 1, KIND_RO, 0, 'h9F);
+    define_reg('hC8, 4, KIND_RO, 0, 'hFFFF_FFFF);
   end
 
   // ==========================================================================
@@ -572,6 +608,7 @@ module uod_cmd_tb;
   // ==========================================================================
 
   bit            m_open          [32];
+  bit            m_untrust       [32];
   logic   [16:0] m_row           [32];
   longint        m_act_t         [32];
   longint        m_pre_t         [32];
@@ -579,7 +616,7 @@ module uod_cmd_tb;
   longint        m_wr_t          [32];
   longint        m_slot_to       [32];
   longint        m_faw           [ $];
-  logic   [ 5:0] m_flags;
+  logic   [ 6:0] m_flags;
   bit            m_first_valid;
   logic   [ 2:0] m_first_class;
   logic   [ 4:0] m_first_bank;
@@ -651,6 +688,7 @@ module uod_cmd_tb;
   task automatic model_reset();
     for (int bank = 0; bank < 32; bank++) begin
       m_open[bank] = 0;
+      m_untrust[bank] = 0;
       m_row[bank] = '0;
       m_act_t[bank] = NEVER;
       m_pre_t[bank] = NEVER;
@@ -680,6 +718,7 @@ module uod_cmd_tb;
     m_chk_count = 0;
     {m_viol_clr, m_mit_ovf_clr, m_mit_nrr_clr, m_mit_cnt_clr, m_trn_clear, m_ecs_preset} = '0;
     {m_sppr_req, m_hppr_req, m_sppr_clr, m_rpr_err_clr, m_log_clr} = '0;
+    {m_rtab_reload, m_rtab_clear} = '0;
     m_read_due = 0;
   endtask
 
@@ -689,7 +728,10 @@ module uod_cmd_tb;
     bit row_viol = 0, col_viol = 0;
     int row_class = 0, col_class = 0, row_bank = 0;
     logic [31:0] covered = '0, busy = '0, open = '0, space = '0;
-    logic [5:0] set = '0, kept;
+    logic [6:0] set = '0, kept;
+    logic [31:0] untrust = '0;
+    bit lane_viol, lane_first;
+    int lane_class, lane_bank;
     bit col_take = 0, row_take = 0, row_space = 0, col_space = 0;
     int group;
     bit init_done = p_init_done;
@@ -697,6 +739,8 @@ module uod_cmd_tb;
     for (int bank = 0; bank < 32; bank++) begin
       busy[bank] = extra_busy[bank] || (a <= m_slot_to[bank]);
       open[bank] = m_open[bank];
+      untrust[bank] = m_untrust[bank] ||
+          (row_rtab_untrust_valid && row_rtab_untrust_bank == bank);
     end
     {e_row_valid, e_slot_valid, e_nrr_valid, e_col_valid} = '0;
 
@@ -710,6 +754,9 @@ module uod_cmd_tb;
       end else if (!open[bank]) begin
         col_viol  = 1;
         col_class = UOD_VIOL_STATE;
+      end else if (untrust[bank]) begin
+        col_viol  = 1;
+        col_class = UOD_VIOL_TABLE;
       end else begin
         col_take = 1;
         if (a - m_act_t[bank] < effective_min(MIN_RCD)) col_space = 1;
@@ -762,6 +809,11 @@ module uod_cmd_tb;
         row_viol  = 1;
         row_class = UOD_VIOL_STATE;
         row_bank  = lowest(covered & open, 0);
+      end else if ((p_row_op == UOD_ROP_ACT || p_row_op == UOD_ROP_NRR) &&
+                   row_rtab_refuse[bank]) begin
+        row_viol  = 1;
+        row_class = UOD_VIOL_TABLE;
+        row_bank  = bank;
       end else if (p_row_op == UOD_ROP_PRE && !open[bank]) begin
         row_take = 0;
       end else begin
@@ -854,6 +906,9 @@ module uod_cmd_tb;
       end
     end
 
+    // A mark stays only on a bank that is open after this cycle's row command
+    for (int bank = 0; bank < 32; bank++) m_untrust[bank] = untrust[bank] && m_open[bank];
+
     // Flags and the first-violation latch
     if (row_viol) set[row_class] = 1'b1;
     if (col_viol) set[col_class] = 1'b1;
@@ -867,18 +922,28 @@ module uod_cmd_tb;
     end else begin
       m_first_valid = 1;
       if (kept == 0) begin
+        lane_viol = row_viol || col_viol;
         if (row_viol && (!col_viol || row_class <= col_class)) begin
-          m_first_class = row_class;
-          m_first_bank  = row_bank;
-        end else if (col_viol) begin
-          m_first_class = col_class;
-          m_first_bank  = p_col_bank;
+          lane_class = row_class;
+          lane_bank  = row_bank;
+        end else begin
+          lane_class = col_class;
+          lane_bank  = p_col_bank;
+        end
+        lane_first = lane_viol && (!mit_bo_viol_valid || lane_class < UOD_VIOL_BACKOFF) &&
+            (!ref_ref_viol_valid || lane_class < UOD_VIOL_REFRESH);
+        if (lane_first) begin
+          m_first_class = lane_class;
+          m_first_bank  = lane_bank;
         end else if (mit_bo_viol_valid) begin
           m_first_class = UOD_VIOL_BACKOFF;
           m_first_bank  = mit_bo_viol_bank;
-        end else begin
+        end else if (ref_ref_viol_valid) begin
           m_first_class = UOD_VIOL_REFRESH;
           m_first_bank  = ref_ref_viol_bank;
+        end else begin
+          m_first_class = lane_class;
+          m_first_bank  = lane_bank;
         end
       end
     end
@@ -927,6 +992,10 @@ module uod_cmd_tb;
         return {temp_pro_thr, 5'b00000, temp_t_eff, 1'b0, temp_range_use, temp_rise_wait,
                 temp_range_acc};
       end
+      'hC2: return {row_rtab_wb_pend, |row_rtab_lost, row_rtab_reloading, row_rtab_ce_seen};
+      'hC3: return row_rtab_ce_cnt;
+      'hC4: return {row_rtab_first_valid, 2'b00, row_rtab_first_bank};
+      'hC8: return row_rtab_lost;
       default: return '0;
     endcase
   endfunction
@@ -977,7 +1046,7 @@ module uod_cmd_tb;
     int top = base + m_bytes[base] - 1;
     logic [7:0] data = reg_wdata & m_mask[addr];
 
-    m_viol_clr = (write && addr == 'h08) ? reg_wdata[5:0] : '0;
+    m_viol_clr = (write && addr == 'h08) ? reg_wdata[6:0] : '0;
     m_mit_ovf_clr = write && addr == 'h4C && reg_wdata[0];
     m_mit_nrr_clr = write && addr == 'h4C && reg_wdata[1];
     m_mit_cnt_clr = write && addr == 'h51 && reg_wdata[0];
@@ -988,6 +1057,8 @@ module uod_cmd_tb;
     m_sppr_clr = write && addr == 'h87 && reg_wdata[0];
     m_rpr_err_clr = write && addr == 'h88 && reg_wdata[1];
     m_log_clr = write && addr == 'h91 && reg_wdata[0];
+    m_rtab_reload = write && addr == 'hC1 && reg_wdata[0];
+    m_rtab_clear = write && addr == 'hC1 && reg_wdata[1];
 
     if (!(write && addr == 'h30) && enc_inj_done) m_val['h30][2] = 1'b0;
     if (!write) return;
@@ -1102,6 +1173,7 @@ module uod_cmd_tb;
     expect_equal("reg_sppr_row", reg_sppr_row, value_of('h81));
     expect_equal("reg_hppr_row", reg_hppr_row, value_of('h84));
     expect_equal("reg_log_en", reg_log_en, m_val['h90][0]);
+    expect_equal("reg_rtab_scrub_en", reg_rtab_scrub_en, m_val['hC0][0]);
     expect_equal("reg_log_idx", reg_log_idx, m_val['h92][3:0]);
     expect_equal("reg_temp_force", reg_temp_force, m_val['hB0][7]);
     expect_equal("reg_temp_range", reg_temp_range, m_val['hB0][2:0]);
@@ -1121,6 +1193,8 @@ module uod_cmd_tb;
     expect_equal("reg_sppr_clr", reg_sppr_clr, m_sppr_clr);
     expect_equal("reg_rpr_err_clr", reg_rpr_err_clr, m_rpr_err_clr);
     expect_equal("reg_log_clr", reg_log_clr, m_log_clr);
+    expect_equal("reg_rtab_reload", reg_rtab_reload, m_rtab_reload);
+    expect_equal("reg_rtab_clear", reg_rtab_clear, m_rtab_clear);
   endtask
 
   // One model step per clock edge, on the values of the cycle that ends
@@ -1186,6 +1260,7 @@ module uod_cmd_tb;
       reg_wr = 1'b0;
       mit_bo_viol_valid = 1'b0;
       ref_ref_viol_valid = 1'b0;
+      row_rtab_untrust_valid = 1'b0;
       enc_inj_done = 1'b0;
       draw_chk_pulses();
     end
@@ -1273,7 +1348,7 @@ module uod_cmd_tb;
   endtask
 
   task automatic clear_flags();
-    regw(UOD_REG_VIOL, 8'h3F);
+    regw(UOD_REG_VIOL, 8'h7F);
     tick(2);
   endtask
 
@@ -1966,6 +2041,11 @@ module uod_cmd_tb;
     {temp_rise_wait, temp_range_use, temp_range_acc} = 7'($urandom);
     temp_t_eff = 11'($urandom);
     temp_pro_thr = 11'($urandom);
+    row_rtab_ce_cnt = $urandom;
+    {row_rtab_ce_seen, row_rtab_reloading, row_rtab_wb_pend} = 3'($urandom);
+    row_rtab_lost = ($urandom_range(0, 1) == 0) ? 32'd0 : $urandom;
+    row_rtab_first_valid = $urandom;
+    row_rtab_first_bank = $urandom;
   endtask
 
   task automatic test_registers();
@@ -2033,8 +2113,8 @@ module uod_cmd_tb;
 
     // Latches: the low byte takes the whole value, updates meet the read
     for (int round = 0; round < 8; round++) begin
-      int bases[16] = '{'h03, 'h2E, 'h48, 'h4D, 'h4F, 'h58, 'h68, 'h70, 'h73, 'h76, 'h7A, 'h94,
-                        'h96, 'h98, 'hA0, 'hB2};
+      int bases[17] = '{'h03, 'h2E, 'h48, 'h4D, 'h4F, 'h58, 'h68, 'h70, 'h73, 'h76, 'h7A, 'h94,
+                        'h96, 'h98, 'hA0, 'hB2, 'hC8};
       foreach (bases[index]) begin
         int base = bases[index];
         regr(base[7:0], data);
@@ -2086,7 +2166,7 @@ module uod_cmd_tb;
     for (int index = 0; index < 200; index++) begin
       reg_req = 1'b1;
       reg_wr = $urandom_range(0, 1);
-      reg_addr = $urandom_range(0, 'hBF);
+      reg_addr = $urandom_range(0, 'hCF);
       reg_wdata = $urandom;
       if (reg_addr == UOD_REG_T_RFCAB + 1 || reg_addr == UOD_REG_T_RFCSB + 1 ||
           reg_addr == UOD_REG_T_RFM + 1 || reg_addr == UOD_REG_T_ECSM + 1 ||
@@ -2584,7 +2664,7 @@ module uod_cmd_tb;
       if (pick < 10) begin
         reg_req  = 1'b1;
         reg_wr   = 1'b0;
-        reg_addr = $urandom_range(0, 'hBF);
+        reg_addr = $urandom_range(0, 'hCF);
       end else if (pick < 13) begin
         regw_now(UOD_REG_VIOL, 8'($urandom));
       end else if (pick < 15) begin
@@ -2609,6 +2689,14 @@ module uod_cmd_tb;
         ref_ref_viol_bank  = $urandom;
       end
       if ($urandom_range(0, 99) == 0) enc_inj_done = 1'b1;
+      if ($urandom_range(0, 99) == 0) row_rtab_refuse[banks[$urandom_range(0, 5)]] = 1'b1;
+      if ($urandom_range(0, 99) < 2) row_rtab_refuse = '0;
+      if ($urandom_range(0, 299) == 0) row_rtab_refuse = '1;
+      if ($urandom_range(0, 49) == 0) begin
+        row_rtab_untrust_valid = 1'b1;
+        row_rtab_untrust_bank  = ($urandom_range(0, 3) == 0) ? 5'($urandom) :
+            5'(banks[$urandom_range(0, 5)]);
+      end
       if ($urandom_range(0, 999) == 0) row_init_done = ~row_init_done;
       if (!row_init_done && $urandom_range(0, 19) == 0) row_init_done = 1'b1;
       if ($urandom_range(0, 63) == 0) randomize_standins();
@@ -2616,6 +2704,7 @@ module uod_cmd_tb;
       tick();
     end
     extra_busy = '0;
+    row_rtab_refuse = '0;
     row_init_done = 1'b1;
   endtask
 

@@ -44,7 +44,7 @@ localparam [2:0] UOD_VIOL_INIT    = 3'd3;
 localparam [2:0] UOD_VIOL_BACKOFF = 3'd4;
 localparam [2:0] UOD_VIOL_REFRESH = 3'd5;
 localparam [2:0] UOD_VIOL_TABLE   = 3'd6;
-localparam integer UOD_NUM_VIOL   = 6;
+localparam integer UOD_NUM_VIOL   = 7;
 
 // Mitigation job kinds granted by the slot scheduler
 localparam [2:0] UOD_MJOB_RFM     = 3'd0;
