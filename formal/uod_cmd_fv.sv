@@ -32,10 +32,13 @@ module uod_cmd_fv (
     input logic [ 7:0] reg_t_rtw,
     input logic [ 7:0] reg_t_wr,
     input logic [ 7:0] reg_t_rtp,
-    input logic [ 5:0] reg_viol_clr,
+    input logic [ 6:0] reg_viol_clr,
     input logic [31:0] ref_busy,
     input logic        ref_init_done,
     input logic        row_init_done,
+    input logic [31:0] row_rtab_refuse,
+    input logic        row_rtab_untrust_valid,
+    input logic [ 4:0] row_rtab_untrust_bank,
     input logic        mit_bo_viol_valid,
     input logic [ 4:0] mit_bo_viol_bank,
     input logic        ref_ref_viol_valid,
@@ -60,7 +63,7 @@ module uod_cmd_fv (
   wire [ 5:0] cmd_col_col_p2;
   wire        cmd_col_half_p2;
   wire        cmd_org_x4;
-  wire [ 5:0] cmd_viol_flags;
+  wire [ 6:0] cmd_viol_flags;
   wire        cmd_viol_first_valid;
   wire [ 2:0] cmd_viol_first_class;
   wire [ 4:0] cmd_viol_first_bank;
@@ -100,6 +103,9 @@ module uod_cmd_fv (
       .ref_busy            (ref_busy),
       .ref_init_done       (ref_init_done),
       .row_init_done       (row_init_done),
+      .row_rtab_refuse       (row_rtab_refuse),
+      .row_rtab_untrust_valid(row_rtab_untrust_valid),
+      .row_rtab_untrust_bank (row_rtab_untrust_bank),
       .mit_bo_viol_valid   (mit_bo_viol_valid),
       .mit_bo_viol_bank    (mit_bo_viol_bank),
       .ref_ref_viol_valid  (ref_ref_viol_valid),
@@ -173,6 +179,30 @@ module uod_cmd_fv (
     else if (slot_hits) slot_seen <= 1'b1;
   end
 
+  // Table state of the tagged bank. The untrusted mark is rebuilt from the
+  // pulses and the open-bank output: a pulse marks the bank, and the mark
+  // lasts while the bank stays open.
+  reg untrust_held;
+  reg untrust_prev;
+  reg untrust_seen;
+  reg refuse_prev;
+
+  wire tag_pulse = row_rtab_untrust_valid && row_rtab_untrust_bank == tag_bank;
+  wire tag_untrust = untrust_held && cmd_open_banks[tag_bank];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      untrust_held <= 1'b0;
+      untrust_prev <= 1'b0;
+      untrust_seen <= 1'b0;
+      refuse_prev  <= 1'b0;
+    end else begin
+      untrust_held <= tag_untrust || tag_pulse;
+      untrust_prev <= tag_untrust || tag_pulse;
+      untrust_seen <= untrust_seen || tag_untrust;
+      refuse_prev  <= row_rtab_refuse[tag_bank];
+    end
+  end
+
   // Strap level of the first cycle after reset
   reg org_seen;
   reg org_first;
@@ -206,6 +236,11 @@ module uod_cmd_fv (
       cmd_nrr_slot_lookup : assert property (!(cmd_slot_valid_p2 &&
                                                cmd_slot_op_p2 == UOD_SLOT_NRR) ||
                                              cmd_nrr_valid_p2);
+      cmd_no_col_untrusted : assert property (!col_hits || !untrust_prev);
+      cmd_no_act_refused : assert property (!(row_hits && cmd_row_op_p2 == UOD_AOP_ACT &&
+                                              cmd_row_bank_p2 == tag_bank) || !refuse_prev);
+      cmd_no_nrr_refused : assert property (!(cmd_nrr_valid_p2 && cmd_row_bank_p2 == tag_bank) ||
+                                            !refuse_prev);
     end
   end
 
@@ -214,6 +249,7 @@ module uod_cmd_fv (
       cover_col_after_act : cover property (col_hits && bank_open);
       cover_slot_then_act : cover property (row_hits && cmd_row_op_p2 == UOD_AOP_ACT && slot_seen);
       cover_nrr_on_bank : cover property (cmd_nrr_valid_p2 && cmd_row_bank_p2 == tag_bank);
+      cover_col_after_untrust : cover property (col_hits && untrust_seen);
     end
   end
 

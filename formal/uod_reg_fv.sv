@@ -10,7 +10,7 @@ module uod_reg_fv (
     input logic [7:0]  reg_addr,
     input logic [7:0]  reg_wdata,
     input logic        cmd_org_x4,
-    input logic [ 5:0] cmd_viol_flags,
+    input logic [ 6:0] cmd_viol_flags,
     input logic        cmd_viol_first_valid,
     input logic [ 2:0] cmd_viol_first_class,
     input logic [ 4:0] cmd_viol_first_bank,
@@ -53,7 +53,14 @@ module uod_reg_fv (
     input logic [ 2:0] temp_range_use,
     input logic        temp_rise_wait,
     input logic [10:0] temp_t_eff,
-    input logic [10:0] temp_pro_thr
+    input logic [10:0] temp_pro_thr,
+    input logic [ 7:0] row_rtab_ce_cnt,
+    input logic        row_rtab_ce_seen,
+    input logic        row_rtab_reloading,
+    input logic [31:0] row_rtab_lost,
+    input logic        row_rtab_first_valid,
+    input logic [ 4:0] row_rtab_first_bank,
+    input logic        row_rtab_wb_pend
 );
 
   `include "uod_timing.vh"
@@ -86,7 +93,7 @@ module uod_reg_fv (
   wire [ 4:0] reg_ref_sel;
   wire        reg_ref_init_short;
   wire [ 3:0] reg_ref_init_k;
-  wire [ 5:0] reg_viol_clr;
+  wire [ 6:0] reg_viol_clr;
   wire        reg_ecc_bypass;
   wire        reg_chk_ovr_en;
   wire [7:0]  reg_chk_ovr_val;
@@ -123,6 +130,9 @@ module uod_reg_fv (
   wire        reg_temp_force;
   wire [ 2:0] reg_temp_range;
   wire [31:0] reg_temp_scale;
+  wire        reg_rtab_scrub_en;
+  wire        reg_rtab_reload;
+  wire        reg_rtab_clear;
 
   uod_reg dut (
       .clk                 (clk),
@@ -239,7 +249,17 @@ module uod_reg_fv (
       .temp_range_use      (temp_range_use),
       .temp_rise_wait      (temp_rise_wait),
       .temp_t_eff          (temp_t_eff),
-      .temp_pro_thr        (temp_pro_thr)
+      .temp_pro_thr        (temp_pro_thr),
+      .reg_rtab_scrub_en   (reg_rtab_scrub_en),
+      .reg_rtab_reload     (reg_rtab_reload),
+      .reg_rtab_clear      (reg_rtab_clear),
+      .row_rtab_ce_cnt     (row_rtab_ce_cnt),
+      .row_rtab_ce_seen    (row_rtab_ce_seen),
+      .row_rtab_reloading  (row_rtab_reloading),
+      .row_rtab_lost       (row_rtab_lost),
+      .row_rtab_first_valid(row_rtab_first_valid),
+      .row_rtab_first_bank (row_rtab_first_bank),
+      .row_rtab_wb_pend    (row_rtab_wb_pend)
   );
 
   // ==========================================================================
@@ -316,6 +336,19 @@ module uod_reg_fv (
     end
   end
 
+  // RTAB_LOST as it was when its low byte was last read
+  reg        lost_snap_valid;
+  reg [31:0] lost_snap;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_snap_valid <= 1'b0;
+      lost_snap       <= 32'd0;
+    end else if (reg_req && !reg_wr && reg_addr == UOD_REG_RTAB_LOST) begin
+      lost_snap_valid <= 1'b1;
+      lost_snap       <= row_rtab_lost;
+    end
+  end
+
   wire ec_read_done = reg_rvalid && read_prev;
   wire entry_byte_read = ec_read_done && entry_snap_valid &&
                          addr_prev > UOD_REG_LOG_ENTRY && addr_prev <= UOD_REG_LOG_ENTRY + 8'd7;
@@ -323,6 +356,9 @@ module uod_reg_fv (
   wire held_byte_read = ec_read_done && held_snap_valid &&
                         addr_prev > UOD_REG_NRR_PEND && addr_prev <= UOD_REG_NRR_PEND + 8'd3;
   wire [1:0] held_byte = addr_prev[1:0];
+  wire lost_byte_read = ec_read_done && lost_snap_valid &&
+                        addr_prev > UOD_REG_RTAB_LOST && addr_prev <= UOD_REG_RTAB_LOST + 8'd3;
+  wire [1:0] lost_byte = addr_prev[1:0];
 
   // ==========================================================================
   // Properties
@@ -360,6 +396,17 @@ module uod_reg_fv (
       reg_nrr_clr_pulse : assert property (reg_mit_nrr_clr == (write_prev &&
                                                            addr_prev == UOD_REG_MIT_STAT &&
                                                            wdata_prev[UOD_MIT_STAT_NRR_DROP]));
+      reg_rtab_lost_latched : assert property (!lost_byte_read ||
+                                               reg_rdata == lost_snap[8*lost_byte+:8]);
+      reg_rtab_reload_pulse : assert property (reg_rtab_reload == (write_prev &&
+                                                   addr_prev == UOD_REG_RTAB_CMD &&
+                                                   wdata_prev[UOD_RTAB_CMD_RELOAD]));
+      reg_rtab_clear_pulse : assert property (reg_rtab_clear == (write_prev &&
+                                                  addr_prev == UOD_REG_RTAB_CMD &&
+                                                  wdata_prev[UOD_RTAB_CMD_CLEAR]));
+      reg_viol_clr_pulse : assert property (reg_viol_clr == ((write_prev &&
+                                                addr_prev == UOD_REG_VIOL) ?
+                                                wdata_prev[6:0] : 7'd0));
     end
   end
 
@@ -373,6 +420,8 @@ module uod_reg_fv (
                                                 log_entry != entry_snap);
       cover_held_top_changed : cover property (held_byte_read && held_byte == 2'd3 &&
                                                mit_held != held_snap);
+      cover_lost_top_changed : cover property (lost_byte_read && lost_byte == 2'd3 &&
+                                               row_rtab_lost != lost_snap);
     end
   end
 

@@ -2633,6 +2633,302 @@ module uod_cmd_tb;
   endtask
 
   // ==========================================================================
+  // Hard-table refusal and untrusted rows
+  // ==========================================================================
+
+  task automatic untrust_pulse(input int bank);
+    row_rtab_untrust_valid = 1'b1;
+    row_rtab_untrust_bank  = bank[4:0];
+  endtask
+
+  // An ACT in the current cycle, the row unit's untrust pulse in its cycle 4
+  // and a column command at the given gap (0 for none)
+  task automatic act_untrusted(input int bank, input int gap, input logic [1:0] op);
+    set_row(UOD_ROP_ACT, bank, 17'd40);
+    tick();
+    for (int offset = 1; offset <= 6; offset++) begin
+      if (offset == gap) set_col(op, bank, 7'd3);
+      if (offset == 4) untrust_pulse(bank);
+      tick();
+    end
+  endtask
+
+  task automatic expect_open(input string what, input int bank, input bit expected);
+    checks++;
+    if (cmd_open_banks[bank] !== expected) begin
+      errors++;
+      $error("%s: bank %0d open %b, test expects %b", what, bank, cmd_open_banks[bank], expected);
+    end
+  endtask
+
+  // A RD to the bank once every minimum has passed, which must be executed
+  task automatic expect_trusted(input string what, input int bank);
+    int col_before;
+    tick(20);
+    col_before = n_col_dispatch;
+    col_cmd(UOD_COP_RD, bank, 7'd9);
+    tick(4);
+    expect_count({what, ", later RD"}, n_col_dispatch - col_before, 1);
+    expect_flag({what, ", later RD"}, UOD_VIOL_TABLE, 0);
+  endtask
+
+  task automatic test_rtab();
+    int row_before, slot_before, nrr_before, col_before;
+    logic [1:0] op;
+    $display("test: rtab");
+
+    // ACT to a refused bank: no dispatch, no open bank, no spacing effect
+    quiet();
+    row_rtab_refuse[7] = 1'b1;
+    {row_before, slot_before, col_before} = {n_row_dispatch, n_slot_dispatch, n_col_dispatch};
+    row_cmd(UOD_ROP_ACT, 7, 17'd5);
+    tick(4);
+    expect_count("ACT to a refused bank", n_row_dispatch - row_before, 0);
+    expect_open("ACT to a refused bank", 7, 0);
+    expect_first("ACT to a refused bank", UOD_VIOL_TABLE, 7);
+    expect_flag("ACT to a refused bank", UOD_VIOL_SPACING, 0);
+    quiet();
+    row_before = n_row_dispatch;
+    row_cmd(UOD_ROP_ACT, 7, 17'd5);
+    row_cmd(UOD_ROP_ACT, 6, 17'd5);
+    row_rtab_refuse[7] = 1'b0;
+    tick();
+    row_cmd(UOD_ROP_ACT, 7, 17'd5);
+    tick(4);
+    expect_count("refused ACT beside ACTs at tRRD_L and tRC", n_row_dispatch - row_before, 2);
+    expect_flag("refused ACT counts for no minimum", UOD_VIOL_SPACING, 0);
+    expect_flag("refused ACT sets the table flag", UOD_VIOL_TABLE, 1);
+    quiet();
+    row_rtab_refuse[7] = 1'b1;
+    row_cmd(UOD_ROP_ACT, 7, 17'd5);
+    tick(10);
+    col_before = n_col_dispatch;
+    col_cmd(UOD_COP_RD, 7);
+    expect_dropped("RD after a refused ACT", UOD_VIOL_STATE, n_row_dispatch, n_slot_dispatch,
+                   col_before);
+    row_rtab_refuse[7] = 1'b0;
+
+    // NRR to a refused bank opens no slot
+    quiet();
+    row_rtab_refuse[8] = 1'b1;
+    nrr_dropped("NRR to a refused bank", 8, UOD_VIOL_TABLE, 8);
+    row_rtab_refuse[8] = 1'b0;
+    row_before = n_row_dispatch;
+    row_cmd(UOD_ROP_ACT, 8, 17'd6);
+    tick(4);
+    expect_count("ACT after a refused NRR", n_row_dispatch - row_before, 1);
+    expect_flag("ACT after a refused NRR", UOD_VIOL_SLOT, 0);
+
+    // Drop priority: init, slot and state come before table
+    quiet();
+    row_rtab_refuse[9] = 1'b1;
+    row_init_done = 1'b0;
+    row_cmd(UOD_ROP_ACT, 9, 17'd1);
+    row_init_done = 1'b1;
+    expect_first("ACT before init done to a refused bank", UOD_VIOL_INIT, 9);
+    expect_flag("ACT before init done to a refused bank", UOD_VIOL_TABLE, 0);
+    quiet();
+    extra_busy[9] = 1'b1;
+    row_cmd(UOD_ROP_ACT, 9, 17'd1);
+    row_cmd(UOD_ROP_NRR, 9, 17'd1);
+    tick();
+    extra_busy[9] = 1'b0;
+    expect_first("ACT and NRR to a busy refused bank", UOD_VIOL_SLOT, 9);
+    expect_flag("ACT and NRR to a busy refused bank", UOD_VIOL_TABLE, 0);
+    quiet();
+    row_rtab_refuse[9] = 1'b0;
+    row_cmd(UOD_ROP_ACT, 9, 17'd1);
+    tick(30);
+    clear_flags();
+    row_rtab_refuse[9] = 1'b1;
+    row_cmd(UOD_ROP_ACT, 9, 17'd2);
+    row_cmd(UOD_ROP_NRR, 9, 17'd2);
+    expect_first("ACT and NRR to an open refused bank", UOD_VIOL_STATE, 9);
+    expect_flag("ACT and NRR to an open refused bank", UOD_VIOL_TABLE, 0);
+
+    // A refused bank still takes PRE, PREA and slot commands
+    clear_flags();
+    {row_before, slot_before} = {n_row_dispatch, n_slot_dispatch};
+    row_cmd(UOD_ROP_PRE, 9);
+    tick(20);
+    row_rtab_refuse = '1;
+    row_cmd(UOD_ROP_PREA, 0);
+    tick(20);
+    row_cmd(UOD_ROP_REFAB, 0);
+    tick(200);
+    row_cmd(UOD_ROP_RFM, 9);
+    tick(200);
+    expect_count("PRE and PREA in refused banks", n_row_dispatch - row_before, 2);
+    expect_count("slots over refused banks", n_slot_dispatch - slot_before, 2);
+    expect_no_flags("PRE, PREA and slots in refused banks");
+    row_rtab_refuse = '0;
+
+    // Column commands at gaps 1 to 6 after the detecting ACT: gaps 1 and 2
+    // break tRCD and are executed, and from gap 3 on they are dropped
+    for (int gap = 1; gap <= 6; gap++) begin
+      op = 2'(gap % 3);
+      quiet();
+      col_before = n_col_dispatch;
+      act_untrusted(10, gap, op);
+      tick(4);
+      if (gap <= 2) begin
+        expect_count($sformatf("op %0d at gap %0d", op, gap), n_col_dispatch - col_before, 1);
+        expect_first($sformatf("op %0d at gap %0d", op, gap), UOD_VIOL_SPACING, 10);
+        expect_flag($sformatf("op %0d at gap %0d", op, gap), UOD_VIOL_TABLE, 0);
+      end else begin
+        expect_count($sformatf("op %0d at gap %0d", op, gap), n_col_dispatch - col_before, 0);
+        expect_first($sformatf("op %0d at gap %0d", op, gap), UOD_VIOL_TABLE, 10);
+        expect_flag($sformatf("op %0d at gap %0d", op, gap), UOD_VIOL_SPACING, 0);
+      end
+      clear_flags();
+      col_before = n_col_dispatch;
+      col_cmd(op, 10, 7'd4);
+      tick(4);
+      expect_count($sformatf("op %0d to the untrusted row later", op),
+                   n_col_dispatch - col_before, 0);
+      expect_flag($sformatf("op %0d to the untrusted row later", op), UOD_VIOL_TABLE, 1);
+    end
+
+    // PRE clears the mark, and a column command in the PRE's cycle still sees it
+    quiet();
+    act_untrusted(11, 0, UOD_COP_RD);
+    tick(20);
+    {row_before, col_before} = {n_row_dispatch, n_col_dispatch};
+    set_row(UOD_ROP_PRE, 11);
+    set_col(UOD_COP_WR, 11, 7'd2);
+    tick(4);
+    expect_count("PRE with a WR to its untrusted row, row", n_row_dispatch - row_before, 1);
+    expect_count("PRE with a WR to its untrusted row, column", n_col_dispatch - col_before, 0);
+    expect_first("PRE with a WR to its untrusted row", UOD_VIOL_TABLE, 11);
+    expect_open("PRE of an untrusted row", 11, 0);
+    tick(20);
+    clear_flags();
+    row_cmd(UOD_ROP_ACT, 11, 17'd41);
+    expect_trusted("ACT after the PRE of an untrusted row", 11);
+
+    // PREA clears every mark
+    quiet();
+    act_untrusted(12, 0, UOD_COP_RD);
+    act_untrusted(13, 0, UOD_COP_RD);
+    tick(20);
+    row_cmd(UOD_ROP_PREA, 0);
+    tick(20);
+    row_cmd(UOD_ROP_ACT, 12, 17'd1);
+    tick(2);
+    row_cmd(UOD_ROP_ACT, 13, 17'd1);
+    expect_trusted("ACT after PREA, bank 12", 12);
+    expect_trusted("ACT after PREA, bank 13", 13);
+
+    // A PRE whose cycle 1 is the pulse cycle closes the bank and leaves no
+    // mark. The RD in the same cycle sees the pulse and is dropped.
+    quiet();
+    {row_before, col_before} = {n_row_dispatch, n_col_dispatch};
+    set_row(UOD_ROP_ACT, 15, 17'd40);
+    tick(3);
+    set_row(UOD_ROP_PRE, 15);
+    set_col(UOD_COP_RD, 15, 7'd1);
+    tick();
+    untrust_pulse(15);
+    tick(4);
+    expect_count("PRE in the pulse cycle, row", n_row_dispatch - row_before, 2);
+    expect_count("RD in the pulse cycle", n_col_dispatch - col_before, 0);
+    expect_open("PRE in the pulse cycle", 15, 0);
+    expect_bit("no mark after a PRE in the pulse cycle", u_cmd.cmd_untrust_q[15], 1'b0);
+    expect_flag("PRE in the pulse cycle breaks tRAS", UOD_VIOL_SPACING, 1);
+    expect_flag("RD in the pulse cycle", UOD_VIOL_TABLE, 1);
+    quiet();
+    row_cmd(UOD_ROP_ACT, 15, 17'd42);
+    expect_trusted("ACT after a PRE in the pulse cycle", 15);
+
+    // A pulse for a closed bank marks nothing
+    quiet();
+    untrust_pulse(16);
+    tick();
+    row_cmd(UOD_ROP_ACT, 16, 17'd3);
+    expect_trusted("ACT after a pulse on a closed bank", 16);
+
+    // Column drop priority: slot and state before table
+    quiet();
+    act_untrusted(17, 0, UOD_COP_RD);
+    tick(20);
+    clear_flags();
+    extra_busy[17] = 1'b1;
+    col_cmd(UOD_COP_RD, 17);
+    tick();
+    extra_busy[17] = 1'b0;
+    expect_first("RD to a busy untrusted row", UOD_VIOL_SLOT, 17);
+    expect_flag("RD to a busy untrusted row", UOD_VIOL_TABLE, 0);
+    quiet();
+    set_col(UOD_COP_WRM, 18);
+    untrust_pulse(18);
+    tick();
+    expect_first("WRM to a closed bank with a pulse", UOD_VIOL_STATE, 18);
+    expect_flag("WRM to a closed bank with a pulse", UOD_VIOL_TABLE, 0);
+
+    // First-violation latch with the table class
+    quiet();
+    act_untrusted(22, 0, UOD_COP_RD);
+    row_cmd(UOD_ROP_ACT, 21, 17'd7);
+    tick(20);
+    clear_flags();
+    row_rtab_refuse[7] = 1'b1;
+    set_row(UOD_ROP_ACT, 7, 17'd1);
+    set_col(UOD_COP_RD, 22);
+    tick();
+    expect_first("refused ACT beside an untrusted RD", UOD_VIOL_TABLE, 7);
+    clear_flags();
+    set_row(UOD_ROP_ACT, 21, 17'd1);
+    set_col(UOD_COP_RD, 22);
+    tick();
+    expect_first("ACT to an open bank beside an untrusted RD", UOD_VIOL_STATE, 21);
+    expect_flag("ACT to an open bank beside an untrusted RD", UOD_VIOL_TABLE, 1);
+    clear_flags();
+    set_row(UOD_ROP_ACT, 7, 17'd1);
+    tick();
+    mit_bo_viol_valid = 1'b1;
+    mit_bo_viol_bank  = 5'd30;
+    tick();
+    expect_first("refused ACT beside a back-off event", UOD_VIOL_BACKOFF, 30);
+    clear_flags();
+    set_col(UOD_COP_WR, 22);
+    tick();
+    ref_ref_viol_valid = 1'b1;
+    ref_ref_viol_bank  = 5'd29;
+    tick();
+    expect_first("untrusted WR beside a refresh event", UOD_VIOL_REFRESH, 29);
+    clear_flags();
+    row_cmd(UOD_ROP_PRE, 21);
+    tick(20);
+    row_cmd(UOD_ROP_ACT, 21, 17'd2);
+    set_row(UOD_ROP_ACT, 7, 17'd1);
+    set_col(UOD_COP_RD, 21);
+    tick();
+    expect_first("refused ACT beside a RD at tRCD", UOD_VIOL_SPACING, 21);
+    row_rtab_refuse[7] = 1'b0;
+
+    // The table flag is cleared through VIOL bit 6 alone
+    clear_flags();
+    col_cmd(UOD_COP_RD, 22);
+    mit_bo_viol_valid = 1'b1;
+    tick();
+    expect_flag("table and back-off flags", UOD_VIOL_TABLE, 1);
+    regw(UOD_REG_VIOL, 8'h40);
+    expect_flag("table flag after its clear", UOD_VIOL_TABLE, 0);
+    expect_flag("back-off flag after the table clear", UOD_VIOL_BACKOFF, 1);
+
+    // Reset clears the marks
+    quiet();
+    act_untrusted(23, 0, UOD_COP_RD);
+    tick(5);
+    reset_dut();
+    tick(INIT_DELAY);
+    init_done_now();
+    tick(4);
+    row_cmd(UOD_ROP_ACT, 23, 17'd8);
+    expect_trusted("ACT after a reset that met a mark", 23);
+  endtask
+
+  // ==========================================================================
   // Random traffic
   // ==========================================================================
 
@@ -2745,7 +3041,7 @@ module uod_cmd_tb;
     tick(4);
 
     if (!(test inside {"registers", "spacing", "drops", "flags", "nrr", "reset", "strap",
-                       "checks", "log", "random"}))
+                       "checks", "log", "rtab", "random"}))
       test = "all";
     if (test == "all" || test == "registers") test_registers();
     if (test == "all" || test == "spacing") test_spacing();
@@ -2756,6 +3052,7 @@ module uod_cmd_tb;
     if (test == "all" || test == "strap") test_strap();
     if (test == "all" || test == "checks") test_checks();
     if (test == "all" || test == "log") test_log();
+    if (test == "all" || test == "rtab") test_rtab();
     if (test == "all" || test == "random") test_random();
     tick(10);
 
