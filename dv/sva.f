@@ -1,6 +1,7 @@
 dv/sva/uod_cmd_sva.sv
 dv/sva/uod_reg_sva.sv
 dv/sva/uod_row_sva.sv
+dv/sva/uod_rtab_dec_sva.sv
 dv/sva/uod_act_sva.sv
 dv/sva/uod_enc_sva.sv
 dv/sva/uod_dec_sva.sv

@@ -27,6 +27,6 @@ module uod_rtab_enc (
   // Overall parity
   assign rtab_enc_parity = ^rtab_enc_data ^ (^rtab_enc_hamming);
 
-  assign rtab_enc_entry = {rtab_enc_parity, rtab_enc_hamming, rtab_enc_data};
+  assign rtab_enc_entry  = {rtab_enc_parity, rtab_enc_hamming, rtab_enc_data};
 
 endmodule
