@@ -113,6 +113,15 @@ Row commands are refused with the init class until both ``row_init_done``
 are high in the command's cycle 0. Column commands need an open bank, so they are refused with the
 state class during that time.
 
+Hard-table state. ``row_rtab_refuse`` is a registered bank vector from
+``uod_row`` that ``uod_cmd`` applies to ACT and NRR in their cycle 1, after
+the init, slot and state checks, with the table class. The pulse
+``row_rtab_untrust_valid`` with ``row_rtab_untrust_bank`` comes in cycle 4
+of an ACT whose lookup found an uncorrectable entry. ``uod_cmd`` uses it in
+the column check of the same cycle and then holds it as the bank's untrusted
+mark until the bank closes, and drops RD, WR and WRM to a marked bank with
+the table class.
+
 3.2 Row mapping and lane A (uod_row)
 ------------------------------------
 
@@ -139,8 +148,28 @@ reg_hppr_req/row         in          hard repair of ``reg_rpr_bank`` (pulse)
 reg_sppr_clr             in          release the soft entries of ``reg_rpr_bank``
 row_rpr_busy/err         out         program in progress, sticky error
 row_soft_used/hard_used  out         entry valid bits of ``reg_rpr_bank``
-row_ram_*                out/in      hard table, one 144-bit word per bank
+row_ram_*                out/in      hard table, one 192-bit word per bank (8
+                                     entries of 24 bits with their check bits)
+row_rtab_refuse          out         banks that refuse ACT and NRR, to ``uod_cmd``
+row_rtab_untrust_*       out         untrusted ACT in its cycle 4 (pulse, bank),
+                                     to ``uod_cmd``
+row_nrr_lost_p4          out         beside ``row_nrr_valid_p4``: the NRR's row is
+                                     dropped, to ``uod_mit``
+row_ecs_map_served       out         beside ``row_ecs_map_valid``: 1 served, 0 not
+                                     served, to ``uod_ecs``
+row_rtab_block_ecs       out         a bank is lost or a reload runs, to ``uod_ecs``
+reg_rtab_scrub_en        in          table scrub enable (level)
+reg_rtab_reload/clear    in          reload, clear of the corrected-read count
+                                     (pulses)
+row_rtab_*               out         table status for the RTAB registers
 =======================  ==========  ================================================
+
+The table check sits in the sub-module ``uod_row_tab``, which ``uod_row``
+instantiates. It decodes the 8 entries of every word read with 8 instances
+of ``uod_rtab_dec``, encodes every word written with 8 instances of
+``uod_rtab_enc``, owns the RAM write port, and holds the lost vector, the
+corrected-read count, the table scrub timer and word pointer, the write-back
+slot and the reload decision.
 
 3.3 Column datapath (uod_rmw, uod_enc, uod_dec)
 -----------------------------------------------
@@ -303,7 +332,7 @@ its floor. Command pulses (``reg_*_req``, ``reg_*_clr``, ``reg_ecs_preset``,
 ``reg_trn_clear``) last one cycle, in the cycle after the register write that
 caused them. STATUS bit 4 shows ``cmd_org_x4``.
 
-The register file is split into a port module and five register groups, all
+The register file is split into a port module and six register groups, all
 instantiated inside ``uod_reg``, so ``uod_top`` sees one module. The port
 module decodes each access into a read and a write, and every group decodes
 its own addresses from them. Each group drives a read byte for its own
@@ -316,9 +345,9 @@ logic (non-blank, non-comment lines).
 ==================  ===================================================  =====
 Module              Registers                                            Lines
 ==================  ===================================================  =====
-``uod_reg``         ID, REV, STATUS, OPEN, VIOL, VIOL_FCLASS,            346
+``uod_reg``         ID, REV, STATUS, OPEN, VIOL, VIOL_FCLASS,            376
                     VIOL_FBANK, every command pulse except the log
-                    clear, read path
+                    and table pulses, read path
 ``uod_reg_time``    T_RCD to T_RTP, T_RFCAB, T_RFCSB, T_RFM, T_ECSM,     312
                     T_REFI, REF_INIT, REF_SEL, REF_CREDIT, REF_PTR
 ``uod_reg_ecc``     ECC_CTL to ECC_LFLAGS, CHK_FAULT, CHK_CMD,           132
@@ -327,6 +356,8 @@ Module              Registers                                            Lines
                     RPR_BANK to RPR_HARD
 ``uod_reg_log``     LOG_CTL to LOG_ENTRY, log clear pulse                98
 ``uod_reg_temp``    TEMP_CTL, TEMP_STAT, TEMP_SCALE0 to TEMP_SCALE7      101
+``uod_reg_rtab``    RTAB_CTL to RTAB_LOST, table reload and clear        70
+                    pulses
 ==================  ===================================================  =====
 
 ``log_entry`` is combinational in ``uod_log`` from ``reg_log_idx``, so a
@@ -405,7 +436,40 @@ codeword in x8, and ``uod_dec`` accepts a half mark only in x4 and only over
 the fill. The generator writes the fill into ``uod_hmatrix.vh`` and picks
 the half marks again (0x84 and 0x90) by the residual of the fill rule.
 
-5 Unit Documents
+5 Protected Hard-Repair Table
+=============================
+
+Release 1.8 stores every hard entry with 6 check bits and takes banks whose
+table word is uncorrectable out of service. It changed the units and files
+below.
+
+=========================  =========================================================
+Unit or file               Change
+=========================  =========================================================
+uod_top                    192-bit ``u_hard_ram``, the table nets of sections 3.1
+                           and 3.2
+uod_row                    new sub-module ``uod_row_tab`` with the entry codec,
+                           uncorrectable entries left out of the hard compare,
+                           the untrusted ACT pulse, reload through the fuse load
+                           sequence, repairs refused in lost banks and during a
+                           reload
+``uod_rtab_enc``,          extended Hamming encoder and decoder of one entry
+``uod_rtab_dec``           (combinational)
+uod_cmd                    ACT and NRR refusal, the untrusted mark, the table
+                           violation class
+uod_reg                    VIOL bit 6, new group ``uod_reg_rtab``
+uod_ecs                    no chunk while ``row_rtab_block_ecs`` is high, a
+                           not-served answer ends the chunk without advancing
+uod_mit                    an NRR row dropped by its own lookup
+RAM wrapper model          testbench hooks ``flip_bit``, ``write_word`` and
+                           ``read_word``
+``uod_geom.vh``,           entry and word widths, ``UOD_VIOL_TABLE`` with
+``uod_ops.vh``,            ``UOD_NUM_VIOL`` of 7, the RTAB registers
+``uod_regmap.vh``,
+register header
+=========================  =========================================================
+
+6 Unit Documents
 ================
 
 Each unit's behaviour is described in a document of its own, listed below

@@ -10,7 +10,8 @@ drives the accepted commands on the dispatch buses in cycle 2. Each lane can
 carry one command per cycle, so the block takes one row command and one
 column command in the same cycle. The bank index is bg*4+ba. The unit also
 captures the organization strap and decodes the host column into a codeword
-index and a half (section 1.7).
+index and a half (section 1.7), and refuses the commands that would use a
+hard-repair table that can no longer be trusted (section 1.8).
 
 1.1 Dispatch
 ------------
@@ -42,6 +43,8 @@ Each of the 32 banks has an open flag and the logical row of its last ACT.
 An accepted ACT opens its bank, an accepted PRE closes it and an accepted
 PREA closes every bank, all at the end of the check cycle. ``cmd_open_banks``
 is the open-flag vector and therefore shows a command from its cycle 2 on.
+Each bank also has an untrusted mark, which section 1.8 describes. The mark
+exists only while its bank is open.
 
 When both lanes carry a command in one cycle, the column command is ordered
 first. It is checked against the bank state from before the row command,
@@ -102,6 +105,10 @@ Order  Condition                                             Flag      Lane
        any bank open, REFSB with a covered bank open
 4      PRE to a closed bank                                  none      row
 5      RD, WR or WRM to a closed bank                        state     column
+6      ACT or NRR to a bank whose ``row_rtab_refuse`` bit    table     row
+       is set in the command's cycle 1
+7      RD, WR or WRM to a bank with an untrusted open row    table     column
+       (section 1.8)
 =====  ====================================================  ========  ==============
 
 The init levels are registered with the command, so a row command on the
@@ -130,8 +137,8 @@ any other reason is treated the same way.
 -------------------
 
 There is one sticky flag per class, with the class numbers of the register
-map. The lane classes (spacing, state, slot, init) are set by the check of
-cycle 1 and show in cycle 2. The back-off and refresh classes are set by the
+map. The lane classes (spacing, state, slot, init, table) are set by the
+check of cycle 1 and show in cycle 2. The back-off and refresh classes are set by the
 event pulses ``mit_bo_viol_valid`` and ``ref_ref_viol_valid`` and show one
 cycle after the pulse.
 
@@ -143,7 +150,9 @@ stays set.
 The first-violation latch holds a class and a bank. It takes a new value in
 a cycle with a violation in which every flag is clear or being cleared. Of
 several violations in that cycle it takes the lowest class, and the row lane
-before the column lane on equal classes. The latch is valid exactly while any
+before the column lane on equal classes. The table class (6) is the only lane
+class above the event classes, so a back-off or refresh event in the cycle of
+a table drop is latched ahead of it. The latch is valid exactly while any
 flag is set, and it reads 0 once every flag is clear. The reported bank is
 given below.
 
@@ -151,7 +160,7 @@ given below.
 Violation                   Bank
 ==========================  ====================================================
 column command              its bank
-ACT, PRE, RFM               its bank
+ACT, PRE, RFM, NRR          its bank
 PREA, REFAB, REFSB, ECSM    lowest busy bank (slot), lowest open covered bank
                             (state), lowest covered bank with a spacing fault,
                             or lowest covered bank (init)
@@ -186,6 +195,63 @@ Bit 6 is ignored in x8. The opcode is not changed by the organization, so
 the spacing rules of section 1.3 and the drop rules of section 1.4 apply to
 the host opcode in both organizations. An x4 WR is spaced as a WR, although
 the datapath runs it as a masked write.
+
+1.8 Hard-table refusal and untrusted rows
+-----------------------------------------
+
+``uod_row`` tells the unit which banks cannot take a new mapping and which
+open row was mapped from a table word with an uncorrectable entry. The
+inputs are listed below.
+
+============================  ===================================================
+Input                         Meaning
+============================  ===================================================
+``row_rtab_refuse[31:0]``     bank b refuses ACT and NRR (bank lost, or a reload
+                              running), registered, used in the command's cycle 1
+``row_rtab_untrust_valid``    the host ACT whose own lookup found an
+                              uncorrectable entry is in its cycle 4 (pulse)
+``row_rtab_untrust_bank``     bank of that ACT
+============================  ===================================================
+
+A refused ACT or NRR is a dropped command. It opens no bank and no slot, is
+not dispatched, and is no earlier command of any spacing rule. PRE, PREA and
+the slot commands are never refused, so an open row can always be closed and
+refresh goes on in a lost bank.
+
+The untrusted mark of a bank is set by the untrust pulse and cleared when the
+bank closes. The pulse is used in the cycle in which it arrives, so a column
+command whose cycle 1 is the ACT's cycle 4 (a gap of 3 after the ACT) is
+already dropped. Column commands at gaps 1 and 2 are executed and break the
+tRCD floor of 3, which sets the spacing flag. From the cycle after the pulse
+the mark is held in a flop and drops every RD, WR and WRM to the bank with
+the table flag, and a dropped RD gives no read data.
+
+The mark register takes the pulse and the old mark, masked with the open
+flags that the row lane leaves at the end of the cycle. The rules that
+follow from this are listed below.
+
+=============================================  ===================================
+Case                                           Outcome
+=============================================  ===================================
+PRE of the bank or PREA                        mark cleared with the open flag
+Column command in the cycle of that PRE        sees the mark and is dropped, as
+                                               it sees the bank state before the
+                                               row command
+PRE or PREA whose cycle 1 is the pulse cycle   the bank closes and keeps no mark,
+                                               and a column command of that
+                                               cycle is dropped
+Pulse for a bank that is closed                no mark
+Pulse for a bank that was closed and opened    the new row is marked
+again by a later ACT before the pulse
+Reset                                          every mark cleared
+=============================================  ===================================
+
+The PRE in the pulse cycle arrives 3 cycles after the ACT and breaks tRAS,
+so the spacing flag is also set. The last case needs a PRE at a gap of 1 and
+an ACT at a gap of 2 after the detecting ACT, which break tRAS, tRP and tRC.
+The second ACT reads the same table word, which still holds the
+uncorrectable entry, so its own lookup would mark the row two cycles later
+in any case.
 
 2 Register File
 ===============
@@ -255,7 +321,7 @@ The writes below produce a one-cycle pulse in the cycle after the write.
 ===================================  ========================  ==================
 Write                                Pulse                     Unit
 ===================================  ========================  ==================
-VIOL, bits 5:0                       ``reg_viol_clr``          ``uod_cmd``
+VIOL, bits 6:0                       ``reg_viol_clr``          ``uod_cmd``
 MIT_STAT bit 0                       ``reg_mit_ovf_clr``       ``uod_mit``
 MIT_CMD bit 0                        ``reg_mit_cnt_clr``       ``uod_mit``,
                                                                ``uod_act``
@@ -265,6 +331,8 @@ SPPR_ROW top byte                    ``reg_sppr_req``          ``uod_row``
 HPPR_ROW top byte                    ``reg_hppr_req``          ``uod_row``
 RPR_CMD bit 0                        ``reg_sppr_clr``          ``uod_row``
 RPR_STAT bit 1                       ``reg_rpr_err_clr``       ``uod_row``
+RTAB_CMD bit 0                       ``reg_rtab_reload``       ``uod_row``
+RTAB_CMD bit 1                       ``reg_rtab_clear``        ``uod_row``
 ===================================  ========================  ==================
 
 2.7 Temperature registers
@@ -287,6 +355,30 @@ TEMP_STAT is assembled from ``temp_range_acc``, ``temp_rise_wait``,
 ``temp_range_use``, ``temp_t_eff`` and ``temp_pro_thr`` and read through a
 latch like every read-only multi-byte register (section 2.2). The latch holds
 bits 34:8, and bits 7, 23:19 and 39:35 read 0.
+
+2.8 Hard-table registers
+------------------------
+
+The RTAB registers are held in the register group ``uod_reg_rtab``. RTAB_CTL
+bit 0 goes to ``uod_row`` as the level ``reg_rtab_scrub_en`` from the cycle
+after the write and resets to 1. The other registers read the status inputs
+below, which ``uod_row`` drives from flops. The corrected-read count and its
+sticky bit are cleared in ``uod_row`` by the ``reg_rtab_clear`` pulse.
+
+===========  ==========  ============================================================
+Register     Bits        Input
+===========  ==========  ============================================================
+RTAB_STAT    0           ``row_rtab_ce_seen``
+RTAB_STAT    1           ``row_rtab_reloading``
+RTAB_STAT    2           OR of ``row_rtab_lost``
+RTAB_STAT    3           ``row_rtab_wb_pend``
+RTAB_CECNT   7:0         ``row_rtab_ce_cnt``
+RTAB_FLOST   7, 4:0      ``row_rtab_first_valid``, ``row_rtab_first_bank``
+RTAB_LOST    31:0        ``row_rtab_lost``, latched on the low-byte read (section 2.2)
+===========  ==========  ============================================================
+
+RTAB_STAT bit 2 and RTAB_LOST show the lost vector without the reload, so a
+reload reads as bit 1 of RTAB_STAT alone.
 
 3 Verification
 ==============
@@ -313,6 +405,20 @@ dispatch come from the column bits of the table in section 1.7. Its cover
 point ``c_org_pin_moved`` counts cycles in which the pin differs from the
 captured value. ``uod_reg_sva`` asserts that STATUS bit 4 returns the
 captured organization of the read cycle.
+
+The hard-table inputs are stand-ins too. The random traffic sets refuse bits
+of single banks and of all banks, and sends untrust pulses, three in four to
+banks that the traffic opens and closes, and the model predicts every drop
+and mark from them. ``uod_cmd_sva`` rebuilds the untrusted map from the
+pulses and the open-bank vector and asserts that it equals the unit's mark
+register, that no mark sits on a closed bank, that no column command is
+dispatched to a bank that was untrusted in its check cycle, and that no ACT
+or NRR is dispatched to a bank whose refuse bit was set in its check cycle.
+``uod_reg_sva`` asserts the RTAB_CMD pulses, the scrub enable against the
+last RTAB_CTL write, every RTAB read value, the RTAB_LOST latch and that the
+addresses around the group read 0. The formal harness of ``uod_cmd`` keeps
+the three inputs free and proves the column and refusal properties for one
+tagged bank.
 
 The temperature inputs of ``uod_reg`` are stand-ins that take random values
 with the other status inputs, and the model reads TEMP_STAT from them. The
@@ -345,5 +451,14 @@ checks         CHK_FAULT for one and two pulses, a read and a clear in the
                cycle of a pulse, the count latch, two pulses at counts 100,
                252, 253, 254 and 255, saturation in a burst, CHK_TEST and
                CHK_TPOS readback and outputs, reset with pulses held
+rtab           ACT and NRR to a refused bank (no dispatch, no open bank, no
+               slot, no spacing effect), init, slot and state ahead of
+               table, PRE, PREA and slots in refused banks, RD, WR and WRM
+               at gaps 1 to 6 after the detecting ACT, PRE and PREA clearing
+               the mark, a column command in the cycle of the PRE, a PRE in
+               the pulse cycle, a pulse on a closed bank, column slot and
+               state drops ahead of table, the first-violation latch
+               against spacing, state, back-off and refresh, the VIOL bit 6
+               clear, and reset
 random         40,000 cycles of random traffic on both lanes and the port
 =============  ==============================================================
