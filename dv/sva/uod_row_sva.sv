@@ -36,6 +36,16 @@ module uod_row_sva (
     input logic        row_ram_wr_en,
     input logic        row_rtab_reloading,
     input logic        row_rtab_wb_pend,
+    input logic        row_rtab_untrust_valid,
+    input logic        row_ecs_map_served,
+    input logic        row_look_host_p3,
+    input logic        row_look_ecs_read_p3,
+    input logic        row_host_look_p2,
+    input logic        row_ecs_gnt_p2,
+    input logic        rpr_rd_gnt_p2,
+    input logic        tab_scrub_rd,
+    input logic [ 2:0] rpr_state_q,
+    input logic [ 4:0] row_ram_rd_addr,
     input logic        row_load_last,
     input logic [ 3:0] row_soft_valid_q [32],
     input logic        row_log_ret_valid,
@@ -278,6 +288,127 @@ module uod_row_sva (
   // RAM port use
   c_ram_rd_wr : cover property (row_ram_rd_en && row_ram_wr_en);
 
+  // ==========================================================================
+  // Protected table
+  // ==========================================================================
+
+  localparam logic [2:0] RPR_READ = 3'd1;
+
+  // The read port goes to host lookups, then ECS, then the repair, then scrub
+  a_host_reads : assert property (row_host_look_p2 |->
+      row_ram_rd_en && row_ram_rd_addr == cmd_row_bank_p2)
+  else $error("host lookup without its table read");
+
+  a_scrub_lowest : assert property (tab_scrub_rd |->
+      !row_host_look_p2 && !row_ecs_gnt_p2 && !rpr_rd_gnt_p2 && rpr_state_q != RPR_READ)
+  else $error("table scrub read displaced a higher-priority read");
+
+  a_reload_fuse_req : assert property ($rose(row_rtab_reloading) |=> fuse_load_req)
+  else $error("fuse load request not raised in the cycle after a reload starts");
+
+  a_untrust_host : assert property (row_rtab_untrust_valid |-> $past(row_look_host_p3))
+  else $error("untrusted pulse without a host ACT lookup");
+
+  a_served_read : assert property (row_ecs_map_served |->
+      row_ecs_map_valid && $past(row_look_ecs_read_p3))
+  else $error("ECS answer served without a table read");
+
+  c_ecs_not_served : cover property (row_ecs_map_valid && !row_ecs_map_served);
+  c_untrust : cover property (row_rtab_untrust_valid);
+
 endmodule
 
 bind uod_row uod_row_sva u_row_sva (.*);
+
+// ============================================================================
+// Table check, scrub and write-back checker, bound into uod_row_tab
+// ============================================================================
+
+module uod_row_tab_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         tab_init_done,
+    input logic         tab_load_end,
+    input logic         tab_rd_en,
+    input logic [  4:0] tab_rd_addr,
+    input logic         tab_scrub_rd,
+    input logic         tab_rd_valid_dec,
+    input logic [  4:0] tab_rd_bank_dec,
+    input logic         tab_rd_ue,
+    input logic [  7:0] tab_dec_corr,
+    input logic         tab_wb_go,
+    input logic [  4:0] tab_slot_bank_q,
+    input logic         tab_reload_go,
+    input logic         tab_reloading_q,
+    input logic         reg_rtab_clear,
+    input logic         row_ram_wr_en,
+    input logic [  4:0] row_ram_wr_addr,
+    input logic [ 31:0] row_rtab_refuse,
+    input logic [ 31:0] row_rtab_lost,
+    input logic [  7:0] row_rtab_ce_cnt,
+    input logic         row_rtab_ce_seen,
+    input logic         row_rtab_first_valid,
+    input logic         row_rtab_wb_pend
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // A word may be written back only after a read of it with a corrected entry
+  // and no uncorrectable one, and no write of the word since that read began.
+  logic [31:0] clean_read;
+  logic        wrote_in_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_read    <= '0;
+      wrote_in_read <= 1'b0;
+    end else begin
+      wrote_in_read <= tab_rd_en && row_ram_wr_en && row_ram_wr_addr == tab_rd_addr;
+      for (int bank = 0; bank < 32; bank++) begin
+        if (row_ram_wr_en && row_ram_wr_addr == 5'(bank)) begin
+          clean_read[bank] <= 1'b0;
+        end else if (tab_rd_valid_dec && tab_init_done && tab_rd_bank_dec == 5'(bank) &&
+                     !tab_rd_ue && tab_dec_corr != '0 && !wrote_in_read) begin
+          clean_read[bank] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_wb_clean : assert property (tab_wb_go |-> clean_read[tab_slot_bank_q])
+  else $error("write-back of word %0d without a clean corrected read since its last write",
+              tab_slot_bank_q);
+
+  a_wb_reload : assert property (tab_reload_go |=> !row_rtab_wb_pend)
+  else $error("write-back slot kept across a reload start");
+
+  // Nothing before the load after reset ends
+  a_quiet_before_init : assert property (!tab_init_done |->
+      row_rtab_lost == '0 && row_rtab_ce_cnt == '0 && !row_rtab_ce_seen &&
+      !row_rtab_first_valid && !row_rtab_wb_pend && !tab_scrub_rd && !tab_rd_en)
+  else $error("table read, count, mark or write-back before the load after reset ended");
+
+  a_lost_clear : assert property (tab_load_end |=> row_rtab_lost == '0 && !row_rtab_first_valid)
+  else $error("lost vector not cleared at the end of a load");
+
+  a_refuse_lost : assert property ((row_rtab_lost & ~row_rtab_refuse) == '0)
+  else $error("lost bank not refused");
+
+  a_refuse_reload : assert property (tab_reloading_q |-> row_rtab_refuse == '1)
+  else $error("bank not refused during a reload");
+
+  a_first_has_lost : assert property (row_rtab_first_valid |-> row_rtab_lost != '0)
+  else $error("first lost bank valid with no bank lost");
+
+  a_count_holds : assert property (row_rtab_ce_cnt == 8'hff && !reg_rtab_clear |=>
+      row_rtab_ce_cnt == 8'hff)
+  else $error("corrected count left saturation without a clear");
+
+  c_wb : cover property (tab_wb_go);
+  c_count_saturated : cover property (row_rtab_ce_cnt == 8'hff);
+
+endmodule
+
+bind uod_row_tab uod_row_tab_sva u_row_tab_sva (.*);

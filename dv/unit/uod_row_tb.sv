@@ -337,6 +337,13 @@ module uod_row_tb;
   int n_rel_rows = 0;
   int n_rel_back = 0;
   int n_rel_with_soft = 0;
+  int n_tab_ce = 0;
+  int n_tab_ue = 0;
+  int n_tab_wb = 0;
+  int n_ecs_unserved = 0;
+  int n_untrust = 0;
+  int n_nrr_lost = 0;
+  int n_tab_checks = 0;
 
   // ==========================================================================
   // Reference model of the repair tables
@@ -391,6 +398,11 @@ module uod_row_tb;
   logic model_err = 1'b0;
   int release_cycle = NEVER;
   int load_last_cycle = NEVER;
+  int load_from = NEVER;
+  int init_cycle = NEVER;
+  int reload_from = NEVER;
+  int last_ack_cycle = NEVER;
+  int fuse_index = 0;
   int busy_from = NEVER;
   int busy_until = NEVER;
   int prog_bank = 0;
@@ -401,6 +413,113 @@ module uod_row_tb;
     return {1'b1, {(UOD_PROW_W - 1 - UOD_SPARE_W) {1'b0}}, index[UOD_SPARE_W-1:0]};
   endfunction
 
+  // ==========================================================================
+  // Reference model of the protected table
+  // ==========================================================================
+
+  localparam int CODE_W = UOD_RTAB_ENT_W;
+  localparam int WORD_W = UOD_RTAB_WORD_W;
+
+  typedef logic [WORD_W-1:0] word_t;
+
+  // Stored bits inverted by the test and not yet rewritten, kept per word
+  word_t flip_mask[UOD_NUM_BANKS] = '{default: '0};
+
+  // Hamming position of each data bit: 3, 5 to 7, 9 to 15, 17 to 23
+  function automatic int data_pos(input int index);
+    int pos = 0;
+    int seen = 0;
+    for (pos = 1; pos < 32; pos++) begin
+      if ((pos & (pos - 1)) != 0) begin
+        if (seen == index) return pos;
+        seen++;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [CODE_W-1:0] entry_code(input logic [UOD_FUSE_ENT_W-1:0] data);
+    logic [CODE_W-1:0] code;
+    code = '0;
+    code[UOD_FUSE_ENT_W-1:0] = data;
+    for (int check = 0; check < 5; check++) begin
+      for (int index = 0; index < UOD_FUSE_ENT_W; index++) begin
+        if ((data_pos(index) >> check) & 1) code[UOD_FUSE_ENT_W+check] ^= data[index];
+      end
+    end
+    code[CODE_W-1] = ^code[CODE_W-2:0];
+    return code;
+  endfunction
+
+  // The stored word of a bank as the image and the programs made it
+  function automatic word_t image_word(input int bank);
+    word_t word;
+    for (int entry = 0; entry < UOD_NUM_HARD; entry++) begin
+      word[entry*CODE_W+:CODE_W] = entry_code({image_v[bank][entry], image_r[bank][entry]});
+    end
+    return word;
+  endfunction
+
+  function automatic int entry_flips(input int bank, input int entry);
+    return $countones(flip_mask[bank][entry*CODE_W+:CODE_W]);
+  endfunction
+
+  function automatic logic entry_ue(input int bank, input int entry);
+    return entry_flips(bank, entry) >= 2;
+  endfunction
+
+  function automatic logic word_ue(input int bank);
+    for (int entry = 0; entry < UOD_NUM_HARD; entry++) if (entry_ue(bank, entry)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic word_ce(input int bank);
+    logic corrected = 1'b0;
+    for (int entry = 0; entry < UOD_NUM_HARD; entry++) begin
+      if (entry_flips(bank, entry) == 1) corrected = 1'b1;
+    end
+    return corrected && !word_ue(bank);
+  endfunction
+
+  // Status expected in the current cycle
+  logic [UOD_NUM_BANKS-1:0] m_lost;
+  int m_cnt;
+  logic m_seen;
+  logic m_first_v;
+  int m_first_b;
+  logic prog_read_due;
+  logic block_hist[int];
+
+  // Reads seen on the RAM port, classified against the planted flips
+  typedef struct {
+    logic rpr;
+    logic ue;
+    logic ce;
+    int   bank;
+  } read_rec_t;
+
+  read_rec_t rd_rec[int];
+  int rd_log_cycle[$];
+  int rd_log_bank[$];
+  int wr_count[UOD_NUM_BANKS];
+  int wr_last[UOD_NUM_BANKS];
+  int untrust_due[int];
+  bit nrr_lost_due[int];
+
+  function automatic void tab_reset();
+    m_lost = '0;
+    m_cnt = 0;
+    m_seen = 1'b0;
+    m_first_v = 1'b0;
+    m_first_b = 0;
+    prog_read_due = 1'b0;
+    rd_rec.delete();
+    block_hist.delete();
+    untrust_due.delete();
+    nrr_lost_due.delete();
+  endfunction
+
+  // Uncorrectable entries take part in no compare
   function automatic prow_t model_map(input int bank, input row_t row);
     for (int entry = UOD_NUM_SOFT - 1; entry >= 0; entry--) begin
       if (model_soft_v[bank][entry] && model_soft_r[bank][entry] == row) begin
@@ -408,13 +527,18 @@ module uod_row_tb;
       end
     end
     for (int entry = UOD_NUM_HARD - 1; entry >= 0; entry--) begin
-      if (model_hard_v[bank][entry] && model_hard_r[bank][entry] == row) return spare_prow(entry);
+      if (model_hard_v[bank][entry] && model_hard_r[bank][entry] == row && !entry_ue(bank, entry))
+        return spare_prow(entry);
     end
     return {1'b0, row};
   endfunction
 
   function automatic logic model_init(input int at);
-    return load_last_cycle != NEVER && at >= load_last_cycle + 2;
+    return init_cycle != NEVER && at >= init_cycle;
+  endfunction
+
+  function automatic logic model_reloading(input int at);
+    return at >= reload_from && (load_last_cycle == NEVER || at <= load_last_cycle + 1);
   endfunction
 
   function automatic logic model_busy(input int at);
@@ -459,8 +583,12 @@ module uod_row_tb;
     rel_last = NEVER;
     model_err = 1'b0;
     load_last_cycle = NEVER;
+    load_from = NEVER;
+    init_cycle = NEVER;
+    reload_from = NEVER;
     busy_from = NEVER;
     busy_until = NEVER;
+    tab_reset();
   endfunction
 
   function automatic tag_t prow_tag(input prow_t prow);
@@ -615,7 +743,7 @@ module uod_row_tb;
     logic blocked;
     logic set_err = 1'b0;
     soft_now = clear ? '0 : soft_bits(bank);
-    blocked  = !model_init(at) || model_busy(at);
+    blocked  = !model_init(at) || model_busy(at) || model_reloading(at);
     if (clear) events.push_back(model_event_t'{at + 1, EV_SOFT_CLR, bank, 0, '0});
     if (soft_req) begin
       if (blocked || soft_now[UOD_NUM_SOFT-1]) begin
@@ -626,7 +754,7 @@ module uod_row_tb;
       end
     end
     if (hard_req) begin
-      if (blocked || model_hard_v[bank][UOD_NUM_HARD-1]) begin
+      if (blocked || model_hard_v[bank][UOD_NUM_HARD-1] || m_lost[bank]) begin
         set_err = 1'b1;
       end else begin
         busy_from  = at + 1;
@@ -634,10 +762,105 @@ module uod_row_tb;
         prog_bank  = bank;
         prog_entry = next_entry(8'(hard_bits(bank)), UOD_NUM_HARD);
         prog_row   = hard_row;
+        prog_read_due = 1'b1;
       end
     end
     if (set_err) n_rpr_errors++;
     model_err = set_err | (model_err & ~err_clear);
+  endfunction
+
+  // The status of cycle now, from the reads decoded in cycle now-1 and the
+  // register pulses of cycle now-1
+  function automatic void tab_update(input int now);
+    read_rec_t rec;
+    logic accept;
+    int pulse = now - 1;
+
+    if (reg_rtab_clear) begin
+      m_cnt  = 0;
+      m_seen = 1'b0;
+    end
+    if (rd_rec.exists(now - 2)) begin
+      rec = rd_rec[now-2];
+      rd_rec.delete(now - 2);
+      if (model_init(now - 1)) begin
+        if (rec.ue) begin
+          if (m_lost == '0) begin
+            m_first_v = 1'b1;
+            m_first_b = rec.bank;
+          end
+          m_lost[rec.bank] = 1'b1;
+          n_tab_ue++;
+        end else if (rec.ce) begin
+          if (m_cnt < 255) m_cnt++;
+          m_seen = 1'b1;
+          n_tab_ce++;
+        end
+      end
+      if (rec.rpr) begin
+        if (!prog_read_due) fail("repair word read without a repair");
+        prog_read_due = 1'b0;
+        if (rec.ue) begin
+          model_err  = 1'b1;
+          busy_until = now - 1;
+        end
+      end
+    end
+    if (load_last_cycle != NEVER && now == load_last_cycle + 2) begin
+      m_lost    = '0;
+      m_first_v = 1'b0;
+      m_first_b = 0;
+    end
+
+    // A reload is refused while a load runs or a hard repair is busy or taken
+    if (reg_rtab_reload) begin
+      accept = model_init(pulse) && !model_reloading(pulse) && !model_busy(pulse) &&
+          busy_from != pulse + 1;
+      if (accept) begin
+        reload_from = pulse + 1;
+        load_from = pulse + 2;
+        load_last_cycle = NEVER;
+        fuse_index = 0;
+      end else begin
+        model_err = 1'b1;
+        n_rpr_errors++;
+      end
+    end
+    block_hist[now] = (m_lost != '0) || model_reloading(now);
+  endfunction
+
+  function automatic logic blocked_at(input int at);
+    return block_hist.exists(at) ? block_hist[at] : 1'b0;
+  endfunction
+
+  function automatic void tab_check(input int now);
+    logic [UOD_NUM_BANKS-1:0] refuse;
+    refuse = m_lost | {UOD_NUM_BANKS{model_reloading(now)}};
+    if (row_rtab_lost !== m_lost) fail($sformatf("lost %h, expected %h", row_rtab_lost, m_lost));
+    if (row_rtab_refuse !== refuse)
+      fail($sformatf("refuse %h, expected %h", row_rtab_refuse, refuse));
+    if (row_rtab_block_ecs !== blocked_at(now)) fail("ECS block out of place");
+    if (row_rtab_reloading !== model_reloading(now)) begin
+      fail($sformatf("reloading %b, expected %b", row_rtab_reloading, model_reloading(now)));
+    end
+    if (row_rtab_ce_cnt !== 8'(m_cnt) || row_rtab_ce_seen !== m_seen) begin
+      fail($sformatf("corrected count %0d seen %b, expected %0d %b", row_rtab_ce_cnt,
+                     row_rtab_ce_seen, m_cnt, m_seen));
+    end
+    if (row_rtab_first_valid !== m_first_v ||
+        (m_first_v && row_rtab_first_bank !== 5'(m_first_b))) begin
+      fail($sformatf("first lost %b bank %0d, expected %b %0d", row_rtab_first_valid,
+                     row_rtab_first_bank, m_first_v, m_first_b));
+    end
+    if (untrust_due.exists(now)) begin
+      if (row_rtab_untrust_valid !== 1'b1 || row_rtab_untrust_bank !== 5'(untrust_due[now]))
+        fail($sformatf("untrusted ACT of bank %0d not flagged", untrust_due[now]));
+      else n_untrust++;
+      untrust_due.delete(now);
+    end else if (row_rtab_untrust_valid !== 1'b0) begin
+      fail("untrusted pulse without an ACT that found an uncorrectable entry");
+    end
+    n_tab_checks++;
   endfunction
 
   // ==========================================================================
@@ -771,7 +994,6 @@ module uod_row_tb;
   logic prev_sync_n = 1'b0;
   int prog_wait = -1;
   int prog_hold = 0;
-  int fuse_index = 0;
   int fuse_pause = 25;
   int act_b_first_cycle = NEVER;
 
@@ -804,7 +1026,12 @@ module uod_row_tb;
         fail("output active in reset");
       end
     end else begin
-      if (!prev_sync_n) release_cycle = now;
+      if (!prev_sync_n) begin
+        release_cycle = now;
+        load_from = now + 1;
+      end
+      tab_update(now);
+      tab_check(now);
 
       if (row_rpr_err !== model_err)
         fail($sformatf("repair error %b, expected %b", row_rpr_err, model_err));
@@ -814,7 +1041,7 @@ module uod_row_tb;
       if (row_init_done !== model_init(now)) begin
         fail($sformatf("init done %b, expected %b", row_init_done, model_init(now)));
       end
-      if (fuse_load_req !== (now > release_cycle && (load_last_cycle == NEVER || now <= load_last_cycle))) begin
+      if (fuse_load_req !== (now >= load_from && (load_last_cycle == NEVER || now <= load_last_cycle))) begin
         fail($sformatf("fuse load request %b out of place", fuse_load_req));
       end
 
@@ -858,6 +1085,11 @@ module uod_row_tb;
       end else begin
         lane_exp_t expected;
         expected = nrr_q.pop_front();
+        if (row_nrr_lost_p4 !== nrr_lost_due.exists(now)) begin
+          fail($sformatf("NRR lost flag %b out of place", row_nrr_lost_p4));
+        end
+        if (nrr_lost_due.exists(now)) n_nrr_lost++;
+        nrr_lost_due.delete(now);
         if (row_nrr_bank_p4 !== expected.bank || row_nrr_prow_p4 !== expected.prow) begin
           fail($sformatf(
                "NRR row bank %0d prow %h, expected bank %0d prow %h",
@@ -876,9 +1108,13 @@ module uod_row_tb;
       // ECS answers
       ecs_answered = 1'b0;
       if (row_ecs_map_valid) begin
+        if (row_ecs_map_served !== !(blocked_at(now - 2) || blocked_at(now - 1) || blocked_at(now))) begin
+          fail($sformatf("ECS answer served %b out of place", row_ecs_map_served));
+        end
+        if (!row_ecs_map_served) n_ecs_unserved++;
         if (!ecs_exp.exists(now - 2)) begin
           fail("ECS answer without a request two cycles before");
-        end else if (row_ecs_map_prow !== ecs_exp[now-2]) begin
+        end else if (row_ecs_map_served && row_ecs_map_prow !== ecs_exp[now-2]) begin
           fail($sformatf(
                "ECS bank %0d row %0d mapped to %h, expected %h",
                ecs_map_bank,
@@ -887,7 +1123,8 @@ module uod_row_tb;
                ecs_exp[now-2]
                ));
         end
-        if (host_act_at.exists(now - 2)) fail("ECS lookup granted in a host ACT cycle");
+        if (row_ecs_map_served && host_act_at.exists(now - 2))
+          fail("ECS lookup granted in a host ACT cycle");
         if (now - 2 > ecs_start) n_ecs_waits++;
         n_ecs_answers++;
         ecs_answered = 1'b1;
@@ -950,6 +1187,7 @@ module uod_row_tb;
         fuse_load_bit   = image_bit(fuse_index);
         if (fuse_index == UOD_FUSE_BITS - 1) begin
           load_last_cycle = now;
+          if (init_cycle == NEVER) init_cycle = now + 2;
           for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
             for (int entry = 0; entry < UOD_NUM_HARD; entry++) begin
               model_hard_v[bank][entry] = image_v[bank][entry];
@@ -982,6 +1220,7 @@ module uod_row_tb;
           end
         end else if (prog_wait == 0) begin
           fuse_prog_ack = 1'b1;
+          last_ack_cycle = now;
           prog_wait = -1;
           image_v[prog_bank][prog_entry] = 1'b1;
           image_r[prog_bank][prog_entry] = prog_row;
@@ -1054,6 +1293,39 @@ module uod_row_tb;
   endfunction
 
   // ==========================================================================
+  // Hard table RAM monitor
+  // ==========================================================================
+
+  int wr_bank;
+
+  // Sampled late in the cycle, once every input of the cycle is driven. A read
+  // returns the word from before a write in its own cycle. The repair's own
+  // word read is told apart by the unit's grant.
+  always @(negedge clk) begin
+    #0.9;
+    if (rst_sync_n) begin
+      if (row_ram_rd_en) begin
+        rd_rec[cycle] = '{u_row.rpr_rd_gnt_p2, word_ue(int'(row_ram_rd_addr)),
+                          word_ce(int'(row_ram_rd_addr)), int'(row_ram_rd_addr)};
+        rd_log_cycle.push_back(cycle);
+        rd_log_bank.push_back(int'(row_ram_rd_addr));
+      end
+      if (row_ram_wr_en) begin
+        wr_bank = int'(row_ram_wr_addr);
+        // A write-back in the acknowledge cycle still holds the old entry.
+        if (!(wr_bank == prog_bank && cycle == last_ack_cycle) &&
+            row_ram_wr_data !== image_word(wr_bank)) begin
+          fail($sformatf("table word %0d written as %h, expected %h", wr_bank, row_ram_wr_data,
+                         image_word(wr_bank)));
+        end
+        flip_mask[wr_bank] = '0;
+        wr_count[wr_bank]++;
+        wr_last[wr_bank] = cycle;
+      end
+    end
+  end
+
+  // ==========================================================================
   // ECS requester
   // ==========================================================================
 
@@ -1100,6 +1372,8 @@ module uod_row_tb;
     reg_sppr_clr = 1'b0;
     reg_rpr_err_clr = 1'b0;
     reg_mit_cnt_clr = 1'b0;
+    reg_rtab_reload = 1'b0;
+    reg_rtab_clear = 1'b0;
   end
 
   task automatic tick();
@@ -1113,6 +1387,12 @@ module uod_row_tb;
 
   task automatic row_cmd(input logic [2:0] op, input int bank, input row_t row);
     tick();
+    row_drive(op, bank, row);
+  endtask
+
+  // Drives the row bus in the current cycle
+  task automatic row_drive(input logic [2:0] op, input int bank, input row_t row);
+    if (op == UOD_AOP_ACT && word_ue(bank)) untrust_due[cycle+LANE_DELAY] = bank;
     cmd_row_valid_p2 = 1'b1;
     cmd_row_op_p2 = op;
     cmd_row_bank_p2 = UOD_BANK_W'(bank);
@@ -1140,6 +1420,7 @@ module uod_row_tb;
     host_act_at[cycle] = 1'b1;
     nrr_q.push_back(lane_exp_t'{cycle + LANE_DELAY, UOD_AOP_ACT, UOD_BANK_W'(bank),
                                 model_map(bank, row)});
+    if (word_ue(bank)) nrr_lost_due[cycle+LANE_DELAY] = 1'b1;
   endtask
 
   task automatic act(input int bank, input row_t row);
@@ -1307,6 +1588,362 @@ module uod_row_tb;
   endtask
 
   // ==========================================================================
+  // Protected table tests
+  // ==========================================================================
+
+  // The flip lands in the RAM at the end of this time step, so a read made in
+  // this cycle already returns it.
+  task automatic flip(input int bank, input int index);
+    u_hard_ram.flip_bit(bank, index);
+    flip_mask[bank][index] = ~flip_mask[bank][index];
+  endtask
+
+  task automatic reload_cmd();
+    tick();
+    reg_rtab_reload = 1'b1;
+  endtask
+
+  task automatic tab_clear();
+    tick();
+    reg_rtab_clear = 1'b1;
+  endtask
+
+  task automatic wait_reload();
+    int limit = 6 * UOD_FUSE_BITS;
+    idle(2);
+    while ((row_rtab_reloading || model_reloading(cycle)) && limit > 0) begin
+      tick();
+      limit--;
+    end
+    if (row_rtab_reloading) fail("reload did not end");
+    idle(2);
+  endtask
+
+  task automatic check_word(input int bank, input string what);
+    word_t stored = u_hard_ram.read_word(bank);
+    word_t expected = image_word(bank) ^ flip_mask[bank];
+    if (stored !== expected) begin
+      fail($sformatf("%s: word %0d holds %h, expected %h", what, bank, stored, expected));
+    end
+  endtask
+
+  task automatic ecs_lookup(input int bank, input row_t row, input logic with_act);
+    int start;
+    tick();
+    ecs_map_req = 1'b1;
+    ecs_map_bank = UOD_BANK_W'(bank);
+    ecs_map_row = row;
+    ecs_start = cycle;
+    start = cycle;
+    if (with_act) row_drive(UOD_AOP_ACT, UOD_NUM_BANKS - 1, 17'd77);
+    while (!row_ecs_map_valid && cycle < start + 70) tick();
+    if (!row_ecs_map_valid) fail("ECS lookup not answered");
+    else if (blocked_at(start) && cycle != start + 2)
+      fail($sformatf("blocked ECS lookup answered %0d cycles after its request", cycle - start));
+    tick();
+  endtask
+
+  // A hard repair of bank 0 whose word takes a single flip after its own
+  // read, then an ACT to the bank reading the flipped word in the cycle
+  // before the acknowledge, the acknowledge cycle or the commit cycle. Its
+  // write-back must be cancelled, so the new entry survives.
+  localparam int RACE_BANK = 0;
+
+  task automatic commit_race(input int offset, input row_t row);
+    int commit;
+    int start;
+    int corrected = n_tab_ce;
+    prog_hold = 12;
+    hard_repair(RACE_BANK, row);
+    start = cycle;
+    while (!fuse_prog_req && cycle < start + 100) tick();
+    if (!fuse_prog_req) fail("race repair not started");
+    idle(2);
+    flip(RACE_BANK, offset * 5 + 2);
+    if (offset == 0) begin
+      while (!(prog_wait == 0 && !fuse_prog_ack)) tick();
+      row_drive(UOD_AOP_ACT, RACE_BANK, row);
+    end else begin
+      while (!fuse_prog_ack) tick();
+      if (offset == 1) row_drive(UOD_AOP_ACT, RACE_BANK, row);
+      else act(RACE_BANK, row);
+    end
+    prog_hold = 0;
+    wait_idle_repair();
+    commit = last_ack_cycle + 1;
+    idle(6);
+    if (wr_last[RACE_BANK] != commit) begin
+      fail($sformatf("word %0d written after the commit (offset %0d)", RACE_BANK, offset));
+    end
+    if (n_tab_ce != corrected + 1) fail("race ACT did not read the flipped word");
+    check_word(RACE_BANK, "repair meeting a corrected read");
+    act(RACE_BANK, row);
+    row_cmd(UOD_AOP_PREA, 0, '0);
+  endtask
+
+  task automatic tab_sequence();
+    int base;
+    int start;
+    int writes;
+
+    // Reset with random table contents and a slow fuse. Nothing is checked,
+    // counted or marked before the load ends.
+    $display("phase at cycle %0d: Load after reset over random table contents", cycle);
+    fuse_pause = 75;
+    idle(3);
+    for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+      u_hard_ram.write_word(bank, {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    end
+    rst_n = 1'b1;
+    while (!row_init_done && cycle < 8 * UOD_FUSE_BITS) tick();
+    if (!row_init_done) fail("slow fuse load did not end");
+    fuse_pause = 25;
+
+    // Scrub sweep from the end of the load, with a single flip in a word that
+    // no command touches
+    $display("phase at cycle %0d: Scrub sweep of all 32 words", cycle);
+    flip(20, 3 * CODE_W + 5);
+    rd_log_cycle.delete();
+    rd_log_bank.delete();
+    idle(UOD_NUM_BANKS * 256 + 20);
+    if (rd_log_cycle.size() != UOD_NUM_BANKS) begin
+      fail($sformatf("scrub made %0d reads in a sweep", rd_log_cycle.size()));
+    end
+    for (int index = 0; index < rd_log_cycle.size() && index < UOD_NUM_BANKS; index++) begin
+      if (rd_log_cycle[index] != init_cycle + 256 * (index + 1) || rd_log_bank[index] != index) begin
+        fail($sformatf("scrub read %0d of word %0d in cycle %0d, expected word %0d in %0d", index,
+                       rd_log_bank[index], rd_log_cycle[index], index,
+                       init_cycle + 256 * (index + 1)));
+      end
+    end
+    check_word(20, "scrub write-back");
+    if (wr_count[20] != 2) fail("scrub wrote word 20 other than once");
+
+    // A disabled scrub makes no read, and a scrub read waits behind host ACTs
+    reg_rtab_scrub_en = 1'b0;
+    rd_log_cycle.delete();
+    idle(600);
+    if (rd_log_cycle.size() != 0) fail("scrub read while disabled");
+    reg_rtab_scrub_en = 1'b1;
+    base = cycle;
+    idle(250);
+    for (int step = 0; step < 12; step++) act(step, 17'd50 + step);
+    idle(30);
+    if (rd_log_bank.size() == 0 || rd_log_cycle[$] < base + 256) fail("scrub read missing");
+    reg_rtab_scrub_en = 1'b0;
+    idle(4);
+
+    // Every single flip of one entry, found by host ACTs and written back
+    $display("phase at cycle %0d: Single flips through the lookup", cycle);
+    for (int index = 0; index < CODE_W; index++) begin
+      writes = wr_count[7];
+      flip(7, 4 * CODE_W + index);
+      tick();
+      act(7, image_r[7][4]);
+      idle(4);
+      check_word(7, "single flip written back");
+      if (wr_count[7] != writes + 1) fail("single flip not written back once");
+      row_cmd(UOD_AOP_PREA, 0, '0);
+    end
+    for (int entry = 0; entry < UOD_NUM_HARD; entry++) begin
+      flip(21, entry * CODE_W + $urandom_range(CODE_W - 1));
+      tick();
+      nrr(21, image_r[21][entry]);
+      idle(4);
+      check_word(21, "single flip through an NRR");
+    end
+
+    // Two corrected reads of one word back to back make one write-back
+    $display("phase at cycle %0d: Write-back slot", cycle);
+    writes = wr_count[5];
+    flip(5, 7);
+    tick();
+    act(5, 17'd1);
+    act(5, 17'd2);
+    idle(4);
+    if (wr_count[5] != writes + 1) fail("back-to-back reads wrote the word twice");
+    check_word(5, "back-to-back corrected reads");
+
+    // A corrected read of another word while the slot is full is not queued
+    writes = wr_count[6];
+    flip(5, 30);
+    flip(6, 31);
+    tick();
+    act(5, 17'd1);
+    act(6, 17'd2);
+    idle(4);
+    if (wr_count[6] != writes) fail("second word queued while the slot was full");
+    check_word(6, "read of another word while the slot is full");
+    act(6, 17'd3);
+    idle(4);
+    check_word(6, "later read of the second word");
+    row_cmd(UOD_AOP_PREA, 0, '0);
+
+    // Commit race in each of the three cycles
+    $display("phase at cycle %0d: Repair commit meeting a corrected read", cycle);
+    commit_race(0, 17'd601);
+    commit_race(1, 17'd602);
+    commit_race(2, 17'd603);
+
+    // Corrected read counts up to saturation, then clears
+    $display("phase at cycle %0d: Corrected read count", cycle);
+    for (int step = 0; step < 260; step++) begin
+      flip(12, $urandom_range(WORD_W - 1));
+      tick();
+      act(12, 17'd9);
+      idle(3);
+      if (step % 30 == 0) row_cmd(UOD_AOP_PREA, 0, '0);
+    end
+    if (row_rtab_ce_cnt != 8'd255) fail("corrected count not saturated");
+    tab_clear();
+    idle(2);
+    flip(12, 40);
+    tick();
+    act(12, 17'd9);
+    tab_clear();
+    idle(3);
+    if (row_rtab_ce_cnt != 8'd1) fail("read in the clear cycle not counted after the clear");
+
+    // Double flips in check bits, which leave the stored row and valid bit
+    // intact, so only the uncorrectable flag keeps the entry out of the
+    // compare. Then lost banks, the first lost bank, refused hard repair,
+    // served soft repair, no write-back, NRR drop and ECS not served
+    $display("phase at cycle %0d: Uncorrectable entries and lost banks", cycle);
+    writes = wr_count[8];
+    flip(8, 2 * CODE_W + 18);
+    flip(8, 2 * CODE_W + 20);
+    tick();
+    act(8, image_r[8][2]);
+    idle(6);
+    if (wr_count[8] != writes) fail("word with an uncorrectable entry written back");
+    flip(9, 7 * CODE_W + 19);
+    flip(9, 7 * CODE_W + 23);
+    tick();
+    nrr(9, image_r[9][7]);
+    idle(4);
+    hard_repair(8, 17'd4000);
+    expect_err(1'b1, "hard repair of a lost bank");
+    err_clear();
+    soft_repair(8, 17'd4001);
+    expect_err(1'b0, "soft repair of a lost bank");
+    ecs_lookup(3, 17'd100, 1'b1);
+    ecs_lookup(8, 17'd4001, 1'b0);
+    reload_cmd();
+    idle(3);
+    hard_repair(4, 17'd4002);
+    expect_err(1'b1, "hard repair during a reload");
+    err_clear();
+    soft_repair(4, 17'd4003);
+    expect_err(1'b1, "soft repair during a reload");
+    err_clear();
+    reload_cmd();
+    expect_err(1'b1, "reload during a reload");
+    err_clear();
+    wait_reload();
+    act(8, 17'd4001);
+    act(8, image_r[8][2]);
+    act(9, image_r[9][7]);
+    check_word(8, "reload");
+    check_word(9, "reload");
+
+    // ECS lookups whose own read, or a host read just before, finds an
+    // uncorrectable entry, and one in flight when a reload starts
+    $display("phase at cycle %0d: ECS lookups not served", cycle);
+    flip(13, 5);
+    flip(13, 6);
+    tick();
+    ecs_lookup(13, image_r[13][0], 1'b0);
+    reload_cmd();
+    wait_reload();
+    flip(14, 50);
+    flip(14, 51);
+    tick();
+    act(14, 17'd5);
+    tick();
+    ecs_map_req = 1'b1;
+    ecs_map_bank = 5'd2;
+    ecs_map_row = 17'd6;
+    ecs_start = cycle;
+    reg_rtab_reload = 1'b0;
+    while (!row_ecs_map_valid) tick();
+    tick();
+    reload_cmd();
+    wait_reload();
+    tick();
+    ecs_map_req = 1'b1;
+    ecs_map_bank = 5'd2;
+    ecs_map_row = 17'd6;
+    ecs_start = cycle;
+    reg_rtab_reload = 1'b1;
+    while (!row_ecs_map_valid) tick();
+    tick();
+    wait_reload();
+    ecs_lookup(2, 17'd6, 1'b0);
+
+    // A corrected read followed by a reload leaves the word to the load
+    $display("phase at cycle %0d: Reload cancels the write-back", cycle);
+    writes = wr_count[31];
+    flip(31, 100);
+    tick();
+    act(31, 17'd8);
+    reload_cmd();
+    idle(8);
+    if (wr_count[31] != writes) fail("write-back made after the reload started");
+    wait_reload();
+    check_word(31, "reload after a corrected read");
+
+    // Reload refused while a hard repair is busy, and in the cycle in which
+    // one is taken
+    $display("phase at cycle %0d: Reload refusals", cycle);
+    prog_hold = 30;
+    hard_repair(15, 17'd700);
+    idle(4);
+    reload_cmd();
+    expect_err(1'b1, "reload during a hard repair");
+    err_clear();
+    prog_hold = 0;
+    wait_idle_repair();
+    hard_repair(16, 17'd701);
+    reload_cmd();
+    expect_err(1'b1, "reload in the cycle a hard repair is taken");
+    err_clear();
+    wait_idle_repair();
+    idle(4);
+    act(15, 17'd700);
+    act(16, 17'd701);
+
+    // A hard repair whose own word read finds an uncorrectable entry stops
+    // before the fuse program
+    $display("phase at cycle %0d: Hard repair abandoned on its own read", cycle);
+    flip(17, 8);
+    flip(17, 9);
+    tick();
+    start = n_programs;
+    hard_repair(17, 17'd702);
+    idle(10);
+    if (n_programs != start || row_rpr_busy) fail("repair of an uncorrectable word programmed");
+    expect_err(1'b1, "repair abandoned on its own read");
+    err_clear();
+    reload_cmd();
+    wait_reload();
+    act(17, 17'd702);
+    idle(10);
+
+    if (lane_q.size() != 0) fail("lane A operations still expected at the end");
+    if (nrr_q.size() != 0) fail("NRR rows still expected at the end");
+    $display("table checks %0d, corrected %0d, uncorrectable %0d, untrusted %0d, NRR lost %0d",
+             n_tab_checks, n_tab_ce, n_tab_ue, n_untrust, n_nrr_lost);
+    $display("ECS answers %0d (not served %0d), repair errors %0d, programs %0d, loads %0d",
+             n_ecs_answers, n_ecs_unserved, n_rpr_errors, n_programs, n_loads);
+    if (n_tab_ce < 290 || n_tab_ue < 5 || n_untrust < 2 || n_nrr_lost < 1 ||
+        n_ecs_unserved < 4 || n_ecs_answers < 6 || n_loads < 7 || n_programs < 5) begin
+      fail("a table test phase ran fewer checks than planned");
+    end
+    if (failures == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d checks failed", failures);
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
 
@@ -1320,6 +1957,10 @@ module uod_row_tb;
     end
     build_image();
     model_reset();
+    if ($test$plusargs("UOD_TEST=row_tab")) begin
+      tab_sequence();
+      $finish;
+    end
 
     // Reset, a request in the first cycle after it, and a reset in mid-load
     $display(
