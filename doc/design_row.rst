@@ -18,8 +18,8 @@ pulse reaches ``uod_row`` in cycle w+1.
 ------------------
 
 Each bank has 8 hard entries and 4 soft entries. A hard entry is held in the
-hard table RAM (one 144-bit word per bank) and a soft entry in flops. Every
-entry is a valid bit and a 17-bit logical row. Hard entry i uses spare row i
+hard table RAM (one 192-bit word per bank, with check bits, section 6) and a
+soft entry in flops. Every entry is a valid bit and a 17-bit logical row. Hard entry i uses spare row i
 and soft entry j uses spare row 8+j.
 
 A lookup compares the logical row with every valid entry of its bank. A soft
@@ -42,8 +42,9 @@ No match                    ``{1'b0, row[16:0]}``
 ----------
 
 A host ACT dispatched in cycle 2 (``cmd_row_*_p2``) reads its bank's hard word
-and compares the soft entries in cycle 2, compares the hard entries in cycle 3
-and is on array lane A in cycle 4, driven from flops. PRE and PREA take the
+and compares the soft entries in cycle 2, decodes the word and compares the
+corrected hard entries in cycle 3 and is on array lane A in cycle 4, driven
+from flops. PRE and PREA take the
 same path with the same offset, so lane A carries the host's row commands in
 their original order, one cycle apart where they arrived one cycle apart. The
 ``arr_a_prow`` field of a PRE or PREA is zero.
@@ -70,10 +71,12 @@ in this order:
 1. a host ACT or NRR in its cycle 2;
 2. an ECS lookup, once the fuse load has ended, and not while a previous answer
    is in flight;
-3. the word read of a hard repair (section 3.3).
+3. the word read of a hard repair (section 3.3);
+4. a table scrub read (section 6.2).
 
 An ECS lookup granted in cycle g is answered in cycle g+2 with the mapping in
-force in cycle g. The requester may drop the request in the answer cycle.
+force in cycle g, and ``row_ecs_map_served`` tells whether the mapping may be
+used (section 6.6). The requester may drop the request in the answer cycle.
 A host ACT or NRR needs a closed bank, so at most 32 ACTs and 32 NRRs can
 follow each other on the row lane before a PRE or PREA leaves the port free.
 The checker bound into ``uod_row`` requires an answer within 64 cycles of a
@@ -101,7 +104,8 @@ Bit in entry  Content
 ============  ==================================================
 
 Bit n of the image therefore belongs to bank n / 144, entry (n / 18) mod 8.
-In the RAM word of a bank, entry i occupies bits 18i+17 (valid) to 18i.
+In the RAM word of a bank, entry i occupies bits 24i+23 to 24i, with its valid
+bit in bit 24i+17 and its check bits in bits 24i+23 to 24i+18.
 
 2.2 Load sequence
 -----------------
@@ -117,9 +121,10 @@ Signal                         Behaviour
 ``fuse_load_valid``            a bit is taken in every cycle with the request
                                and valid both high, and the fuse block may
                                hold valid low for any number of cycles
-``row_init_done``              high from L+2 until reset
-hard table RAM                 each bank's word is written in the cycle after
-                               its last bit
+``row_init_done``              high from L+2 until reset, and kept high
+                               through a reload
+hard table RAM                 each bank's word is written, with its check
+                               bits, in the cycle after its last bit
 =============================  ===============================================
 
 A reset during the load restarts it from bit 0. Repair requests are refused
@@ -151,7 +156,14 @@ following holds:
 
 - ``row_init_done`` is low (the fuse load has not ended);
 - ``row_rpr_busy`` is high (a hard repair is in progress);
-- the table that it needs is full.
+- a reload is running (``row_rtab_reloading``);
+- the table that it needs is full;
+- for a hard repair, the bank is lost (``row_rtab_lost``).
+
+A hard repair that has been taken is abandoned in the cycle after its own
+word read when that read finds an uncorrectable entry. The fuse is not
+programmed, ``row_rpr_busy`` falls two cycles after the read and
+``row_rpr_err`` is set in the same cycle.
 
 A refused request changes no entry and sets the sticky ``row_rpr_err`` in
 cycle w+3. A clear pulse (``reg_rpr_err_clr``) from a register write in the
@@ -313,7 +325,160 @@ advance by 2 in one cycle) and saturates at 65,535. A ``reg_mit_cnt_clr``
 pulse in cycle c clears it, and the errors of fields arriving in cycle c are
 counted after the clear, so none is lost.
 
-6 Verification
+6 Protected Hard Table
+======================
+
+6.1 Structure
+-------------
+
+Every hard entry is stored with six check bits of the extended Hamming code
+of the interface specification (section 13.1). ``uod_row_tab``, instantiated
+inside ``uod_row``, holds the table protection. It contains 8 entry decoders
+(``uod_rtab_dec``) on the RAM read data, 8 entry encoders (``uod_rtab_enc``)
+on the RAM write data, the lost vector, the first lost bank, the corrected
+read count, the scrub timer and word pointer, the write-back slot and the
+reload decision. The fuse load state machine, the repair state machine and
+the lookup pipeline stay in ``uod_row``.
+
+The decoders see the word of the read made one cycle earlier. Their corrected
+word goes to the hard compare and to the read-modify-write of a hard repair,
+with the valid bit of every uncorrectable entry cleared, so such an entry
+never matches. The encoders sit behind the write port multiplexer, so every
+writer stores fresh check bits.
+
+6.2 Read port
+-------------
+
+The table has one read port, given out in each cycle in the order of the
+table below. A lower user reads only in a cycle in which no higher user
+reads.
+
+=====================  ==========================================================
+Read                   Granted in cycle r
+=====================  ==========================================================
+host ACT or NRR        cycle 2 of the command
+ECS lookup             while ``ecs_map_req`` is high, the load after reset has
+                       ended, no answer is in flight and ECS is not blocked
+hard repair word       from the cycle after the request is taken
+table scrub            while a scrub read waits, scrub is enabled and no load
+                       runs
+=====================  ==========================================================
+
+The scrub timer counts the cycles in which ``reg_rtab_scrub_en`` is high, no
+load runs and no scrub read waits, starting at the end of the load after
+reset. After 256 such cycles a read of the word at the pointer waits for the
+port. The cycle in which it reads counts as the first cycle of the next
+period, so reads are exactly 256 cycles apart while the port is free, and
+word k is first read in cycle E+256(k+1), where E is the first cycle with
+``row_init_done`` high. The pointer advances by one at every scrub read and
+wraps after word 31. A low ``reg_rtab_scrub_en`` or a running load holds the
+timer and withdraws a waiting read, whose word is then read after the timer
+has counted another 256 cycles.
+
+6.3 Pipeline of a read
+----------------------
+
+A read in cycle r is decoded in cycle r+1 and its results are registered at
+the end of r+1, as given below. None of them is taken before the load after
+reset has ended, and no read is made before then.
+
+========================  =======================================================
+Result                    Registered at the end of cycle r+1
+========================  =======================================================
+corrected read            ``row_rtab_ce_cnt`` plus one (held at 255),
+                          ``row_rtab_ce_seen`` set, word offered to the slot
+uncorrectable entry       bank bit set in ``row_rtab_lost`` and
+                          ``row_rtab_refuse``, ``row_rtab_block_ecs`` set,
+                          ``row_rtab_first_bank`` taken when no bank was lost
+host ACT, uncorrectable   ``row_rtab_untrust_valid`` with its bank (cycle 4)
+NRR, uncorrectable        ``row_nrr_lost_p4`` beside ``row_nrr_valid_p4``
+hard repair,              repair abandoned, ``row_rpr_err`` set
+uncorrectable
+========================  =======================================================
+
+``row_rtab_refuse`` and ``row_rtab_block_ecs`` are registered from the next
+state of the lost vector and of the reload flag, so a row command whose cycle
+1 is r+2 or later sees the bank lost. A ``reg_rtab_clear`` pulse in cycle c
+clears the count and ``row_rtab_ce_seen`` before a corrected read decoded in
+the same cycle is counted.
+
+6.4 Write port and write-back slot
+----------------------------------
+
+The write port takes, in order, the fuse load (a bank word in the cycle after
+its last bit), the commit of a hard repair and the write-back slot. The slot
+holds one corrected word and its bank. A corrected read enters it at the end
+of cycle r+1 when the slot is empty or holds the same word, and no write to
+that word is made in cycle r or r+1. A slot that is written back in cycle r+1
+still counts as full in that cycle, so a corrected read of another word then
+is counted and not queued. The slot is written in the first cycle in which
+the load and the commit leave the port free, and is emptied by that
+write-back, by any other write to its word and by an accepted reload.
+
+A write in cycle r or r+1 is tracked with the read, and a write while the
+slot is full is compared with the slot's bank. Together they cancel the
+write-back of a word written at any time from the read's cycle r to the
+write-back itself. A hard repair committing entry i of bank b in cycle c
+therefore survives a corrected read of bank b in cycle c-2, c-1 or c, because
+that read returns the word from before the commit. A read that finds an
+uncorrectable entry never enters the slot.
+
+6.5 Reload
+----------
+
+A ``reg_rtab_reload`` pulse in cycle w+1 is accepted when no load runs, no
+hard repair is busy and none is taken in cycle w+1. A refused reload sets
+``row_rpr_err`` from cycle w+2 and changes nothing else. The hard repair taken
+in cycle w+1 counts as busy, because its fuse program could otherwise meet
+the load. An accepted reload restarts the fuse load state machine at bit 0,
+empties the write-back slot and gives the timing below, where L is the cycle
+in which the last image bit is taken.
+
+========================================  ================================
+Signal                                    Cycles
+========================================  ================================
+``row_rtab_reloading``                    w+2 to L+1
+``row_rtab_refuse`` all ones              w+2 to L+1
+``row_rtab_block_ecs``                    w+2 to L+1, and while a bank
+                                          is lost
+``fuse_load_req``                         w+3 to L
+``row_rtab_lost``, first lost bank clear  from L+2
+``row_init_done``                         high throughout
+========================================  ================================
+
+The lost vector and the first lost bank clear at the end of every load,
+the load after reset included. Soft entries are kept. The scrub timer is held
+while the load runs.
+
+6.6 ECS answers
+---------------
+
+An ECS lookup that waits while ``row_rtab_block_ecs`` is high is granted at
+once without a read, even in a cycle in which a host lookup holds the port,
+and is answered two cycles later with ``row_ecs_map_served`` low and a zero
+physical row. A lookup granted with a read in cycle g is served only when
+``row_rtab_block_ecs`` is low in cycles g, g+1 and g+2. The value for cycle
+g+2 is the next block state, which includes the bank marked lost by the
+lookup's own read.
+
+6.7 Lookup stage timing
+-----------------------
+
+The lookup stage runs from the RAM read data to the ``arr_a_prow``,
+``row_nrr_prow_p4`` and ``row_ecs_map_prow`` flops in cycle 3. The 8 decoders
+work in parallel. In each, the 24-bit parity (5 levels of 2-input XOR) runs
+beside the syndrome, the position compare and the correction XOR add 2 to 3
+levels, so the corrected row is ready after about 8 levels. The 17-bit
+compare with the valid and uncorrectable gating adds about 5, the hard
+priority encoder 3, and the spare or normal row multiplexers 3, which gives
+about 19 levels after the RAM's clock-to-output time. This is an estimate
+from the RTL structure, not a synthesis result. Should the stage miss the
+2.5 ns clock, the read moves to cycle 1, where the bank is already known. The
+read address multiplexer and the read tracking in ``uod_row_tab`` take the
+read-enable and address of any cycle, so only the lookup pipeline registers
+of ``uod_row`` need to move.
+
+7 Verification
 ==============
 
 The unit testbench ``uod_row_tb`` drives the dispatch bus, a fuse model with
@@ -338,3 +503,22 @@ rows equal to the soft table before the release. Idle fields and rows outside
 the mask must be zero. Cover points reach a soft record, a hard record, a hard
 record behind a soft entry, a release, a release of several rows, releases in
 consecutive cycles and a release in the cycle of a soft record.
+
+The row_tab test of the same testbench covers section 6. The RAM model's
+``flip_bit`` hook plants single and double flips, and a model of the status
+outputs checks lost vector, refuse vector, ECS block, corrected count, first
+lost bank, reload flag, untrusted pulse, NRR drop flag and ECS served flag in
+every cycle, from the reads seen on the RAM port and the flips planted. Every
+word written is compared with the image encoded by the testbench's own
+encoder, written from the code's definition. The test loads the table over
+random RAM contents with a slow fuse, checks the scrub read cycles of a full
+sweep, every single flip of one entry through an ACT and its write-back, the
+slot rules of section 6.4, the commit race in each of its three cycles,
+count saturation and clear, double flips in the check bits (which leave the
+row and valid bit intact), ECS answers not served, reloads and their
+refusals, and a hard repair abandoned on its own read. A second checker,
+``uod_row_tab_sva``, requires a clean corrected read of a word since its last
+write before any write-back, no read, count, mark or write-back before the
+load after reset, the lost vector clear after every load, and the refuse
+vector over every lost bank and every bank during a reload. ``uod_row_sva``
+adds that a scrub read never takes the port from a higher user.
