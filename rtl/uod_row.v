@@ -245,20 +245,15 @@ module uod_row (
         row_init_q <= 1'b1;
       end
 
-      // A reload starts from bit 0 of the image
-      if (tab_reload_go) begin
-        row_load_bit_q <= {LOAD_BIT_W{1'b0}};
-      end else if (row_load_take) begin
+      // A complete load leaves the bit, entry and bank counts at zero, where
+      // a reload starts.
+      if (row_load_take) begin
         row_load_bit_q <= row_load_entry_end ? {LOAD_BIT_W{1'b0}} : row_load_bit_q + 1'b1;
       end
-      if (tab_reload_go) begin
-        row_load_entry_q <= {UOD_HARD_W{1'b0}};
-      end else if (row_load_entry_end) begin
+      if (row_load_entry_end) begin
         row_load_entry_q <= row_load_entry_q + 1'b1;
       end
-      if (tab_reload_go) begin
-        row_load_bank_q <= {UOD_BANK_W{1'b0}};
-      end else if (row_load_bank_end) begin
+      if (row_load_bank_end) begin
         row_load_bank_q <= row_load_bank_q + 1'b1;
       end
 

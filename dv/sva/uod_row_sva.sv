@@ -46,6 +46,10 @@ module uod_row_sva (
     input logic        tab_scrub_rd,
     input logic [ 2:0] rpr_state_q,
     input logic [ 4:0] row_ram_rd_addr,
+    input logic        tab_reload_go,
+    input logic [ 4:0] row_load_bit_q,
+    input logic [ 2:0] row_load_entry_q,
+    input logic [ 4:0] row_load_bank_q,
     input logic        row_load_last,
     input logic [ 3:0] row_soft_valid_q [32],
     input logic        row_log_ret_valid,
@@ -302,6 +306,10 @@ module uod_row_sva (
   a_scrub_lowest : assert property (tab_scrub_rd |->
       !row_host_look_p2 && !row_ecs_gnt_p2 && !rpr_rd_gnt_p2 && rpr_state_q != RPR_READ)
   else $error("table scrub read displaced a higher-priority read");
+
+  a_reload_from_zero : assert property (tab_reload_go |->
+      row_load_bit_q == '0 && row_load_entry_q == '0 && row_load_bank_q == '0)
+  else $error("reload started away from bit 0 of the image");
 
   a_reload_fuse_req : assert property ($rose(row_rtab_reloading) |=> fuse_load_req)
   else $error("fuse load request not raised in the cycle after a reload starts");
