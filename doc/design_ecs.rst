@@ -35,8 +35,9 @@ restarts at the start of each row, at a preset and at a transparency clear
 ---------
 
 ``uod_ref`` starts a job with a one-cycle ``ref_ecs_go`` while ``ecs_busy`` is
-low or in the cycle of ``ecs_done``. The job is refused when bypass is set or
-when the mode does not match the kind of go, as the table below lists. A
+low or in the cycle of ``ecs_done``. The job is refused when bypass is set,
+when the repair table blocks ECS (section 2.4) or when the mode does not
+match the kind of go, as the table below lists. A
 refused job pulses ``ecs_done`` in the next cycle and issues nothing.
 
 ========================  ==============================  ============================
@@ -48,8 +49,8 @@ automatic                 mode is automatic, and credit   up to the end of the r
                                                           (no limit in test mode)
 ========================  ==============================  ============================
 
-``ecs_want`` is high when bypass is clear and the mode is automatic with
-credit or test mode. It stays low in manual mode, because the slot scheduler
+``ecs_want`` is high when bypass is clear, the repair table does not block
+ECS and the mode is automatic with credit or test mode. It stays low in manual mode, because the slot scheduler
 offers a manual go in every ECSM slot whether or not ECS asks, and a request
 in manual mode would only take REFab and REFsb slots for refused jobs.
 
@@ -109,6 +110,27 @@ a REFsb slot may finish fewer codewords than it asked for. When the budget
 rule ends the reads, a pending read request is withdrawn without a grant.
 This is the one case in which ``ecs_col_req`` falls before its grant. The
 column lane keeps no state for an ungranted request, so nothing is lost.
+
+2.4 Repair table
+----------------
+
+The row unit raises ``row_rtab_block_ecs`` while any bank is lost or a
+reload of the hard-repair table runs. It is a registered level, and
+``uod_ecs`` uses it in the cycle of the go. A go that meets it is refused like
+any other refused go, with ``ecs_done`` in the next cycle and no request, and
+``ecs_want`` is low while it is high, so the slot scheduler gives the
+maintenance job to mitigation instead. A job that has already started is not
+affected by a later rise of the block. Its lookup is then answered as not
+served by the row unit.
+
+A mapping answer comes with ``row_ecs_map_served``. An answer with the bit
+low ends the job in the next cycle, exactly as an answer that leaves no room
+for the ACT. No ACT, read or PRE is requested, the position and the tally
+stay, and no credit is consumed, so the next job starts on the same
+codeword and every pass still visits every codeword once. This holds in
+every kind of job: an automatic chunk of a REFab or REFsb slot and the single
+codeword of an ECSM slot. The other work of the slot is not affected,
+because the job ends through ``ecs_done`` like any short job.
 
 3 Pacing
 ========
@@ -245,12 +267,14 @@ listed below, from the simulator on seed 1, as make test runs it.
 ====================================================  =========================
 Check                                                 Result
 ====================================================  =========================
-Codewords checked against the model                   33,253
-Passes, of which whole passes checked for exactly     16, 12
+Codewords checked against the model                   43,306
+Passes, of which whole passes checked for exactly     18, 14
 once per codeword
-Results dropped under bypass                          39
-Jobs mapped to a spare row after a repair             141
-Pacing credits, full-size rate, checked every cycle   15 in 966,536 cycles
+Results dropped under bypass                          30
+Jobs mapped to a spare row after a repair             99
+Lookups answered as not served                        138
+Goes that met the repair-table block                  408
+Pacing credits, full-size rate, checked every cycle   15 in 966,537 cycles
 Pacing credits, scaled copy (step 64, modulus         165
 5,625), checked every cycle
 ====================================================  =========================
@@ -264,7 +288,17 @@ snapshot and pass counter over three passes and a clear, a clear in the cycle
 of a pass end, clears in the middle of a row (in the cycle of a result, in
 the cycle after it and in the cycle of the row's last result), saturation on
 a narrow copy of ``uod_trn`` (4-bit counts, 3-bit pass counter), and a reset
-in the middle of a job. The 24-bit counts
+in the middle of a job. For the repair table it raises the block before and
+in the cycle of a go of each job kind and in the middle of automatic chunks,
+forces a not-served answer after each answer delay from 0 to 4 cycles in each
+job kind and checks that the next job checks the same codeword, and runs two
+row-limited passes with 30% of the answers not served and the block toggled
+at random, one of them whole and checked for exactly once per codeword. The 24-bit counts
 and the 1,023 credit limit of the full-size design are not reached in
 simulation. Their logic is the same as in the narrow copies, which do
 saturate.
+
+The bound checker ``uod_ecs_sva`` asserts in every simulation that no job
+leaves the idle state while ``row_rtab_block_ecs`` is high, that
+``ecs_want`` is low meanwhile, and that a not-served answer ends the job in
+the next cycle with no lane B request and the position unchanged.

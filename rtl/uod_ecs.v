@@ -224,7 +224,7 @@ module uod_ecs (
   // A go that meets a preset which moved the position since then is declined,
   // so a chunk never runs in a bank that the slot does not cover.
   assign ecs_settled = ~ecs_preset_now & (ecs_settle == {SETTLE_W{1'b0}});
-  assign ecs_start_ok = ecs_settled & ~reg_ecc_bypass &
+  assign ecs_start_ok = ecs_settled & ~reg_ecc_bypass & ~row_rtab_block_ecs &
       (ref_ecs_go_manual ? ecs_manual
                          : ecs_auto & (reg_ecs_tmode_en | (ecs_credit != {CREDIT_W{1'b0}})));
 
@@ -235,7 +235,7 @@ module uod_ecs (
                        : ecs_credit[LEN_W-1:0];
 
   // Manual work needs no request, because every ECSM slot offers a go.
-  assign ecs_want = ecs_settled & ~reg_ecc_bypass & ecs_auto &
+  assign ecs_want = ecs_settled & ~reg_ecc_bypass & ~row_rtab_block_ecs & ecs_auto &
       (reg_ecs_tmode_en | (ecs_credit != {CREDIT_W{1'b0}}));
   assign ecs_active = (reg_ecs_mode != UOD_ECS_OFF);
   assign ecs_busy = ~ecs_idle | ecs_done;
@@ -307,11 +307,13 @@ module uod_ecs (
       end
 
       // A row is opened only if one read and its PRE fit the budget when
-      // lane B grants the ACT at once.
+      // lane B grants the ACT at once. A lookup that the table could not
+      // serve ends the chunk before any read, so the position stays.
       STATE_MAP: begin
         if (row_ecs_map_valid) begin
           ecs_map_req_next = 1'b0;
-          if (~ecs_abort_next & (ecs_left_next >= ACT_TAIL[BUDGET_W-1:0])) begin
+          if (row_ecs_map_served & ~ecs_abort_next &
+              (ecs_left_next >= ACT_TAIL[BUDGET_W-1:0])) begin
             ecs_state_next  = STATE_ACT;
             ecs_lb_req_next = 1'b1;
             ecs_lb_op_next  = UOD_AOP_ACT;

@@ -22,6 +22,9 @@ module uod_ecs_sva (
     input logic [ 4:0] ecs_map_bank,
     input logic [16:0] ecs_map_row,
     input logic        row_ecs_map_valid,
+    input logic        row_ecs_map_served,
+    input logic        row_rtab_block_ecs,
+    input logic        ecs_want,
     input logic        ecs_col_req,
     input logic [ 4:0] ecs_col_bank,
     input logic [16:0] ecs_col_row,
@@ -55,6 +58,7 @@ module uod_ecs_sva (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_MAP = 3'd1;
   localparam logic [2:0] STATE_READ = 3'd3;
   localparam logic [2:0] STATE_PRE = 3'd4;
   localparam int RD_TO_PRE = 5;
@@ -171,6 +175,29 @@ module uod_ecs_sva (
   else $error("ECS read outside the row of its job");
 
   // ==========================================================================
+  // Table block and lookups not served
+  // ==========================================================================
+
+  a_block_no_start :
+  assert property (ecs_state == STATE_IDLE && row_rtab_block_ecs |=> ecs_state == STATE_IDLE)
+  else $error("ECS chunk started while the repair table blocks it");
+
+  a_block_no_want :
+  assert property (row_rtab_block_ecs |-> !ecs_want)
+  else $error("ECS asks for a slot while the repair table blocks it");
+
+  a_unserved_ends :
+  assert property (ecs_state == STATE_MAP && row_ecs_map_valid && !row_ecs_map_served |=>
+      ecs_state == STATE_IDLE && ecs_done && !ecs_lb_req)
+  else $error("ECS chunk went on after a lookup that was not served");
+
+  a_unserved_pos :
+  assert property (ecs_state == STATE_MAP && row_ecs_map_valid && !row_ecs_map_served |=> $stable(
+      ecs_pos_q
+  ))
+  else $error("ECS position moved across a lookup that was not served");
+
+  // ==========================================================================
   // Row timing on lane B
   // ==========================================================================
 
@@ -283,6 +310,10 @@ module uod_ecs_sva (
   cover property (ecs_res_mine && !ecs_res_keep);
   c_pass_end :
   cover property (ecs_ev_pass_end);
+  c_unserved :
+  cover property (ecs_state == STATE_MAP && row_ecs_map_valid && !row_ecs_map_served);
+  c_blocked_go :
+  cover property (ref_ecs_go && row_rtab_block_ecs);
   c_clear_mid_row :
   cover property (reg_trn_clear && ecs_tally != '0 && ecs_res_keep && !ecs_row_end);
 

@@ -81,7 +81,9 @@ module uod_ecs_tb;
   logic [ UOD_BANK_W-1:0] ecs_map_bank;
   logic [  UOD_ROW_W-1:0] ecs_map_row;
   logic                   row_ecs_map_valid;
+  logic                   row_ecs_map_served;
   logic [ UOD_PROW_W-1:0] row_ecs_map_prow;
+  logic                   row_rtab_block_ecs = 1'b0;
 
   logic                   ecs_col_req;
   logic [ UOD_BANK_W-1:0] ecs_col_bank;
@@ -140,7 +142,9 @@ module uod_ecs_tb;
       .ecs_map_bank      (ecs_map_bank),
       .ecs_map_row       (ecs_map_row),
       .row_ecs_map_valid (row_ecs_map_valid),
+      .row_ecs_map_served(row_ecs_map_served),
       .row_ecs_map_prow  (row_ecs_map_prow),
+      .row_rtab_block_ecs(row_rtab_block_ecs),
       .ecs_col_req       (ecs_col_req),
       .ecs_col_bank      (ecs_col_bank),
       .ecs_col_row       (ecs_col_row),
@@ -210,11 +214,16 @@ module uod_ecs_tb;
 
   assign ref_lb_ecs_gnt = ecs_lb_req && (lane_b_delay == 0);
 
-  // Mapping answer after a random wait, from a small repair table per bank
+  // Mapping answer after a random wait, from a small repair table per bank.
+  // An answer is not served at a random rate or while forced.
+  int                    map_delay_min = 0;
   int                    map_delay_max = 2;
+  int                    unserved_pct = 0;
+  bit                    unserved_force = 1'b0;
+  bit                    served_roll = 1'b1;
   int                    map_delay = 1;
-  logic                  repair_valid      [UOD_NUM_BANKS][2];
-  logic [ UOD_ROW_W-1:0] repair_row        [UOD_NUM_BANKS][2];
+  logic                  repair_valid          [UOD_NUM_BANKS][2];
+  logic [ UOD_ROW_W-1:0] repair_row            [UOD_NUM_BANKS][2];
   logic [UOD_PROW_W-1:0] map_answer;
 
   always_comb begin
@@ -226,8 +235,9 @@ module uod_ecs_tb;
     end
   end
 
-  assign row_ecs_map_valid = ecs_map_req && (map_delay == 0);
-  assign row_ecs_map_prow  = map_answer;
+  assign row_ecs_map_valid  = ecs_map_req && (map_delay == 0);
+  assign row_ecs_map_served = served_roll && !unserved_force;
+  assign row_ecs_map_prow   = map_answer;
 
   // Error map by physical codeword: 0 clean, 1 corrected, 2 uncorrectable
   int err_corr_pct = 4;
@@ -275,11 +285,12 @@ module uod_ecs_tb;
     bit [1:0] result;
 
     host_col_p2 <= rst_n && ($urandom_range(99) < host_load);
+    served_roll <= ($urandom_range(99) >= unserved_pct);
 
     if (ref_lb_ecs_gnt) lane_b_delay <= $urandom_range(lane_b_delay_max);
     else if (ecs_lb_req && lane_b_delay > 0) lane_b_delay <= lane_b_delay - 1;
 
-    if (row_ecs_map_valid) map_delay <= $urandom_range(map_delay_max);
+    if (row_ecs_map_valid) map_delay <= $urandom_range(map_delay_max, map_delay_min);
     else if (ecs_map_req && map_delay > 0) map_delay <= map_delay - 1;
 
     if (!rst_n) begin
@@ -392,7 +403,7 @@ module uod_ecs_tb;
   int                      s_pass;
 
   // Pass bookkeeping
-  bit                      visited        [pos_t];
+  bit                      visited            [pos_t];
   bit                      m_pass_clean;
   int                      m_passes;
   int                      m_clean_passes;
@@ -401,6 +412,8 @@ module uod_ecs_tb;
   int                      m_dropped;
   int                      m_withheld;
   int                      m_spare_jobs;
+  int                      m_unserved;
+  int                      m_blocked;
 
   function automatic int last_row();
     if (reg_ecs_tmode_en && reg_ecs_tmode_k < UOD_ROW_W) return (1 << reg_ecs_tmode_k) - 1;
@@ -476,7 +489,7 @@ module uod_ecs_tb;
 
   task automatic apply_preset(input pos_t pos);
     m_settle_last = cycle + 3;
-    m_pos   = pos;
+    m_pos = pos;
     m_tally = 0;
     visited.delete();
     m_pass_clean = (pos == '0);
@@ -506,7 +519,8 @@ module uod_ecs_tb;
       if (ecs_bank !== UOD_BANK_W'(pos_bank(m_pos))) fail("ecs_bank is not the position's bank");
       if (ecs_active !== (reg_ecs_mode != UOD_ECS_OFF)) fail("ecs_active wrong");
       want = cycle > m_settle_last && !(reg_ecs_preset && (!m_job || ecs_done)) &&
-          !(m_preset_pend && ecs_done) && !reg_ecc_bypass && reg_ecs_mode == UOD_ECS_AUTO &&
+          !(m_preset_pend && ecs_done) && !reg_ecc_bypass && !row_rtab_block_ecs &&
+          reg_ecs_mode == UOD_ECS_AUTO &&
           (reg_ecs_tmode_en || m_credit > 0);
       if (ecs_want !== want) fail($sformatf("ecs_want %b, model %b", ecs_want, want));
       if (ecs_busy !== m_job) fail($sformatf("ecs_busy %b, model %b", ecs_busy, m_job));
@@ -701,7 +715,9 @@ module uod_ecs_tb;
                   m_pos
               )))
             fail("mapping request is not the current row");
-          m_act_expected = !m_bypass_seen && (cycle + 1 - m_go <= m_budget - (UOD_ARR_TRAS + UOD_ARR_TRP));
+          m_act_expected = !m_bypass_seen && row_ecs_map_served &&
+              (cycle + 1 - m_go <= m_budget - (UOD_ARR_TRAS + UOD_ARR_TRP));
+          if (!row_ecs_map_served) m_unserved++;
         end
 
         if (ecs_lb_req && !m_prev_lb_req && ecs_lb_op == UOD_AOP_ACT) begin
@@ -783,7 +799,9 @@ module uod_ecs_tb;
         m_act_gnt = -1;
         m_act_expected = 0;
         m_pre_gnt = -1;
-        m_job_ok = cycle > m_settle_last && !reg_ecc_bypass && (m_manual ? reg_ecs_mode == UOD_ECS_MANUAL :
+        if (row_rtab_block_ecs) m_blocked++;
+        m_job_ok = cycle > m_settle_last && !reg_ecc_bypass && !row_rtab_block_ecs &&
+            (m_manual ? reg_ecs_mode == UOD_ECS_MANUAL :
             reg_ecs_mode == UOD_ECS_AUTO && (reg_ecs_tmode_en || m_credit > 0));
         m_paced = !m_manual && !reg_ecs_tmode_en;
         if (m_manual) m_len = 1;
@@ -1132,6 +1150,126 @@ module uod_ecs_tb;
     preset('0);
   endtask
 
+  // Auto chunks of a REFab and of a REFsb slot, and the codeword of an ECSM
+  localparam int SLOT_KINDS = 3;
+  localparam int SLOT_KIND_AB = 0;
+  localparam int SLOT_KIND_SB = 1;
+  localparam int SLOT_KIND_ECSM = 2;
+
+  task automatic run_slot_job(input int kind);
+    reg_ecs_mode = (kind == SLOT_KIND_ECSM) ? UOD_ECS_MANUAL : UOD_ECS_AUTO;
+    tick();
+    case (kind)
+      SLOT_KIND_AB: run_job(1'b0, 200);
+      SLOT_KIND_SB: run_job(1'b0, 60);
+      default:      run_job(1'b1, 120);
+    endcase
+  endtask
+
+  task automatic test_table_block();
+    pos_t start_pos;
+    int   blocked = m_blocked;
+    $display("test: table block around chunks");
+    reg_ecs_tmode_en = 1'b1;
+    reg_ecs_tmode_k = 5'd1;
+    reg_ecs_mode = UOD_ECS_AUTO;
+    set_environment(0, 0, 2);
+    preset(make_pos(1, 6, 0));
+
+    // Raised start_pos and in the cycle of the go, for every slot kind
+    for (int kind = 0; kind < SLOT_KINDS; kind++) begin
+      start_pos = ecs_pos;
+      row_rtab_block_ecs = 1'b1;
+      tick(2);
+      if (ecs_want) fail("ecs_want high while the table blocks ECS");
+      run_slot_job(kind);
+      if (ecs_pos != start_pos) fail("a blocked chunk moved the position");
+      run_slot_job(kind);
+      row_rtab_block_ecs = 1'b0;
+      if (ecs_pos != start_pos) fail("a chunk blocked at its go moved the position");
+      run_slot_job(kind);
+      if (ecs_pos == start_pos) fail("the first chunk after the block checked nothing");
+    end
+
+    // Raised in the middle of a chunk, which runs to its end
+    for (int wait_cycles = 1; wait_cycles < 40; wait_cycles += 3) begin
+      start_pos = ecs_pos;
+      fork
+        run_slot_job(SLOT_KIND_AB);
+        begin
+          tick(wait_cycles + 1);
+          row_rtab_block_ecs = 1'b1;
+        end
+      join
+      row_rtab_block_ecs = 1'b0;
+      if (ecs_pos == start_pos) fail("a chunk blocked after its start checked nothing");
+    end
+    if (m_blocked - blocked < 2 * SLOT_KINDS) fail("too few blocked goes");
+  endtask
+
+  task automatic test_unserved();
+    pos_t start_pos;
+    int   unserved = m_unserved;
+    $display("test: lookups not served at each answer delay and slot kind");
+    reg_ecs_tmode_en = 1'b1;
+    reg_ecs_tmode_k  = 5'd1;
+    set_environment(0, 0, 0);
+    preset(make_pos(0, 9, 0));
+    for (int kind = 0; kind < SLOT_KINDS; kind++) begin
+      for (int delay = 0; delay <= 4; delay++) begin
+        map_delay_min = delay;
+        map_delay_max = delay;
+        // The delay of an answer is drawn at the answer start_pos it
+        run_slot_job(kind);
+        start_pos = ecs_pos;
+        unserved_force = 1'b1;
+        run_slot_job(kind);
+        unserved_force = 1'b0;
+        if (ecs_pos != start_pos)
+          fail($sformatf("not-served answer after %0d cycles moved the position", delay));
+        run_slot_job(kind);
+        if (ecs_pos == start_pos) fail("the chunk after a not-served answer checked nothing");
+      end
+    end
+    map_delay_min = 0;
+    if (m_unserved - unserved != 5 * SLOT_KINDS) fail("not every forced answer was seen unserved");
+  endtask
+
+  // Whole row-limited passes with answers not served at random and the
+  // block raised around and inside chunks
+  task automatic test_unserved_passes();
+    int target;
+    int clean = m_clean_passes;
+    int unserved = m_unserved;
+    int blocked = m_blocked;
+    $display("test: row-limited passes with lookups not served and the table block");
+    reg_ecs_tmode_en = 1'b1;
+    reg_ecs_tmode_k  = 5'd1;
+    set_environment(20, 2, 4);
+    unserved_pct = 30;
+    preset('0);
+    target = m_passes + 2;
+    while (m_passes < target) begin
+      if ($urandom_range(9) == 0) row_rtab_block_ecs = !row_rtab_block_ecs;
+      fork
+        run_slot_job($urandom_range(SLOT_KINDS - 1));
+        begin
+          tick($urandom_range(30));
+          if ($urandom_range(7) == 0) row_rtab_block_ecs = !row_rtab_block_ecs;
+        end
+      join
+      tick($urandom_range(2));
+    end
+    row_rtab_block_ecs = 1'b0;
+    unserved_pct = 0;
+    set_environment(0, 0, 2);
+    reg_ecs_mode = UOD_ECS_AUTO;
+    if (m_clean_passes - clean < 1) fail("no whole pass with lookups not served");
+    if (m_unserved == unserved) fail("no lookup was left unserved in the passes");
+    if (m_blocked == blocked) fail("no go met the block in the passes");
+    preset('0);
+  endtask
+
   task automatic test_pacing();
     int chunks = 0;
     $display("test: pacing at the exact rate, credit-limited chunks");
@@ -1418,14 +1556,18 @@ module uod_ecs_tb;
     test_clear_mid_row();
     test_full_wrap();
     test_preset_in_job();
+    test_table_block();
+    test_unserved();
+    test_unserved_passes();
     test_reset_in_job();
     test_pacing();
 
     wait (scale_done && small_done);
     tick(5);
     $display(
-        "checked %0d codewords in %0d jobs, %0d passes (%0d whole), %0d results dropped, %0d chunks cut short, %0d jobs on spare rows",
-        m_checked, m_jobs, m_passes, m_clean_passes, m_dropped, m_withheld, m_spare_jobs);
+        "checked %0d codewords in %0d jobs, %0d passes (%0d whole), %0d results dropped, %0d chunks cut short, %0d jobs on spare rows, %0d lookups not served, %0d goes blocked",
+        m_checked, m_jobs, m_passes, m_clean_passes, m_dropped, m_withheld, m_spare_jobs,
+        m_unserved, m_blocked);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
