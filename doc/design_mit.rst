@@ -187,10 +187,24 @@ directed step is never hot itself. Its victims are counted and enter the
 pending list as wave entries exactly as those of a proactive step, and A's
 entry, if it has one, is removed by the update of the reset ACT.
 
+An NRR whose own lookup found an uncorrectable entry in its bank's hard
+table arrives with ``row_nrr_lost_p4`` beside ``row_nrr_valid_p4``. Its row
+is not written to the bank. It is dropped in cycle 4 instead, as a drop of
+its bank, and the holder keeps what it held. ``uod_mit`` remembers the lost
+row per bank in ``mit_lost_wait`` until the bank's next go or
+``ref_nrr_close``, and passes an NRR go of that bank to the bank as kind
+``UOD_MJOB_PENDING``. The slot then runs the pending step that a REFab slot
+would run if the bank has a hot entry, and no step otherwise. The bank
+itself never sees an NRR go without its row, so its choice table above and
+the holder proof hold as they are. The lost row is visible in the drop flag
+from cycle 5 of the NRR, which is earlier than the outcome of an NRR that
+reaches its bank.
+
 A drop of any bank sets the sticky drop flag. The lowest dropping bank of a
 cycle is recorded while the flag is clear, and also in the cycle in which the
 clear from MIT_STAT bit 1 arrives, so a drop in that cycle survives the
-clear.
+clear. Drops of lost rows and drops at a choice or a close of the same cycle
+are ranked together.
 
 4 Alert and Back-Off
 ====================
@@ -380,6 +394,15 @@ under the lower value. The test checks that the lowering fell in the cycle
 meant, which rows the bank holds afterwards, the overflow count, the alert
 and the pending bit, and that pending steps then mitigate every hot row that
 the bank tracks. It was run with seeds 1 and 2.
+
+The test ``nrr_lost`` sends NRRs whose lookup found the table
+uncorrectable into a bank with no pending work and an empty holder, with a
+held request, with pending work, and with pending work and a held request.
+It checks that no directed step runs on the lost row, that the pending step
+runs where there is pending work, that the holder is unchanged and its
+request later runs as a held step, and that each lost row is reported as a
+drop, including a lost row of a lower bank in the cycle of a close drop and
+one in the cycle of the drop clear. It was run with seeds 1 and 2.
 
 The target is the specification's limit of T + 8, so every max_over_T must
 be 8 or less. These figures are from the unit testbench only. The top-level

@@ -200,6 +200,8 @@ module uod_mit (
   wire [           NUM_BANKS-1:0] mit_a_select_s2;
   wire [           NUM_BANKS-1:0] mit_b_select_s2;
   wire [           NUM_BANKS-1:0] mit_nrr_drop;
+  wire [           NUM_BANKS-1:0] mit_nrr_lost;
+  reg  [           NUM_BANKS-1:0] mit_lost_wait;
 
   // Row and threshold compares of the lanes, shared by the banks so that the
   // forward does not wait for the bank's lane select
@@ -222,6 +224,24 @@ module uod_mit (
       assign mit_b_select_s0[g] = mit_b_act_s0 & (arr_b_bank == g);
       assign mit_a_select_s2[g] = act_a_upd_valid & (act_a_upd_bank == g);
       assign mit_b_select_s2[g] = act_b_upd_valid & (act_b_upd_bank == g);
+
+      // A row whose own lookup found the bank's table uncorrectable never
+      // reaches the bank, and its slot's go is passed on as a pending step,
+      // which runs only if the bank has pending work. The bank therefore
+      // never sees an NRR go without its row, and its holder stays as it was.
+      wire mit_lost_go = (ref_mit_go_kind == UOD_MJOB_NRR) & (mit_nrr_lost[g] | mit_lost_wait[g]);
+
+      assign mit_nrr_lost[g] = row_nrr_valid_p4 & row_nrr_lost_p4 & (row_nrr_bank_p4 == g);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mit_lost_wait[g] <= 1'b0;
+        end else if ((ref_mit_go & (ref_mit_go_bank == g)) | ref_nrr_close[g]) begin
+          mit_lost_wait[g] <= 1'b0;
+        end else if (mit_nrr_lost[g]) begin
+          mit_lost_wait[g] <= 1'b1;
+        end
+      end
 
       uod_mit_bank u_bank (
           .clk               (clk),
@@ -247,8 +267,8 @@ module uod_mit (
           .mit_same_row_s2   (mit_same_row_s2),
           .mit_overflow_s2   (mit_overflow_s2[g]),
           .mit_go            (ref_mit_go & (ref_mit_go_bank == g)),
-          .mit_go_kind       (ref_mit_go_kind),
-          .mit_nrr_load      (row_nrr_valid_p4 & (row_nrr_bank_p4 == g)),
+          .mit_go_kind       (mit_lost_go ? UOD_MJOB_PENDING : ref_mit_go_kind),
+          .mit_nrr_load      (row_nrr_valid_p4 & ~row_nrr_lost_p4 & (row_nrr_bank_p4 == g)),
           .mit_nrr_load_prow (row_nrr_prow_p4),
           .mit_nrr_close     (ref_nrr_close[g]),
           .mit_held          (mit_held[g]),
@@ -405,17 +425,18 @@ module uod_mit (
   reg  [  INDEX_W-1:0] mit_drop_lowest;
   reg                  mit_drop_flag_q;
   reg  [  INDEX_W-1:0] mit_drop_bank_q;
-  wire                 mit_drop_any = |mit_nrr_drop;
+  wire [NUM_BANKS-1:0] mit_drop_all = mit_nrr_drop | mit_nrr_lost;
+  wire                 mit_drop_any = |mit_drop_all;
 
   always @* begin : p_drop_lowest
     integer b;
     mit_drop_below[0] = 1'b0;
     for (b = 1; b < NUM_BANKS; b = b + 1) begin
-      mit_drop_below[b] = mit_drop_below[b-1] | mit_nrr_drop[b-1];
+      mit_drop_below[b] = mit_drop_below[b-1] | mit_drop_all[b-1];
     end
     mit_drop_lowest = {INDEX_W{1'b0}};
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      if (mit_nrr_drop[b] && !mit_drop_below[b]) mit_drop_lowest = mit_drop_lowest | b[INDEX_W-1:0];
+      if (mit_drop_all[b] && !mit_drop_below[b]) mit_drop_lowest = mit_drop_lowest | b[INDEX_W-1:0];
     end
   end
 

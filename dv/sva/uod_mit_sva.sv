@@ -37,6 +37,7 @@ module uod_mit_sva (
     input logic        reg_mit_cnt_clr,
     input logic        reg_mit_nrr_clr,
     input logic        row_nrr_valid_p4,
+    input logic        row_nrr_lost_p4,
     input logic [ 4:0] row_nrr_bank_p4,
     input logic [10:0] temp_hot_thr,
     input logic [10:0] temp_hot_thr_next,
@@ -47,6 +48,7 @@ module uod_mit_sva (
     input logic [15:0] mit_ovf_cnt,
     input logic [31:0] mit_held,
     input logic [31:0] mit_nrr_drop,
+    input logic [31:0] mit_drop_all,
     input logic        mit_nrr_drop_flag,
     input logic [ 4:0] mit_nrr_drop_bank,
     input logic [ 4:0] mit_round_robin_next,
@@ -219,27 +221,31 @@ module uod_mit_sva (
   assert property (mit_nrr_drop_flag && !reg_mit_nrr_clr |=> mit_nrr_drop_flag && $stable(
       mit_nrr_drop_bank
   ) || $past(
-      mit_nrr_drop != '0
+      mit_drop_all != '0
   ))
   else $error("NRR drop flag or bank changed without a clear");
 
   a_drop_first_bank :
-  assert property (mit_nrr_drop != '0 && (!mit_nrr_drop_flag || reg_mit_nrr_clr) |=>
+  assert property (mit_drop_all != '0 && (!mit_nrr_drop_flag || reg_mit_nrr_clr) |=>
       mit_nrr_drop_flag && mit_nrr_drop_bank == lowest_bank(
-      $past(mit_nrr_drop)
+      $past(mit_drop_all)
   ))
   else $error("first NRR drop not recorded with its lowest bank");
 
   a_drop_kept_bank :
-  assert property (mit_nrr_drop != '0 && mit_nrr_drop_flag && !reg_mit_nrr_clr |=>
+  assert property (mit_drop_all != '0 && mit_nrr_drop_flag && !reg_mit_nrr_clr |=>
       mit_nrr_drop_flag && $stable(
       mit_nrr_drop_bank
   ))
   else $error("later NRR drop replaced the first bank");
 
   a_drop_clear :
-  assert property (mit_nrr_drop == '0 && reg_mit_nrr_clr |=> !mit_nrr_drop_flag)
+  assert property (mit_drop_all == '0 && reg_mit_nrr_clr |=> !mit_nrr_drop_flag)
   else $error("NRR drop flag not cleared");
+
+  a_lost_reported :
+  assert property (row_nrr_valid_p4 && row_nrr_lost_p4 |=> mit_nrr_drop_flag)
+  else $error("NRR row lost by its lookup not reported as a drop");
 
   a_drop_bank_zero :
   assert property (!mit_nrr_drop_flag |-> mit_nrr_drop_bank == 5'd0)
@@ -275,6 +281,8 @@ module uod_mit_sva (
   cover property (held_write != '0);
   c_request_dropped :
   cover property (mit_nrr_drop != '0);
+  c_lost_dropped :
+  cover property (row_nrr_valid_p4 && row_nrr_lost_p4);
   c_directed_wave :
   cover property (directed_wave != '0);
   c_directed_spare :

@@ -53,6 +53,7 @@ module uod_mit_tb;
   logic [ 2:0] ref_mit_go_kind = UOD_MJOB_RFM;
   logic [31:0] ref_nrr_close = '0;
   logic        row_nrr_valid_p4 = 1'b0;
+  logic        row_nrr_lost_p4 = 1'b0;
   logic [ 4:0] row_nrr_bank_p4 = '0;
   logic [17:0] row_nrr_prow_p4 = '0;
   logic        reg_mit_nrr_clr = 1'b0;
@@ -137,6 +138,7 @@ module uod_mit_tb;
       .row_nbr_prow_p2  (row_nbr_prow_p2),
       .row_nbr_valid    (row_nbr_valid),
       .row_nrr_valid_p4 (row_nrr_valid_p4),
+      .row_nrr_lost_p4  (row_nrr_lost_p4),
       .row_nrr_bank_p4  (row_nrr_bank_p4),
       .row_nrr_prow_p4  (row_nrr_prow_p4),
       .temp_hot_thr     (temp_hot_thr),
@@ -281,6 +283,7 @@ module uod_mit_tb;
   logic          m_drop_flag;
   int            m_drop_bank;
   int            m_drops;
+  int            m_lost;
   int            m_directed;
   int            m_parked;
 
@@ -403,6 +406,7 @@ module uod_mit_tb;
     logic [2:0] kind;
     logic load;
     logic [17:0] row;
+    bit lost;
   } go_t;
   go_t           go_q        [ $];
   logic          in_slot     [NB];
@@ -424,6 +428,7 @@ module uod_mit_tb;
   logic   [31:0] close_req;
   logic          clear_req;
   logic          row_nrr_loaded;
+  logic   [31:0] lost_drops = '0;
 
   // Step start timed one cycle after a lane A ACT of its bank, so that the
   // ACT's count update lands between the go and the choice. The model makes
@@ -686,13 +691,21 @@ module uod_mit_tb;
     return rec;
   endfunction
 
-  // NRR row from row mapping, to the model and the DUT in one cycle
+  // NRR row from row mapping, to the model and the DUT in one cycle. A row
+  // whose lookup found the bank's table uncorrectable is dropped at once.
   task automatic nrr_load(input go_t load);
     if (m_nrr[load.bank]) fail($sformatf("bench loads an NRR row over a waiting one in bank %0d",
                                          load.bank));
-    m_nrr[load.bank]     = 1'b1;
-    m_nrr_row[load.bank] = load.row;
+    if (load.lost) begin
+      lost_drops[load.bank] = 1'b1;
+      m_drops++;
+      m_lost++;
+    end else begin
+      m_nrr[load.bank]     = 1'b1;
+      m_nrr_row[load.bank] = load.row;
+    end
     row_nrr_valid_p4 <= 1'b1;
+    row_nrr_lost_p4  <= load.lost;
     row_nrr_bank_p4  <= 5'(load.bank);
     row_nrr_prow_p4  <= load.row;
     row_nrr_loaded = 1'b1;
@@ -729,7 +742,7 @@ module uod_mit_tb;
     int   best = m_best(bank);
     logic take;
     logic request = kind == UOD_MJOB_NRR || kind == UOD_MJOB_HELD;
-    logic directed = request && !m_any_hot(bank);
+    logic directed = request && !m_any_hot(bank) && (kind == UOD_MJOB_HELD || m_nrr[bank]);
     exp_vict[bank].delete();
     got_vict[bank].delete();
     got_reset[bank] = 1'b0;
@@ -829,10 +842,12 @@ module uod_mit_tb;
   end
 
   task automatic engine();
-    act_t rec;
-    int   pick;
-    logic host_alert;
-    logic dut_alert = alert;
+    act_t        rec;
+    int          pick;
+    logic [31:0] close_drops;
+    logic        close_clear;
+    logic        host_alert;
+    logic        dut_alert = alert;
 
     // Tracked counts of the ACTs two cycles back
     if (a_pipe[1].valid) check_track(a_pipe[1], mit_a_track_hit, mit_a_track_cnt, "A");
@@ -973,13 +988,15 @@ module uod_mit_tb;
       count_act(int'(mit_lb_bank), mit_lb_prow, mit_lb_reset);
     end
 
-    // Closes and the drop clear
+    // Closes and the drop clear, which meet the drops of lost NRR rows of
+    // the same cycle below
     ref_nrr_close   <= '0;
     reg_mit_nrr_clr <= 1'b0;
+    close_drops = '0;
+    close_clear = 1'b0;
     if (close_req != '0 || clear_req) begin
-      logic [31:0] drops = '0;
-      for (int b = 0; b < NB; b++) if (close_req[b] && m_park(b)) drops[b] = 1'b1;
-      m_drop_update(drops, clear_req);
+      for (int b = 0; b < NB; b++) if (close_req[b] && m_park(b)) close_drops[b] = 1'b1;
+      close_clear = clear_req;
       ref_nrr_close   <= close_req;
       reg_mit_nrr_clr <= clear_req;
       close_req = '0;
@@ -989,6 +1006,7 @@ module uod_mit_tb;
     // Step starts, an NRR's with its row in the same cycle
     ref_mit_go <= 1'b0;
     row_nrr_valid_p4 <= 1'b0;
+    row_nrr_lost_p4 <= 1'b0;
     row_nrr_loaded = 1'b0;
     if (late_go_stage == 3) begin
       start_step(late_go.bank, late_go.kind);
@@ -1030,6 +1048,9 @@ module uod_mit_tb;
 
     // NRR rows without a step start
     if (nrr_load_q.size() != 0 && !row_nrr_loaded) nrr_load(nrr_load_q.pop_front());
+    if (close_drops != '0 || close_clear || lost_drops != '0)
+      m_drop_update(close_drops | lost_drops, close_clear);
+    lost_drops = '0;
 
     // Host: one ACT a cycle, compliant with the back-off rule it can see
     host_alert = dut_alert;
@@ -1839,6 +1860,125 @@ module uod_mit_tb;
     report("nrr_close");
   endtask
 
+  // NRR whose lookup found its bank's table uncorrectable, with a step start
+  task automatic nrr_lost(int bank, logic [17:0] prow);
+    go_t go;
+    go.bank = bank;
+    go.kind = UOD_MJOB_NRR;
+    go.load = 1'b1;
+    go.row  = prow;
+    go.lost = 1'b1;
+    go_q.push_back(go);
+    while (go_q.size() != 0) @(posedge clk);
+    while (in_slot[bank]) @(posedge clk);
+  endtask
+
+  // Lost NRR row in the cycle of slot closes and the drop clear
+  task automatic nrr_lost_close(int bank, logic [17:0] prow, logic [31:0] banks, logic clear);
+    go_t load;
+    load.bank = bank;
+    load.kind = UOD_MJOB_NRR;
+    load.load = 1'b1;
+    load.row  = prow;
+    load.lost = 1'b1;
+    nrr_load_q.push_back(load);
+    close(banks, clear);
+  endtask
+
+  // Lost NRR rows: dropped and reported, the holder kept, and the slot runs
+  // the pending step or none
+  task automatic t_nrr_lost();
+    int thr = 200;
+    int ti;
+    int lost;
+    begin_test("nrr_lost");
+    do_reset(thr, 1'b1);
+    rfm_auto = 1'b0;
+    ti = thr_int();
+    lost = m_lost;
+    for (int d = -2; d <= 2; d++) begin
+      preload(7, 18'(2000 + d), 40);
+      preload(7, 18'(2100 + d), 40);
+      preload(8, 18'(2200 + d), 40);
+    end
+
+    // No pending work and an empty holder: no step
+    nrr_lost(7, 18'd2000);
+    check_nrr("lost NRR in an idle bank");
+    if (get_field(
+            7, 18'd2001
+        ) != 40 || get_field(
+            7, 18'd1999
+        ) != 40 || get_field(
+            7, 18'd2000
+        ) != 40)
+      fail("lost NRR row ran a directed step");
+    if (mit_held[7]) fail("lost NRR row went into the holder");
+    if (!mit_nrr_drop_flag || mit_nrr_drop_bank != 5'd7)
+      fail("lost NRR row not reported for bank 7");
+    close('0, 1'b1);
+    check_nrr("clear after a lost NRR");
+
+    // A held request stays held and runs in a later slot
+    nrr_row(7, 18'd2100);
+    close(32'd1 << 7);
+    nrr_lost(7, 18'd2000);
+    check_nrr("lost NRR beside a held request");
+    if (!mit_held[7]) fail("lost NRR row released the holder");
+    if (get_field(7, 18'd2101) != 40) fail("lost NRR slot ran the held request");
+    step(7, UOD_MJOB_HELD);
+    if (get_field(7, 18'd2101) != 41 || get_field(7, 18'd2099) != 41 || get_field(7, 18'd2100) != 1)
+      fail("held request not run after a lost NRR");
+    if (get_field(7, 18'd2001) != 40) fail("lost NRR row refreshed by the held step");
+    check_nrr("held request after a lost NRR");
+    close('0, 1'b1);
+
+    // Pending work: the pending step runs and the holder stays empty
+    preload(8, 18'd3000, ti - 1);
+    act(8, 18'd3000);
+    wait_host();
+    nrr_lost(8, 18'd2200);
+    if (get_field(8, 18'd3000) != 1) fail("lost NRR slot did not run the pending step");
+    if (get_field(8, 18'd2201) != 40) fail("lost NRR slot refreshed the lost row's victims");
+    check_nrr("lost NRR with pending work");
+    if (mit_held[8]) fail("lost NRR row went into the holder beside pending work");
+
+    // Pending work and a held request: the pending step, the request kept
+    nrr_row(8, 18'd2300);
+    close(32'd1 << 8);
+    preload(8, 18'd3100, ti - 1);
+    act(8, 18'd3100);
+    wait_host();
+    nrr_lost(8, 18'd2200);
+    if (get_field(8, 18'd3100) != 1) fail("lost NRR slot did not run the pending step");
+    check_nrr("lost NRR with pending work and a held request");
+    if (!mit_held[8]) fail("lost NRR row released the holder beside pending work");
+    step(8, UOD_MJOB_HELD);
+    if (get_field(8, 18'd2301) != 1 || get_field(8, 18'd2300) != 1)
+      fail("held request not run after a lost NRR with pending work");
+    close('0, 1'b1);
+
+    // A lost row of a lower bank beside a close drop, and a lost row in the
+    // cycle of the clear
+    nrr_row(20, 18'd700);
+    close(32'd1 << 20);
+    nrr_row(20, 18'd720);
+    nrr_lost_close(4, 18'd710, 32'd1 << 20, 1'b0);
+    check_nrr("lost row beside a close drop");
+    if (mit_nrr_drop_bank != 5'd4) fail("lost row of the lower bank not recorded first");
+    nrr_lost_close(12, 18'd730, '0, 1'b1);
+    check_nrr("lost row in the cycle of the clear");
+    if (!mit_nrr_drop_flag || mit_nrr_drop_bank != 5'd12) fail("lost row lost to the clear");
+    close('0, 1'b1);
+    step(20, UOD_MJOB_HELD);
+    check_nrr("end of lost rows");
+
+    if (m_lost - lost != 6) fail($sformatf("%0d lost rows, expected 6", m_lost - lost));
+    rfm_auto = 1'b1;
+    wait_quiet();
+    report("nrr_lost");
+  endtask
+
   // Reset with every holder full, NRR rows waiting and the drop flag set
   task automatic t_nrr_reset();
     begin_test("nrr_reset");
@@ -2006,8 +2146,10 @@ module uod_mit_tb;
       t_nrr_wave();
       t_nrr_pending();
       t_nrr_close();
+      t_nrr_lost();
       t_nrr_reset();
     end
+    if (only == "nrr_lost") t_nrr_lost();
     if (only == "nrr_choice") t_nrr_choice();
     if (only == "lowering_insert") t_lowering_insert();
 
