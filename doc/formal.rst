@@ -78,6 +78,12 @@ temp_rise_when_quiet        ``uod_temp``        abc pdr               unbounded 
 temp_rise_flag              ``uod_temp``        abc pdr               unbounded        PASS    45 s
 temp_hot_next               ``uod_temp``        abc pdr               unbounded        PASS    45 s
 temp_cand_t_eff             ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
+rtab_enc_code               ``uod_rtab_enc``    smtbmc bitwuzla       all inputs       PASS    9 s
+rtab_clean                  ``uod_rtab_dec``    smtbmc bitwuzla       all inputs       PASS    9 s
+rtab_single                 ``uod_rtab_dec``    smtbmc bitwuzla       all inputs       PASS    9 s
+rtab_double                 ``uod_rtab_dec``    smtbmc bitwuzla       all inputs       PASS    9 s
+rtab_table_single (24)      ``uod_rtab_dec``    smtbmc bitwuzla       all inputs       PASS    55 s
+rtab_table_double (276)     ``uod_rtab_dec``    smtbmc bitwuzla       all inputs       PASS    55 s
 temp_cand_hot               ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
 temp_cand_pro               ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
 temp_set_hot_margin         ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
@@ -108,7 +114,14 @@ clean clone, in which its cover task took 19 s and all eight jobs about
 formal`` that gave its times, its cover task took 7 s and all nine jobs
 1 min 36 s. ``mit_nrr_pending_step`` joined the prove task afterwards, and a
 run of the holder job alone then took 25 s for the prove task and 19 s for
-the cover task on a loaded machine. The slot-window
+the cover task on a loaded machine. The entry-code job (section 3.10) was
+added for the protected hard table. Its times come from a run of the job
+alone with ``sby`` on a loaded machine, not from ``make formal``, and its
+cover task took 5 s. After the table block and the served bit were added to
+``uod_ecs``, the ECS job was run alone again and its prove task passed in
+55 s. The holder job was also run alone after the lost NRR row was added to
+``uod_mit`` and passed, 65 s for the prove task and 52 s for the cover task
+(section 3.9). The slot-window
 property is not in the table, because its job is not part of ``make formal``
 and has no proof. Its runs are given in section 3.6.
 
@@ -199,7 +212,8 @@ Between kept results the position holds, except when a preset lands. The
 harness assumes that the read lane grants only a request, that lane B grants
 only a request, and that the decoder returns an ECS result exactly three
 cycles after each read grant, as the column pipeline does. Mode, pacing,
-test mode, preset, bypass, the go pulses and the row mapping are free.
+test mode, preset, bypass, the go pulses and the row mapping are free, and
+so are the repair-table block and the served bit of the mapping answer.
 
 The proof is bounded at 40 cycles from reset. Within this depth a trace
 reaches a row end and a second job, as the cover task shows. k-induction
@@ -434,36 +448,77 @@ The cover task reaches a directed step, an NRR row that goes into the holder
 at its choice and one that goes there at a close, a drop and a held step
 that releases the holder.
 
+3.10 Hard-repair entry code
+---------------------------
+
+The job ``formal/uod_rtab_dec.sby`` proves the extended Hamming code of a
+hard-repair entry (interface specification, section 13.1) on
+``uod_rtab_enc`` and ``uod_rtab_dec``. Its prove task reads the harness
+``uod_rtab_dec_fv``, which encodes a free 18-bit data word, XORs a free error
+pattern into the entry and decodes the result. The pattern has a free weight
+of 0, 1 or 2 and two free bit indices below 24, distinct at weight 2, so the
+solver may choose every pattern of those weights. The properties are
+immediate assertions:
+
+* ``rtab_enc_code``: the encoder's entry equals the entry built from the
+  code's definition, data bits placed at the non-power-of-two positions 3
+  to 23 in ascending order and each check bit the XOR of the positions with
+  its bit set. The construction is written in the harness without the masks
+  of ``uod_rtab.vh``.
+* ``rtab_clean``: at weight 0 neither flag is set and the data is the
+  encoded word, so every encoded entry decodes clean.
+* ``rtab_single``: at weight 1 the corrected flag is set, the uncorrectable
+  flag is clear and the data is the encoded word.
+* ``rtab_double``: at weight 2 the uncorrectable flag is set and the
+  corrected flag is clear.
+
+The task ``table`` reads the second harness ``uod_rtab_dec_table_fv``, which
+does not rely on free indices. It holds one decoder for each of the 24
+weight-1 and 276 weight-2 patterns, fixed at elaboration, on the entry of one
+free data word, and asserts the single and double properties above on every
+one of them (300 assertions).
+
+The encoder and the decoder are combinational, and the harnesses hold no
+state. Every cycle of a trace therefore takes any value of the data word and
+the pattern, and the base case at depth 1 checks every input value. The
+induction step has no state to carry and passes at once, so the result holds
+for all inputs, with no bound. Both tasks run with smtbmc and Bitwuzla. The
+cover task reaches a corrected data bit, a corrected check bit, a corrected
+overall parity bit and a double flip within the data bits.
+
 4 Input Assumptions
 ===================
 
 The assumptions of every harness are listed below. Each comes from the
 specification's input rules or from the behaviour of a neighbouring unit.
 
-==================  ===================================================================
-Harness             Assumptions
-==================  ===================================================================
-uod_rmw_fwd_fv      one reset at the start, valid column opcodes only, organization
-                    constant over the trace (either value)
-uod_ref_laneb_fv    one reset at the start, requests held with operation and bank until
-                    the grant
-uod_cmd_fv          one reset at the start
-uod_reg_fv          one reset at the start
-uod_ecs_fv          one reset at the start, grants only of requests, ECS results
-                    exactly three cycles after each read grant
-uod_eccchk_wr_fv    one reset at the start, check-bit override, error injection and
-                    checker test off
-uod_eccchk_rd_fv    one reset at the start, organization constant over the trace
-                    (either value), checker test off
-uod_ref_window_fv   one reset at the start, slots only after the sweep and never to a
-                    busy bank, slot lengths constant and at or above their floors,
-                    requesters that keep the requester contract (section 3.6)
-uod_temp_fv         one reset at the start
-uod_mit_bank_fv     one reset at the start, the threshold in force a register of the
-                    next one and never rising after a cycle with the bank's pending bit
-                    high or in the cycle after a lowering, the scheduler contract of
-                    section 4.1, no count update in the two cycles after a go
-==================  ===================================================================
+=====================  ===================================================================
+Harness                Assumptions
+=====================  ===================================================================
+uod_rmw_fwd_fv         one reset at the start, valid column opcodes only, organization
+                       constant over the trace (either value)
+uod_ref_laneb_fv       one reset at the start, requests held with operation and bank until
+                       the grant
+uod_cmd_fv             one reset at the start
+uod_reg_fv             one reset at the start
+uod_ecs_fv             one reset at the start, grants only of requests, ECS results
+                       exactly three cycles after each read grant
+uod_eccchk_wr_fv       one reset at the start, check-bit override, error injection and
+                       checker test off
+uod_eccchk_rd_fv       one reset at the start, organization constant over the trace
+                       (either value), checker test off
+uod_ref_window_fv      one reset at the start, slots only after the sweep and never to a
+                       busy bank, slot lengths constant and at or above their floors,
+                       requesters that keep the requester contract (section 3.6)
+uod_temp_fv            one reset at the start
+uod_rtab_dec_fv        error weight 0, 1 or 2, bit indices below 24 and distinct at
+                       weight 2
+uod_rtab_dec_table_fv  none
+uod_mit_bank_fv        one reset at the start, the threshold in force a register of the
+                       next one and never rising after a cycle with the bank's pending bit
+                       high or in the cycle after a lowering, the scheduler contract of
+                       section 4.1, no count update in the two cycles after a go
+=====================  ===================================================================
 
 4.1 Scheduler contract of the holder proof
 ------------------------------------------
@@ -502,6 +557,13 @@ the radius, the grants and skips of lane B and the rows. The unit also
 tolerates a count update in the cycle after a go, which its own unit
 testbench drives in the test ``nrr_choice``, but the proof does not cover
 that case.
+
+An NRR whose own lookup found its bank's hard table uncorrectable never
+reaches the bank. ``uod_mit`` loads no row for it and passes its slot's go to
+the bank as a pending step (Mitigation Unit, section 3.1), so the contract
+above holds with such NRRs as well, and the harness needs no new input or
+assumption. The holder checker runs in the unit test ``nrr_lost``, which
+drives such NRRs, and no ``mit_nrr_in_*`` item failed there.
 
 5 Simulation Checkers
 =====================
@@ -549,6 +611,21 @@ mitigation unit testbench, and asserts both the properties and the
 contract items of section 4.1. In simulation it does not check the aggressor
 of a choice in whose cycle a count update was written, because it compares
 the aggressor with the entries of the next cycle.
+
+The entry decoder has no clock, so its checker ``uod_rtab_dec_sva`` states
+the properties of section 3.10 as deferred immediate assertions
+(``assert final``), checked on the settled values of each time step. A
+concurrent assertion would need a clock that the decoder does not have. It
+is bound into every ``uod_rtab_dec`` and listed in ``dv/sva.f`` and in the
+file list of ``uod_rtab_tb``. In simulation the checker does not know the
+error pattern, so it states the properties by distance to the code: an entry
+that is a codeword decodes clean, an entry one flip from a codeword is
+corrected to that codeword's data, and any other entry is flagged
+uncorrectable. With an extended Hamming code these are the weight-0, weight-1
+and weight-2 properties. Codewords are recognized by their even weight and a
+zero XOR of the Hamming positions of their ones, without the masks of the
+include file. An entry with an unknown bit, such as the read data of the
+table RAM before its first read, is not checked.
 
 Every top-level test of the test list is compiled with ``dv/sva.f``, which
 binds these checkers, so they run in every top-level run, and a failed
@@ -672,6 +749,9 @@ failed.
   not excluded by it.
 * The register proof checks the latch of ECS_EC only, and not the other
   latched registers.
+* The entry-code proof covers one encoder and one decoder. The eight
+  decoders of a table word, their compare with the row and the table's
+  read and write paths in ``uod_row`` are left to simulation.
 * No harness applies a reset after the first cycle, so behaviour across a
   reset in mid-traffic is left to simulation.
 * The write-check proof ties the check-bit override and the error injection
