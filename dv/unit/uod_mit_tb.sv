@@ -1653,26 +1653,28 @@ module uod_mit_tb;
   // Neighbor refresh tests
   // ==========================================================================
 
-  // NRR step start with its row from row mapping in the same cycle
-  task automatic nrr(int bank, logic [17:0] prow);
+  // NRR row from row mapping, lost when its lookup found the bank's table
+  // uncorrectable
+  function automatic go_t nrr_request(int bank, logic [17:0] prow, bit lost);
     go_t go;
     go.bank = bank;
     go.kind = UOD_MJOB_NRR;
     go.load = 1'b1;
     go.row  = prow;
-    go_q.push_back(go);
+    go.lost = lost;
+    return go;
+  endfunction
+
+  // NRR step start with its row from row mapping in the same cycle
+  task automatic nrr(int bank, logic [17:0] prow, bit lost = 1'b0);
+    go_q.push_back(nrr_request(bank, prow, lost));
     while (go_q.size() != 0) @(posedge clk);
     while (in_slot[bank]) @(posedge clk);
   endtask
 
   // NRR row whose slot has not ended yet
   task automatic nrr_row(int bank, logic [17:0] prow);
-    go_t load;
-    load.bank = bank;
-    load.kind = UOD_MJOB_NRR;
-    load.load = 1'b1;
-    load.row  = prow;
-    nrr_load_q.push_back(load);
+    nrr_load_q.push_back(nrr_request(bank, prow, 1'b0));
     while (nrr_load_q.size() != 0) @(posedge clk);
   endtask
 
@@ -1860,28 +1862,9 @@ module uod_mit_tb;
     report("nrr_close");
   endtask
 
-  // NRR whose lookup found its bank's table uncorrectable, with a step start
-  task automatic nrr_lost(int bank, logic [17:0] prow);
-    go_t go;
-    go.bank = bank;
-    go.kind = UOD_MJOB_NRR;
-    go.load = 1'b1;
-    go.row  = prow;
-    go.lost = 1'b1;
-    go_q.push_back(go);
-    while (go_q.size() != 0) @(posedge clk);
-    while (in_slot[bank]) @(posedge clk);
-  endtask
-
   // Lost NRR row in the cycle of slot closes and the drop clear
   task automatic nrr_lost_close(int bank, logic [17:0] prow, logic [31:0] banks, logic clear);
-    go_t load;
-    load.bank = bank;
-    load.kind = UOD_MJOB_NRR;
-    load.load = 1'b1;
-    load.row  = prow;
-    load.lost = 1'b1;
-    nrr_load_q.push_back(load);
+    nrr_load_q.push_back(nrr_request(bank, prow, 1'b1));
     close(banks, clear);
   endtask
 
@@ -1903,7 +1886,7 @@ module uod_mit_tb;
     end
 
     // No pending work and an empty holder: no step
-    nrr_lost(7, 18'd2000);
+    nrr(7, 18'd2000, 1'b1);
     check_nrr("lost NRR in an idle bank");
     if (get_field(
             7, 18'd2001
@@ -1922,7 +1905,7 @@ module uod_mit_tb;
     // A held request stays held and runs in a later slot
     nrr_row(7, 18'd2100);
     close(32'd1 << 7);
-    nrr_lost(7, 18'd2000);
+    nrr(7, 18'd2000, 1'b1);
     check_nrr("lost NRR beside a held request");
     if (!mit_held[7]) fail("lost NRR row released the holder");
     if (get_field(7, 18'd2101) != 40) fail("lost NRR slot ran the held request");
@@ -1937,7 +1920,7 @@ module uod_mit_tb;
     preload(8, 18'd3000, ti - 1);
     act(8, 18'd3000);
     wait_host();
-    nrr_lost(8, 18'd2200);
+    nrr(8, 18'd2200, 1'b1);
     if (get_field(8, 18'd3000) != 1) fail("lost NRR slot did not run the pending step");
     if (get_field(8, 18'd2201) != 40) fail("lost NRR slot refreshed the lost row's victims");
     check_nrr("lost NRR with pending work");
@@ -1949,7 +1932,7 @@ module uod_mit_tb;
     preload(8, 18'd3100, ti - 1);
     act(8, 18'd3100);
     wait_host();
-    nrr_lost(8, 18'd2200);
+    nrr(8, 18'd2200, 1'b1);
     if (get_field(8, 18'd3100) != 1) fail("lost NRR slot did not run the pending step");
     check_nrr("lost NRR with pending work and a held request");
     if (!mit_held[8]) fail("lost NRR row released the holder beside pending work");
