@@ -48,6 +48,10 @@ set_dont_use $dont_use
 # fault-free design, so a flat build would remove them.
 set_keep_hierarchy -in_place uod_eccchk
 
+# The entry decoders of the hard table stay whole too, so that their cells
+# can be counted on the netlist.
+set_keep_hierarchy -in_place uod_rtab_dec
+
 set read_options [list -top $top]
 foreach dir $includes {
     lappend read_options -include $dir
@@ -86,6 +90,8 @@ foreach instance {u_chk_wr u_chk_rd} {
 }
 puts "#### report log"
 report_checks -path_count 1 -to [get_pins -hierarchical u_log.*/D]
+puts "#### report lookup"
+report_checks -path_count 3 -to [get_pins -hierarchical {u_row.arr_a_prow*/D u_row.row_nrr_prow_p4*/D u_row.row_ecs_map_prow*/D}]
 puts "#### report end"
 
 write_netlist $netlist
