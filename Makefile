@@ -245,7 +245,7 @@ SYN_LIBS      := $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.
                  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
                  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
                  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-SYN_REPORTS   := results cells area memories timing checkers log
+SYN_REPORTS   := results cells area memories timing checkers log lookup
 SYN_LATCHES   := D[HL]Lx[0-9]
 
 # Tree checkers, kept as modules of their own. Each reduces 136 codeword bits
@@ -260,6 +260,12 @@ SYN_LATCHES   := D[HL]Lx[0-9]
 SYN_CHECKERS  := u_chk_wr u_chk_rd
 SYN_XOR_CELLS := XOR2x*_ASAP7_75t_R:Y:1 XNOR2x*_ASAP7_75t_R:Y:1 FAx1_ASAP7_75t_R:SN:2
 SYN_CHK_MIN_XOR := 128
+
+# The eight entry decoders of the hard table are kept as modules as well, so
+# their cells are counted. The parity of an entry's 24 stored bits alone needs
+# 23 two-input reductions, which is the floor checked here.
+SYN_DECODERS  := $(foreach entry,0 1 2 3 4 5 6 7,u_row.u_tab.g_dec[$(entry)].u_dec)
+SYN_DEC_MIN_XOR := 23
 
 synth:
 	@$(call need_command,$(firstword $(SYNTH)))
@@ -283,6 +289,9 @@ synth:
 	python3 scripts/synth_checkers.py --netlist $(SYN_NETLIST) --top $(TOP) \
 	  --instances $(SYN_CHECKERS) --weights $(foreach cell,$(SYN_XOR_CELLS),'$(cell)') --min-xor $(SYN_CHK_MIN_XOR) | \
 	  tee $(SYN_DIR)/checkers.txt
+	python3 scripts/synth_checkers.py --netlist $(SYN_NETLIST) --top $(TOP) --label decoder \
+	  --instances $(foreach name,$(SYN_DECODERS),'$(name)') --weights $(foreach cell,$(SYN_XOR_CELLS),'$(cell)') \
+	  --min-xor $(SYN_DEC_MIN_XOR) | tee $(SYN_DIR)/decoders.txt
 
 # ----------------------------------------------------------------------------
 # Equivalence check (outside CI)

@@ -85,6 +85,7 @@ def main():
     parser.add_argument("--weights", required=True, nargs="+",
                         help="CELL_PATTERN:OUTPUT_PIN:WEIGHT of each XOR cell")
     parser.add_argument("--min-xor", required=True, type=int)
+    parser.add_argument("--label", default="checker", help="word that starts each result line")
     args = parser.parse_args()
 
     try:
@@ -113,7 +114,7 @@ def main():
         count_cells(modules, module, weights, totals)
         kinds = ", ".join(f"{name} {count}" for name, count in sorted(totals.items())
                           if name not in ("cells", "xor"))
-        print(f"checker {instance} ({module}): {totals['cells']} cells, "
+        print(f"{args.label} {instance} ({module}): {totals['cells']} cells, "
               f"weighted XOR count {totals['xor']} (minimum {args.min_xor}): {kinds or 'none'}")
         if totals["xor"] < args.min_xor:
             print(f"error: {instance} has a weighted XOR count of {totals['xor']}, below "
