@@ -1102,7 +1102,10 @@ hard repair of it is refused with RPR_STAT bit 1. Every command that works
 on physical rows is served as before: PRE, PREA, REFAB, REFSB, RFM and ECSM,
 so that refresh and mitigation go on and an open row can always be closed.
 Soft repairs of a lost bank are served, and a soft entry maps its row as
-usual once the bank is back in service.
+usual once the bank is back in service. A hard repair whose own word read
+finds an uncorrectable entry is abandoned before the fuse program. RPR_STAT
+bit 1 is set and bit 0 falls from cycle r+2 of that read, and the bank is
+lost.
 
 The ACT whose own lookup marks its bank lost has been accepted. It opens the
 row that its lookup mapped and marks the bank's open row untrusted. From the
@@ -1111,6 +1114,8 @@ the ACT's cycle 0 (that is, whose cycle 0 is 3 or more after the ACT's) is
 dropped with the table flag, and a dropped RD returns no ``rvalid``. The mark
 is cleared by the bank's PRE or by PREA, whatever a reload does meanwhile. A
 column command in the cycle of that PRE still sees the mark (section 9.3). A
+PRE or PREA whose cycle 1 is the ACT's cycle 4 (which breaks tRAS) closes
+the bank and leaves no mark, and a mark is never set on a closed bank. A
 column command 1 or 2 cycles after the ACT is executed and breaks the tRCD
 floor of 3, which sets the spacing flag. Rows opened before the error was
 found keep being served, because their lookups decoded a correct word.
@@ -1118,7 +1123,9 @@ found keep being served, because their lookups decoded a correct word.
 An NRR whose own lookup marks its bank lost has its row dropped. The drop is
 reported as an NRR drop (MIT_STAT bit 1 and NRR_DROP, section 16.4), the
 request holder is left as it was, and the NRR slot runs the bank's pending
-step if the bank has pending work and no step otherwise.
+step if the bank has pending work and no step otherwise. Such a drop shows
+in MIT_STAT and NRR_DROP from the NRR's cycle 5, earlier than a drop at the
+end of a slot, and it is ranked with the other drops of its cycle by bank.
 
 ECS starts no chunk while any bank is lost or a reload runs. An ECS lookup
 is answered as not served when a bank is lost or a reload runs in any cycle
@@ -1128,7 +1135,9 @@ once without a read and answered as not served two cycles later. A chunk
 whose lookup is not served ends without any codeword read, and the ECS
 position does not advance, so every pass still visits every codeword exactly
 once. In an ECSM slot no ECS codeword is then checked, and the slot runs a
-mitigation step if the ECS bank has pending work.
+mitigation step if the ECS bank has pending work. While ECS is blocked in
+this way it asks for no slot time, so its share of section 10.3 is
+suspended and resumes with the next slot after the block ends.
 
 13.4 Table scrub and write-back
 -------------------------------
@@ -1137,32 +1146,45 @@ The table scrub reads one word every 256 cycles, in bank order from word 0
 and wrapping after word 31. Its timer counts every cycle in which RTAB_CTL
 bit 0 is set, no load runs and no scrub read waits. When the timer has
 counted 256 cycles, a scrub read of the next word waits for a cycle in which
-the read port has no other user, and the timer restarts in that cycle. The
-timer starts when the fuse load after reset ends, so all 32 words are read
-within 8,192 cycles plus the cycles in which the port was taken by other
-reads. Clearing RTAB_CTL bit 0 holds the timer and withdraws a waiting scrub
-read, and correction on every read stays as it is.
+the read port has no other user, and that cycle counts as the first of the
+next period. The timer starts when the fuse load after reset ends, in cycle
+E, so with the port otherwise free word k of the first sweep is read in
+cycle E + 256(k+1), and all 32 words are read within 8,192 cycles plus the
+cycles in which the port was taken by other reads. Clearing RTAB_CTL bit 0
+holds the timer and withdraws a waiting scrub read, which is then requested
+again after 256 more counted cycles. Correction on every read stays as it
+is.
 
 The write-back slot holds one word. A corrected read enters it at the end of
 its cycle r+1 when the slot is empty or holds the same word, and the newer
 word replaces it. A corrected read of another word while the slot is full is
-counted but not queued, and the scrub finds that word again. The slot is
-written to the RAM in the first cycle after entry in which no other write
-takes the port (the fuse load and the hard repair commit come first).
+counted but not queued, and the scrub finds that word again. A slot counts
+as full for the whole cycle of its own write-back. The slot is written to
+the RAM in the first cycle after entry in which no other write takes the
+port (the fuse load and the hard repair commit come first). A slot that
+holds a word is still written back when a later read of the same word finds
+an uncorrectable entry, which restores the word as the earlier read
+corrected it. The bank stays lost until the next load.
 
 A write-back is cancelled by any write to its word from the cycle r of the
 read that found the error up to the cycle of the write-back itself, because
 that write holds newer contents. A read that finds an uncorrectable entry is
-never written back, and a reload (section 13.5) cancels the slot in the cycle
-in which it starts. RTAB_STAT bit 3 shows a write-back waiting in the slot.
+never written back. A reload (section 13.5) written in cycle w empties the
+slot at the end of cycle w+1, so RTAB_STAT bit 3 reads 0 from cycle w+2 and
+a corrected read whose cycle r+1 is w+1 is not queued. The lookup of a
+command accepted before the reload can still queue its word later, and that
+write-back lands long before the load rewrites the word. RTAB_STAT bit 3
+shows a write-back waiting in the slot.
 
 13.5 Reload
 -----------
 
 Writing RTAB_CMD bit 0 in cycle w starts a reload, which runs the fuse load
 of section 7.1 again from bit 0 and writes all 32 words with fresh check
-bits. A reload is refused, with RPR_STAT bit 1 set and nothing else changed,
-while a hard repair is busy or a load is running.
+bits. A reload is refused, with RPR_STAT bit 1 set from cycle w+2 and
+nothing else changed, while a hard repair is busy or a load is running, and
+also when a hard repair is taken in cycle w+1 (HPPR_ROW's top byte written in
+cycle w-1), so that a fuse program never meets a load.
 
 The reload runs from cycle w+2 (RTAB_STAT bit 1 reads set from cycle w+2),
 and ``fuse_load_req`` rises in cycle w+3. While it runs every bank counts as
@@ -1898,6 +1920,14 @@ Detecting ACT and a column command to its row    cycle 0 of 3 or more after the
                                                  the spacing flag (13.3)
 PRE of an untrusted row and a column command     the column command sees the
 to it in one cycle                               mark and is dropped (9.3)
+Reload written in cycle w and a hard repair      the reload is refused with
+taken in cycle w+1                               RPR_STAT bit 1 (13.5)
+Corrected read of one word while the slot        counted, not queued (13.4)
+writes back another
+Untrusted mark and a PRE or PREA in the same     the bank closes with no mark
+cycle                                            (13.3)
+Own-lookup NRR drop and another bank's drop in   the lower bank is recorded
+one cycle                                        first (13.3)
 RTAB_CMD clear and a corrected read in one       the read is counted after the
 cycle                                            clear (13.6)
 ===============================================  ================================
