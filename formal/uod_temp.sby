@@ -19,7 +19,7 @@ cover: smtbmc bitwuzla
 read_slang -I rtl/include rtl/lib/uod_sync.v rtl/uod_temp.v dv/sva/uod_temp_fv_sva.sv formal/uod_temp_fv.sv --top uod_temp_fv
 prep -top uod_temp_fv
 prove: chformal -assert -remove uod_temp_fv/dut.u_temp_fv_sva.temp_cand_* uod_temp_fv/dut.u_temp_fv_sva.temp_set_*
-prove: select -assert-count 11 t:$check r:FLAVOR=assert %i
+prove: select -assert-count 12 t:$check r:FLAVOR=assert %i
 arith: chformal -assert -remove uod_temp_fv/* uod_temp_fv/dut.u_temp_fv_sva.temp_cand_* uod_temp_fv/dut.u_temp_fv_sva.temp_set_* %u %d
 arith: select -assert-count 6 t:$check r:FLAVOR=assert %i
 

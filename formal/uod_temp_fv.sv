@@ -13,7 +13,8 @@ module uod_temp_fv (
     input logic [10:0] reg_mit_pthr,
     input logic        reg_mit_radius2,
     input logic        alert,
-    input logic [31:0] mit_pending
+    input logic [31:0] mit_pending,
+    input logic        mit_upd_s2
 );
 
   localparam integer CNT_W = 11;
@@ -38,6 +39,7 @@ module uod_temp_fv (
       .reg_mit_radius2  (reg_mit_radius2),
       .alert            (alert),
       .mit_pending      (mit_pending),
+      .mit_upd_s2       (mit_upd_s2),
       .temp_range_acc   (temp_range_acc),
       .temp_range_use   (temp_range_use),
       .temp_rise_wait   (temp_rise_wait),
@@ -98,6 +100,9 @@ module uod_temp_fv (
       cover_lower_busy : cover property (!quiet_prev && live_valid && temp_hot_thr < hot_prev);
       cover_rise_after_lowering :
       cover property (temp_rise_wait && !alert && mit_pending == 32'd0 && temp_hot_thr < hot_prev);
+      cover_rise_held_by_update :
+      cover property (temp_rise_wait && !alert && mit_pending == 32'd0 && temp_hot_thr >= hot_prev &&
+                      mit_upd_s2);
       cover_floor_raised : cover property (hist_valid && floor_raised);
       cover_window_raised : cover property (hist_valid && window_raised);
       cover_pro_zero : cover property (hist_valid && dut.temp_cand_pro_s2 == 11'd0);

@@ -75,6 +75,7 @@ module uod_mit (
     // Alert and status
     output wire        alert,
     output wire [31:0] mit_pending,
+    output wire        mit_upd_s2,
     output wire [31:0] mit_proact,
     output wire [31:0] mit_any,
     output wire        mit_bo_viol_valid,
@@ -440,6 +441,12 @@ module uod_mit (
 
   wire mit_any_hot_s2 = (act_a_upd_valid & mit_a_hot_s2) |
       (act_b_upd_valid & ~act_b_upd_reset & mit_b_hot_s2);
+
+  // A count update reaches the table in this cycle, on either lane. The
+  // temperature unit holds a rise in such a cycle, because the update is
+  // compared with the hot threshold in force and its entry's hot flag with
+  // the next one. Both valids are registers of the counter unit.
+  assign mit_upd_s2 = act_a_upd_valid | act_b_upd_valid;
 
   uod_mit_alert u_alert (
       .clk(clk),

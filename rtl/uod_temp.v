@@ -20,6 +20,7 @@ module uod_temp (
     // Mitigation state
     input wire        alert,
     input wire [31:0] mit_pending,
+    input wire        mit_upd_s2,
 
     // Ranges and thresholds
     output wire [ 2:0] temp_range_acc,
@@ -197,9 +198,17 @@ module uod_temp (
   reg              temp_live_lowered;
 
   // Kept to one compare and a mux, because the next hot threshold feeds the
-  // hot compare of every table entry.
+  // hot compare of every table entry. Every term of the quiet test is a flop
+  // or a gate on flops.
+  //
+  // A count update in this cycle is compared with the H in force for the
+  // alert and the table's insertion, but its entry's hot flag is registered
+  // against the next H. A rise applied at its end would leave the alert
+  // raised by a row that the raised H makes cold, so a cycle with a count
+  // update on either lane is not quiet. The update's own compare is not
+  // waited for, because it would lie on the path of the next H.
   wire             temp_lower_s2 = temp_cand_hot_s2 <= temp_live_hot;
-  wire             temp_quiet_s2 = ~alert & ~(|mit_pending) & ~temp_live_lowered;
+  wire             temp_quiet_s2 = ~alert & ~(|mit_pending) & ~temp_live_lowered & ~mit_upd_s2;
   wire             temp_apply_s2 = temp_lower_s2 | temp_quiet_s2;
 
   assign temp_hot_thr_next = temp_apply_s2 ? temp_cand_hot_s2 : temp_live_hot;

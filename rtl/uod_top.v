@@ -336,6 +336,7 @@ module uod_top (
   wire         mit_b_track_hit;
   wire [ 10:0] mit_b_track_cnt;
   wire [ 31:0] mit_pending;
+  wire         mit_upd_s2;
   wire [ 31:0] mit_proact;
   wire [ 31:0] mit_any;
   wire [ 31:0] mit_step_busy;
@@ -958,6 +959,7 @@ module uod_top (
       .reg_mit_radius2  (reg_mit_radius2),
       .alert            (alert),
       .mit_pending      (mit_pending),
+      .mit_upd_s2       (mit_upd_s2),
       .temp_range_acc   (temp_range_acc),
       .temp_range_use   (temp_range_use),
       .temp_rise_wait   (temp_rise_wait),
@@ -1064,6 +1066,7 @@ module uod_top (
       .reg_mit_cnt_clr  (reg_mit_cnt_clr),
       .alert            (alert),
       .mit_pending      (mit_pending),
+      .mit_upd_s2       (mit_upd_s2),
       .mit_proact       (mit_proact),
       .mit_any          (mit_any),
       .mit_bo_viol_valid(mit_bo_viol_valid),

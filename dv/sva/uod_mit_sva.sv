@@ -42,6 +42,7 @@ module uod_mit_sva (
     input logic [10:0] temp_hot_thr_next,
     input logic        alert,
     input logic [31:0] mit_pending,
+    input logic [31:0] mit_hot_any,
     input logic        mit_bo_viol_valid,
     input logic        mit_ovf_flag,
     input logic [15:0] mit_ovf_cnt,
@@ -167,6 +168,17 @@ module uod_mit_sva (
   assert property (threshold_prev_valid |-> temp_hot_thr == threshold_next_prev)
   else $error("hot threshold %0d differs from its D input %0d of the cycle before",
               $sampled(temp_hot_thr), $sampled(threshold_next_prev));
+
+  // A rise of the hot threshold is applied only at the end of a cycle in
+  // which no row is hot, by an entry's hot flag or by a count update: no
+  // entry of any bank is hot and no count update reaches the table
+  // (interface specification, section 15.3). The bank's proof harness
+  // assumes this for its bank (Mutation Tests, section 3.3).
+  a_rise_not_hot :
+  assert property (temp_hot_thr_next > temp_hot_thr |->
+                   mit_hot_any == '0 && !act_a_upd_valid && !act_b_upd_valid)
+  else $error("hot threshold rises from %0d to %0d with hot entries %08h or a count update",
+              $sampled(temp_hot_thr), $sampled(temp_hot_thr_next), $sampled(mit_hot_any));
 
   // Alert
   a_alert_on_hot :

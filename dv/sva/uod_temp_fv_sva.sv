@@ -13,6 +13,7 @@ module uod_temp_fv_sva (
     input logic        reg_mit_radius2,
     input logic        alert,
     input logic [31:0] mit_pending,
+    input logic        mit_upd_s2,
     input logic [ 2:0] temp_range_sync,
     input logic [ 2:0] temp_range_acc,
     input logic [ 2:0] temp_range_use,
@@ -163,11 +164,13 @@ module uod_temp_fv_sva (
   logic             rise_long_prev;
 
   // The alert and MIT_PEND show a lowering one cycle late, so the first cycle
-  // of a lower H in force is not quiet.
+  // of a lower H in force is not quiet, and a cycle with a count update is
+  // not quiet either.
   logic             quiet;
   logic             lower;
   logic             apply;
-  assign quiet = !alert && mit_pending == 32'd0 && temp_hot_thr >= hot_prev;
+  logic             hot_cause_prev;
+  assign quiet = !alert && mit_pending == 32'd0 && temp_hot_thr >= hot_prev && !mit_upd_s2;
   assign lower = temp_cand_hot_s2 <= temp_hot_thr;
   assign apply = lower || quiet;
 
@@ -188,7 +191,9 @@ module uod_temp_fv_sva (
       live_radius2    <= 1'b0;
       rise_busy_len   <= 2'd0;
       rise_long_prev  <= 1'b0;
+      hot_cause_prev  <= 1'b0;
     end else begin
+      hot_cause_prev  <= mit_upd_s2 || alert || mit_pending != 32'd0;
       acc_prev        <= temp_range_acc;
       lower_prev      <= lower;
       quiet_prev      <= quiet;
@@ -252,6 +257,13 @@ module uod_temp_fv_sva (
   temp_no_rise_busy :
   assert property (@(posedge clk) disable iff (!rst_n) quiet_prev || temp_hot_thr <= hot_prev)
   else $error("hot threshold rose after a cycle that was not quiet");
+
+  // The rule that the bank's proof harness assumes, stated on the inputs
+  // alone: no rise at the end of a cycle with a count update, the alert or
+  // pending work (Formal Proofs, section 3.8)
+  temp_no_rise_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) !hot_cause_prev || temp_hot_thr <= hot_prev)
+  else $error("hot threshold rose after a cycle with a count update, the alert or pending work");
 
   temp_change_to_candidate :
   assert property (@(posedge clk) disable iff (!rst_n) !set_changed || set_is_candidate)

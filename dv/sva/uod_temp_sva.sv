@@ -9,6 +9,7 @@ module uod_temp_sva (
     input logic [ 2:0] reg_temp_range,
     input logic        alert,
     input logic [31:0] mit_pending,
+    input logic        mit_upd_s2,
     input logic [ 2:0] temp_range_acc,
     input logic        temp_rise_wait,
     input logic [10:0] temp_t_eff,
@@ -69,12 +70,13 @@ module uod_temp_sva (
 
   // cand_real is set once the candidate comes from the registers, and
   // live_real once the set in force does. hot_last is the H in force of the
-  // previous cycle, and the first cycle of a lower H counts as busy.
+  // previous cycle, and the first cycle of a lower H counts as busy, as does
+  // a cycle with a count update.
   logic        cand_real;
   logic        live_real;
   logic [10:0] hot_last;
 
-  wire         busy = alert || mit_pending != '0 || temp_hot_thr < hot_last;
+  wire         busy = alert || mit_pending != '0 || temp_hot_thr < hot_last || mit_upd_s2;
   wire         apply = temp_cand_hot_s2 <= temp_hot_thr || !busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -133,6 +135,10 @@ module uod_temp_sva (
 
   c_temp_rise_applied :
   cover property (temp_rise_wait && busy ##1 temp_rise_wait && !busy);
+
+  c_temp_rise_update :
+  cover property (temp_rise_wait && mit_upd_s2 && !alert && mit_pending == '0 &&
+                  temp_hot_thr >= hot_last);
 
   c_temp_floor_clamp :
   cover property (temp_valid_s1 && temp_thr_scaled_s1 < floor_of(temp_radius2_s1));

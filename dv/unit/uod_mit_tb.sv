@@ -84,6 +84,7 @@ module uod_mit_tb;
   logic        reg_mit_cnt_clr = 1'b0;
   logic        alert;
   logic [31:0] mit_pending;
+  logic        mit_upd_s2;
   logic [31:0] mit_proact;
   logic [31:0] mit_any;
   logic        mit_bo_viol_valid;
@@ -150,6 +151,7 @@ module uod_mit_tb;
       .reg_mit_nrr_clr  (reg_mit_nrr_clr),
       .alert            (alert),
       .mit_pending      (mit_pending),
+      .mit_upd_s2       (mit_upd_s2),
       .mit_proact       (mit_proact),
       .mit_any          (mit_any),
       .mit_bo_viol_valid(mit_bo_viol_valid),
@@ -182,17 +184,59 @@ module uod_mit_tb;
   endfunction
 
   // The hot threshold register and its D input, both reset to 2047
-  assign temp_hot_thr_next = 11'(hot_of(reg_mit_thr, reg_mit_radius2));
+  logic [10:0] sim_hot_thr;
+  logic [10:0] sim_pro_thr;
+  wire  [10:0] sim_hot_thr_next = 11'(hot_of(reg_mit_thr, reg_mit_radius2));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      temp_hot_thr <= '1;
-      temp_pro_thr <= '1;
+      sim_hot_thr <= '1;
+      sim_pro_thr <= '1;
     end else begin
-      temp_hot_thr <= temp_hot_thr_next;
-      temp_pro_thr <= 11'(pro_of(reg_mit_thr, reg_mit_pthr, reg_mit_radius2));
+      sim_hot_thr <= sim_hot_thr_next;
+      sim_pro_thr <= 11'(pro_of(reg_mit_thr, reg_mit_pthr, reg_mit_radius2));
     end
   end
+
+  // The temperature unit itself, for the tests of its change rule against
+  // the mitigation unit. It takes the alert and MIT_PEND of the DUT, and a
+  // test selects it only while reset is asserted, so that every checker
+  // sees one threshold register from reset.
+  logic        temp_real = 1'b0;
+  logic [31:0] reg_temp_scale = '1;
+  wire  [ 2:0] temp_range_acc;
+  wire  [ 2:0] temp_range_use;
+  wire         temp_rise_wait;
+  wire  [10:0] temp_t_eff;
+  wire  [10:0] unit_hot_thr;
+  wire  [10:0] unit_hot_thr_next;
+  wire  [10:0] unit_pro_thr;
+
+  uod_temp u_temp (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .temp_code        (3'd0),
+      .reg_temp_force   (1'b0),
+      .reg_temp_range   (3'd0),
+      .reg_temp_scale   (reg_temp_scale),
+      .reg_mit_thr      (reg_mit_thr),
+      .reg_mit_pthr     (reg_mit_pthr),
+      .reg_mit_radius2  (reg_mit_radius2),
+      .alert            (alert),
+      .mit_pending      (mit_pending),
+      .mit_upd_s2       (mit_upd_s2),
+      .temp_range_acc   (temp_range_acc),
+      .temp_range_use   (temp_range_use),
+      .temp_rise_wait   (temp_rise_wait),
+      .temp_t_eff       (temp_t_eff),
+      .temp_hot_thr     (unit_hot_thr),
+      .temp_hot_thr_next(unit_hot_thr_next),
+      .temp_pro_thr     (unit_pro_thr)
+  );
+
+  assign temp_hot_thr      = temp_real ? unit_hot_thr : sim_hot_thr;
+  assign temp_hot_thr_next = temp_real ? unit_hot_thr_next : sim_hot_thr_next;
+  assign temp_pro_thr      = temp_real ? unit_pro_thr : sim_pro_thr;
 
   // ==========================================================================
   // Physical neighbours, as row mapping computes them
@@ -284,11 +328,17 @@ module uod_mit_tb;
   int            m_directed;
   int            m_parked;
 
+  // With the temperature unit, the hot threshold of the cycle that the next
+  // edge starts is the D input of its register, as the stand-in's is. The
+  // proactive threshold is taken as it is in force, and the tests that run
+  // the unit change it only away from steps.
   function automatic int thr_int();
+    if (temp_real) return int'(unit_hot_thr_next);
     return hot_of(reg_mit_thr, reg_mit_radius2);
   endfunction
 
   function automatic int pro_int();
+    if (temp_real) return int'(unit_pro_thr);
     return pro_of(reg_mit_thr, reg_mit_pthr, reg_mit_radius2);
   endfunction
 
@@ -478,11 +528,103 @@ module uod_mit_tb;
   logic   [10:0] hot_thr_seen = '1;
   longint        a_upd_at           [key_t];
 
+
+  // ==========================================================================
+  // Change rule of the temperature unit against the hot rows
+  // ==========================================================================
+
+  // Each call sees the values of the cycle that the edge ends (cycle x, by
+  // mon_cycle). A rise is applied at the end of x when the D input of the
+  // hot threshold is above the threshold in force. It must not be applied
+  // while a row is hot, by an entry's hot flag or by a count update at or
+  // above the threshold in force, and a waiting rise must be applied at the
+  // end of every quiet cycle (interface specification, section 15.3): the
+  // alert low, MIT_PEND 0, the threshold not lowered at the end of x - 1
+  // and no count update in x. An alert must show its pending bank by the
+  // cycle after it rose.
+  wire    [NB-1:0] dut_hot_any;
+
+  for (genvar b = 0; b < NB; b++) begin : g_dut_hot
+    assign dut_hot_any[b] = u_dut.g_bank[b].u_bank.mit_hot_any;
+  end
+
+  logic            rise_watch = 1'b0;
+  logic   [  10:0] rise_hot_prev = '1;
+  logic            rise_alert_prev = 1'b0;
+  longint          rise_alert_at = -1;
+  logic            rise_pend_seen = 1'b0;
+  logic            rise_pend_told = 1'b0;
+  longint          rise_wait_at = -1;
+  longint          rise_force_at = -1;
+  longint          rise_quiet_at = -1;
+  int              rise_alerts = 0;
+  int              rise_errors = 0;
+  longint          b_upd_at           [key_t];
+
+  task automatic rise_fail(string msg);
+    rise_errors++;
+    fail(msg);
+  endtask
+
+  task automatic rise_monitor();
+    longint x = mon_cycle;
+    logic   a_hot = act_a_upd_valid && act_a_upd_cnt >= temp_hot_thr;
+    logic   b_hot = act_b_upd_valid && !act_b_upd_reset && act_b_upd_cnt >= temp_hot_thr;
+    logic   lowered = temp_hot_thr < rise_hot_prev;
+    logic   updated = act_a_upd_valid || act_b_upd_valid;
+    logic   quiet = !alert && mit_pending == '0 && !lowered && !updated;
+    int     hot_bank = -1;
+
+    for (int b = NB - 1; b >= 0; b--) if (dut_hot_any[b]) hot_bank = b;
+    if (temp_hot_thr_next > temp_hot_thr) begin
+      if (hot_bank >= 0)
+        rise_fail($sformatf("hot threshold rose from %0d to %0d at the end of cycle %0d, %s %0d",
+                            temp_hot_thr, temp_hot_thr_next, x, "with a hot entry in bank",
+                            hot_bank));
+      if (a_hot || b_hot)
+        rise_fail($sformatf(
+                  "hot threshold rose from %0d to %0d at the end of cycle %0d, %s %0d %s %0d",
+                  temp_hot_thr, temp_hot_thr_next, x, "in which a count update of",
+                  a_hot ? act_a_upd_cnt : act_b_upd_cnt, "made a row of bank",
+                  a_hot ? act_a_upd_bank : act_b_upd_bank));
+      if (rise_force_at < 0) rise_force_at = x + 1;
+    end
+
+    // A waiting rise and the first quiet cycle from its decision
+    if (temp_rise_wait) begin
+      logic [10:0] expected = quiet ? u_temp.temp_cand_hot_s2 : temp_hot_thr;
+      if (rise_wait_at < 0) rise_wait_at = x;
+      if (quiet && rise_quiet_at < 0) rise_quiet_at = x;
+      if (temp_hot_thr_next != expected)
+        rise_fail($sformatf("rise waiting in cycle %0d, %s: hot threshold %0d next, expected %0d",
+                            x, quiet ? "quiet" : "not quiet", temp_hot_thr_next, expected));
+    end
+
+    // Alert and MIT_PEND
+    if (alert && !rise_alert_prev) begin
+      rise_alert_at  = x;
+      rise_pend_seen = mit_pending != '0;
+      rise_pend_told = 1'b0;
+      rise_alerts++;
+    end else if (alert) begin
+      if (mit_pending != '0) rise_pend_seen = 1'b1;
+      else if (!rise_pend_seen && !rise_pend_told) begin
+        rise_pend_told = 1'b1;
+        rise_fail($sformatf("alert high with MIT_PEND 0 in cycle %0d, %s %0d",
+                            x, "after it rose with no bank pending in cycle", rise_alert_at));
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     mon_cycle++;
     if (temp_hot_thr !== hot_thr_seen) thr_change_at = mon_cycle;
     hot_thr_seen = temp_hot_thr;
     if (act_a_upd_valid) a_upd_at[row_key(int'(act_a_upd_bank), act_a_upd_prow)] = mon_cycle;
+    if (act_b_upd_valid) b_upd_at[row_key(int'(act_b_upd_bank), act_b_upd_prow)] = mon_cycle;
+    if (rst_n && rise_watch) rise_monitor();
+    rise_hot_prev = temp_hot_thr;
+    rise_alert_prev = alert;
   end
 
   // ==========================================================================
@@ -828,11 +970,22 @@ module uod_mit_tb;
     if (rst_n) engine();
   end
 
+  // With the temperature unit, a change of the hot threshold changes the
+  // model's hot rows without an update, so every bank counts as changed
+  logic [10:0] engine_thr_seen = '1;
+
   task automatic engine();
     act_t rec;
     int   pick;
     logic host_alert;
     logic dut_alert = alert;
+
+    if (temp_real) begin
+      if (unit_hot_thr_next != engine_thr_seen)
+        for (int b = 0; b < NB; b++) m_changed[b] = cyc;
+      engine_thr_seen = unit_hot_thr_next;
+      for (int b = 0; b < NB; b++) m_hot_bank[b] = m_any_hot(b);
+    end
 
     // Tracked counts of the ACTs two cycles back
     if (a_pipe[1].valid) check_track(a_pipe[1], mit_a_track_hit, mit_a_track_cnt, "A");
@@ -1070,9 +1223,11 @@ module uod_mit_tb;
   // Test tasks
   // ==========================================================================
 
-  task automatic do_reset(int thr, logic radius2, int pthr = 0, int hold = 64);
+  task automatic do_reset(int thr, logic radius2, int pthr = 0, int hold = 64, logic unit = 1'b0);
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
+    temp_real = unit;
+    reg_temp_scale = '1;
     engine_reset();
     reg_mit_thr     <= 11'(thr);
     reg_mit_radius2 <= radius2;
@@ -1628,6 +1783,85 @@ module uod_mit_tb;
     report("lowering_insert");
   endtask
 
+  // A rise of the hot threshold meets a lane A count update that makes a row
+  // hot. The temperature unit runs in the bench, with TEMP_SCALE0 lowered
+  // from 15 to 11 (H 196 to 146) and written back to 15 so that the rise is
+  // decided in cycle d, and the row's update, from 149 to 150, falls in
+  // cycle d + offset. The row is hot under 146 only. At an offset of 0 or
+  // less the update is at or before the decision, so the rise waits for the
+  // episode, the row is mitigated and the rise is in force after the first
+  // quiet cycle. At a positive offset the rise is in force first and the
+  // row stays cold. The monitor of the change rule runs in every cycle.
+  localparam int RISE_SPAN = 3;
+  localparam int RISE_POLL_TO_UPDATE = 6;
+  localparam int RISE_WRITE_TO_DECISION = 3;
+
+  task automatic t_rise_hot_update();
+    int          bank = 5;
+    logic [17:0] row = 18'd3000;
+    int          h_high;
+    int          h_low;
+    begin_test("rise_hot_update");
+    for (int offset = -RISE_SPAN; offset <= RISE_SPAN; offset++) begin
+      int built;
+      int alerts;
+      logic mitigated;
+      do_reset(200, 1'b1, 150, 64, 1'b1);
+      repeat (10) @(posedge clk);
+      h_high = int'(temp_hot_thr);
+      reg_temp_scale[3:0] = 4'd11;
+      repeat (10) @(posedge clk);
+      h_low = int'(temp_hot_thr);
+      if (h_high != 196 || h_low != 146)
+        fail($sformatf("offset %0d: hot threshold %0d and %0d, expected 196 and 146", offset,
+                       h_high, h_low));
+      rise_wait_at  = -1;
+      rise_force_at = -1;
+      rise_quiet_at = -1;
+      alerts = rise_alerts;
+      rise_watch = 1'b1;
+
+      // Counted by mon_cycle after an edge, the update of a row that has
+      // just left the host queue falls 6 cycles later, and a register
+      // written then is decided 3 cycles later (in cycle c + 2 of the
+      // design document, section 1). The offset built is measured below.
+      preload(bank, row, 149);
+      act(bank, row);
+      do begin
+        @(posedge clk);
+        #1;
+      end while (host_q[bank].size() != 0);
+      repeat (RISE_POLL_TO_UPDATE - RISE_WRITE_TO_DECISION - offset) begin
+        @(posedge clk);
+        #1;
+      end
+      reg_temp_scale[3:0] = 4'd15;
+      wait_quiet();
+      repeat (8) @(posedge clk);
+      rise_watch = 1'b0;
+
+      built = int'(a_upd_at[row_key(bank, row)] - rise_wait_at);
+      if (built != offset)
+        fail($sformatf("update %0d cycles from the decision, %0d meant", built, offset));
+      if (int'(temp_hot_thr) != h_high)
+        fail($sformatf("offset %0d: hot threshold %0d after the episode, expected %0d", offset,
+                       temp_hot_thr, h_high));
+      // A mitigated row was reset to 1 and may since have had a victim
+      // refresh from an RFM step on one of its own victims
+      mitigated = get_field(bank, row) < 149;
+      if (mitigated != (offset <= 0))
+        fail($sformatf("offset %0d: row at %0d after the episode, %s", offset,
+                       get_field(bank, row), offset <= 0 ? "not mitigated" : "mitigated"));
+      if ((rise_alerts != alerts) != (offset <= 0))
+        fail($sformatf("offset %0d: %0d alerts", offset, rise_alerts - alerts));
+      $display("offset %0d: rise decided in cycle %0d, first quiet cycle %0d, in force from %0d,",
+               offset, rise_wait_at, rise_quiet_at, rise_force_at,
+               " row at %0d, %0d alerts", get_field(bank, row), rise_alerts - alerts);
+    end
+    do_reset(200, 1'b1);
+    report("rise_hot_update");
+  endtask
+
   // ==========================================================================
   // Neighbor refresh tests
   // ==========================================================================
@@ -2010,6 +2244,7 @@ module uod_mit_tb;
     end
     if (only == "nrr_choice") t_nrr_choice();
     if (only == "lowering_insert") t_lowering_insert();
+    if (only == "rise_hot_update") t_rise_hot_update();
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);

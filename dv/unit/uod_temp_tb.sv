@@ -38,6 +38,7 @@ module uod_temp_tb;
   logic        reg_mit_radius2 = 1'b1;
   logic        alert = 1'b0;
   logic [31:0] mit_pending = '0;
+  logic        mit_upd = 1'b0;
 
   logic [ 2:0] temp_range_acc;
   logic [ 2:0] temp_range_use;
@@ -54,6 +55,7 @@ module uod_temp_tb;
   logic [31:0] mit_model_pending = '0;
   wire         dut_alert = mit_model_on ? mit_model_alert : alert;
   wire  [31:0] dut_pending = mit_model_on ? mit_model_pending : mit_pending;
+  wire         dut_upd = mit_model_on ? 1'b0 : mit_upd;
 
   uod_temp u_dut (
       .clk              (clk),
@@ -67,6 +69,7 @@ module uod_temp_tb;
       .reg_mit_radius2  (reg_mit_radius2),
       .alert            (dut_alert),
       .mit_pending      (dut_pending),
+      .mit_upd_s2       (dut_upd),
       .temp_range_acc   (temp_range_acc),
       .temp_range_use   (temp_range_use),
       .temp_rise_wait   (temp_rise_wait),
@@ -182,6 +185,7 @@ module uod_temp_tb;
   int             n_rise_waited = 0;
   int             n_rise_applied = 0;
   int             n_rise_after_lowering = 0;
+  int             n_rise_held_by_update = 0;
   int             n_accepts = 0;
   int             n_multi_bit_steps = 0;
   int             n_skewed_steps = 0;
@@ -226,9 +230,10 @@ module uod_temp_tb;
     int run_now;
 
     // Expected values of this cycle. The first cycle of a lower H is busy
-    // whatever the alert and MIT_PEND show.
+    // whatever the alert and MIT_PEND show, and so is a cycle with a count
+    // update.
     use_range = reg_temp_force ? reg_temp_range : m_accepted;
-    busy = dut_alert || dut_pending != '0 || m_lowered;
+    busy = dut_alert || dut_pending != '0 || m_lowered || dut_upd;
     apply = m_cand.hot <= m_live.hot || !busy;
     live_next = apply ? m_cand : m_live;
     if (m_sync == m_sync_last) run_now = m_run_last + 1;
@@ -274,6 +279,8 @@ module uod_temp_tb;
       if (m_cand.hot > m_live.hot && !busy) n_rise_applied++;
       if (m_cand.hot > m_live.hot && m_lowered && !dut_alert && dut_pending == '0)
         n_rise_after_lowering++;
+      if (m_cand.hot > m_live.hot && dut_upd && !m_lowered && !dut_alert && dut_pending == '0)
+        n_rise_held_by_update++;
       if (run_now == FILTER_LEN && range_of(m_sync) != m_accepted) n_accepts++;
 
       // Next cycle
@@ -820,6 +827,15 @@ module uod_temp_tb;
       next_cycle(1 + $urandom % 10);
       if (!temp_rise_wait || dut_set() != prior) fail("rise not held by pending work");
 
+      // Then by count updates alone, in one cycle or in a run of cycles
+      mit_pending = '0;
+      mit_upd = 1'b1;
+      next_cycle(1 + ($urandom % 2) * ($urandom % 6));
+      mit_upd = 1'b0;
+      if (!temp_rise_wait || dut_set() != prior) fail("rise not held by a count update");
+      mit_pending = 32'd1 << ($urandom % 32);
+      next_cycle();
+
       // Half the rounds replace the waiting rise with a lower candidate
       if ($urandom % 2 == 0) begin
         reg_temp_scale[reg_temp_range*4+:4] = 4'(low - 1);
@@ -1101,6 +1117,7 @@ module uod_temp_tb;
         int skewed;
         pin_skewed(3'($urandom), skewed);
       end
+      mit_upd = $urandom % 4 == 0;
       if (episode == 0) begin
         if ($urandom % 100 < 3) begin
           episode = 5 + $urandom % 60;
@@ -1119,6 +1136,7 @@ module uod_temp_tb;
     end
     alert = 1'b0;
     mit_pending = '0;
+    mit_upd = 1'b0;
     reg_temp_force = 1'b0;
     settle();
   endtask
@@ -1157,7 +1175,9 @@ module uod_temp_tb;
     $display("METRIC temp_rise_wait_cycles %0d", n_rise_waited);
     $display("METRIC temp_rises_applied %0d", n_rise_applied);
     $display("METRIC temp_accepts %0d", n_accepts);
-    if (n_lower_busy == 0 || n_rise_waited == 0 || n_rise_applied == 0 || n_accepts == 0)
+    $display("METRIC temp_rises_held_by_update %0d", n_rise_held_by_update);
+    if (n_lower_busy == 0 || n_rise_waited == 0 || n_rise_applied == 0 || n_accepts == 0 ||
+        n_rise_held_by_update == 0)
       if (only == "all") fail("a case of the change rule or the filter was never reached");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
