@@ -537,6 +537,7 @@ module tb_top;
 `include "uod_tests_nrr.sv"
 `include "uod_tests_nrr_bound.sv"
 `include "uod_tests_nrr_choice.sv"
+`include "uod_tests_temp_rise.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -665,6 +666,7 @@ module tb_top;
   `UOD_TEST(nrr_bound)
   `UOD_TEST(nrr_ecs_share)
   `UOD_TEST(nrr_choice_lowering)
+  `UOD_TEST(temp_rise_hot_act)
 `ifndef UOD_GLS
   `UOD_TEST(chk_forced_faults)
   `UOD_TEST(chk_sc1)

@@ -810,6 +810,12 @@ module uod_ref_model;
     known = (tb_top.alert === 1'b1) ||
             (quiet && c - temp_last_act > TEMP_PEND_SPAN &&
              (!temp_acts_seen || c - temp_last_lower > TEMP_PEND_SPAN));
+    // A cycle with a count update, a counter write-back on either lane, is
+    // never quiet (section 15.3)
+    if (tb_top.arr_a_cnt_wvalid === 1'b1 || tb_top.arr_b_cnt_wvalid === 1'b1) begin
+      quiet = 0;
+      known = 1;
+    end
     foreach (temp_force[i]) begin
       if (temp_cand.hot < temp_force[i].hot) temp_last_lower = c + 1;
       if (temp_cand.hot <= temp_force[i].hot || (known && quiet)) next.push_back(temp_cand);
