@@ -85,9 +85,17 @@ tracked rows at or above it hot in the cycle in which it is in force, and
 the alert rises in the next cycle. The mitigation checker asserts that
 ``temp_hot_thr`` follows ``temp_hot_thr_next`` by one register. The set in
 force changes by the rule of the specification's section 15.3, which keeps a
-rise waiting while the alert is high, any bank has pending work or a lower
-threshold has just taken effect, so a threshold never rises under a running
-episode. With every TEMP_SCALE register at its reset value the values are
+rise waiting while the alert is high, any bank has pending work, a lower
+threshold has just taken effect or a count update reaches the tables, so a
+threshold never rises under a running episode. The update's count is
+compared with ``temp_hot_thr`` for the alert and the insertion, while its
+entry's hot flag is registered against ``temp_hot_thr_next``, so a rise in
+the update's cycle would leave the alert raised for a row that is cold
+under the new threshold. ``uod_mit`` therefore passes ``mit_upd_s2``, the OR
+of ``act_a_upd_valid`` and ``act_b_upd_valid``, to ``uod_temp``, which takes
+no cycle with a count update as quiet. The bound checker asserts that the
+threshold never rises in a cycle with a hot entry in any bank or with a
+count update (``a_rise_not_hot``). With every TEMP_SCALE register at its reset value the values are
 those of earlier releases, T\ :sub:`p` = MIT_THR - 2r and P = MIT_PTHR while
 MIT_PTHR is below T\ :sub:`p`. A register write in cycle w now takes effect
 from cycle w+4, where the hot threshold took it from cycle w+2 and the
@@ -229,6 +237,8 @@ Output                    Meaning
 ========================  ============================================================
 ``alert``                 section 4
 ``mit_pending[b]``        bank b holds a hot entry or runs a step of a hot aggressor
+``mit_upd_s2``            a count update reaches the tables in this cycle, on either lane
+                          (the OR of the two update valids, not registered in the unit)
 ``mit_proact[b]``         the first-ranked entry of bank b is at or above P
 ``mit_any[b]``            bank b holds any entry
 ``mit_step_busy[b]``      section 3
@@ -380,6 +390,20 @@ under the lower value. The test checks that the lowering fell in the cycle
 meant, which rows the bank holds afterwards, the overflow count, the alert
 and the pending bit, and that pending steps then mitigate every hot row that
 the bank tracks. It was run with seeds 1 and 2.
+
+The test ``rise_hot_update`` runs the temperature unit ``uod_temp`` in the
+bench in place of the stand-in, with the unit's alert and MIT_PEND, and
+lowers TEMP_SCALE0 from 15 to 11 (hot threshold 196 to 146). It then raises
+it back so that the rise is decided from 3 cycles before to 3 cycles after
+the count update of a host ACT that takes a row from 149 to 150, hot under
+146 only. A monitor checks in every cycle that the threshold never rises
+with a hot entry or a hot count update, that a waiting rise is applied at
+the end of every quiet cycle and only then, and that MIT_PEND is set by the
+cycle after the alert rises. The row is mitigated, and the rise is in force
+from the cycle after the alert falls, at every offset up to 0, and at a
+positive offset the rise is in force first and the row stays cold. On the
+RTL of release 1.7 the test failed at offset 0 (design review, TS-5). It
+was run with seeds 1 and 2.
 
 The target is the specification's limit of T + 8, so every max_over_T must
 be 8 or less. These figures are from the unit testbench only. The top-level

@@ -447,8 +447,8 @@ findings. No finding eased a requirement.
 The RTL and tests of releases 1.4 to 1.6 were read again after release 1.6.
 The reading found the case NR-5, and the tests and probes written for it
 found TS-3 and TS-4, one with a unit test and one with a probe of the
-mitigation unit. The table below lists them. No finding eased a
-requirement.
+mitigation unit. TS-5 was taken up after release 1.7 from its known issues.
+The table below lists them. No finding eased a requirement.
 
 .. list-table::
    :header-rows: 1
@@ -498,3 +498,24 @@ requirement.
      - unit ``uod_mit_tb`` test ``lowering_insert`` (fails on release 1.6),
        bound assertion ``a_insert_cold``, a check of the rows of every bank
        against the model in every mitigation unit test
+   * - TS-5
+     - A rise of the hot threshold is decided in the cycle of a count update
+       that takes a row to a count at or above the H in force and below the
+       raised one. The update raises the alert, the entry's hot flag is
+       registered against the raised H, and the rise is applied at the end
+       of that cycle, because the alert and MIT_PEND show the row only from
+       the next cycles. The row is cold under the raised H and the alert
+       stands for MIT_HOLD cycles with MIT_PEND at 0. Found from the known
+       issues of release 1.7, which placed it one cycle later.
+     - medium
+     - A cycle with a count update on either lane is not quiet
+       (section 15.3). ``uod_mit`` passes the OR of the update valids to
+       ``uod_temp`` (``mit_upd_s2``), with no compare in front of the next
+       hot threshold.
+     - unit ``uod_mit_tb`` test ``rise_hot_update`` (the update 3 cycles
+       before to 3 after the decision; fails on release 1.7 at offset 0
+       with "hot threshold rose from 146 to 196 at the end of cycle 878, in
+       which a count update of 150 made a row of bank 5" and "alert high
+       with MIT_PEND 0 in cycle 880"), top ``temp_rise_hot_act`` (4 before
+       to 4 after, by TEMP_SCALE0 and by MIT_THR), bound assertion
+       ``a_rise_not_hot``, temperature proof ``temp_no_rise_hot``

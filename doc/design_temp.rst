@@ -39,7 +39,9 @@ change is a rise that the change rule holds.
 =======
 
 The ports of the unit are listed below. Every input but ``temp_code`` is
-driven from a flop in ``uod_reg`` or ``uod_mit``.
+driven from a flop in ``uod_reg`` or ``uod_mit``, except ``mit_upd_s2``,
+which ``uod_mit`` forms as the OR of the two update valids, flops of
+``uod_act``.
 
 =====================  ===  =====  ==============================================
 Port                   Dir  Bits   Use
@@ -53,6 +55,9 @@ Port                   Dir  Bits   Use
 ``reg_mit_radius2``    in   1      blast radius 2
 ``alert``              in   1      alert of ``uod_mit``
 ``mit_pending``        in   32     banks with pending work (MIT_PEND)
+``mit_upd_s2``         in   1      a count update reaches the tables of
+                                   ``uod_mit`` in this cycle, on either
+                                   lane
 ``temp_range_acc``     out  3      accepted range, registered
 ``temp_range_use``     out  3      range in use, combinational
 ``temp_rise_wait``     out  1      candidate H above the H in force,
@@ -138,9 +143,9 @@ The candidate is compared with the set in force every cycle. A candidate
 whose H is at or below the H in force is applied at the end of the cycle.
 Otherwise it is applied only at the end of a quiet cycle, and
 ``temp_rise_wait`` is set. A cycle is quiet when ``alert`` is low,
-``mit_pending`` is zero and ``temp_live_lowered`` is clear. The three
-registers of the set in force load together from the candidate, so they
-never hold values of two candidates.
+``mit_pending`` is zero, ``temp_live_lowered`` is clear and ``mit_upd_s2``
+is low. The three registers of the set in force load together from the
+candidate, so they never hold values of two candidates.
 
 ``temp_live_lowered`` is set in the cycle after a candidate whose H is below
 the H in force, which is the first cycle of the lower H. ``uod_mit``
@@ -152,11 +157,26 @@ the same H leaves the flag clear, because the alert and the pending bits
 then show rows hot under an H at or below the new one, and such a rise keeps
 its timing.
 
+``mit_upd_s2`` covers the cycle of a count update. ``uod_mit`` compares the
+update's count with the H in force for the alert and for the choice of the
+update's entry, and registers the entry's hot flag against
+``temp_hot_thr_next``. A rise applied at the end of the update's cycle
+would leave a row at or above the old H and below the new one cold, with
+the alert raised for it and no pending bit. The alert shows the update from
+the next cycle, which holds the rise from then on, so only the update's own
+cycle needs the term. The term is the update's valid and not its compare
+with H, because that compare would lie in front of ``temp_hot_thr_next``. A
+rise decided in a cycle with a count update of a cold row therefore waits
+one cycle more than it needs to. A bit registered from the update, as the
+lowering flag is, would cover the cycle after the update only, which the
+alert already holds.
+
 ``temp_hot_thr_next`` is the D input of the H register. ``uod_mit`` compares
 it with the count of every table entry to form the registered hot bits, so
 the logic in front of it is kept to one 11-bit compare of two flops, the
-quiet term (``alert``, the OR of the 32 ``mit_pending`` bits and
-``temp_live_lowered``, all flops) and a two-way multiplexer. The flag's own
+quiet term (``alert``, the OR of the 32 ``mit_pending`` bits,
+``temp_live_lowered`` and ``mit_upd_s2``, all flops or the OR of two flops)
+and a two-way multiplexer. The flag's own
 compare (candidate H below the H in force) runs between flops.
 
 The rule compares H alone, as the specification does. A candidate with the
@@ -198,7 +218,11 @@ increment of the scale into both multipliers. The subtraction and clamp of W
 run beside the scale lookup. Stage 2 is a compare and multiplexer for the
 floor followed by two subtractions of 11 bits and a clamp. The path into
 ``temp_hot_thr_next`` starts at flops and has the depth given in section 6.
-The Gray decode puts two XOR levels between the synchronizer and the
+The count-update term comes from the two update valids of ``uod_act``
+through one OR in ``uod_mit`` and one input of the quiet AND. It settles
+before the 11-bit compare of the candidate with the H in force, as the other
+quiet terms do, so the select of the multiplexer still waits for that
+compare alone. The Gray decode puts two XOR levels between the synchronizer and the
 filter's compare.
 
 9 Assertions
@@ -236,6 +260,8 @@ c_temp_lower_applied    candidate H below the H in force
 c_temp_rise_waiting     candidate H above the H in force in a cycle that is
                         not quiet
 c_temp_rise_applied     waiting rise followed by a quiet cycle
+c_temp_rise_update      rise waiting in a cycle that only a count update
+                        keeps from being quiet
 c_temp_floor_clamp      threshold quotient below 10 + 4r in stage 1
 c_temp_window_kept      window product below 16 and not 0, raised to 1
 ======================  =====================================================
@@ -273,12 +299,12 @@ filter                 pin steps at random phases of the clock, glitches of
 force                  software range selected and released during a filter
                        count, before and after the acceptance
 change_rule            lowerings under the alert or pending work, rises held by
-                       each and applied after the first quiet cycle, a waiting
-                       rise replaced by a lower candidate, and radius changes
-                       both ways
+                       each and by count updates and applied after the first
+                       quiet cycle, a waiting rise replaced by a lower
+                       candidate, and radius changes both ways
 reset                  reset in mid-filter, and reset with a rise waiting
 random                 40,000 cycles of random registers, pin, software range,
-                       alert and pending work
+                       alert, pending work and count updates
 sweep                  every MIT_THR at every scale and both radii, one a
                        cycle, with MIT_PTHR drawn near the hot threshold
 rise_after_lowering    a lowering and the rise back, with the rise decided 0
@@ -295,3 +321,8 @@ rise_after_lowering    a lowering and the rise back, with the rise decided 0
 With a gap of 0 the rise of ``rise_after_lowering`` is decided in the first
 cycle of the lowering. It waits for the episode that the lowering starts and
 is in force after the first quiet cycle that follows.
+
+The rule against a count update needs the mitigation unit itself, so it is
+tested in ``uod_mit_tb`` (test ``rise_hot_update``), which runs this unit
+with the real alert and MIT_PEND (Ulysses-ODECC Mitigation Unit, section
+10), and at the top level by ``temp_rise_hot_act``.

@@ -72,6 +72,7 @@ temp_filter_held            ``uod_temp``        abc pdr               unbounded 
 temp_filter_accepts         ``uod_temp``        abc pdr               unbounded        PASS    45 s
 temp_range_select           ``uod_temp``        abc pdr               unbounded        PASS    45 s
 temp_no_rise_busy           ``uod_temp``        abc pdr               unbounded        PASS    45 s
+temp_no_rise_hot            ``uod_temp``        abc pdr               unbounded        PASS    191 s
 temp_change_to_candidate    ``uod_temp``        abc pdr               unbounded        PASS    45 s
 temp_lower_at_once          ``uod_temp``        abc pdr               unbounded        PASS    45 s
 temp_rise_when_quiet        ``uod_temp``        abc pdr               unbounded        PASS    45 s
@@ -108,7 +109,10 @@ clean clone, in which its cover task took 19 s and all eight jobs about
 formal`` that gave its times, its cover task took 7 s and all nine jobs
 1 min 36 s. ``mit_nrr_pending_step`` joined the prove task afterwards, and a
 run of the holder job alone then took 25 s for the prove task and 19 s for
-the cover task on a loaded machine. The slot-window
+the cover task on a loaded machine. ``temp_no_rise_hot`` joined the prove
+task of the temperature job later, and a run of that job alone then took
+191 s for the prove task, 24 s for ``arith`` and 28 s for the cover task on
+a machine shared with other simulation work. The slot-window
 property is not in the table, because its job is not part of ``make formal``
 and has no proof. Its runs are given in section 3.6.
 
@@ -316,7 +320,8 @@ of different shape over the same bits, which Bitwuzla settles in seconds.
 
 The harness ``uod_temp_fv`` holds ``uod_temp`` with every input free in every
 cycle: the sensor pin, TEMP_CTL, the eight scales, MIT_THR, MIT_PTHR, the
-radius, ``alert`` and ``mit_pending``. The properties are those of the bound
+radius, ``alert``, ``mit_pending`` and the count-update bit ``mit_upd_s2``
+of ``uod_mit``. The properties are those of the bound
 checker ``uod_temp_fv_sva``, which the harness reads with the unit, so the
 proof and the simulation check the same text. Each is a clocked assertion of
 one expression with the reset as its disable condition.
@@ -333,10 +338,14 @@ range while TEMP_CTL bit 7 is set and the accepted range otherwise
 
 The change rule of the interface specification, section 15.3, is checked
 against the candidate registers of the unit. The checker calls a cycle quiet
-when ``alert`` is low, no pending bit is set and the H in force is not below
-that of the previous cycle, and it reads the last condition from the values
-in force, not from the unit's lowering flag. The hot threshold in force
-never rises after a cycle that was not quiet (``temp_no_rise_busy``). When
+when ``alert`` is low, no pending bit is set, the H in force is not below
+that of the previous cycle and ``mit_upd_s2`` is low, and it reads the
+lowering from the values in force, not from the unit's lowering flag. The
+hot threshold in force never rises after a cycle that was not quiet
+(``temp_no_rise_busy``). The rule that the bank's proof harnesses assume is
+also stated on the inputs alone: the hot threshold in force never rises
+after a cycle with a count update, ``alert`` high or a pending bit set
+(``temp_no_rise_hot``, section 4.2). When
 the set in force changes, all three values equal the candidate of the
 previous cycle (``temp_change_to_candidate``). A candidate whose H is at or
 below the H in force is in force in the next cycle (``temp_lower_at_once``),
@@ -360,7 +369,7 @@ The arithmetic holds for every 11-bit MIT_THR and MIT_PTHR, both radii and
 all 16 scales, with no bound on the values. The task ``arith`` proves these
 six properties by k-induction on Bitwuzla with a depth of 6 cycles, which is
 enough because two cycles fix the candidate from the values that the checker
-delays. The task ``prove`` proves the other eleven by PDR. Progress of a
+delays. The task ``prove`` proves the other twelve by PDR. Progress of a
 waiting rise is a property of one cycle (``temp_rise_when_quiet``), so it is
 proved unbounded and needs no depth. The latencies of the table in section
 15.3 (k+19 and w+4) follow from the filter, select, arithmetic and
@@ -369,7 +378,8 @@ their own.
 
 The cover task reaches an accepted range of 7, a rise that waited three busy
 cycles and was then applied, a lowering in a busy cycle, a rise waiting in
-the first cycle of a lowering with ``alert`` low and no pending bit, a
+the first cycle of a lowering with ``alert`` low and no pending bit, a rise
+waiting in a cycle that only a count update keeps from being quiet, a
 candidate T_eff raised to its floor, a scaled window raised to 1 and a
 candidate P of 0.
 
@@ -458,7 +468,7 @@ uod_eccchk_rd_fv    one reset at the start, organization constant over the trace
 uod_ref_window_fv   one reset at the start, slots only after the sweep and never to a
                     busy bank, slot lengths constant and at or above their floors,
                     requesters that keep the requester contract (section 3.6)
-uod_temp_fv         one reset at the start
+uod_temp_fv         one reset at the start (``mit_upd_s2`` free)
 uod_mit_bank_fv     one reset at the start, the threshold in force a register of the
                     next one and never rising after a cycle with the bank's pending bit
                     high or in the cycle after a lowering, the scheduler contract of
@@ -502,6 +512,69 @@ the radius, the grants and skips of lane B and the rows. The unit also
 tolerates a count update in the cycle after a go, which its own unit
 testbench drives in the test ``nrr_choice``, but the proof does not cover
 that case.
+
+4.2 Rise rule of the bank harnesses
+-----------------------------------
+
+Both harnesses of ``uod_mit_bank`` assume that the hot threshold does not
+rise while the bank has hot rows: the holder proof above, and the
+sequential proof of the mutant rows M74 and M77, whose assumption 2 lets
+``mit_threshold_next`` exceed ``mit_threshold`` only in a cycle in which no
+entry of the bank is hot (Mutation Tests, section 3.3). The argument that
+the block keeps this assumption runs as follows, for a rise applied at the
+end of cycle x, so that H(x+1) > H(x), where H(x) is the H in force in
+cycle x.
+
+1. ``temp_no_rise_hot`` (proved) gives that cycle x had no count update,
+   ``alert`` low and no pending bit set. ``temp_no_rise_busy`` (proved)
+   gives H(x) >= H(x-1), because the first cycle of a lower H is never
+   quiet.
+2. An entry of the bank that is hot in cycle x and was not written by a
+   count update at the end of x-1 was hot in cycle x-1 as well. Its hot flag in
+   cycle x is its count compared with ``mit_threshold_next`` of x-1, which is
+   H(x), and H(x) >= H(x-1), so by the hot-flag lemma of the sequential
+   harness (every flag equals its count compared with the threshold in
+   force) it was hot in x-1. The bank's MIT_PEND bit in cycle x is
+   registered from its hot flags of x-1, so it is set, against step 1.
+3. An entry written hot at the end of x-1 holds a count at or above H(x),
+   and so at or above H(x-1). For a new row that count is the update's
+   count, so the update of x-1 was at or above the H in force then, and the
+   alert is high in cycle x, against step 1. For a tracked row the count is
+   the larger of the update's count and the entry's own count (the hit-count
+   lemma of the harness), so either the update was hot, as before, or the
+   entry was hot in x-1, as in step 2.
+
+So no entry of any bank is hot in cycle x, which is assumption 2 for every
+bank, and with step 1 also the holder proof's weaker form. A count update
+in cycle x itself writes its entry's hot flag against H(x+1), so it never
+shows as hot in cycle x. The last term of ``temp_no_rise_hot`` holds the
+rise in that cycle for the alert's sake (interface specification, section
+15.3) and is not needed for the assumption. The argument is an induction
+over cycles: it uses the lemmas in cycle x-1, and every assumption of the
+harness can be kept in any state by holding its inputs, so a lemma proved
+under the contract holds in cycle x-1 of any trace that keeps the contract
+up to there.
+
+Steps 2 and 3 rest on three facts that no proof covers and that are
+reasoning on the RTL only: that ``uod_mit`` registers each bank's pending
+bit from that bank's hot flags of the cycle before (``mit_pending <=
+mit_hot_any | mit_step_hot`` in ``uod_mit_bank``), that ``uod_mit_alert``
+raises the alert in the cycle after a count update at or above the H in
+force, and that ``uod_top`` wires ``alert``, ``mit_pending`` and
+``mit_upd_s2`` of ``uod_mit`` into ``uod_temp`` and the thresholds of
+``uod_temp`` into every bank. No harness holds both units. In simulation
+the bound checker of ``uod_mit`` asserts the second fact
+(``a_alert_on_hot``) and the conclusion itself in every bank and cycle
+(``a_rise_not_hot``: no rise of the threshold with a hot entry or a count
+update), and the checker of the threshold register asserts that
+``temp_hot_thr`` is the register of ``temp_hot_thr_next``.
+
+The same argument holds for the rule of release 1.7 without the count-update
+term, because it uses only the update of cycle x-1, which the alert holds.
+That rule let a rise apply at the end of the cycle of a count update that
+made a row hot under the old H only, whose entry then never showed as hot,
+so assumption 2 held under it too, and the case broke the link between the
+alert and MIT_PEND instead (design review, TS-5).
 
 5 Simulation Checkers
 =====================
@@ -593,6 +666,7 @@ Unit               Fault                                                   Faile
 ``uod_temp``       quiet test reads pending bits 15:0 only                 temp_no_rise_busy
 ``uod_temp``       first cycle of a lower H taken as quiet (lowering flag  temp_no_rise_busy
                    left out)
+``uod_temp``       count update left out of the quiet test                 temp_no_rise_hot
 ``uod_temp``       P in force taken from stage 1 instead of the candidate  temp_change_to_candidate,
                                                                            temp_lower_at_once
 ``uod_temp``       strict compare for a lowering (equal H waits)           temp_rise_flag
@@ -688,7 +762,9 @@ failed.
   hold for all of them.
 * The temperature proof covers ``uod_temp`` alone. Its wiring into
   ``uod_mit``, ``uod_act`` and ``uod_reg`` and the bound of section 15.5 of
-  the interface specification are left to simulation.
+  the interface specification are left to simulation, and so are the steps
+  of section 4.2 that tie ``temp_no_rise_hot`` to the bank harnesses'
+  assumption.
 * The temperature checker and harness read the unit's candidate registers,
   synchronizer output and decoded range by name (``temp_cand_t_eff_s2``,
   ``temp_cand_hot_s2``, ``temp_cand_pro_s2``, ``temp_code_sync``,

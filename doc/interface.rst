@@ -1291,14 +1291,30 @@ compared with the set in force:
 * A candidate whose H is above the H in force replaces it only at the end of
   a quiet cycle. Until then TEMP_STAT bit 3 (rise waiting) is set.
 
-A cycle is quiet when ``alert`` is low, no bank has pending work (MIT_PEND
-reads 0) and the H in force was not lowered at the end of the previous
-cycle. The third condition is needed because mitigation registers the alert
-and MIT_PEND from its hot rows, so both show the rows that a lowering makes
-hot one cycle after the lowering takes effect. A rise, or a change that
-keeps H, needs no such wait, because the alert and MIT_PEND then show rows
-that were hot under an H at or below the one in force. An episode therefore
-never sees its threshold rise.
+A cycle is quiet when all of the following hold:
+
+* ``alert`` is low;
+* no bank has pending work (MIT_PEND reads 0);
+* the H in force was not lowered at the end of the previous cycle;
+* no count update falls in the cycle, that is no counter field is written
+  on either row lane (``cnt_wvalid``, section 6.2). The count update of a
+  host ACT in cycle 0 falls in cycle 6, and that of an ACT on a lane in
+  cycle a in cycle a+2, whatever its count.
+
+The third and fourth conditions are needed because mitigation registers the
+alert and MIT_PEND from its hot rows. Both show the rows that a lowering
+makes hot one cycle after the lowering takes effect. A count update in
+cycle u is compared with the H in force in cycle u for the alert and for
+the choice of its table entry, and its row is hot from cycle u+1 under the
+H in force then, so the alert shows the row from cycle u+1 and MIT_PEND
+from cycle u+2. A rise applied at the end of cycle u would leave the row
+cold under the raised H while the alert that the update raised stood with
+no bank pending. From cycle u+1 on the alert itself holds the rise. A rise,
+or a change that keeps H, needs no wait of its own, because the alert and
+MIT_PEND then show rows that were hot under an H at or below the one in
+force. A rise is therefore never applied at the end of a cycle in which a
+row is hot, as a tracked row or by a count update, and an episode never
+sees its threshold rise.
 
 The rule compares hot thresholds, so for a fixed radius it compares T_eff. A
 radius change from 1 to 2 with T_eff unchanged lowers H by 2 and takes effect
@@ -1330,7 +1346,10 @@ a tracked row's count is at or above the new H. A rise that waits is in force
 from the cycle after the first quiet cycle at or after its decision cycle. A
 rise decided in the first cycle of a lower H is therefore in force one cycle
 later than the table gives at the earliest, and only after the episode ends
-when the lowering has made a tracked row hot.
+when the lowering has made a tracked row hot. The same holds for a rise
+decided in the cycle of a count update, which waits for the episode when
+the update's count is at or above the H in force, and for the next quiet
+cycle otherwise.
 
 15.4 Registers and reset
 ------------------------

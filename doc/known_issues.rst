@@ -220,18 +220,6 @@ which keeps it from failing ``make test``.
        and 32 NRRs could follow each other. At the top level ECS asks only in
        a slot that covers at least 8 banks, which bounds the runs at 48; this
        is reasoning, and the checker is the only check.
-   * - Rise in the cycle of a count update that makes a row hot
-     - A rise of the hot threshold is applied at the end of a quiet cycle,
-       one in which ``alert`` is low, MIT_PEND reads 0 and the threshold was
-       not lowered at the end of the cycle before (interface specification,
-       section 15.3). MIT_PEND shows a row that a count update has just made
-       hot one cycle late, so a rise decided in the cycle after that update
-       is applied while the row is hot. The row is cold again under the
-       raised threshold, and the alert it raises may stand for MIT_HOLD
-       cycles with no bank pending. This is reasoning, and no test drives it.
-       The sequential proof of mutant row M74 assumes that the threshold
-       never rises while an entry of the bank is hot (Mutation Tests,
-       section 3.3), which this case breaks.
    * - Fewer mutant rows on the changes of release 1.7
      - The lines changed since the release 1.6 commit hold only two data
        lines to which an operator of the mutant draw applies, so the draw

@@ -252,11 +252,11 @@ registered pick, the wave entry, was cold again while the table entry was
 hot. The original module broke the bound checker's ``a_choice_sees_hot`` in
 that trace. Release 1.7 holds a rise decided in the first cycle of a
 lowering (interface specification, section 15.3), which rules that trace
-out. The rule as built still lets a rise be decided in the cycle in which a
-count update has just made an entry hot, because MIT_PEND shows that entry
-one cycle later. The bounded run was not repeated with the rule of release
-1.7, so the proof of M74 rests on assumption 2, and the known issues list
-this.
+out. The bounded run was not repeated with the rule of release 1.7, so the
+proof of M74 rests on assumption 2. The temperature proof's
+``temp_no_rise_hot`` and the hot-flag rules give that assumption for every
+bank, by the argument of section 4.2 of the Formal Proofs document, whose
+steps through ``uod_mit`` are reasoning on the RTL checked in simulation.
 
 4 Results
 =========

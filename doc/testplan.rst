@@ -828,7 +828,8 @@ in the pipeline until the registers reach it. It predicts every TEMP_STAT
 read through the low-byte latch. The model takes ``alert`` from the pin but
 cannot see MIT_PEND, so where a rise could apply within 12 cycles of an ACT
 or a lowering it keeps both possible sets in force and leaves the fields in
-which they differ unchecked. The host BFM drives the pin at any phase of the
+which they differ unchecked. A cycle in which either row lane writes a
+counter field is never quiet, and the model takes it so without doubt. The host BFM drives the pin at any phase of the
 clock (``temp_set``), with a separate delay per bit (``temp_set_skewed``),
 and for a stay of a given length (``temp_pulse``).
 
@@ -880,6 +881,18 @@ temp_lowering_worst      the 13-row lowering from 200 to 100 at radius 2 with 6
 temp_proactive           MIT_THR 64, radius 2, MIT_PTHR 56 at scale 7 and 3: a
                          row at P gets a proactive step in a REFAB slot with no
                          alert, a row at P - 1 none
+temp_rise_hot_act        a rise back from T_eff 150 to 200, radius 1, decided
+                         from 4 cycles before to 4 cycles after the count update
+                         of a host ACT that takes a row to 149, hot under H 148
+                         only, by TEMP_SCALE0 (seed 1) or MIT_THR (seed 2): up to
+                         offset 0 the alert in the cycle after the update,
+                         MIT_PEND showing the bank, the RFM step on the row,
+                         MIT_PEND 0 in the cycles before the alert falls after
+                         MIT_HOLD; at a positive offset no alert and no step;
+                         the rise-waiting bit in every cycle from the decision
+                         to the first quiet cycle, found from the alert and the
+                         counter write-backs, and the set in force after it
+                         (design review TS-5)
 =======================  ========================================================
 
 The unit testbench ``uod_temp_tb`` checks the unit against a model of its
@@ -904,6 +917,9 @@ Id     Case                                                    Test
 TS-1   bound across a lowering, and what the overflow          temp_lowering_worst, temp_bound_scales
        count reports
 TS-2   proactive window kept after scaling                     temp_proactive, temp_arith, uod_temp_tb
+TS-3   rise decided in the first cycle of a lowering           uod_temp_tb rise_after_lowering
+TS-5   rise decided in the cycle of a count update that        temp_rise_hot_act, uod_mit_tb
+       makes a row hot under the old H only                    rise_hot_update
 =====  ======================================================  ==========================================
 
 10.4 Cover points
@@ -923,6 +939,7 @@ c_temp_lower_applied                    a lower hot threshold put in force
 c_temp_rise_waiting                     a higher candidate held back by alert or pending
                                         work
 c_temp_rise_applied                     a waiting rise put in force in a quiet cycle
+c_temp_rise_update                      a rise held only by a count update in its cycle
 c_temp_floor_clamp                      a scaled MIT_THR below 10 + 4r raised to the floor
 c_temp_window_kept                      a scaled window of 0 raised to 1
 ======================================  ===================================================
@@ -1002,7 +1019,9 @@ nrr_choice_lowering      a lowering of T_eff committed from 8 cycles before to
 
 The mitigation unit testbench adds two tests for the step choice and the
 table insertion that release 1.7 changed, and checks the rows that every
-bank holds against its model after every test.
+bank holds against its model after every test. A third, ``rise_hot_update``,
+runs the temperature unit in the bench for the rise rule against a count
+update.
 
 =======================  ========================================================
 Test                     Checks
@@ -1017,6 +1036,14 @@ lowering_insert          a lowering in force one cycle before, in and after the
                          cold rows: no hot entry replaced, the overflow count,
                          the alert and pending bit, every hot row mitigated
                          (design review TS-4)
+rise_hot_update          the temperature unit in the bench, a rise from H 146 to
+                         196 decided 3 cycles before to 3 cycles after the count
+                         update that takes a row to 150: no rise with a hot
+                         entry or a hot count update, every waiting rise
+                         applied at the end of each quiet cycle and only then,
+                         MIT_PEND set by the cycle after the alert rises, the
+                         row mitigated up to offset 0 and left cold after it
+                         (design review TS-5)
 =======================  ========================================================
 
 11.3 Cover points
