@@ -395,8 +395,9 @@ The test ``rise_hot_update`` runs the temperature unit ``uod_temp`` in the
 bench in place of the stand-in, with the unit's alert and MIT_PEND, and
 lowers TEMP_SCALE0 from 15 to 11 (hot threshold 196 to 146). It then raises
 it back so that the rise is decided from 3 cycles before to 3 cycles after
-the count update of a host ACT that takes a row from 149 to 150, hot under
-146 only. A monitor checks in every cycle that the threshold never rises
+a count update that takes a row from 149 to 150, hot under 146 only: that of
+a host ACT on lane A, then that of a victim refresh of a proactive step on
+lane B, whose cycle from the go a first round measures. A monitor checks in every cycle that the threshold never rises
 with a hot entry or a hot count update, that a waiting rise is applied at
 the end of every quiet cycle and only then, and that MIT_PEND is set by the
 cycle after the alert rises. The row is mitigated, and the rise is in force

@@ -513,9 +513,10 @@ The table below lists them. No finding eased a requirement.
        ``uod_temp`` (``mit_upd_s2``), with no compare in front of the next
        hot threshold.
      - unit ``uod_mit_tb`` test ``rise_hot_update`` (the update 3 cycles
-       before to 3 after the decision; fails on release 1.7 at offset 0
-       with "hot threshold rose from 146 to 196 at the end of cycle 878, in
-       which a count update of 150 made a row of bank 5" and "alert high
-       with MIT_PEND 0 in cycle 880"), top ``temp_rise_hot_act`` (4 before
+       before to 3 after the decision, on lane A and on lane B; fails on
+       release 1.7 at offset 0 on both lanes, on lane A with "hot threshold
+       rose from 146 to 196 at the end of cycle 878, in which a count update
+       of 150 made a row of bank 5" and "alert high with MIT_PEND 0 in cycle
+       880"), top ``temp_rise_hot_act`` (4 before
        to 4 after, by TEMP_SCALE0 and by MIT_THR), bound assertion
        ``a_rise_not_hot``, temperature proof ``temp_no_rise_hot``

@@ -1038,7 +1038,9 @@ lowering_insert          a lowering in force one cycle before, in and after the
                          (design review TS-4)
 rise_hot_update          the temperature unit in the bench, a rise from H 146 to
                          196 decided 3 cycles before to 3 cycles after the count
-                         update that takes a row to 150: no rise with a hot
+                         update that takes a row to 150, of a host ACT on lane A
+                         and of a proactive step's victim refresh on lane B: no
+                         rise with a hot
                          entry or a hot count update, every waiting rise
                          applied at the end of each quiet cycle and only then,
                          MIT_PEND set by the cycle after the alert rises, the

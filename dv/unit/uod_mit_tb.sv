@@ -559,7 +559,7 @@ module uod_mit_tb;
   longint          rise_quiet_at = -1;
   int              rise_alerts = 0;
   int              rise_errors = 0;
-  longint          b_upd_at           [key_t];
+  longint          b_first_at         [key_t];
 
   task automatic rise_fail(string msg);
     rise_errors++;
@@ -621,7 +621,8 @@ module uod_mit_tb;
     if (temp_hot_thr !== hot_thr_seen) thr_change_at = mon_cycle;
     hot_thr_seen = temp_hot_thr;
     if (act_a_upd_valid) a_upd_at[row_key(int'(act_a_upd_bank), act_a_upd_prow)] = mon_cycle;
-    if (act_b_upd_valid) b_upd_at[row_key(int'(act_b_upd_bank), act_b_upd_prow)] = mon_cycle;
+    if (act_b_upd_valid && !b_first_at.exists(row_key(int'(act_b_upd_bank), act_b_upd_prow)))
+      b_first_at[row_key(int'(act_b_upd_bank), act_b_upd_prow)] = mon_cycle;
     if (rst_n && rise_watch) rise_monitor();
     rise_hot_prev = temp_hot_thr;
     rise_alert_prev = alert;
@@ -1783,80 +1784,134 @@ module uod_mit_tb;
     report("lowering_insert");
   endtask
 
-  // A rise of the hot threshold meets a lane A count update that makes a row
-  // hot. The temperature unit runs in the bench, with TEMP_SCALE0 lowered
-  // from 15 to 11 (H 196 to 146) and written back to 15 so that the rise is
-  // decided in cycle d, and the row's update, from 149 to 150, falls in
-  // cycle d + offset. The row is hot under 146 only. At an offset of 0 or
-  // less the update is at or before the decision, so the rise waits for the
-  // episode, the row is mitigated and the rise is in force after the first
-  // quiet cycle. At a positive offset the rise is in force first and the
-  // row stays cold. The monitor of the change rule runs in every cycle.
+  // A rise of the hot threshold meets a count update that makes a row hot.
+  // The temperature unit runs in the bench, with TEMP_SCALE0 lowered from 15
+  // to 11 (H 196 to 146) and written back to 15 so that the rise is decided
+  // in cycle d, and the row's update, from 149 to 150, falls in cycle
+  // d + offset. The row is hot under 146 only. At an offset of 0 or less the
+  // update is at or before the decision, so the rise waits for the episode,
+  // the row is mitigated and the rise is in force after the first quiet
+  // cycle. At a positive offset the rise is in force first and the row stays
+  // cold. The update is that of a host ACT on lane A, then that of a victim
+  // refresh of a proactive step on lane B. The monitor of the change rule
+  // runs in every cycle.
   localparam int RISE_SPAN = 3;
   localparam int RISE_POLL_TO_UPDATE = 6;
   localparam int RISE_WRITE_TO_DECISION = 3;
 
+  // Reset with the temperature unit, the lower set in force and the monitor on
+  task automatic rise_start(string where, output int h_high, output int h_low);
+    do_reset(200, 1'b1, 150, 64, 1'b1);
+    repeat (10) @(posedge clk);
+    h_high = int'(temp_hot_thr);
+    reg_temp_scale[3:0] = 4'd11;
+    repeat (10) @(posedge clk);
+    h_low = int'(temp_hot_thr);
+    if (h_high != 196 || h_low != 146)
+      fail($sformatf("%s: hot threshold %0d and %0d, expected 196 and 146", where, h_high, h_low));
+    rise_wait_at  = -1;
+    rise_force_at = -1;
+    rise_quiet_at = -1;
+    rise_watch    = 1'b1;
+  endtask
+
+  task automatic rise_next_cycles(int n);
+    repeat (n) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  // After the episode: the offset built, the threshold, the row and the
+  // alert. The update is the row's last on lane A, or its first on lane B
+  // since the round began.
+  task automatic rise_end(string where, int offset, int bank, logic [17:0] row, logic lane_b,
+                          int alerts, int h_high, logic calibrate = 1'b0);
+    logic mitigated;
+    int   built;
+    wait_quiet();
+    repeat (8) @(posedge clk);
+    rise_watch = 1'b0;
+    if (calibrate) return;
+    built = int'((lane_b ? b_first_at[row_key(bank, row)] : a_upd_at[row_key(bank, row)]) -
+                 rise_wait_at);
+    if (built != offset)
+      fail($sformatf("%s: update %0d cycles from the decision, %0d meant", where, built, offset));
+    if (int'(temp_hot_thr) != h_high)
+      fail($sformatf("%s: hot threshold %0d after the episode, expected %0d", where, temp_hot_thr,
+                     h_high));
+    // A mitigated row was reset to 1 and may since have had a victim
+    // refresh from an RFM step on one of its own victims
+    mitigated = get_field(bank, row) < 149;
+    if (mitigated != (offset <= 0))
+      fail($sformatf("%s: row at %0d after the episode, %s", where, get_field(bank, row),
+                     offset <= 0 ? "not mitigated" : "mitigated"));
+    if ((rise_alerts != alerts) != (offset <= 0))
+      fail($sformatf("%s: %0d alerts", where, rise_alerts - alerts));
+    $display("%s: rise decided in cycle %0d, first quiet cycle %0d, in force from %0d,", where,
+             rise_wait_at, rise_quiet_at, rise_force_at, " row at %0d, %0d alerts",
+             get_field(bank, row), rise_alerts - alerts);
+  endtask
+
   task automatic t_rise_hot_update();
     int          bank = 5;
     logic [17:0] row = 18'd3000;
+    logic [17:0] victim = 18'd3001;
     int          h_high;
     int          h_low;
+    int          go_to_update = -1;
     begin_test("rise_hot_update");
-    for (int offset = -RISE_SPAN; offset <= RISE_SPAN; offset++) begin
-      int built;
-      int alerts;
-      logic mitigated;
-      do_reset(200, 1'b1, 150, 64, 1'b1);
-      repeat (10) @(posedge clk);
-      h_high = int'(temp_hot_thr);
-      reg_temp_scale[3:0] = 4'd11;
-      repeat (10) @(posedge clk);
-      h_low = int'(temp_hot_thr);
-      if (h_high != 196 || h_low != 146)
-        fail($sformatf("offset %0d: hot threshold %0d and %0d, expected 196 and 146", offset,
-                       h_high, h_low));
-      rise_wait_at  = -1;
-      rise_force_at = -1;
-      rise_quiet_at = -1;
-      alerts = rise_alerts;
-      rise_watch = 1'b1;
 
-      // Counted by mon_cycle after an edge, the update of a row that has
-      // just left the host queue falls 6 cycles later, and a register
-      // written then is decided 3 cycles later (in cycle c + 2 of the
-      // design document, section 1). The offset built is measured below.
+    // Lane A. Counted by mon_cycle after an edge, the update of a row that
+    // has just left the host queue falls 6 cycles later, and a register
+    // written then is decided 3 cycles later (in cycle c + 2 of the design
+    // document, section 1). The offset built is measured at the end.
+    for (int offset = -RISE_SPAN; offset <= RISE_SPAN; offset++) begin
+      string where = $sformatf("lane A, offset %0d", offset);
+      int    alerts;
+      rise_start(where, h_high, h_low);
+      alerts = rise_alerts;
       preload(bank, row, 149);
       act(bank, row);
-      do begin
-        @(posedge clk);
-        #1;
-      end while (host_q[bank].size() != 0);
-      repeat (RISE_POLL_TO_UPDATE - RISE_WRITE_TO_DECISION - offset) begin
-        @(posedge clk);
-        #1;
-      end
+      do rise_next_cycles(1); while (host_q[bank].size() != 0);
+      rise_next_cycles(RISE_POLL_TO_UPDATE - RISE_WRITE_TO_DECISION - offset);
       reg_temp_scale[3:0] = 4'd15;
-      wait_quiet();
-      repeat (8) @(posedge clk);
-      rise_watch = 1'b0;
+      rise_end(where, offset, bank, row, 1'b0, alerts, h_high);
+    end
 
-      built = int'(a_upd_at[row_key(bank, row)] - rise_wait_at);
-      if (built != offset)
-        fail($sformatf("update %0d cycles from the decision, %0d meant", built, offset));
-      if (int'(temp_hot_thr) != h_high)
-        fail($sformatf("offset %0d: hot threshold %0d after the episode, expected %0d", offset,
-                       temp_hot_thr, h_high));
-      // A mitigated row was reset to 1 and may since have had a victim
-      // refresh from an RFM step on one of its own victims
-      mitigated = get_field(bank, row) < 149;
-      if (mitigated != (offset <= 0))
-        fail($sformatf("offset %0d: row at %0d after the episode, %s", offset,
-                       get_field(bank, row), offset <= 0 ? "not mitigated" : "mitigated"));
-      if ((rise_alerts != alerts) != (offset <= 0))
-        fail($sformatf("offset %0d: %0d alerts", offset, rise_alerts - alerts));
-      $display("offset %0d: rise decided in cycle %0d, first quiet cycle %0d, in force from %0d,",
-               offset, rise_wait_at, rise_quiet_at, rise_force_at,
-               " row at %0d, %0d alerts", get_field(bank, row), rise_alerts - alerts);
+    // Lane B. The aggressor at 120 is cold and at or above P (112), so a
+    // proactive step runs on it, with every lane B request granted at once.
+    // Its victim at distance +1 goes from 149 to 150. The cycles from the go
+    // to that update are measured in a first round without a rise.
+    for (int offset = -RISE_SPAN - 1; offset <= RISE_SPAN; offset++) begin
+      logic   calibrate = offset < -RISE_SPAN;
+      string  where = calibrate ? "lane B, no rise" : $sformatf("lane B, offset %0d", offset);
+      int     alerts;
+      longint go_at;
+      go_t    go;
+      rise_start(where, h_high, h_low);
+      gnt_rate = 100;
+      alerts = rise_alerts;
+      preload(bank, row, 119);
+      act(bank, row);
+      wait_host();
+      preload(bank, victim, 149);
+      b_first_at.delete(row_key(bank, victim));
+      go.bank = bank;
+      go.kind = UOD_MJOB_PROACT;
+      go.load = 1'b0;
+      go.row  = '0;
+      go_q.push_back(go);
+      do rise_next_cycles(1); while (!in_slot[bank]);
+      go_at = mon_cycle;
+      if (!calibrate) begin
+        rise_next_cycles(go_to_update - RISE_WRITE_TO_DECISION - offset);
+        reg_temp_scale[3:0] = 4'd15;
+      end
+      while (!b_first_at.exists(row_key(bank, victim))) @(posedge clk);
+      if (calibrate) go_to_update = int'(b_first_at[row_key(bank, victim)] - go_at);
+      rise_end(where, offset, bank, victim, 1'b1, alerts, h_high, calibrate);
+      if (calibrate) $display("%s: update of the victim %0d cycles after the go", where, go_to_update);
     end
     do_reset(200, 1'b1);
     report("rise_hot_update");
