@@ -537,6 +537,8 @@ module tb_top;
 `include "uod_tests_nrr.sv"
 `include "uod_tests_nrr_bound.sv"
 `include "uod_tests_nrr_choice.sv"
+`include "uod_tests_rtab.sv"
+`include "uod_tests_rtab_race.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -665,6 +667,19 @@ module tb_top;
   `UOD_TEST(nrr_bound)
   `UOD_TEST(nrr_ecs_share)
   `UOD_TEST(nrr_choice_lowering)
+  `UOD_TEST(rtab_code_table)
+  `UOD_TEST(rtab_act_double)
+  `UOD_TEST(rtab_reset_slow_fuse)
+  `UOD_TEST(rtab_reload_traffic)
+  `UOD_TEST(rtab_regs)
+  `UOD_TEST(rtab_nrr_lost)
+  `UOD_TEST(rtab_reload_map)
+  `UOD_TEST(rtab_ecs_lost)
+  `UOD_TEST(rtab_wb_commit_race)
+  `UOD_TEST(rtab_random_flips)
+  `UOD_TEST(rtab_reset_reload)
+  `UOD_TEST(rtab_reset_scrub)
+  `UOD_TEST(rtab_scrub_sweep)
 `ifndef UOD_GLS
   `UOD_TEST(chk_forced_faults)
   `UOD_TEST(chk_sc1)
