@@ -2,11 +2,449 @@
 // uod_tests_rtab_race.sv : table races, resets and random flips
 // ============================================================================
 
-  task automatic test_rtab_ecs_lost();
-    check_fail("not written");
+  // ==========================================================================
+  // Entry code and table words
+  // ==========================================================================
+  localparam int RACE_SCRUB_PERIOD = 256;
+  localparam int RACE_SWEEP        = 32 * RACE_SCRUB_PERIOD;
+
+  typedef enum int {
+    RACE_CLEAN,
+    RACE_CORRECTED,
+    RACE_UNCORRECTABLE
+  } race_result_e;
+
+  // Hamming position of data bit k (interface specification, section 13.1)
+  function automatic int race_position(int k);
+    int position;
+    int count;
+    count = -1;
+    for (position = 3; position < 24; position++)
+      if ((position & (position - 1)) != 0) begin
+        count++;
+        if (count == k) return position;
+      end
+    return -1;
+  endfunction
+
+  function automatic bit [UOD_RTAB_ENT_W-1:0] race_entry(bit valid, bit [16:0] row);
+    bit [17:0]               data;
+    bit [4:0]                check;
+    bit [UOD_RTAB_ENT_W-1:0] entry;
+    data  = {valid, row};
+    check = '0;
+    for (int k = 0; k < 18; k++) if (data[k]) check ^= 5'(race_position(k));
+    entry     = {1'b0, check, data};
+    entry[23] = ^entry[22:0];
+    return entry;
+  endfunction
+
+  function automatic race_result_e race_decode(bit [UOD_RTAB_ENT_W-1:0] entry);
+    bit [4:0] syndrome;
+    syndrome = race_entry(entry[17], entry[16:0]) >> 18;
+    syndrome ^= entry[22:18];
+    if (^entry) return RACE_CORRECTED;
+    return (syndrome == 0) ? RACE_CLEAN : RACE_UNCORRECTABLE;
+  endfunction
+
+  // Worst entry result of a word
+  function automatic race_result_e race_word_result(bit [UOD_RTAB_WORD_W-1:0] word);
+    race_result_e worst;
+    race_result_e one;
+    worst = RACE_CLEAN;
+    for (int i = 0; i < UOD_NUM_HARD; i++) begin
+      one = race_decode(word[UOD_RTAB_ENT_W*i +: UOD_RTAB_ENT_W]);
+      if (one > worst) worst = one;
+    end
+    return worst;
+  endfunction
+
+  // Clean word of the fuse image of a bank, programmed entries included
+  function automatic bit [UOD_RTAB_WORD_W-1:0] race_fuse_word(int bank);
+    bit [UOD_RTAB_WORD_W-1:0] word;
+    for (int i = 0; i < UOD_NUM_HARD; i++)
+      word[UOD_RTAB_ENT_W*i +: UOD_RTAB_ENT_W] = race_entry(u_fuse.entry_valid[bank][i], u_fuse.entry_row[bank][i]);
+    return word;
+  endfunction
+
+  // ==========================================================================
+  // Table RAM access
+  // ==========================================================================
+  function automatic bit [UOD_RTAB_WORD_W-1:0] race_ram(int bank);
+    return u_dut.u_hard_ram.read_word(5'(bank));
+  endfunction
+
+  function automatic void race_flip(int bank, int index);
+    u_dut.u_hard_ram.flip_bit(5'(bank), index);
+  endfunction
+
+  function automatic void race_poke(int bank, bit [UOD_RTAB_WORD_W-1:0] word);
+    u_dut.u_hard_ram.write_word(5'(bank), word);
+  endfunction
+
+  // Two bits of one entry, which the code flags
+  function automatic void race_double(int bank, int entry);
+    int first;
+    int second;
+    first = $urandom % UOD_RTAB_ENT_W;
+    do second = $urandom % UOD_RTAB_ENT_W; while (second == first);
+    race_flip(bank, UOD_RTAB_ENT_W * entry + first);
+    race_flip(bank, UOD_RTAB_ENT_W * entry + second);
+  endfunction
+
+  function automatic int race_errors_in(int bank);
+    return $countones(race_ram(bank) ^ race_fuse_word(bank));
+  endfunction
+
+  // ==========================================================================
+  // Registers and expectations
+  // ==========================================================================
+  typedef struct {
+    bit [7:0]  stat;
+    bit [7:0]  cecnt;
+    bit [7:0]  flost;
+    bit [31:0] lost;
+  } race_regs_t;
+
+  task automatic race_read_regs(output race_regs_t seen);
+    u_host.regr(UOD_REG_RTAB_STAT, seen.stat);
+    u_host.regr(UOD_REG_RTAB_CECNT, seen.cecnt);
+    u_host.regr(UOD_REG_RTAB_FLOST, seen.flost);
+    u_host.regr_n(UOD_REG_RTAB_LOST, UOD_RTAB_LOST_BYTES, seen.lost);
+  endtask
+
+  // The expected state, with the sticky corrected bit taken from the count
+  task automatic race_check_regs(int cecnt, bit [31:0] lost, int first_lost, bit reload, string where);
+    race_regs_t seen;
+    bit [7:0]   stat;
+    bit [7:0]   flost;
+    race_read_regs(seen);
+    stat                          = '0;
+    stat[UOD_RTAB_STAT_CE]        = (cecnt != 0);
+    stat[UOD_RTAB_STAT_RELOAD]    = reload;
+    stat[UOD_RTAB_STAT_LOST]      = (lost != 0) || reload;
+    flost                         = (first_lost >= 0) ? (8'h80 | 8'(first_lost)) : 8'h00;
+    if (seen.cecnt != 8'(cecnt) || seen.lost != lost || seen.stat != stat || seen.flost != flost)
+      check_fail($sformatf("%s: RTAB_STAT %h RTAB_CECNT %0d RTAB_FLOST %h RTAB_LOST %h, expected %h %0d %h %h", where,
+                           seen.stat, seen.cecnt, seen.flost, seen.lost, stat, cecnt, flost, lost));
+    else
+      $display("tb: %s: RTAB_STAT %h RTAB_CECNT %0d RTAB_FLOST %h RTAB_LOST %h", where, seen.stat, seen.cecnt,
+               seen.flost, seen.lost);
+  endtask
+
+  task automatic race_check_word(int bank, bit [UOD_RTAB_WORD_W-1:0] expected, string where);
+    if (race_ram(bank) !== expected)
+      check_fail($sformatf("%s: table word %0d holds %h, expected %h", where, bank, race_ram(bank), expected));
+  endtask
+
+  // Every word against the fuse image
+  task automatic race_check_all_words(string where);
+    int bad;
+    bad = 0;
+    for (int b = 0; b < 32; b++)
+      if (race_ram(b) !== race_fuse_word(b)) begin
+        bad++;
+        if (bad <= 4) check_fail($sformatf("%s: table word %0d holds %h, the fuse image gives %h", where, b, race_ram(b),
+                                          race_fuse_word(b)));
+      end
+  endtask
+
+  // Wait, cycle by cycle, until the word is clean again, at most limit cycles.
+  // Returns the cycles waited, or -1.
+  task automatic race_wait_clean(int bank, bit [UOD_RTAB_WORD_W-1:0] clean, int limit, output int waited);
+    waited = 0;
+    @(negedge clk);
+    while (race_ram(bank) !== clean && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (race_ram(bank) !== clean) waited = -1;
+  endtask
+
+  // Cycles in which words bank and bank+1 are seen clean again, -1 if not
+  // within a sweep
+  task automatic race_wait_pair(int bank, output int first, output int second);
+    int waited;
+    first  = -1;
+    second = -1;
+    waited = 0;
+    while ((first < 0 || second < 0) && waited < RACE_SWEEP + RACE_SCRUB_PERIOD) begin
+      @(negedge clk);
+      waited++;
+      if (first < 0 && race_ram(bank) === race_fuse_word(bank)) first = waited;
+      if (second < 0 && race_ram(bank + 1) === race_fuse_word(bank + 1)) second = waited;
+    end
+  endtask
+
+  // Reload, then wait for its end through RTAB_STAT bit 1
+  task automatic race_reload(output longint written);
+    bit [7:0] stat;
+    u_host.regw(UOD_REG_RTAB_CMD, 8'h01);
+    written = u_host.reg_cycle;
+    repeat (2) @(posedge clk);
+    do begin
+      repeat (32) @(posedge clk);
+      u_host.regr(UOD_REG_RTAB_STAT, stat);
+    end while (stat[UOD_RTAB_STAT_RELOAD] && cycle - written < 40000);
+    if (stat[UOD_RTAB_STAT_RELOAD]) check_fail("reload never ended");
+    u_ref.load_fuses();
+  endtask
+
+  // Random valid entries in the fuse image before the load
+  function automatic void race_fuse_preset(int banks, int entries_max);
+    for (int i = 0; i < banks; i++) begin
+      int bank;
+      int count;
+      bank  = $urandom % 32;
+      count = 1 + $urandom % entries_max;
+      for (int e = 0; e < count; e++) u_fuse.preset(bank, e, 1'b1, 17'($urandom % 64));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  initial begin
+    string names [$];
+    names = '{"rtab_race_commit_read_before", "rtab_race_commit_read_same", "rtab_race_commit_read_after",
+              "rtab_race_scrub_two_entries", "rtab_race_scrub_disabled_held", "rtab_race_scrub_double",
+              "rtab_race_reset_in_reload", "rtab_race_reset_wb_waiting", "rtab_race_reset_scrub_waiting",
+              "rtab_race_ecs_not_served", "rtab_race_ecs_served", "rtab_race_random_lost",
+              "rtab_race_random_corrected"};
+    foreach (names[i]) if (!u_ref.cover_counts.exists(names[i])) u_ref.cover_counts[names[i]] = 0;
+  end
+
+  // ==========================================================================
+  // Table scrub sweep
+  // ==========================================================================
+  task automatic test_rtab_scrub_sweep();
+    localparam int QUIET = 21;
+    localparam int PAIR  = 3;
+    localparam int LOST  = 22;
+    bit [UOD_RTAB_WORD_W-1:0] clean;
+    bit [UOD_RTAB_WORD_W-1:0] planted;
+    int                       waited;
+    int                       first;
+    int                       second;
+    longint                   written;
+
+    for (int e = 0; e < 3; e++) u_fuse.preset(QUIET, e, 1'b1, 17'(40 + e));
+    u_fuse.preset(PAIR, 0, 1'b1, 17'd7);
+    u_fuse.preset(PAIR + 1, 5, 1'b1, 17'd9);
+    u_fuse.preset(LOST, 1, 1'b1, 17'd33);
+    start_block(2);
+    race_check_all_words("after the load");
+    race_check_regs(0, 0, -1, 0, "after the load");
+
+    // A single flip in a word that no command touches
+    clean = race_fuse_word(QUIET);
+    race_flip(QUIET, $urandom % UOD_RTAB_WORD_W);
+    race_wait_clean(QUIET, clean, RACE_SWEEP + 8, waited);
+    if (waited < 0) check_fail($sformatf("flip in word %0d not written back within %0d cycles", QUIET, RACE_SWEEP + 8));
+    else $display("tb: flip in word %0d written back after %0d cycles", QUIET, waited);
+    repeat (4) @(posedge clk);
+    race_check_regs(1, 0, -1, 0, "one flip scrubbed");
+
+    // Flips in two neighbouring words, scrubbed one period apart
+    race_flip(PAIR, $urandom % UOD_RTAB_WORD_W);
+    race_flip(PAIR + 1, $urandom % UOD_RTAB_WORD_W);
+    race_wait_pair(PAIR, first, second);
+    if (first < 0 || second < 0) check_fail($sformatf("flips in words %0d and %0d not both written back", PAIR, PAIR + 1));
+    else if (second - first != RACE_SCRUB_PERIOD && first - second != RACE_SWEEP - RACE_SCRUB_PERIOD)
+      check_fail($sformatf("words %0d and %0d written back in cycles %0d and %0d, expected %0d apart in scan order",
+                           PAIR, PAIR + 1, first, second, RACE_SCRUB_PERIOD));
+    repeat (4) @(posedge clk);
+    race_check_regs(3, 0, -1, 0, "two words scrubbed");
+
+    // Single flips in two entries of one word: one corrected read
+    first = $urandom % UOD_RTAB_ENT_W;
+    race_flip(QUIET, first);
+    race_flip(QUIET, UOD_RTAB_ENT_W * 6 + $urandom % UOD_RTAB_ENT_W);
+    race_wait_clean(QUIET, clean, RACE_SWEEP + 8, waited);
+    if (waited < 0) check_fail("flips in two entries of one word not written back");
+    else u_ref.cover_hit("rtab_race_scrub_two_entries");
+    repeat (4) @(posedge clk);
+    race_check_regs(4, 0, -1, 0, "two entries of one word scrubbed");
+
+    // Scrub disabled: the flip stays for two sweeps, then goes once enabled
+    u_host.regw(UOD_REG_RTAB_CTL, 8'h00);
+    repeat (4) @(posedge clk);
+    race_flip(QUIET, $urandom % UOD_RTAB_WORD_W);
+    planted = race_ram(QUIET);
+    race_wait_clean(QUIET, clean, 2 * RACE_SWEEP + 64, waited);
+    if (waited >= 0) check_fail($sformatf("flip written back %0d cycles after it with the scrub disabled", waited));
+    else if (race_ram(QUIET) !== planted) check_fail("word changed with the scrub disabled");
+    else u_ref.cover_hit("rtab_race_scrub_disabled_held");
+    race_check_regs(4, 0, -1, 0, "scrub disabled for two sweeps");
+    u_host.regw(UOD_REG_RTAB_CTL, 8'h01);
+    race_wait_clean(QUIET, clean, RACE_SWEEP + RACE_SCRUB_PERIOD + 8, waited);
+    if (waited < 0) check_fail("flip not written back within a sweep after the scrub was enabled again");
+    repeat (4) @(posedge clk);
+    race_check_regs(5, 0, -1, 0, "scrub enabled again");
+
+    // A double flip found by the scrub: bank lost, word never written
+    race_double(LOST, 1);
+    planted = race_ram(LOST);
+    waited  = 0;
+    while (waited < RACE_SWEEP + 8) begin
+      bit [7:0] stat;
+      repeat (64) @(posedge clk);
+      waited += 64;
+      u_host.regr(UOD_REG_RTAB_STAT, stat);
+      if (stat[UOD_RTAB_STAT_LOST]) break;
+    end
+    race_check_regs(5, 32'(1) << LOST, LOST, 0, "double flip found by the scrub");
+    repeat (RACE_SWEEP + 64) begin
+      @(negedge clk);
+      if (race_ram(LOST) !== planted) begin
+        check_fail($sformatf("word %0d with an uncorrectable entry was written to %h", LOST, race_ram(LOST)));
+        break;
+      end
+    end
+    if (race_ram(LOST) === planted) u_ref.cover_hit("rtab_race_scrub_double");
+    race_check_regs(5, 32'(1) << LOST, LOST, 0, "a sweep after the double flip");
+
+    // The reload brings the bank back
+    race_reload(written);
+    race_check_all_words("after the reload");
+    race_check_regs(5, 0, -1, 0, "after the reload");
+    act_expect(LOST, 17'd33, spare_row(1), "entry of the reloaded word");
+    u_host.pre(3'(LOST / 4), 2'(LOST % 4));
+  endtask
+
+  // ==========================================================================
+  // Write-back and hard repair commit
+  // ==========================================================================
+  // Start a hard repair of row in bank, and return the cycles of the request
+  // and of the acknowledge, and the cycle whose write put the new entry into
+  // the table word
+  task automatic race_hard_start(int bank, bit [16:0] row, output longint request);
+    longint start;
+    u_host.regw(UOD_REG_RPR_BANK, 8'(bank));
+    u_host.regw_n(UOD_REG_HPPR_ROW, 3, {15'd0, row});
+    start = cycle;
+    @(negedge clk);
+    while (fuse_prog_req !== 1'b1 && cycle - start < 200) @(negedge clk);
+    request = cycle;
+    if (fuse_prog_req !== 1'b1) check_fail($sformatf("no fuse program request for bank %0d row %h", bank, row));
+  endtask
+
+  // From a negedge before the acknowledge: the acknowledge cycle and the
+  // commit cycle, seen at the following negedge
+  task automatic race_hard_finish(int bank, bit [UOD_RTAB_WORD_W-1:0] before, bit plant_after, int index,
+                                  output longint ack, output longint commit);
+    ack    = -1;
+    commit = -1;
+    repeat (400) begin
+      if (fuse_prog_ack === 1'b1 && ack < 0) ack = cycle;
+      if (race_ram(bank) !== before && commit < 0) begin
+        commit = cycle - 1;
+        if (plant_after) race_flip(bank, index);
+        break;
+      end
+      @(negedge clk);
+    end
+    if (commit < 0) check_fail($sformatf("table word %0d never took the new entry", bank));
   endtask
 
   task automatic test_rtab_wb_commit_race();
+    localparam int        BANK  = 5;
+    localparam bit [16:0] OTHER = 17'd300;
+    longint                   request;
+    longint                   ack;
+    longint                   commit;
+    longint                   act_at;
+    longint                   to_ack;
+    int                       to_commit;
+    int                       cecnt;
+    int                       index;
+    int                       entry;
+    bit [UOD_RTAB_WORD_W-1:0] before;
+    bit [16:0]                rows [$];
+    bit [UOD_RTAB_WORD_W-1:0] expected;
+    longint                   written;
+
+    u_fuse.preset(BANK, 0, 1'b1, 17'd100);
+    u_fuse.preset(BANK, 1, 1'b1, 17'd101);
+    start_block(2);
+    u_fuse.prog_delay = 40;
+    u_host.regw(UOD_REG_RTAB_CTL, 8'h00);
+
+    // Calibration: the commit cycle against the acknowledge
+    before = race_ram(BANK);
+    race_hard_start(BANK, 17'd200, request);
+    race_hard_finish(BANK, before, 1'b0, 0, ack, commit);
+    to_ack    = ack - request;
+    to_commit = commit - ack;
+    rows.push_back(17'd200);
+    $display("tb: program request in cycle %0d, acknowledge in %0d, commit in %0d", request, ack, commit);
+    if (to_commit < 0 || to_commit > 2)
+      check_fail($sformatf("commit %0d cycles after the acknowledge, which makes the entry live", to_commit));
+    settle_repair();
+    race_check_word(BANK, race_fuse_word(BANK), "after the first repair");
+    cecnt = 0;
+    entry = 3;
+
+    // A corrected read of the word one cycle before the commit, in it and in
+    // the two cycles after it, made by an ACT lookup in the ACT's cycle 2
+    for (int offset = -1; offset <= 2; offset++) begin
+      bit [16:0] row;
+      row    = 17'(210 + offset);
+      before = race_ram(BANK);
+      index  = $urandom % UOD_RTAB_WORD_W;
+      race_hard_start(BANK, row, request);
+      act_at = request + to_ack + to_commit + offset - 2;
+      if (offset <= 0) begin
+        repeat (10) @(negedge clk);
+        race_flip(BANK, index);
+        before = race_ram(BANK);
+      end
+      fork
+        begin
+          goto_cycle(act_at);
+          u_host.act(3'(BANK / 4), 2'(BANK % 4), OTHER);
+          if (u_host.last_cycle != act_at)
+            check_fail($sformatf("ACT issued in cycle %0d, intended %0d", u_host.last_cycle, act_at));
+        end
+        race_hard_finish(BANK, before, offset > 0, index, ack, commit);
+      join
+      rows.push_back(row);
+      cecnt++;
+      $display("tb: lookup in cycle %0d, commit in %0d (offset %0d)", u_host.last_cycle + 2, commit,
+               u_host.last_cycle + 2 - commit);
+      if (commit != act_at + 2 - offset)
+        check_fail($sformatf("commit in cycle %0d, the calibration gives %0d", commit, act_at + 2 - offset));
+      u_ref.cover_hit(offset < 0 ? "rtab_race_commit_read_before" :
+                      offset == 0 ? "rtab_race_commit_read_same" : "rtab_race_commit_read_after");
+      u_host.drain();
+      u_host.pre(3'(BANK / 4), 2'(BANK % 4));
+      settle_repair();
+      race_check_word(BANK, race_fuse_word(BANK), $sformatf("repair raced by a read at offset %0d", offset));
+      race_check_regs(cecnt, 0, -1, 0, $sformatf("repair raced by a read at offset %0d", offset));
+      act_expect(BANK, row, spare_row(entry), $sformatf("row repaired against a read at offset %0d", offset));
+      u_host.pre(3'(BANK / 4), 2'(BANK % 4));
+      entry++;
+    end
+
+    // Kept across a scrub sweep and a reload
+    u_host.regw(UOD_REG_RTAB_CTL, 8'h01);
+    repeat (RACE_SWEEP + 64) @(posedge clk);
+    race_check_word(BANK, race_fuse_word(BANK), "after a scrub sweep");
+    race_check_regs(cecnt, 0, -1, 0, "after a scrub sweep");
+    foreach (rows[i]) begin
+      act_expect(BANK, rows[i], spare_row(2 + i), "after a scrub sweep");
+      u_host.pre(3'(BANK / 4), 2'(BANK % 4));
+    end
+    race_reload(written);
+    race_check_all_words("after the reload");
+    foreach (rows[i]) begin
+      act_expect(BANK, rows[i], spare_row(2 + i), "after the reload");
+      u_host.pre(3'(BANK / 4), 2'(BANK % 4));
+    end
+    race_check_regs(cecnt, 0, -1, 0, "after the reload");
+  endtask
+
+  task automatic test_rtab_ecs_lost();
     check_fail("not written");
   endtask
 
@@ -14,14 +452,139 @@
     check_fail("not written");
   endtask
 
+  // ==========================================================================
+  // Reset in a reload
+  // ==========================================================================
+  // The first accepted cycle after a reset: a register read and a row
+  // command, which init refuses
+  task automatic race_first_cycle(longint release_cycle, string where);
+    bit [7:0] data;
+    goto_cycle(release_cycle + 2);
+    fork
+      u_host.regr(UOD_REG_RTAB_STAT, data);
+      u_host.act(3'd0, 2'd1, 17'd3);
+    join
+    if (u_host.reg_cycle != release_cycle + 2 || u_host.row_cycle != release_cycle + 2)
+      check_fail($sformatf("%s: first accesses in cycles %0d and %0d, expected R+2 = %0d", where, u_host.reg_cycle,
+                           u_host.row_cycle, release_cycle + 2));
+    if (u_host.last_executed) check_fail($sformatf("%s: ACT in the first cycle after reset executed", where));
+    if (data != 8'h00) check_fail($sformatf("%s: RTAB_STAT %h in the first cycle after reset, expected 0", where, data));
+  endtask
+
+  task automatic race_reset(string where);
+    longint release_cycle;
+    u_host.flush();
+    u_host.host_row_valid = 1'b0;
+    u_host.host_col_valid = 1'b0;
+    u_host.reg_req        = 1'b0;
+    enter_reset();
+    repeat (8) @(negedge clk);
+    leave_reset();
+    release_cycle = cycle;
+    race_first_cycle(release_cycle, where);
+    clear_viol();
+  endtask
+
   task automatic test_rtab_reset_reload();
-    check_fail("not written");
+    int     points [3];
+    int     started;
+    longint written;
+    bit [7:0] stat;
+
+    race_fuse_preset(12, 4);
+    start_block(2);
+    points = '{12, UOD_FUSE_BITS / 2, UOD_FUSE_BITS - 3};
+    foreach (points[p]) begin
+      string where;
+      where = $sformatf("reset at fuse bit %0d of a reload", points[p]);
+
+      // A flip and a changed image make the rewrite visible
+      race_flip($urandom % 32, $urandom % UOD_RTAB_WORD_W);
+      race_fuse_preset(2, 3);
+      u_host.regw(UOD_REG_RTAB_CMD, 8'h01);
+      written = u_host.reg_cycle;
+      repeat (4) @(posedge clk);
+      while (u_fuse.load_index < points[p] && cycle - written < 20000) @(posedge clk);
+      #0.2ns;
+      if (fuse_load_req !== 1'b1 || u_fuse.load_index != points[p])
+        check_fail($sformatf("%s: load request %b at fuse bit %0d", where, fuse_load_req, u_fuse.load_index));
+      else u_ref.cover_hit("rtab_race_reset_in_reload");
+      started = u_fuse.loads_started;
+      race_reset(where);
+      init_block(2);
+      if (u_fuse.loads_started != started + 1 || u_fuse.load_index != UOD_FUSE_BITS)
+        check_fail($sformatf("%s: %0d loads started, last at bit %0d, expected one whole load", where,
+                             u_fuse.loads_started - started, u_fuse.load_index));
+      u_host.regr(UOD_REG_RPR_STAT, stat);
+      if (!stat[2]) check_fail($sformatf("%s: RPR_STAT %h, fuse load not done", where, stat));
+      race_check_all_words(where);
+      race_check_regs(0, 0, -1, 0, where);
+      for (int b = 0; b < 32; b++)
+        for (int e = UOD_NUM_HARD - 1; e >= 0; e--)
+          if (u_fuse.entry_valid[b][e]) begin
+            act_expect(b, u_fuse.entry_row[b][e], u_ref.map_row(5'(b), u_fuse.entry_row[b][e]), where);
+            u_host.pre(3'(b / 4), 2'(b % 4));
+            break;
+          end
+    end
   endtask
 
+  // ==========================================================================
+  // Reset in a table scrub
+  // ==========================================================================
   task automatic test_rtab_reset_scrub();
-    check_fail("not written");
-  endtask
+    localparam int BANK = 14;
+    longint                   act_at;
+    longint                   expire;
+    int                       waited;
+    bit [UOD_RTAB_WORD_W-1:0] clean;
+    bit [UOD_RTAB_WORD_W-1:0] stale;
 
-  task automatic test_rtab_scrub_sweep();
-    check_fail("not written");
+    u_fuse.preset(BANK, 0, 1'b1, 17'd12);
+    u_fuse.preset(BANK, 2, 1'b1, 17'd13);
+    start_block(2);
+    clean = race_fuse_word(BANK);
+
+    // A write-back waiting in the slot: an ACT whose lookup in its cycle 2
+    // corrects the word, and a reset in cycles 2 to 5 of the ACT. A word
+    // with a further valid entry that the fuses lack shows the rewrite.
+    for (int offset = 2; offset <= 5; offset++) begin
+      string where;
+      where = $sformatf("reset in cycle %0d of a correcting ACT", offset);
+      stale = clean;
+      stale[UOD_RTAB_ENT_W*5 +: UOD_RTAB_ENT_W] = race_entry(1'b1, 17'd77);
+      race_poke(BANK, stale);
+      race_flip(BANK, $urandom % UOD_RTAB_WORD_W);
+      u_host.act(3'(BANK / 4), 2'(BANK % 4), 17'd20);
+      act_at = u_host.last_cycle;
+      goto_cycle(act_at + offset);
+      @(negedge clk);
+      if (offset <= 4) u_ref.cover_hit("rtab_race_reset_wb_waiting");
+      race_reset(where);
+      init_block(2);
+      race_check_word(BANK, clean, where);
+      race_check_regs(0, 0, -1, 0, where);
+    end
+
+    // A scrub read waiting behind ACT lookups in every cycle. The timer
+    // phase comes from a flip written back, and the reset falls in the run
+    // of lookups over the next expiry.
+    race_flip(BANK + 1, $urandom % UOD_RTAB_WORD_W);
+    race_wait_clean(BANK + 1, race_fuse_word(BANK + 1), RACE_SWEEP + 8, waited);
+    if (waited < 0) check_fail("flip for the scrub phase never written back");
+    expire = cycle - 2 + RACE_SCRUB_PERIOD;
+    stale = clean;
+    stale[UOD_RTAB_ENT_W*6 +: UOD_RTAB_ENT_W] = race_entry(1'b1, 17'd78);
+    race_poke(BANK + 2, stale);
+    goto_cycle(expire - 12);
+    fork
+      for (int i = 0; i < 24; i++) u_host.act(3'(i % 8), 2'(i / 8), 17'd21);
+    join_none
+    goto_cycle(expire + 4);
+    disable fork;
+    u_ref.cover_hit("rtab_race_reset_scrub_waiting");
+    race_reset("reset with a scrub read waiting");
+    init_block(2);
+    race_check_all_words("reset with a scrub read waiting");
+    race_check_regs(0, 0, -1, 0, "reset with a scrub read waiting");
   endtask
