@@ -503,17 +503,22 @@ module tb_top;
   endfunction
 
   // Expected and seen VIOL, then clear it
-  task automatic check_viol(bit [5:0] expected, string where);
+  task automatic check_viol(bit [6:0] expected, string where);
     bit [7:0] seen;
     repeat (8) @(posedge clk);
     #0.2ns;
     u_host.regr(UOD_REG_VIOL, seen);
-    if (seen[4:0] != expected[4:0]) check_fail($sformatf("%s: VIOL %h, expected %h", where, seen[5:0], expected));
+    if (seen[6:0] != expected) check_fail($sformatf("%s: VIOL %h, expected %h", where, seen[6:0], expected));
   endtask
 
   task automatic clear_viol();
-    u_host.regw(UOD_REG_VIOL, 8'h3F);
+    u_host.regw(UOD_REG_VIOL, 8'h7F);
   endtask
+
+  // ==========================================================================
+  // Hard table backdoor
+  // ==========================================================================
+`include "uod_tb_rtab.svh"
 
   // ==========================================================================
   // Tests

@@ -24,9 +24,12 @@ module uod_fuse_model (
   bit        entry_valid [32][8];
   bit [16:0] entry_row   [32][8];
 
-  // Settings
+  // Settings. With bit_period above 0 the load sends exactly one bit every
+  // bit_period cycles (a slow fuse block), else it pauses at random.
   int        pause_percent;
   int        prog_delay;
+  int        bit_period;
+  int        period_count;
 
   // Progress
   int        load_index;
@@ -44,6 +47,8 @@ module uod_fuse_model (
   initial begin
     pause_percent   = 20;
     prog_delay      = 40;
+    if (!$value$plusargs("fuse_period=%d", bit_period)) bit_period = 0;
+    period_count    = 0;
     load_index      = 0;
     loads_started   = 0;
     loads_done      = 0;
@@ -79,6 +84,11 @@ module uod_fuse_model (
     entry_row[bank][entry]   = row;
   endfunction
 
+  function automatic void set_period(int cycles);
+    bit_period   = cycles;
+    period_count = 0;
+  endfunction
+
   function automatic void fail(string text);
     errors++;
     $error("fuse: %s", text);
@@ -97,11 +107,15 @@ module uod_fuse_model (
     send = 0;
     if (fuse_load_req === 1'b1 && tb_top.cycle >= 1) begin
       if (!load_req_q) begin
-        load_index = 0;
+        load_index   = 0;
+        period_count = 0;
         loads_started++;
       end
       if (fuse_prog_req === 1'b1) fail("load requested while a program is pending");
-      if (load_index < UOD_FUSE_BITS && ($urandom % 100) >= pause_percent) send = 1;
+      if (bit_period > 0) begin
+        if (load_index < UOD_FUSE_BITS && period_count == 0) send = 1;
+        period_count = (period_count + 1) % bit_period;
+      end else if (load_index < UOD_FUSE_BITS && ($urandom % 100) >= pause_percent) send = 1;
     end
     load_req_q = (fuse_load_req === 1'b1 && tb_top.cycle >= 1);
     if (send) begin

@@ -365,17 +365,17 @@ module uod_ref_model;
   bit         ecs_pos_known;
 
   // Violations
-  bit [ 5:0]  viol;
-  bit [ 5:0]  viol_care;
+  bit [ 6:0]  viol;
+  bit [ 6:0]  viol_care;
   bit [ 7:0]  viol_fclass;
   bit [ 4:0]  viol_fbank;
   longint     viol_cycle;
   longint     last_violation;
-  bit [ 5:0]  viol_at_cycle_start;
+  bit [ 6:0]  viol_at_cycle_start;
   bit         viol_cand_valid;
   int         viol_cand_class;
   bit         viol_cand_row;
-  int         viol_counts [6];
+  int         viol_counts [7];
 
   // Cover points of the test plan, counted by name
   int         cover_counts [string];
@@ -394,6 +394,7 @@ module uod_ref_model;
   initial begin
     string names[$];
     string log_names[$];
+    string rtab_names[$];
     log_names = '{"log_hit", "log_miss_empty", "log_evict", "log_count_saturated", "log_written_set",
                   "log_written_cleared", "log_event_with_clear", "log_event_disabled", "log_retire",
                   "log_retire_release", "log_forwarded_no_event", "log_qmark_no_event"};
@@ -420,6 +421,13 @@ module uod_ref_model;
     names.push_back("nrr_hot_before_step_directed");
     foreach (log_names[i]) names.push_back(log_names[i]);
     for (int cls = 0; cls < 5; cls++) names.push_back($sformatf("violation_class_%0d", cls));
+    names.push_back("violation_class_6");
+    rtab_names = '{"rtab_flip_planted", "rtab_corrected_read", "rtab_read_uncorrectable", "rtab_act_detecting",
+                   "rtab_act_refused_lost", "rtab_act_refused_reload", "rtab_col_untrusted",
+                   "rtab_col_early_executed", "rtab_pre_clears_untrusted", "rtab_nrr_detecting",
+                   "rtab_nrr_refused", "rtab_hard_refused_lost", "rtab_repair_refused_reload",
+                   "rtab_reload_done", "rtab_reload_refused", "rtab_cecnt_saturated", "rtab_clear_cecnt"};
+    foreach (rtab_names[i]) names.push_back(rtab_names[i]);
     for (int op = 3; op <= 7; op++) names.push_back($sformatf("slot_op_%0d", op));
     foreach (names[i]) if (!cover_counts.exists(names[i])) cover_counts[names[i]] = 0;
   end
@@ -596,7 +604,7 @@ module uod_ref_model;
     define_reg(UOD_REG_REV,         1, KIND_RO,    UOD_REV_VALUE,    32'hFF,       0);
     define_reg(UOD_REG_STATUS,      1, KIND_RO,    0,                32'h1F,       1);
     define_reg(UOD_REG_OPEN0,       4, KIND_RO,    0,                32'hFFFFFFFF, 1);
-    define_reg(UOD_REG_VIOL,        1, KIND_W1C,   0,                32'h3F,       1);
+    define_reg(UOD_REG_VIOL,        1, KIND_W1C,   0,                32'h7F,       1);
     define_reg(UOD_REG_VIOL_FCLASS, 1, KIND_RO,    0,                32'h87,       1);
     define_reg(UOD_REG_VIOL_FBANK,  1, KIND_RO,    0,                32'h1F,       1);
     define_reg(UOD_REG_T_RCD,       1, KIND_RW,    UOD_TRCD_RST,     32'hFF,       0);
@@ -678,6 +686,12 @@ module uod_ref_model;
     define_reg(UOD_REG_TEMP_STAT,   5, KIND_RO,    0,                32'hFFFFFFFF, 1);
     for (int i = 0; i < UOD_TEMP_RANGES; i++)
       define_reg(UOD_REG_TEMP_SCALE0 + 8'(i), 1, KIND_RW, UOD_TEMP_SCALE_RESET, 32'h0F, 0);
+    define_reg(UOD_REG_RTAB_CTL,    1, KIND_RW,    1,                32'h01,       0);
+    define_reg(UOD_REG_RTAB_CMD,    1, KIND_WO,    0,                32'h03,       0);
+    define_reg(UOD_REG_RTAB_STAT,   1, KIND_RO,    0,                32'h0F,       1);
+    define_reg(UOD_REG_RTAB_CECNT,  1, KIND_RO,    0,                32'hFF,       1);
+    define_reg(UOD_REG_RTAB_FLOST,  1, KIND_RO,    0,                32'h9F,       1);
+    define_reg(UOD_REG_RTAB_LOST,   4, KIND_RO,    0,                32'hFFFFFFFF, 1);
   endfunction
 
   function automatic bit [31:0] reg_value(int base);
@@ -951,6 +965,7 @@ module uod_ref_model;
     chk_reset();
     log_reset();
     temp_reset();
+    rtab_reset();
     temp_latch      = '0;
     temp_latch_care = '1;
   endfunction
@@ -974,6 +989,7 @@ module uod_ref_model;
         hard_valid[b][e] = tb_top.u_fuse.entry_valid[b][e];
         hard_row[b][e]   = tb_top.u_fuse.entry_row[b][e];
       end
+    rtab_load_words();
   endfunction
 
   initial begin
@@ -985,8 +1001,8 @@ module uod_ref_model;
     in_reset         = 1;
     accept_from      = 0;
     init_unknown     = 1;
-    viol_care        = 6'b11_1111;
-    for (int i = 0; i < 6; i++) viol_counts[i] = 0;
+    viol_care        = 7'b111_1111;
+    for (int i = 0; i < 7; i++) viol_counts[i] = 0;
     for (int s = 0; s < 256; s++) syn_to_pos[s] = -1;
     for (int p = 0; p < UOD_CW_W; p++) begin
       h_col[p] = UOD_H_COLS[8*p +: 8];
@@ -1076,8 +1092,10 @@ module uod_ref_model;
   function automatic bit [17:0] map_row_at(bit [4:0] bank, bit [16:0] row, longint t);
     for (int j = UOD_NUM_SOFT - 1; j >= 0; j--)
       if (soft_valid[bank][j] && soft_row[bank][j] == row && soft_cycle[bank][j] < t) return {1'b1, 13'd0, 4'(8 + j)};
-    for (int e = UOD_NUM_HARD - 1; e >= 0; e--)
-      if (hard_valid[bank][e] && hard_row[bank][e] == row) return {1'b1, 13'd0, 4'(e)};
+    for (int e = UOD_NUM_HARD - 1; e >= 0; e--) begin
+      bit [16:0] entry_row;
+      if (rtab_entry(bank, e, entry_row) && entry_row == row) return {1'b1, 13'd0, 4'(e)};
+    end
     return {1'b0, row};
   endfunction
 
@@ -1215,6 +1233,7 @@ module uod_ref_model;
     bit [31:0] covered;
     bit        busy;
     bit        any_open;
+    bit        known;
     string     broken;
 
     bank      = bank_of(bg, ba);
@@ -1242,6 +1261,7 @@ module uod_ref_model;
           note = "state";
           return 0;
         end
+        if (rtab_row_refused(t, op, bank, note)) return 0;
         broken = row_spacing(t, op, bank);
         if (broken != "") begin
           violation(t, UOD_VIOL_SPACING, 5'(bank), 1);
@@ -1250,6 +1270,17 @@ module uod_ref_model;
         set_open(bank, 1, t);
         bank_lrow[bank] = row;
         bank_prow[bank] = map_row_at(5'(bank), row, t);
+        // The lookup reads the word in cycle 2. One that finds an
+        // uncorrectable entry still opens the row it mapped, and marks it
+        // untrusted for column commands from cycle 3.
+        rtab_untrusted_from[bank] = RTAB_NEVER;
+        rtab_untrusted_to[bank]   = RTAB_NEVER;
+        if (rtab_read(bank, t + 2)) begin
+          rtab_untrusted_from[bank] = t + 3;
+          rtab_act_detected[bank]   = t;
+          note = {note, " table lost"};
+          cover_hit("rtab_act_detecting");
+        end
         last_act[bank]  = t;
         act_history.push_back(t);
         while (act_history.size() > 8) void'(act_history.pop_front());
@@ -1281,6 +1312,7 @@ module uod_ref_model;
         set_open(bank, 0, t);
         last_pre[bank] = t;
         lane_op        = UOD_AOP_PRE;
+        rtab_closed(bank, t);
         return 1;
       end
 
@@ -1303,6 +1335,7 @@ module uod_ref_model;
         for (int b = 0; b < 32; b++) begin
           if (bank_open[b]) any_open = 1;
           if (bank_open[b]) set_open(b, 0, t);
+          rtab_closed(b, t);
           last_pre[b] = t;
         end
         lane_op = any_open ? UOD_AOP_PREA : 3'd6;
@@ -1331,6 +1364,7 @@ module uod_ref_model;
           note = "state";
           return 0;
         end
+        if (op == UOD_ROP_NRR && rtab_row_refused(t, op, bank, note)) return 0;
         broken = "";
         for (int b = 0; b < 32; b++)
           if (covered[b]) broken = {broken, check_gap(t, last_pre[b], UOD_REG_T_RP, UOD_TRP_MIN, "tRP")};
@@ -1343,7 +1377,16 @@ module uod_ref_model;
             slot_start[b] = t;
             slot_end[b]   = t + slot_length(op);
           end
-        if (op == UOD_ROP_NRR) nrr_accepted(t, bank, row);
+        if (op == UOD_ROP_NRR) begin
+          nrr_accepted(t, bank, row);
+          // An NRR whose own lookup finds an uncorrectable entry drops its row
+          if (rtab_read(bank, t + 2)) begin
+            nrr_log[nrr_log.size() - 1].lost = 1;
+            rtab_nrr_lost_drops++;
+            note = {note, " table lost"};
+            cover_hit("rtab_nrr_detecting");
+          end
+        end
         cover_hit($sformatf("slot_op_%0d", op));
         return 1;
       end
@@ -1366,6 +1409,7 @@ module uod_ref_model;
     bit [16:0] row;
     bit [17:0] prow;
     int        length;
+    bit        lost;
   } nrr_request_t;
 
   nrr_request_t nrr_log [$];
@@ -1377,6 +1421,7 @@ module uod_ref_model;
     request.row    = row;
     request.prow   = map_row_at(5'(bank), row, t);
     request.length = slot_length(UOD_ROP_NRR);
+    request.lost   = 0;
     nrr_log.push_back(request);
     while (nrr_log.size() > 64) void'(nrr_log.pop_front());
     if (request.prow[UOD_PROW_SPARE]) cover_hit("nrr_spare_row");
@@ -1424,6 +1469,14 @@ module uod_ref_model;
       note = "state";
       return 0;
     end
+    if (rtab_untrusted(bank, t)) begin
+      violation(t, UOD_VIOL_TABLE, 5'(bank), 0);
+      note = "table";
+      rtab_col_refusals++;
+      cover_hit("rtab_col_untrusted");
+      return 0;
+    end
+    if (rtab_untrusted_from[bank] != RTAB_NEVER && t < rtab_untrusted_from[bank]) cover_hit("rtab_col_early_executed");
     broken = col_spacing(t, op, bank);
     if (broken != "") begin
       violation(t, UOD_VIOL_SPACING, 5'(bank), 0);
@@ -2029,6 +2082,11 @@ module uod_ref_model;
   endfunction
 
   // ==========================================================================
+  // Protected hard table
+  // ==========================================================================
+`include "uod_ref_rtab.svh"
+
+  // ==========================================================================
   // Register port
   // ==========================================================================
   // Dynamic values that only the block knows are left out of the compare by
@@ -2050,23 +2108,54 @@ module uod_ref_model;
       // The specification gives no latency from a command to its flag, so
       // the flags are not compared for a few cycles after a violation.
       UOD_REG_VIOL: begin
-        v    = {26'd0, viol};
-        care = (t - last_violation < VIOL_SETTLE) ? '0 : {26'd0, viol_care};
+        v    = {25'd0, viol};
+        care = (t - last_violation < VIOL_SETTLE) ? '0 : {25'd0, viol_care};
       end
       UOD_REG_VIOL_FCLASS: begin
         v    = {24'd0, viol_fclass};
-        care = (viol_care == 6'h3F && t - last_violation >= VIOL_SETTLE) ? '1 : '0;
+        care = (viol_care == 7'h7F && t - last_violation >= VIOL_SETTLE) ? '1 : '0;
       end
       UOD_REG_VIOL_FBANK: begin
         v    = {27'd0, viol_fbank};
-        care = (viol_care == 6'h3F && t - last_violation >= VIOL_SETTLE) ? '1 : '0;
+        care = (viol_care == 7'h7F && t - last_violation >= VIOL_SETTLE) ? '1 : '0;
       end
       UOD_REG_RPR_STAT: begin
         v    = {29'd0, init_done, value[base][UOD_RPR_STAT_ERR], hard_busy};
         care = init_done ? 32'h7 : 32'h3;
+        // The specification does not say whether bit 2 drops during a reload
+        if (rtab_reload_w >= 0 && t >= rtab_reload_w + 1 && (rtab_reload_end < 0 || t <= rtab_reload_end))
+          care[UOD_RPR_STAT_LOADED] = 1'b0;
       end
       UOD_REG_RPR_SOFT: v = {28'd0, soft_map(5'(value[UOD_REG_RPR_BANK]))};
-      UOD_REG_RPR_HARD: v = {24'd0, hard_map(5'(value[UOD_REG_RPR_BANK]))};
+      // Entries in use of a bank with an uncorrectable entry are not given
+      UOD_REG_RPR_HARD: begin
+        bit known;
+        v = {24'd0, hard_map(5'(value[UOD_REG_RPR_BANK]))};
+        if (rtab_is_lost(value[UOD_REG_RPR_BANK][4:0], t, known) || !known) care = '0;
+      end
+      UOD_REG_RTAB_STAT: begin
+        bit [7:0] sv;
+        bit [7:0] sc;
+        rtab_stat(t, sv, sc);
+        v    = {24'd0, sv};
+        care = {24'd0, sc};
+      end
+      UOD_REG_RTAB_CECNT: begin
+        int lo;
+        int hi;
+        rtab_cecnt_range(t, lo, hi);
+        v    = lo;
+        care = (lo == hi) ? 32'hFF : 32'h00;
+        if (lo == 255) cover_hit("rtab_cecnt_saturated");
+      end
+      UOD_REG_RTAB_FLOST: begin
+        bit [7:0] fv;
+        bit [7:0] fc;
+        rtab_flost(t, fv, fc);
+        v    = {24'd0, fv};
+        care = {24'd0, fc};
+      end
+      UOD_REG_RTAB_LOST: rtab_lost_reg(t, v, care);
       UOD_REG_ECS_POS: begin
         v    = value[base];
         care = ecs_pos_known ? '1 : '0;
@@ -2202,7 +2291,12 @@ module uod_ref_model;
   function automatic void committed(int base, longint t);
     case (base)
       UOD_REG_SPPR_ROW: soft_repair(5'(value[UOD_REG_RPR_BANK]), 17'(value[base]), t);
-      UOD_REG_HPPR_ROW: hard_repair(5'(value[UOD_REG_RPR_BANK]), 17'(value[base]));
+      UOD_REG_HPPR_ROW: hard_repair(5'(value[UOD_REG_RPR_BANK]), 17'(value[base]), t);
+      UOD_REG_RTAB_CTL: begin
+        rtab_scrub_on = value[base][UOD_RTAB_CTL_SCRUB];
+        rtab_background_changed(t);
+      end
+      UOD_REG_ECS_CTL:  rtab_background_changed(t);
       UOD_REG_ECS_POS:  ecs_pos_known = (value[UOD_REG_ECS_CTL][1:0] == UOD_ECS_OFF);
       CHK_REG_TEST:     chk_test_at[t] = value[base][1:0];
       CHK_REG_TPOS:     chk_tpos_at[t] = value[base][7:0];
@@ -2220,6 +2314,13 @@ module uod_ref_model;
         end
       UOD_REG_RPR_CMD:
         if (data[UOD_RPR_CMD_SOFT_CLR]) release_soft(value[UOD_REG_RPR_BANK][4:0], t);
+      UOD_REG_RTAB_CMD: begin
+        if (data[UOD_RTAB_CMD_CLEAR]) begin
+          rtab_clears.push_back(t);
+          cover_hit("rtab_clear_cecnt");
+        end
+        if (data[UOD_RTAB_CMD_RELOAD]) rtab_start_reload(t);
+      end
       // The clear empties the log at the end of the next cycle, ahead of
       // that cycle's event
       UOD_REG_LOG_CMD:
@@ -2241,6 +2342,11 @@ module uod_ref_model;
       value[UOD_REG_RPR_STAT][UOD_RPR_STAT_ERR] = 1'b1;
       return;
     end
+    if (rtab_reload_running(t + 1)) begin
+      value[UOD_REG_RPR_STAT][UOD_RPR_STAT_ERR] = 1'b1;
+      cover_hit("rtab_repair_refused_reload");
+      return;
+    end
     old_prow                = map_row(bank, row);
     soft_valid[bank][entry] = 1;
     soft_row[bank][entry]   = row;
@@ -2255,14 +2361,35 @@ module uod_ref_model;
   endfunction
 
   // A hard repair becomes live when the fuse model acknowledges it
-  function automatic void hard_repair(bit [4:0] bank, bit [16:0] row);
+  function automatic void hard_repair(bit [4:0] bank, bit [16:0] row, longint t);
     int entry;
+    bit known;
     entry = 0;
     for (int e = 0; e < UOD_NUM_HARD; e++) if (hard_valid[bank][e]) entry = e + 1;
     if (entry >= UOD_NUM_HARD || hard_busy || !init_done) begin
       value[UOD_REG_RPR_STAT][UOD_RPR_STAT_ERR] = 1'b1;
       return;
     end
+    if (rtab_reload_running(t + 1)) begin
+      value[UOD_REG_RPR_STAT][UOD_RPR_STAT_ERR] = 1'b1;
+      cover_hit("rtab_repair_refused_reload");
+      return;
+    end
+    if (rtab_refuses(bank, t, known)) begin
+      value[UOD_REG_RPR_STAT][UOD_RPR_STAT_ERR] = 1'b1;
+      cover_hit("rtab_hard_refused_lost");
+      return;
+    end
+    if (!known) fail($sformatf("hard repair of bank %0d while a background read may have marked it lost", bank));
+    // The repair reads its word in the first free cycle after it is taken.
+    // A word that turns out bad marks the bank lost, and the repair is then
+    // refused as for a lost bank.
+    if (rtab_read(bank, t + 2)) begin
+      value[UOD_REG_RPR_STAT][UOD_RPR_STAT_ERR] = 1'b1;
+      cover_hit("rtab_hard_refused_lost");
+      return;
+    end
+    rtab_repair_word = rtab_word[bank];
     hard_busy  = 1;
     hard_bank  = bank;
     hard_entry = entry;
@@ -2279,6 +2406,11 @@ module uod_ref_model;
     hard_valid[bank][entry] = 1;
     hard_row[bank][entry]   = row;
     hard_busy               = 0;
+    // The commit writes the word of its own read with the new entry, which
+    // cancels any write-back of the word
+    rtab_repair_word[RTAB_ENTRY_W*entry +: RTAB_ENTRY_W] = rtab_encode({1'b1, row});
+    rtab_word[bank] = rtab_repair_word;
+    rtab_close_items(bank, tb_top.cycle);
     log_repair(tb_top.cycle + LOG_HARD_OFS, bank, row, old_prow);
   endfunction
 
