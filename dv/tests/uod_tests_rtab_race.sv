@@ -71,15 +71,15 @@
   // Table RAM access
   // ==========================================================================
   function automatic bit [UOD_RTAB_WORD_W-1:0] race_ram(int bank);
-    return u_dut.u_hard_ram.read_word(5'(bank));
+    return rtab_ram_word(bank);
   endfunction
 
   function automatic void race_flip(int bank, int index);
-    u_dut.u_hard_ram.flip_bit(5'(bank), index);
+    rtab_flip_word_bit(bank, index);
   endfunction
 
   function automatic void race_poke(int bank, bit [UOD_RTAB_WORD_W-1:0] word);
-    u_dut.u_hard_ram.write_word(5'(bank), word);
+    rtab_write(bank, word);
   endfunction
 
   // Two bits of one entry, which the code flags
@@ -106,11 +106,21 @@
     bit [31:0] lost;
   } race_regs_t;
 
+  task automatic race_read_lost(output bit [31:0] lost);
+    bit [7:0] low;
+    longint   at;
+    u_host.regr(UOD_REG_RTAB_LOST, low);
+    at = u_host.reg_cycle;
+    u_host.regr_n(UOD_REG_RTAB_LOST + 8'd1, UOD_RTAB_LOST_BYTES - 1, lost);
+    lost = {lost[23:0], low};
+    u_ref.rtab_observe_lost(at, lost);
+  endtask
+
   task automatic race_read_regs(output race_regs_t seen);
+    race_read_lost(seen.lost);
     u_host.regr(UOD_REG_RTAB_STAT, seen.stat);
     u_host.regr(UOD_REG_RTAB_CECNT, seen.cecnt);
     u_host.regr(UOD_REG_RTAB_FLOST, seen.flost);
-    u_host.regr_n(UOD_REG_RTAB_LOST, UOD_RTAB_LOST_BYTES, seen.lost);
   endtask
 
   // The expected state, with the sticky corrected bit taken from the count
@@ -159,6 +169,7 @@
       waited++;
     end
     if (race_ram(bank) !== clean) waited = -1;
+    else u_ref.rtab_observe_word(bank, clean, cycle);
   endtask
 
   // Cycles in which words bank and bank+1 are seen clean again, -1 if not
@@ -176,18 +187,9 @@
     end
   endtask
 
-  // Reload, then wait for its end through RTAB_STAT bit 1
   task automatic race_reload(output longint written);
-    bit [7:0] stat;
-    u_host.regw(UOD_REG_RTAB_CMD, 8'h01);
-    written = u_host.reg_cycle;
-    repeat (2) @(posedge clk);
-    do begin
-      repeat (32) @(posedge clk);
-      u_host.regr(UOD_REG_RTAB_STAT, stat);
-    end while (stat[UOD_RTAB_STAT_RELOAD] && cycle - written < 40000);
-    if (stat[UOD_RTAB_STAT_RELOAD]) check_fail("reload never ended");
-    u_ref.load_fuses();
+    rtab_reload(written);
+    rtab_wait_reload();
   endtask
 
   // Random valid entries in the fuse image before the load
@@ -331,13 +333,13 @@
 
   // From a negedge before the acknowledge: the acknowledge cycle and the
   // commit cycle, seen at the following negedge
-  task automatic race_hard_finish(int bank, bit [UOD_RTAB_WORD_W-1:0] before, bit plant_after, int index,
+  task automatic race_hard_finish(int bank, bit [UOD_RTAB_WORD_W-1:0] earlier, bit plant_after, int index,
                                   output longint ack, output longint commit);
     ack    = -1;
     commit = -1;
     repeat (400) begin
       if (fuse_prog_ack === 1'b1 && ack < 0) ack = cycle;
-      if (race_ram(bank) !== before && commit < 0) begin
+      if (race_ram(bank) !== earlier && commit < 0) begin
         commit = cycle - 1;
         if (plant_after) race_flip(bank, index);
         break;
@@ -359,7 +361,7 @@
     int                       cecnt;
     int                       index;
     int                       entry;
-    bit [UOD_RTAB_WORD_W-1:0] before;
+    bit [UOD_RTAB_WORD_W-1:0] earlier;
     bit [16:0]                rows [$];
     bit [UOD_RTAB_WORD_W-1:0] expected;
     longint                   written;
@@ -371,9 +373,9 @@
     u_host.regw(UOD_REG_RTAB_CTL, 8'h00);
 
     // Calibration: the commit cycle against the acknowledge
-    before = race_ram(BANK);
+    earlier = race_ram(BANK);
     race_hard_start(BANK, 17'd200, request);
-    race_hard_finish(BANK, before, 1'b0, 0, ack, commit);
+    race_hard_finish(BANK, earlier, 1'b0, 0, ack, commit);
     to_ack    = ack - request;
     to_commit = commit - ack;
     rows.push_back(17'd200);
@@ -390,14 +392,14 @@
     for (int offset = -1; offset <= 2; offset++) begin
       bit [16:0] row;
       row    = 17'(210 + offset);
-      before = race_ram(BANK);
+      earlier = race_ram(BANK);
       index  = $urandom % UOD_RTAB_WORD_W;
       race_hard_start(BANK, row, request);
       act_at = request + to_ack + to_commit + offset - 2;
       if (offset <= 0) begin
         repeat (10) @(negedge clk);
         race_flip(BANK, index);
-        before = race_ram(BANK);
+        earlier = race_ram(BANK);
       end
       fork
         begin
@@ -406,7 +408,7 @@
           if (u_host.last_cycle != act_at)
             check_fail($sformatf("ACT issued in cycle %0d, intended %0d", u_host.last_cycle, act_at));
         end
-        race_hard_finish(BANK, before, offset > 0, index, ack, commit);
+        race_hard_finish(BANK, earlier, offset > 0, index, ack, commit);
       join
       rows.push_back(row);
       cecnt++;
@@ -444,12 +446,374 @@
     race_check_regs(cecnt, 0, -1, 0, "after the reload");
   endtask
 
+  // ==========================================================================
+  // ECS lookups against a reload and a lost bank
+  // ==========================================================================
+  typedef enum int {
+    RACE_BY_RELOAD,
+    RACE_BY_REPAIR_READ
+  } race_blocker_e;
+
+  task automatic race_ecs_pos(output bit [27:0] position);
+    bit [31:0] value;
+    u_host.regr_n(UOD_REG_ECS_POS, 4, value);
+    position = value[27:0];
+  endtask
+
+  // Clear the lost banks with a reload, if any
+  task automatic race_recover();
+    bit [31:0] lost;
+    longint    written;
+    race_read_lost(lost);
+    if (lost != 0) race_reload(written);
+  endtask
+
+  // One ECSM in cycle slot, and a reload or a hard repair of a bank whose
+  // word holds a double flip committed offset cycles later. The codeword is
+  // checked (served) or not, and ECS_POS must agree.
+  task automatic race_ecsm_trial(race_blocker_e blocker, int offset, int bank, output bit served);
+    bit [27:0] before_pos;
+    bit [27:0] after_pos;
+    longint    slot;
+    longint    blocked;
+    int        mark;
+    int        programs;
+    string     where;
+
+    where = $sformatf("%s at offset %0d", blocker.name(), offset);
+    race_ecs_pos(before_pos);
+    programs = u_fuse.programs;
+    if (blocker == RACE_BY_REPAIR_READ) begin
+      race_double(bank, $urandom % UOD_NUM_HARD);
+      u_host.regw(UOD_REG_RPR_BANK, 8'(bank));
+      u_host.regw(UOD_REG_HPPR_ROW, 8'(40 + offset));
+      u_host.regw(UOD_REG_HPPR_ROW + 1, 8'd0);
+    end
+    mark = ecs_order.size();
+    slot = cycle + 24;
+    fork
+      begin
+        goto_cycle(slot);
+        u_host.ecs_manual();
+        if (u_host.row_cycle != slot) check_fail($sformatf("%s: ECSM in cycle %0d, intended %0d", where, u_host.row_cycle, slot));
+      end
+      begin
+        goto_cycle(slot + offset);
+        if (blocker == RACE_BY_RELOAD) u_host.regw(UOD_REG_RTAB_CMD, 8'h01);
+        else u_host.regw(UOD_REG_HPPR_ROW + 2, 8'd0);
+        blocked = u_host.reg_cycle;
+        if (blocked != slot + offset)
+          check_fail($sformatf("%s: write in cycle %0d, intended %0d", where, blocked, slot + offset));
+      end
+    join
+    ecs_wait_slots();
+    served = ecs_order.size() > mark;
+
+    // No codeword once the reload runs
+    if (blocker == RACE_BY_RELOAD)
+      for (int i = mark; i < ecs_order.size(); i++)
+        if (ecs_when[i] >= blocked + 2)
+          check_fail($sformatf("%s: ECS read in cycle %0d, reload running from %0d", where, ecs_when[i], blocked + 2));
+    if (blocker == RACE_BY_RELOAD) begin
+      rtab_wait_reload();
+      for (int i = mark; i < ecs_order.size(); i++)
+        if (ecs_when[i] >= blocked + 2)
+          check_fail($sformatf("%s: ECS read in cycle %0d during the reload", where, ecs_when[i]));
+    end
+    race_ecs_pos(after_pos);
+    if (served) begin
+      u_ref.cover_hit("rtab_race_ecs_served");
+      if (ecs_order.size() != mark + 1 || ecs_order[mark] != before_pos || after_pos != before_pos + 1)
+        check_fail($sformatf("%s: %0d codewords checked from %h, ECS_POS %h then %h", where, ecs_order.size() - mark,
+                             ecs_order[mark], before_pos, after_pos));
+    end else begin
+      u_ref.cover_hit("rtab_race_ecs_not_served");
+      if (after_pos != before_pos)
+        check_fail($sformatf("%s: no codeword checked, ECS_POS moved from %h to %h", where, before_pos, after_pos));
+    end
+    $display("tb: %s: ECSM in cycle %0d %s", where, slot, served ? "served" : "not served");
+
+    // The repair read marks the bank lost, so the request itself is refused
+    if (blocker == RACE_BY_REPAIR_READ) begin
+      bit [31:0] lost;
+      repeat (8) @(posedge clk);
+      race_read_lost(lost);
+      if (!lost[bank]) check_fail($sformatf("%s: bank %0d not lost after the repair read of its double flip", where, bank));
+      if (u_fuse.programs != programs)
+        check_fail($sformatf("%s: the repair of a bank its own read found lost was programmed", where));
+      u_ref.hard_busy = 0;
+      race_recover();
+    end
+  endtask
+
+  // Offsets in ascending order: not served up to a point, served after it
+  task automatic race_ecsm_sweep(race_blocker_e blocker, int first, int last, int bank);
+    bit served;
+    bit seen_served;
+    bit seen_refused;
+    seen_served  = 0;
+    seen_refused = 0;
+    for (int offset = first; offset <= last; offset++) begin
+      race_ecsm_trial(blocker, offset, bank, served);
+      if (!served && seen_served)
+        check_fail($sformatf("%s at offset %0d: not served, though an earlier write was", blocker.name(), offset));
+      seen_served  |= served;
+      seen_refused |= !served;
+    end
+    if (!seen_served || !seen_refused)
+      check_fail($sformatf("%s offsets %0d to %0d never straddled the ECS lookup", blocker.name(), first, last));
+  endtask
+
   task automatic test_rtab_ecs_lost();
-    check_fail("not written");
+    localparam int OTHER = 9;
+    ecs_result_t expected;
+    bit [27:0]   position;
+    bit [27:0]   after;
+    bit [31:0]   lost;
+    int          lead;
+    int          mark;
+    int          slots;
+    int          passes;
+    longint      written;
+    bit          served;
+
+    for (int e = 0; e < 4; e++) u_fuse.preset(OTHER, e, 1'b1, 17'(50 + e));
+    start_block(2);
+    u_fuse.pause_percent = 0;
+    u_host.regw(UOD_REG_RTAB_CTL, 8'h00);
+    u_host.regw(UOD_REG_ECS_TMODE, 8'h80);
+    u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_MANUAL});
+    ecs_preset(ecs_key(0, 3, 10));
+    ecs_watch_clear(1'b0);
+
+    // The ECS read of a plain ECSM gives the sweep its place
+    mark = ecs_order.size();
+    u_host.ecs_manual();
+    ecs_wait_slots();
+    if (ecs_order.size() != mark + 1) check_fail("a plain ECSM checked no codeword");
+    else begin
+      lead = ecs_when[mark] - u_host.row_cycle;
+      $display("tb: ECSM codeword read %0d cycles after the command", lead);
+      race_ecsm_sweep(RACE_BY_RELOAD, lead - 14, lead + 1, 0);
+      race_ecsm_sweep(RACE_BY_REPAIR_READ, lead - 14, lead + 1, OTHER);
+    end
+
+    // The ECS lookup's own read finds the bank lost, and no chunk starts
+    // until the reload
+    race_ecs_pos(position);
+    race_double(position[10:6], $urandom % UOD_NUM_HARD);
+    mark = ecs_order.size();
+    for (int i = 0; i < 3; i++) begin
+      u_host.ecs_manual();
+      ecs_wait_slots();
+    end
+    race_read_lost(lost);
+    if (lost != 32'(1) << position[10:6])
+      check_fail($sformatf("RTAB_LOST %h after the ECS lookup of a double flip in bank %0d", lost, position[10:6]));
+    if (ecs_order.size() != mark) check_fail($sformatf("%0d codewords checked with bank %0d lost", ecs_order.size() - mark,
+                                                       position[10:6]));
+    race_ecs_pos(after);
+    if (after != position) check_fail($sformatf("ECS_POS moved from %h to %h with a lost bank", position, after));
+    race_reload(written);
+    race_ecs_pos(position);
+    u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
+
+    // A whole pass in REFAB slots, a reload in the middle of one slot and a
+    // repair read of a double flip in another
+    u_host.regw(UOD_REG_ECS_CMD, 8'h01);
+    for (int i = 0; i < 8; i++) plant_corrected($urandom % 32, 0, $urandom % 64);
+    plant_uncorrectable(30, 0, 1);
+    plant_uncorrectable(2, 0, 63);
+    expected = ecs_predict(1, 1);
+    ecs_preset(ecs_key(0, 0, 0));
+    ecs_auto_setup(0, 1);
+    ecs_watch_clear(1'b0);
+    slots  = 0;
+    passes = 0;
+    while (passes == 0 && slots < 8 * 32) begin
+      longint slot;
+      if (u_ref.open_map() != 0) u_host.prea();
+      mark = ecs_order.size();
+      slot = cycle + 4;
+      fork
+        begin
+          goto_cycle(slot);
+          u_host.ref_ab();
+        end
+        if (slots == 5 || slots == 17) begin
+          goto_cycle(slot + 2 + $urandom % 60);
+          if (slots == 5) u_host.regw(UOD_REG_RTAB_CMD, 8'h01);
+          else begin
+            race_double(OTHER, $urandom % UOD_NUM_HARD);
+            u_host.regw(UOD_REG_RPR_BANK, 8'(OTHER));
+            u_host.regw_n(UOD_REG_HPPR_ROW, 3, 32'd90);
+          end
+        end
+      join
+      ecs_wait_slots();
+      ecs_check_chunks(mark, $sformatf("REFAB %0d", slots));
+      if (slots == 5 || slots == 17) begin
+        repeat (8) @(posedge clk);
+        u_ref.hard_busy = 0;
+        race_recover();
+        if (slots == 5) rtab_wait_reload();
+      end
+      slots++;
+      ecs_read_passes(passes);
+    end
+    if (passes != 1) check_fail($sformatf("no ECS pass end after %0d REFAB slots", slots));
+    void'(ecs_check_visits(ecs_key(0, 0, 0), ecs_key(0, 31, 63), "pass with a reload and a lost bank"));
+    ecs_check_snapshot(expected, 1, "pass with a reload and a lost bank");
+    if (ecs_errors != 0) check_fail($sformatf("%0d ECS watch errors", ecs_errors));
+    u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
+  endtask
+
+  // ==========================================================================
+  // Random traffic with flips in the table
+  // ==========================================================================
+  int race_flips;
+  int race_doubles;
+  int race_reloads;
+
+  // A flip in a random word and entry, a double flip in one case of
+  // double_in
+  function automatic void race_random_flip(int double_in);
+    int bank;
+    int entry;
+    bank  = $urandom % 32;
+    entry = $urandom % UOD_NUM_HARD;
+    if ($urandom % double_in == 0) begin
+      race_double(bank, entry);
+      race_doubles++;
+    end else begin
+      race_flip(bank, UOD_RTAB_ENT_W * entry + $urandom % UOD_RTAB_ENT_W);
+      race_flips++;
+    end
+  endfunction
+
+  // Row operations on a few rows of a few banks, so that rows reach the
+  // alert threshold, with table flips, reloads and register reads
+  task automatic race_traffic_rows(int count, int banks [$], bit [16:0] rows [$]);
+    int row_ops;
+    row_ops = 0;
+    while (row_ops < count) begin
+      int        choice;
+      int        bank;
+      bit [7:0]  data;
+      bit [31:0] lost;
+      choice = $urandom % 100;
+      bank   = banks[$urandom % banks.size()];
+      if (choice < 3) begin
+        traffic_closing = '1;
+        if (u_ref.open_map() != 0) u_host.prea();
+        u_host.ref_ab();
+      end else if (choice < 5) begin
+        bit [1:0] ba;
+        ba = 2'($urandom);
+        for (int g = 0; g < 8; g++) traffic_closing[g * 4 + ba] = 1'b1;
+        for (int g = 0; g < 8; g++) if (u_ref.bank_open[g * 4 + ba]) u_host.pre(3'(g), ba);
+        u_host.ref_sb(ba);
+      end else if (choice < 7) begin
+        traffic_closing[bank] = 1'b1;
+        if (u_ref.bank_open[bank]) u_host.pre(3'(bank / 4), 2'(bank % 4));
+        u_host.rfm(3'(bank / 4), 2'(bank % 4));
+      end else if (choice < 8) begin
+        traffic_closing = '1;
+        if (u_ref.open_map() != 0) u_host.prea();
+        u_host.ecs_manual();
+      end else if (choice < 12) begin
+        case ($urandom % 4)
+          0: u_host.regr(UOD_REG_RTAB_STAT, data);
+          1: u_host.regr(UOD_REG_RTAB_CECNT, data);
+          2: u_host.regr(UOD_REG_RTAB_FLOST, data);
+          default: race_read_lost(lost);
+        endcase
+      end else if (choice < 17) begin
+        race_random_flip(6);
+      end else if (choice < 18) begin
+        u_host.regw(UOD_REG_RTAB_CMD, 8'h01);
+        race_reloads++;
+      end else if (choice < 62) begin
+        if (!u_ref.bank_open[bank]) u_host.act(3'(bank / 4), 2'(bank % 4), rows[$urandom % rows.size()]);
+      end else begin
+        traffic_closing[bank] = 1'b1;
+        if (u_ref.bank_open[bank]) u_host.pre(3'(bank / 4), 2'(bank % 4));
+      end
+      traffic_closing = '0;
+      row_ops++;
+      if (row_ops % 200 == 0)
+        $display("tb: cycle %0d, %0d row and %0d column commands, %0d flips, %0d double flips, %0d reloads", cycle,
+                 u_host.row_cmds, u_host.col_cmds, race_flips, race_doubles, race_reloads);
+    end
+    traffic_rows_done = 1;
   endtask
 
   task automatic test_rtab_random_flips();
-    check_fail("not written");
+    localparam int THRESHOLD = 32;
+    int          banks [$];
+    bit [16:0]   rows [$];
+    int          slots;
+    int          passes;
+    bit [7:0]    stat;
+    bit [31:0]   lost;
+    longint      written;
+
+    race_flips   = 0;
+    race_doubles = 0;
+    race_reloads = 0;
+    for (int i = 0; i < 6; i++) banks.push_back($urandom % 32);
+    for (int i = 0; i < 6; i++) rows.push_back(17'(8 + $urandom % 48));
+    foreach (banks[i])
+      for (int e = 0; e < 3; e++) u_fuse.preset(banks[i], e, 1'b1, rows[(i + e) % rows.size()]);
+    start_block(2);
+    u_fuse.pause_percent = 0;
+    set_threshold(THRESHOLD, 1'b0);
+    traffic_minima();
+    u_host.regw(UOD_REG_ECS_CMD, 8'h01);
+    for (int i = 0; i < 6; i++) plant_corrected($urandom % 32, 0, $urandom % 64);
+    ecs_preset(ecs_key(0, 0, 0));
+    ecs_auto_setup(0, 1);
+    ecs_watch_clear(1'b0);
+
+    fork
+      race_traffic_rows(1500, banks, rows);
+      while (!traffic_rows_done) begin
+        int bank;
+        int choice;
+        traffic_bank(bank);
+        if (bank < 0) continue;
+        choice = $urandom % 10;
+        if (choice < 4) u_host.rd(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8));
+        else if (choice < 7) u_host.wr(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8), random_data());
+        else u_host.wrm(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8), random_data(), 16'($urandom));
+      end
+    join
+    u_host.skip_closed = 0;
+    u_host.drain();
+    if (u_ref.viol[4:0] != 0) check_fail($sformatf("the model saw violations in legal traffic: %b", u_ref.viol));
+    u_host.prea();
+
+    // Table back in service, then the pass completed in REFAB slots
+    if (u_ref.rtab_reload_running(cycle)) rtab_wait_reload();
+    race_recover();
+    slots = 0;
+    ecs_read_passes(passes);
+    while (passes == 0 && slots < 8 * 32) begin
+      if (u_ref.open_map() != 0) u_host.prea();
+      u_host.ref_ab();
+      slots++;
+      ecs_wait_slots();
+      ecs_read_passes(passes);
+    end
+    if (passes == 0) check_fail($sformatf("no ECS pass end after the traffic and %0d REFAB slots", slots));
+    void'(ecs_check_visits(ecs_key(0, 0, 0), ecs_key(0, 31, 63), "pass under traffic with table flips"));
+    if (ecs_errors != 0) check_fail($sformatf("%0d ECS watch errors", ecs_errors));
+    u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
+    if (race_doubles != 0) u_ref.cover_hit("rtab_race_random_lost");
+    if (race_flips != 0) u_ref.cover_hit("rtab_race_random_corrected");
+    $display("tb: %0d flips, %0d double flips, %0d reloads, %0d alerts", race_flips, race_doubles, race_reloads,
+             u_alert.rises);
+    $display("METRIC max_over_T %0d", u_array.max_true_count - THRESHOLD);
   endtask
 
   // ==========================================================================
@@ -501,8 +865,7 @@
       // A flip and a changed image make the rewrite visible
       race_flip($urandom % 32, $urandom % UOD_RTAB_WORD_W);
       race_fuse_preset(2, 3);
-      u_host.regw(UOD_REG_RTAB_CMD, 8'h01);
-      written = u_host.reg_cycle;
+      rtab_reload(written);
       repeat (4) @(posedge clk);
       while (u_fuse.load_index < points[p] && cycle - written < 20000) @(posedge clk);
       #0.2ns;
