@@ -594,8 +594,8 @@
     else begin
       lead = ecs_when[mark] - u_host.row_cycle;
       $display("tb: ECSM codeword read %0d cycles after the command", lead);
-      race_ecsm_sweep(RACE_BY_RELOAD, lead - 14, lead + 1, 0);
-      race_ecsm_sweep(RACE_BY_REPAIR_READ, lead - 14, lead + 1, OTHER);
+      race_ecsm_sweep(RACE_BY_RELOAD, -3, lead + 1, 0);
+      race_ecsm_sweep(RACE_BY_REPAIR_READ, -3, lead + 1, OTHER);
     end
 
     // The ECS lookup's own read finds the bank lost, and no chunk starts
