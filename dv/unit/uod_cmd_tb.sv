@@ -116,6 +116,18 @@ module uod_cmd_tb;
   logic        chk_wr_fail = 1'b0;
   logic        chk_rd_fail = 1'b0;
 
+  // Hard-table stand-ins of the row unit
+  logic [31:0] row_rtab_refuse = '0;
+  logic        row_rtab_untrust_valid = 1'b0;
+  logic [ 4:0] row_rtab_untrust_bank = '0;
+  logic [ 7:0] row_rtab_ce_cnt = '0;
+  logic        row_rtab_ce_seen = 1'b0;
+  logic        row_rtab_reloading = 1'b0;
+  logic [31:0] row_rtab_lost = '0;
+  logic        row_rtab_first_valid = 1'b0;
+  logic [ 4:0] row_rtab_first_bank = '0;
+  logic        row_rtab_wb_pend = 1'b0;
+
   // Log stand-in: the entry follows the slot select without a register, as
   // the log drives it
   logic [63:0] log_slot                  [16];
@@ -145,7 +157,7 @@ module uod_cmd_tb;
   logic [ 4:0] reg_ref_sel;
   logic        reg_ref_init_short;
   logic [ 3:0] reg_ref_init_k;
-  logic [ 5:0] reg_viol_clr;
+  logic [ 6:0] reg_viol_clr;
   logic        reg_ecc_bypass;
   logic        reg_chk_ovr_en;
   logic [ 7:0] reg_chk_ovr_val;
@@ -185,6 +197,9 @@ module uod_cmd_tb;
   logic        reg_temp_force;
   logic [ 2:0] reg_temp_range;
   logic [31:0] reg_temp_scale;
+  logic        reg_rtab_scrub_en;
+  logic        reg_rtab_reload;
+  logic        reg_rtab_clear;
 
   // Command outputs
   logic        cmd_row_valid_p2;
@@ -202,7 +217,7 @@ module uod_cmd_tb;
   logic [ 5:0] cmd_col_col_p2;
   logic        cmd_col_half_p2;
   logic        cmd_org_x4;
-  logic [ 5:0] cmd_viol_flags;
+  logic [ 6:0] cmd_viol_flags;
   logic        cmd_viol_first_valid;
   logic [ 2:0] cmd_viol_first_class;
   logic [ 4:0] cmd_viol_first_bank;
@@ -246,6 +261,9 @@ module uod_cmd_tb;
       .ref_busy            (ref_busy),
       .ref_init_done       (ref_init_done),
       .row_init_done       (row_init_done),
+      .row_rtab_refuse       (row_rtab_refuse),
+      .row_rtab_untrust_valid(row_rtab_untrust_valid),
+      .row_rtab_untrust_bank (row_rtab_untrust_bank),
       .mit_bo_viol_valid   (mit_bo_viol_valid),
       .mit_bo_viol_bank    (mit_bo_viol_bank),
       .ref_ref_viol_valid  (ref_ref_viol_valid),
@@ -392,7 +410,17 @@ module uod_cmd_tb;
       .temp_range_use      (temp_range_use),
       .temp_rise_wait      (temp_rise_wait),
       .temp_t_eff          (temp_t_eff),
-      .temp_pro_thr        (temp_pro_thr)
+      .temp_pro_thr        (temp_pro_thr),
+      .reg_rtab_scrub_en   (reg_rtab_scrub_en),
+      .reg_rtab_reload     (reg_rtab_reload),
+      .reg_rtab_clear      (reg_rtab_clear),
+      .row_rtab_ce_cnt     (row_rtab_ce_cnt),
+      .row_rtab_ce_seen    (row_rtab_ce_seen),
+      .row_rtab_reloading  (row_rtab_reloading),
+      .row_rtab_lost       (row_rtab_lost),
+      .row_rtab_first_valid(row_rtab_first_valid),
+      .row_rtab_first_bank (row_rtab_first_bank),
+      .row_rtab_wb_pend    (row_rtab_wb_pend)
   );
 
   // ==========================================================================
@@ -453,7 +481,7 @@ module uod_cmd_tb;
   logic [27:0] m_preset_pos;
 
   // Pulses expected in the current cycle
-  logic [ 5:0] m_viol_clr;
+  logic [ 6:0] m_viol_clr;
   logic        m_mit_ovf_clr;
   logic        m_mit_nrr_clr;
   logic        m_mit_cnt_clr;
@@ -464,6 +492,8 @@ module uod_cmd_tb;
   logic        m_sppr_clr;
   logic        m_rpr_err_clr;
   logic        m_log_clr;
+  logic        m_rtab_reload;
+  logic        m_rtab_clear;
 
   // Self-checking tree faults
   bit          m_chk_wr;
@@ -498,7 +528,7 @@ module uod_cmd_tb;
     define_reg('h01, 1, KIND_RO, 'h01, 'hFF);
     define_reg('h02, 1, KIND_RO, 0, 'h1F);
     define_reg('h03, 4, KIND_RO, 0, 'hFFFF_FFFF);
-    define_reg('h08, 1, KIND_W1C, 0, 'h3F);
+    define_reg('h08, 1, KIND_W1C, 0, 'h7F);
     define_reg('h09, 1, KIND_RO, 0, 'h87);
     define_reg('h0A, 1, KIND_RO, 0, 'h1F);
     for (int index = 0; index < 16; index++)
@@ -565,6 +595,12 @@ module uod_cmd_tb;
     define_reg('hB0, 1, KIND_RW, 0, 'h87);
     define_reg('hB2, 5, KIND_RO, 0, 'h07_FF07_FF7F);
     for (int index = 0; index < 8; index++) define_reg('hB8 + index, 1, KIND_RW, 15, 'h0F);
+    define_reg('hC0, 1, KIND_RW, 1, 'h01);
+    define_reg('hC1, 1, KIND_WO, 0, 'h03);
+    define_reg('hC2, 1, KIND_RO, 0, 'h0F);
+    define_reg('hC3, 1, KIND_RO, 0, 'hFF);
+    define_reg('hC4, 1, KIND_RO, 0, 'h9F);
+    define_reg('hC8, 4, KIND_RO, 0, 'hFFFF_FFFF);
   end
 
   // ==========================================================================
@@ -572,6 +608,7 @@ module uod_cmd_tb;
   // ==========================================================================
 
   bit            m_open          [32];
+  bit            m_untrust       [32];
   logic   [16:0] m_row           [32];
   longint        m_act_t         [32];
   longint        m_pre_t         [32];
@@ -579,7 +616,7 @@ module uod_cmd_tb;
   longint        m_wr_t          [32];
   longint        m_slot_to       [32];
   longint        m_faw           [ $];
-  logic   [ 5:0] m_flags;
+  logic   [ 6:0] m_flags;
   bit            m_first_valid;
   logic   [ 2:0] m_first_class;
   logic   [ 4:0] m_first_bank;
@@ -651,6 +688,7 @@ module uod_cmd_tb;
   task automatic model_reset();
     for (int bank = 0; bank < 32; bank++) begin
       m_open[bank] = 0;
+      m_untrust[bank] = 0;
       m_row[bank] = '0;
       m_act_t[bank] = NEVER;
       m_pre_t[bank] = NEVER;
@@ -680,6 +718,7 @@ module uod_cmd_tb;
     m_chk_count = 0;
     {m_viol_clr, m_mit_ovf_clr, m_mit_nrr_clr, m_mit_cnt_clr, m_trn_clear, m_ecs_preset} = '0;
     {m_sppr_req, m_hppr_req, m_sppr_clr, m_rpr_err_clr, m_log_clr} = '0;
+    {m_rtab_reload, m_rtab_clear} = '0;
     m_read_due = 0;
   endtask
 
@@ -689,7 +728,10 @@ module uod_cmd_tb;
     bit row_viol = 0, col_viol = 0;
     int row_class = 0, col_class = 0, row_bank = 0;
     logic [31:0] covered = '0, busy = '0, open = '0, space = '0;
-    logic [5:0] set = '0, kept;
+    logic [6:0] set = '0, kept;
+    logic [31:0] untrust = '0;
+    bit lane_viol, lane_first;
+    int lane_class, lane_bank;
     bit col_take = 0, row_take = 0, row_space = 0, col_space = 0;
     int group;
     bit init_done = p_init_done;
@@ -697,6 +739,8 @@ module uod_cmd_tb;
     for (int bank = 0; bank < 32; bank++) begin
       busy[bank] = extra_busy[bank] || (a <= m_slot_to[bank]);
       open[bank] = m_open[bank];
+      untrust[bank] = m_untrust[bank] ||
+          (row_rtab_untrust_valid && row_rtab_untrust_bank == bank);
     end
     {e_row_valid, e_slot_valid, e_nrr_valid, e_col_valid} = '0;
 
@@ -710,6 +754,9 @@ module uod_cmd_tb;
       end else if (!open[bank]) begin
         col_viol  = 1;
         col_class = UOD_VIOL_STATE;
+      end else if (untrust[bank]) begin
+        col_viol  = 1;
+        col_class = UOD_VIOL_TABLE;
       end else begin
         col_take = 1;
         if (a - m_act_t[bank] < effective_min(MIN_RCD)) col_space = 1;
@@ -762,6 +809,11 @@ module uod_cmd_tb;
         row_viol  = 1;
         row_class = UOD_VIOL_STATE;
         row_bank  = lowest(covered & open, 0);
+      end else if ((p_row_op == UOD_ROP_ACT || p_row_op == UOD_ROP_NRR) &&
+                   row_rtab_refuse[bank]) begin
+        row_viol  = 1;
+        row_class = UOD_VIOL_TABLE;
+        row_bank  = bank;
       end else if (p_row_op == UOD_ROP_PRE && !open[bank]) begin
         row_take = 0;
       end else begin
@@ -854,6 +906,9 @@ module uod_cmd_tb;
       end
     end
 
+    // A mark stays only on a bank that is open after this cycle's row command
+    for (int bank = 0; bank < 32; bank++) m_untrust[bank] = untrust[bank] && m_open[bank];
+
     // Flags and the first-violation latch
     if (row_viol) set[row_class] = 1'b1;
     if (col_viol) set[col_class] = 1'b1;
@@ -867,18 +922,28 @@ module uod_cmd_tb;
     end else begin
       m_first_valid = 1;
       if (kept == 0) begin
+        lane_viol = row_viol || col_viol;
         if (row_viol && (!col_viol || row_class <= col_class)) begin
-          m_first_class = row_class;
-          m_first_bank  = row_bank;
-        end else if (col_viol) begin
-          m_first_class = col_class;
-          m_first_bank  = p_col_bank;
+          lane_class = row_class;
+          lane_bank  = row_bank;
+        end else begin
+          lane_class = col_class;
+          lane_bank  = p_col_bank;
+        end
+        lane_first = lane_viol && (!mit_bo_viol_valid || lane_class < UOD_VIOL_BACKOFF) &&
+            (!ref_ref_viol_valid || lane_class < UOD_VIOL_REFRESH);
+        if (lane_first) begin
+          m_first_class = lane_class;
+          m_first_bank  = lane_bank;
         end else if (mit_bo_viol_valid) begin
           m_first_class = UOD_VIOL_BACKOFF;
           m_first_bank  = mit_bo_viol_bank;
-        end else begin
+        end else if (ref_ref_viol_valid) begin
           m_first_class = UOD_VIOL_REFRESH;
           m_first_bank  = ref_ref_viol_bank;
+        end else begin
+          m_first_class = lane_class;
+          m_first_bank  = lane_bank;
         end
       end
     end
@@ -927,6 +992,10 @@ module uod_cmd_tb;
         return {temp_pro_thr, 5'b00000, temp_t_eff, 1'b0, temp_range_use, temp_rise_wait,
                 temp_range_acc};
       end
+      'hC2: return {row_rtab_wb_pend, |row_rtab_lost, row_rtab_reloading, row_rtab_ce_seen};
+      'hC3: return row_rtab_ce_cnt;
+      'hC4: return {row_rtab_first_valid, 2'b00, row_rtab_first_bank};
+      'hC8: return row_rtab_lost;
       default: return '0;
     endcase
   endfunction
@@ -977,7 +1046,7 @@ module uod_cmd_tb;
     int top = base + m_bytes[base] - 1;
     logic [7:0] data = reg_wdata & m_mask[addr];
 
-    m_viol_clr = (write && addr == 'h08) ? reg_wdata[5:0] : '0;
+    m_viol_clr = (write && addr == 'h08) ? reg_wdata[6:0] : '0;
     m_mit_ovf_clr = write && addr == 'h4C && reg_wdata[0];
     m_mit_nrr_clr = write && addr == 'h4C && reg_wdata[1];
     m_mit_cnt_clr = write && addr == 'h51 && reg_wdata[0];
@@ -988,6 +1057,8 @@ module uod_cmd_tb;
     m_sppr_clr = write && addr == 'h87 && reg_wdata[0];
     m_rpr_err_clr = write && addr == 'h88 && reg_wdata[1];
     m_log_clr = write && addr == 'h91 && reg_wdata[0];
+    m_rtab_reload = write && addr == 'hC1 && reg_wdata[0];
+    m_rtab_clear = write && addr == 'hC1 && reg_wdata[1];
 
     if (!(write && addr == 'h30) && enc_inj_done) m_val['h30][2] = 1'b0;
     if (!write) return;
@@ -1102,6 +1173,7 @@ module uod_cmd_tb;
     expect_equal("reg_sppr_row", reg_sppr_row, value_of('h81));
     expect_equal("reg_hppr_row", reg_hppr_row, value_of('h84));
     expect_equal("reg_log_en", reg_log_en, m_val['h90][0]);
+    expect_equal("reg_rtab_scrub_en", reg_rtab_scrub_en, m_val['hC0][0]);
     expect_equal("reg_log_idx", reg_log_idx, m_val['h92][3:0]);
     expect_equal("reg_temp_force", reg_temp_force, m_val['hB0][7]);
     expect_equal("reg_temp_range", reg_temp_range, m_val['hB0][2:0]);
@@ -1121,6 +1193,8 @@ module uod_cmd_tb;
     expect_equal("reg_sppr_clr", reg_sppr_clr, m_sppr_clr);
     expect_equal("reg_rpr_err_clr", reg_rpr_err_clr, m_rpr_err_clr);
     expect_equal("reg_log_clr", reg_log_clr, m_log_clr);
+    expect_equal("reg_rtab_reload", reg_rtab_reload, m_rtab_reload);
+    expect_equal("reg_rtab_clear", reg_rtab_clear, m_rtab_clear);
   endtask
 
   // One model step per clock edge, on the values of the cycle that ends
@@ -1186,6 +1260,7 @@ module uod_cmd_tb;
       reg_wr = 1'b0;
       mit_bo_viol_valid = 1'b0;
       ref_ref_viol_valid = 1'b0;
+      row_rtab_untrust_valid = 1'b0;
       enc_inj_done = 1'b0;
       draw_chk_pulses();
     end
@@ -1273,7 +1348,7 @@ module uod_cmd_tb;
   endtask
 
   task automatic clear_flags();
-    regw(UOD_REG_VIOL, 8'h3F);
+    regw(UOD_REG_VIOL, 8'h7F);
     tick(2);
   endtask
 
@@ -1966,6 +2041,11 @@ module uod_cmd_tb;
     {temp_rise_wait, temp_range_use, temp_range_acc} = 7'($urandom);
     temp_t_eff = 11'($urandom);
     temp_pro_thr = 11'($urandom);
+    row_rtab_ce_cnt = $urandom;
+    {row_rtab_ce_seen, row_rtab_reloading, row_rtab_wb_pend} = 3'($urandom);
+    row_rtab_lost = ($urandom_range(0, 1) == 0) ? 32'd0 : $urandom;
+    row_rtab_first_valid = $urandom;
+    row_rtab_first_bank = $urandom;
   endtask
 
   task automatic test_registers();
@@ -2033,8 +2113,8 @@ module uod_cmd_tb;
 
     // Latches: the low byte takes the whole value, updates meet the read
     for (int round = 0; round < 8; round++) begin
-      int bases[16] = '{'h03, 'h2E, 'h48, 'h4D, 'h4F, 'h58, 'h68, 'h70, 'h73, 'h76, 'h7A, 'h94,
-                        'h96, 'h98, 'hA0, 'hB2};
+      int bases[17] = '{'h03, 'h2E, 'h48, 'h4D, 'h4F, 'h58, 'h68, 'h70, 'h73, 'h76, 'h7A, 'h94,
+                        'h96, 'h98, 'hA0, 'hB2, 'hC8};
       foreach (bases[index]) begin
         int base = bases[index];
         regr(base[7:0], data);
@@ -2086,7 +2166,7 @@ module uod_cmd_tb;
     for (int index = 0; index < 200; index++) begin
       reg_req = 1'b1;
       reg_wr = $urandom_range(0, 1);
-      reg_addr = $urandom_range(0, 'hBF);
+      reg_addr = $urandom_range(0, 'hCF);
       reg_wdata = $urandom;
       if (reg_addr == UOD_REG_T_RFCAB + 1 || reg_addr == UOD_REG_T_RFCSB + 1 ||
           reg_addr == UOD_REG_T_RFM + 1 || reg_addr == UOD_REG_T_ECSM + 1 ||
@@ -2553,6 +2633,302 @@ module uod_cmd_tb;
   endtask
 
   // ==========================================================================
+  // Hard-table refusal and untrusted rows
+  // ==========================================================================
+
+  task automatic untrust_pulse(input int bank);
+    row_rtab_untrust_valid = 1'b1;
+    row_rtab_untrust_bank  = bank[4:0];
+  endtask
+
+  // An ACT in the current cycle, the row unit's untrust pulse in its cycle 4
+  // and a column command at the given gap (0 for none)
+  task automatic act_untrusted(input int bank, input int gap, input logic [1:0] op);
+    set_row(UOD_ROP_ACT, bank, 17'd40);
+    tick();
+    for (int offset = 1; offset <= 6; offset++) begin
+      if (offset == gap) set_col(op, bank, 7'd3);
+      if (offset == 4) untrust_pulse(bank);
+      tick();
+    end
+  endtask
+
+  task automatic expect_open(input string what, input int bank, input bit expected);
+    checks++;
+    if (cmd_open_banks[bank] !== expected) begin
+      errors++;
+      $error("%s: bank %0d open %b, test expects %b", what, bank, cmd_open_banks[bank], expected);
+    end
+  endtask
+
+  // A RD to the bank once every minimum has passed, which must be executed
+  task automatic expect_trusted(input string what, input int bank);
+    int col_before;
+    tick(20);
+    col_before = n_col_dispatch;
+    col_cmd(UOD_COP_RD, bank, 7'd9);
+    tick(4);
+    expect_count({what, ", later RD"}, n_col_dispatch - col_before, 1);
+    expect_flag({what, ", later RD"}, UOD_VIOL_TABLE, 0);
+  endtask
+
+  task automatic test_rtab();
+    int row_before, slot_before, nrr_before, col_before;
+    logic [1:0] op;
+    $display("test: rtab");
+
+    // ACT to a refused bank: no dispatch, no open bank, no spacing effect
+    quiet();
+    row_rtab_refuse[7] = 1'b1;
+    {row_before, slot_before, col_before} = {n_row_dispatch, n_slot_dispatch, n_col_dispatch};
+    row_cmd(UOD_ROP_ACT, 7, 17'd5);
+    tick(4);
+    expect_count("ACT to a refused bank", n_row_dispatch - row_before, 0);
+    expect_open("ACT to a refused bank", 7, 0);
+    expect_first("ACT to a refused bank", UOD_VIOL_TABLE, 7);
+    expect_flag("ACT to a refused bank", UOD_VIOL_SPACING, 0);
+    quiet();
+    row_before = n_row_dispatch;
+    row_cmd(UOD_ROP_ACT, 7, 17'd5);
+    row_cmd(UOD_ROP_ACT, 6, 17'd5);
+    row_rtab_refuse[7] = 1'b0;
+    tick();
+    row_cmd(UOD_ROP_ACT, 7, 17'd5);
+    tick(4);
+    expect_count("refused ACT beside ACTs at tRRD_L and tRC", n_row_dispatch - row_before, 2);
+    expect_flag("refused ACT counts for no minimum", UOD_VIOL_SPACING, 0);
+    expect_flag("refused ACT sets the table flag", UOD_VIOL_TABLE, 1);
+    quiet();
+    row_rtab_refuse[7] = 1'b1;
+    row_cmd(UOD_ROP_ACT, 7, 17'd5);
+    tick(10);
+    col_before = n_col_dispatch;
+    col_cmd(UOD_COP_RD, 7);
+    expect_dropped("RD after a refused ACT", UOD_VIOL_STATE, n_row_dispatch, n_slot_dispatch,
+                   col_before);
+    row_rtab_refuse[7] = 1'b0;
+
+    // NRR to a refused bank opens no slot
+    quiet();
+    row_rtab_refuse[8] = 1'b1;
+    nrr_dropped("NRR to a refused bank", 8, UOD_VIOL_TABLE, 8);
+    row_rtab_refuse[8] = 1'b0;
+    row_before = n_row_dispatch;
+    row_cmd(UOD_ROP_ACT, 8, 17'd6);
+    tick(4);
+    expect_count("ACT after a refused NRR", n_row_dispatch - row_before, 1);
+    expect_flag("ACT after a refused NRR", UOD_VIOL_SLOT, 0);
+
+    // Drop priority: init, slot and state come before table
+    quiet();
+    row_rtab_refuse[9] = 1'b1;
+    row_init_done = 1'b0;
+    row_cmd(UOD_ROP_ACT, 9, 17'd1);
+    row_init_done = 1'b1;
+    expect_first("ACT before init done to a refused bank", UOD_VIOL_INIT, 9);
+    expect_flag("ACT before init done to a refused bank", UOD_VIOL_TABLE, 0);
+    quiet();
+    extra_busy[9] = 1'b1;
+    row_cmd(UOD_ROP_ACT, 9, 17'd1);
+    row_cmd(UOD_ROP_NRR, 9, 17'd1);
+    tick();
+    extra_busy[9] = 1'b0;
+    expect_first("ACT and NRR to a busy refused bank", UOD_VIOL_SLOT, 9);
+    expect_flag("ACT and NRR to a busy refused bank", UOD_VIOL_TABLE, 0);
+    quiet();
+    row_rtab_refuse[9] = 1'b0;
+    row_cmd(UOD_ROP_ACT, 9, 17'd1);
+    tick(30);
+    clear_flags();
+    row_rtab_refuse[9] = 1'b1;
+    row_cmd(UOD_ROP_ACT, 9, 17'd2);
+    row_cmd(UOD_ROP_NRR, 9, 17'd2);
+    expect_first("ACT and NRR to an open refused bank", UOD_VIOL_STATE, 9);
+    expect_flag("ACT and NRR to an open refused bank", UOD_VIOL_TABLE, 0);
+
+    // A refused bank still takes PRE, PREA and slot commands
+    clear_flags();
+    {row_before, slot_before} = {n_row_dispatch, n_slot_dispatch};
+    row_cmd(UOD_ROP_PRE, 9);
+    tick(20);
+    row_rtab_refuse = '1;
+    row_cmd(UOD_ROP_PREA, 0);
+    tick(20);
+    row_cmd(UOD_ROP_REFAB, 0);
+    tick(200);
+    row_cmd(UOD_ROP_RFM, 9);
+    tick(200);
+    expect_count("PRE and PREA in refused banks", n_row_dispatch - row_before, 2);
+    expect_count("slots over refused banks", n_slot_dispatch - slot_before, 2);
+    expect_no_flags("PRE, PREA and slots in refused banks");
+    row_rtab_refuse = '0;
+
+    // Column commands at gaps 1 to 6 after the detecting ACT: gaps 1 and 2
+    // break tRCD and are executed, and from gap 3 on they are dropped
+    for (int gap = 1; gap <= 6; gap++) begin
+      op = 2'(gap % 3);
+      quiet();
+      col_before = n_col_dispatch;
+      act_untrusted(10, gap, op);
+      tick(4);
+      if (gap <= 2) begin
+        expect_count($sformatf("op %0d at gap %0d", op, gap), n_col_dispatch - col_before, 1);
+        expect_first($sformatf("op %0d at gap %0d", op, gap), UOD_VIOL_SPACING, 10);
+        expect_flag($sformatf("op %0d at gap %0d", op, gap), UOD_VIOL_TABLE, 0);
+      end else begin
+        expect_count($sformatf("op %0d at gap %0d", op, gap), n_col_dispatch - col_before, 0);
+        expect_first($sformatf("op %0d at gap %0d", op, gap), UOD_VIOL_TABLE, 10);
+        expect_flag($sformatf("op %0d at gap %0d", op, gap), UOD_VIOL_SPACING, 0);
+      end
+      clear_flags();
+      col_before = n_col_dispatch;
+      col_cmd(op, 10, 7'd4);
+      tick(4);
+      expect_count($sformatf("op %0d to the untrusted row later", op),
+                   n_col_dispatch - col_before, 0);
+      expect_flag($sformatf("op %0d to the untrusted row later", op), UOD_VIOL_TABLE, 1);
+    end
+
+    // PRE clears the mark, and a column command in the PRE's cycle still sees it
+    quiet();
+    act_untrusted(11, 0, UOD_COP_RD);
+    tick(20);
+    {row_before, col_before} = {n_row_dispatch, n_col_dispatch};
+    set_row(UOD_ROP_PRE, 11);
+    set_col(UOD_COP_WR, 11, 7'd2);
+    tick(4);
+    expect_count("PRE with a WR to its untrusted row, row", n_row_dispatch - row_before, 1);
+    expect_count("PRE with a WR to its untrusted row, column", n_col_dispatch - col_before, 0);
+    expect_first("PRE with a WR to its untrusted row", UOD_VIOL_TABLE, 11);
+    expect_open("PRE of an untrusted row", 11, 0);
+    tick(20);
+    clear_flags();
+    row_cmd(UOD_ROP_ACT, 11, 17'd41);
+    expect_trusted("ACT after the PRE of an untrusted row", 11);
+
+    // PREA clears every mark
+    quiet();
+    act_untrusted(12, 0, UOD_COP_RD);
+    act_untrusted(13, 0, UOD_COP_RD);
+    tick(20);
+    row_cmd(UOD_ROP_PREA, 0);
+    tick(20);
+    row_cmd(UOD_ROP_ACT, 12, 17'd1);
+    tick(2);
+    row_cmd(UOD_ROP_ACT, 13, 17'd1);
+    expect_trusted("ACT after PREA, bank 12", 12);
+    expect_trusted("ACT after PREA, bank 13", 13);
+
+    // A PRE whose cycle 1 is the pulse cycle closes the bank and leaves no
+    // mark. The RD in the same cycle sees the pulse and is dropped.
+    quiet();
+    {row_before, col_before} = {n_row_dispatch, n_col_dispatch};
+    set_row(UOD_ROP_ACT, 15, 17'd40);
+    tick(3);
+    set_row(UOD_ROP_PRE, 15);
+    set_col(UOD_COP_RD, 15, 7'd1);
+    tick();
+    untrust_pulse(15);
+    tick(4);
+    expect_count("PRE in the pulse cycle, row", n_row_dispatch - row_before, 2);
+    expect_count("RD in the pulse cycle", n_col_dispatch - col_before, 0);
+    expect_open("PRE in the pulse cycle", 15, 0);
+    expect_bit("no mark after a PRE in the pulse cycle", u_cmd.cmd_untrust_q[15], 1'b0);
+    expect_flag("PRE in the pulse cycle breaks tRAS", UOD_VIOL_SPACING, 1);
+    expect_flag("RD in the pulse cycle", UOD_VIOL_TABLE, 1);
+    quiet();
+    row_cmd(UOD_ROP_ACT, 15, 17'd42);
+    expect_trusted("ACT after a PRE in the pulse cycle", 15);
+
+    // A pulse for a closed bank marks nothing
+    quiet();
+    untrust_pulse(16);
+    tick();
+    row_cmd(UOD_ROP_ACT, 16, 17'd3);
+    expect_trusted("ACT after a pulse on a closed bank", 16);
+
+    // Column drop priority: slot and state before table
+    quiet();
+    act_untrusted(17, 0, UOD_COP_RD);
+    tick(20);
+    clear_flags();
+    extra_busy[17] = 1'b1;
+    col_cmd(UOD_COP_RD, 17);
+    tick();
+    extra_busy[17] = 1'b0;
+    expect_first("RD to a busy untrusted row", UOD_VIOL_SLOT, 17);
+    expect_flag("RD to a busy untrusted row", UOD_VIOL_TABLE, 0);
+    quiet();
+    set_col(UOD_COP_WRM, 18);
+    untrust_pulse(18);
+    tick();
+    expect_first("WRM to a closed bank with a pulse", UOD_VIOL_STATE, 18);
+    expect_flag("WRM to a closed bank with a pulse", UOD_VIOL_TABLE, 0);
+
+    // First-violation latch with the table class
+    quiet();
+    act_untrusted(22, 0, UOD_COP_RD);
+    row_cmd(UOD_ROP_ACT, 21, 17'd7);
+    tick(20);
+    clear_flags();
+    row_rtab_refuse[7] = 1'b1;
+    set_row(UOD_ROP_ACT, 7, 17'd1);
+    set_col(UOD_COP_RD, 22);
+    tick();
+    expect_first("refused ACT beside an untrusted RD", UOD_VIOL_TABLE, 7);
+    clear_flags();
+    set_row(UOD_ROP_ACT, 21, 17'd1);
+    set_col(UOD_COP_RD, 22);
+    tick();
+    expect_first("ACT to an open bank beside an untrusted RD", UOD_VIOL_STATE, 21);
+    expect_flag("ACT to an open bank beside an untrusted RD", UOD_VIOL_TABLE, 1);
+    clear_flags();
+    set_row(UOD_ROP_ACT, 7, 17'd1);
+    tick();
+    mit_bo_viol_valid = 1'b1;
+    mit_bo_viol_bank  = 5'd30;
+    tick();
+    expect_first("refused ACT beside a back-off event", UOD_VIOL_BACKOFF, 30);
+    clear_flags();
+    set_col(UOD_COP_WR, 22);
+    tick();
+    ref_ref_viol_valid = 1'b1;
+    ref_ref_viol_bank  = 5'd29;
+    tick();
+    expect_first("untrusted WR beside a refresh event", UOD_VIOL_REFRESH, 29);
+    clear_flags();
+    row_cmd(UOD_ROP_PRE, 21);
+    tick(20);
+    row_cmd(UOD_ROP_ACT, 21, 17'd2);
+    set_row(UOD_ROP_ACT, 7, 17'd1);
+    set_col(UOD_COP_RD, 21);
+    tick();
+    expect_first("refused ACT beside a RD at tRCD", UOD_VIOL_SPACING, 21);
+    row_rtab_refuse[7] = 1'b0;
+
+    // The table flag is cleared through VIOL bit 6 alone
+    clear_flags();
+    col_cmd(UOD_COP_RD, 22);
+    mit_bo_viol_valid = 1'b1;
+    tick();
+    expect_flag("table and back-off flags", UOD_VIOL_TABLE, 1);
+    regw(UOD_REG_VIOL, 8'h40);
+    expect_flag("table flag after its clear", UOD_VIOL_TABLE, 0);
+    expect_flag("back-off flag after the table clear", UOD_VIOL_BACKOFF, 1);
+
+    // Reset clears the marks
+    quiet();
+    act_untrusted(23, 0, UOD_COP_RD);
+    tick(5);
+    reset_dut();
+    tick(INIT_DELAY);
+    init_done_now();
+    tick(4);
+    row_cmd(UOD_ROP_ACT, 23, 17'd8);
+    expect_trusted("ACT after a reset that met a mark", 23);
+  endtask
+
+  // ==========================================================================
   // Random traffic
   // ==========================================================================
 
@@ -2584,7 +2960,7 @@ module uod_cmd_tb;
       if (pick < 10) begin
         reg_req  = 1'b1;
         reg_wr   = 1'b0;
-        reg_addr = $urandom_range(0, 'hBF);
+        reg_addr = $urandom_range(0, 'hCF);
       end else if (pick < 13) begin
         regw_now(UOD_REG_VIOL, 8'($urandom));
       end else if (pick < 15) begin
@@ -2609,6 +2985,14 @@ module uod_cmd_tb;
         ref_ref_viol_bank  = $urandom;
       end
       if ($urandom_range(0, 99) == 0) enc_inj_done = 1'b1;
+      if ($urandom_range(0, 99) == 0) row_rtab_refuse[banks[$urandom_range(0, 5)]] = 1'b1;
+      if ($urandom_range(0, 99) < 2) row_rtab_refuse = '0;
+      if ($urandom_range(0, 299) == 0) row_rtab_refuse = '1;
+      if ($urandom_range(0, 49) == 0) begin
+        row_rtab_untrust_valid = 1'b1;
+        row_rtab_untrust_bank  = ($urandom_range(0, 3) == 0) ? 5'($urandom) :
+            5'(banks[$urandom_range(0, 5)]);
+      end
       if ($urandom_range(0, 999) == 0) row_init_done = ~row_init_done;
       if (!row_init_done && $urandom_range(0, 19) == 0) row_init_done = 1'b1;
       if ($urandom_range(0, 63) == 0) randomize_standins();
@@ -2616,6 +3000,7 @@ module uod_cmd_tb;
       tick();
     end
     extra_busy = '0;
+    row_rtab_refuse = '0;
     row_init_done = 1'b1;
   endtask
 
@@ -2656,7 +3041,7 @@ module uod_cmd_tb;
     tick(4);
 
     if (!(test inside {"registers", "spacing", "drops", "flags", "nrr", "reset", "strap",
-                       "checks", "log", "random"}))
+                       "checks", "log", "rtab", "random"}))
       test = "all";
     if (test == "all" || test == "registers") test_registers();
     if (test == "all" || test == "spacing") test_spacing();
@@ -2667,6 +3052,7 @@ module uod_cmd_tb;
     if (test == "all" || test == "strap") test_strap();
     if (test == "all" || test == "checks") test_checks();
     if (test == "all" || test == "log") test_log();
+    if (test == "all" || test == "rtab") test_rtab();
     if (test == "all" || test == "random") test_random();
     tick(10);
 
