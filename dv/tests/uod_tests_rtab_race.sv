@@ -564,6 +564,79 @@
       check_fail($sformatf("%s offsets %0d to %0d never straddled the ECS lookup", blocker.name(), first, last));
   endtask
 
+  // A REFSB of the ECS bank's ba with host ACTs to the 24 other banks in
+  // consecutive cycles from two cycles before it, whose lookups hold the
+  // ECS lookup off the read port. The blocker is none (0), a reload written
+  // in cycle slot + offset (1), or a double flip in the word of the bank of
+  // the ACT in cycle slot + offset + 1 (2). Blocker 3 sends no ACTs. Returns
+  // the cycle of the first ECS read counted from the slot, or -1.
+  task automatic race_refsb_trial(int blocker, int offset, output longint read_at);
+    bit [27:0] before_pos;
+    bit [27:0] after_pos;
+    bit [1:0]  ba;
+    longint    slot;
+    longint    written;
+    int        mark;
+    int        banks [$];
+    string     where;
+
+    where = $sformatf("REFSB with blocker %0d at offset %0d", blocker, offset);
+    race_ecs_pos(before_pos);
+    ba = before_pos[7:6];
+    for (int i = 0; i < 24; i++) begin
+      int other;
+      other = (ba + 1 + i / 8) % 4;
+      banks.push_back((i % 8) * 4 + other);
+    end
+    if (blocker == 2) race_double(banks[offset + 2], $urandom % UOD_NUM_HARD);
+    mark    = ecs_order.size();
+    slot    = cycle + 16;
+    written = -1;
+    fork
+      begin
+        goto_cycle(slot);
+        u_host.ref_sb(ba);
+        if (u_host.row_cycle != slot && u_host.row_cycle != slot + 1)
+          check_fail($sformatf("%s: REFSB in cycle %0d, intended %0d", where, u_host.row_cycle, slot));
+      end
+      if (blocker != 3) begin
+        goto_cycle(slot - 2);
+        for (int i = 0; i < 24; i++) begin
+          if (i == 2) begin
+            // The REFSB takes the row lane in this cycle
+            @(posedge clk);
+            #0.2ns;
+          end
+          u_host.act(3'(banks[i] / 4), 2'(banks[i] % 4), 17'd5);
+        end
+      end
+      if (blocker == 1) begin
+        goto_cycle(slot + offset);
+        u_host.regw(UOD_REG_RTAB_CMD, 8'h01);
+        written = u_host.reg_cycle;
+      end
+    join
+    ecs_wait_slots();
+    read_at = (ecs_order.size() > mark) ? ecs_when[mark] - slot : -1;
+    if (written >= 0) begin
+      rtab_wait_reload();
+      for (int i = mark; i < ecs_order.size(); i++)
+        if (ecs_when[i] >= written + 2)
+          check_fail($sformatf("%s: ECS read in cycle %0d, reload running from %0d", where, ecs_when[i], written + 2));
+    end
+    race_ecs_pos(after_pos);
+    if (read_at < 0 && after_pos != before_pos)
+      check_fail($sformatf("%s: no codeword checked, ECS_POS moved from %h to %h", where, before_pos, after_pos));
+    if (read_at >= 0 && (ecs_order[mark] != before_pos || after_pos != before_pos + (ecs_order.size() - mark)))
+      check_fail($sformatf("%s: %0d codewords checked from %h, ECS_POS %h then %h", where, ecs_order.size() - mark,
+                           ecs_order[mark], before_pos, after_pos));
+    u_ref.cover_hit(read_at < 0 ? "rtab_race_ecs_not_served" : "rtab_race_ecs_served");
+    $display("tb: %s: REFSB in cycle %0d, ECS read %0d", where, u_host.row_cycle, read_at);
+    for (int i = 0; i < 24; i++) if (u_ref.bank_open[banks[i]]) u_host.pre(3'(banks[i] / 4), 2'(banks[i] % 4));
+    u_host.drain();
+    race_recover();
+  endtask
+
   task automatic test_rtab_ecs_lost();
     localparam int OTHER = 9;
     ecs_result_t expected;
@@ -575,8 +648,12 @@
     int          slots;
     int          passes;
     longint      written;
-    bit          served;
+    longint      plain_read;
+    longint      crowded_read;
+    int          refsb_offsets [$];
+    bit          waited;
 
+    refsb_offsets = '{0, 6, 12, 17};
     for (int e = 0; e < 4; e++) u_fuse.preset(OTHER, e, 1'b1, 17'(50 + e));
     start_block(2);
     u_fuse.pause_percent = 0;
@@ -616,6 +693,27 @@
     if (after != position) check_fail($sformatf("ECS_POS moved from %h to %h with a lost bank", position, after));
     race_reload(written);
     race_ecs_pos(position);
+    u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
+
+    // A lookup waiting behind host lookups in a REFSB slot, met by a reload
+    // and by a bank made lost by one of those lookups
+    ecs_preset(ecs_key(0, 2, 0));
+    ecs_auto_setup(0, 1);
+    race_refsb_trial(3, 0, plain_read);
+    race_refsb_trial(0, 0, crowded_read);
+    if (plain_read < 0 || crowded_read < 0) check_fail("a REFSB slot with no blocker checked no codeword");
+    waited = crowded_read - plain_read > 10;
+    $display("tb: ECS read %0d cycles after a plain REFSB and %0d after a crowded one, lookup %s", plain_read,
+             crowded_read, waited ? "waited" : "did not wait");
+    foreach (refsb_offsets[i]) begin
+      longint read_at;
+      race_refsb_trial(1, refsb_offsets[i], read_at);
+      if (read_at >= 0 && waited && refsb_offsets[i] < 20)
+        check_fail($sformatf("reload at offset %0d of a crowded REFSB, ECS read in cycle %0d", refsb_offsets[i], read_at));
+      race_refsb_trial(2, refsb_offsets[i], read_at);
+      if (read_at >= 0 && waited && refsb_offsets[i] < 18)
+        check_fail($sformatf("lost bank at offset %0d of a crowded REFSB, ECS read in cycle %0d", refsb_offsets[i], read_at));
+    end
     u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
 
     // A whole pass in REFAB slots, a reload in the middle of one slot and a
