@@ -2145,7 +2145,7 @@ module uod_ref_model;
         int hi;
         rtab_cecnt_range(t, lo, hi);
         v    = lo;
-        care = (lo == hi) ? 32'hFF : 32'h00;
+        care = (lo == hi && !rtab_clear_in_flight(t)) ? 32'hFF : 32'h00;
         if (lo == 255) cover_hit("rtab_cecnt_saturated");
       end
       UOD_REG_RTAB_FLOST: begin
@@ -2275,7 +2275,7 @@ module uod_ref_model;
       end
       KIND_W1C: begin
         w1c_cycle[base] = t;
-        if (base == UOD_REG_VIOL) viol = viol & ~data[5:0];
+        if (base == UOD_REG_VIOL) viol = viol & ~data[6:0];
         else value[base] = value[base] & ~32'(data);
       end
       KIND_MIXED: begin

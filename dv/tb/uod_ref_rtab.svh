@@ -375,6 +375,13 @@
     cover_hit("rtab_corrected_read");
   endfunction
 
+  // The clear is a command, which reaches the table in the cycle after its
+  // write, so a read in that cycle may show the count either side of it
+  function automatic bit rtab_clear_in_flight(longint t);
+    foreach (rtab_clears[i]) if (rtab_clears[i] == t - 1) return 1;
+    return 0;
+  endfunction
+
   function automatic longint rtab_last_clear(longint t);
     longint w;
     w = -1;
@@ -412,7 +419,7 @@
     care = 8'h0F;
     // A saturated count can hide the clear, so bit 0 follows the events
     v[UOD_RTAB_STAT_CE] = (lo > 0);
-    if (lo == 0 && hi > 0) care[UOD_RTAB_STAT_CE] = 1'b0;
+    if ((lo == 0 && hi > 0) || rtab_clear_in_flight(t)) care[UOD_RTAB_STAT_CE] = 1'b0;
     v[UOD_RTAB_STAT_RELOAD] = rtab_reload_running(t);
     any = rtab_any_lost(t, lost_known);
     v[UOD_RTAB_STAT_LOST] = any;
@@ -422,7 +429,7 @@
     if (rtab_reload_w >= 0 && t >= rtab_reload_w + 1 && (rtab_reload_end < 0 || t <= rtab_reload_end))
       care[UOD_RTAB_STAT_LOST] = 1'b0;
     // The end cycle of a load may read either side of its clear
-    if (t == rtab_reload_end || t == rtab_reload_w + 2) care[UOD_RTAB_STAT_RELOAD] = 1'b0;
+    if (t == rtab_reload_end) care[UOD_RTAB_STAT_RELOAD] = 1'b0;
     // A write-back waits only briefly after a corrected read
     if (t - rtab_last_ce < 16 || hi > lo || rtab_reload_running(t)) care[UOD_RTAB_STAT_WBPEND] = 1'b0;
     foreach (rtab_items[i])

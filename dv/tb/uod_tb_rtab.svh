@@ -160,7 +160,7 @@
     u_host.regr(UOD_REG_RTAB_CECNT, cecnt);
     t = u_host.reg_cycle;
     u_ref.rtab_cecnt_range(t, lo, hi);
-    if (cecnt < lo || cecnt > hi) check_fail($sformatf("%s: RTAB_CECNT %0d, expected %0d to %0d", where, cecnt, lo, hi));
+    if (!u_ref.rtab_clear_in_flight(t) && (cecnt < lo || cecnt > hi)) check_fail($sformatf("%s: RTAB_CECNT %0d, expected %0d to %0d", where, cecnt, lo, hi));
     u_host.regr(UOD_REG_RTAB_FLOST, flost);
     u_host.regr_n(UOD_REG_RTAB_LOST, UOD_RTAB_LOST_BYTES, lost);
     $display("tb: %s: RTAB_STAT %h RTAB_CECNT %0d RTAB_FLOST %h RTAB_LOST %h", where, stat, cecnt, flost, lost);
