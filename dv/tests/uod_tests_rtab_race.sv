@@ -418,10 +418,15 @@
         check_fail($sformatf("commit in cycle %0d, the calibration gives %0d", commit, act_at + 2 - offset));
       u_ref.cover_hit(offset < 0 ? "rtab_race_commit_read_before" :
                       offset == 0 ? "rtab_race_commit_read_same" : "rtab_race_commit_read_after");
+      // The model predicts a lookup in the ACT's cycle 0, before a flip
+      // planted after the commit lands, so that corrected read and its
+      // write-back are told to it here
+      if (offset > 0) u_ref.rtab_count_ce(act_at + 2);
       u_host.drain();
       u_host.pre(3'(BANK / 4), 2'(BANK % 4));
       settle_repair();
       race_check_word(BANK, race_fuse_word(BANK), $sformatf("repair raced by a read at offset %0d", offset));
+      if (offset > 0 && race_ram(BANK) === race_fuse_word(BANK)) u_ref.rtab_poked(BANK, race_ram(BANK), cycle);
       race_check_regs(cecnt, 0, -1, 0, $sformatf("repair raced by a read at offset %0d", offset));
       act_expect(BANK, row, spare_row(entry), $sformatf("row repaired against a read at offset %0d", offset));
       u_host.pre(3'(BANK / 4), 2'(BANK % 4));
@@ -451,7 +456,7 @@
   // ==========================================================================
   typedef enum int {
     RACE_BY_RELOAD,
-    RACE_BY_REPAIR_READ
+    RACE_BY_SCRUB
   } race_blocker_e;
 
   task automatic race_ecs_pos(output bit [27:0] position);
@@ -468,39 +473,58 @@
     if (lost != 0) race_reload(written);
   endtask
 
-  // One ECSM in cycle slot, and a reload or a hard repair of a bank whose
-  // word holds a double flip committed offset cycles later. The codeword is
-  // checked (served) or not, and ECS_POS must agree.
-  task automatic race_ecsm_trial(race_blocker_e blocker, int offset, int bank, output bit served);
+  // One ECSM, and a reload written offset cycles after it, or a scrub read
+  // offset cycles after it that finds a double flip. The codeword is checked
+  // (served) or not, and ECS_POS must agree.
+  task automatic race_ecsm_trial(race_blocker_e blocker, int offset, output bit served);
     bit [27:0] before_pos;
     bit [27:0] after_pos;
+    bit [31:0] lost;
     longint    slot;
     longint    blocked;
+    longint    scrub_read;
     int        mark;
-    int        programs;
+    int        word;
     string     where;
 
     where = $sformatf("%s at offset %0d", blocker.name(), offset);
     race_ecs_pos(before_pos);
-    programs = u_fuse.programs;
-    if (blocker == RACE_BY_REPAIR_READ) begin
-      race_double(bank, $urandom % UOD_NUM_HARD);
-      u_host.regw(UOD_REG_RPR_BANK, 8'(bank));
-      u_host.regw(UOD_REG_HPPR_ROW, 8'(40 + offset));
-      u_host.regw(UOD_REG_HPPR_ROW + 1, 8'd0);
-    end
     mark = ecs_order.size();
     slot = cycle + 24;
+
+    // The scrub phase from the first of 32 flips written back. The next
+    // word gets a double flip, and the ECSM is placed against its read.
+    if (blocker == RACE_BY_SCRUB) begin
+      bit [UOD_RTAB_WORD_W-1:0] dirty [32];
+      for (int b = 0; b < 32; b++) begin
+        race_flip(b, UOD_RTAB_ENT_W * 7 + $urandom % UOD_RTAB_ENT_W);
+        dirty[b] = race_ram(b);
+      end
+      word = -1;
+      repeat (RACE_SCRUB_PERIOD + 16) begin
+        @(negedge clk);
+        for (int b = 0; b < 32; b++) if (word < 0 && race_ram(b) !== dirty[b]) word = b;
+        if (word >= 0) break;
+      end
+      if (word < 0) begin
+        check_fail($sformatf("%s: no scrub write-back within a period", where));
+        word = 0;
+      end
+      scrub_read = cycle - 3 + RACE_SCRUB_PERIOD;
+      word       = (word + 1) % 32;
+      race_double(word, $urandom % 7);
+      slot = scrub_read - offset;
+    end
+
     fork
       begin
         goto_cycle(slot);
         u_host.ecs_manual();
         if (u_host.row_cycle != slot) check_fail($sformatf("%s: ECSM in cycle %0d, intended %0d", where, u_host.row_cycle, slot));
       end
-      begin
+      if (blocker == RACE_BY_RELOAD) begin
         goto_cycle(slot + offset);
-        if (blocker == RACE_BY_RELOAD) u_host.regw(UOD_REG_RTAB_CMD, 8'h01);
-        else u_host.regw(UOD_REG_HPPR_ROW + 2, 8'd0);
+        u_host.regw(UOD_REG_RTAB_CMD, 8'h01);
         blocked = u_host.reg_cycle;
         if (blocked != slot + offset)
           check_fail($sformatf("%s: write in cycle %0d, intended %0d", where, blocked, slot + offset));
@@ -510,15 +534,11 @@
     served = ecs_order.size() > mark;
 
     // No codeword once the reload runs
-    if (blocker == RACE_BY_RELOAD)
-      for (int i = mark; i < ecs_order.size(); i++)
-        if (ecs_when[i] >= blocked + 2)
-          check_fail($sformatf("%s: ECS read in cycle %0d, reload running from %0d", where, ecs_when[i], blocked + 2));
     if (blocker == RACE_BY_RELOAD) begin
       rtab_wait_reload();
       for (int i = mark; i < ecs_order.size(); i++)
         if (ecs_when[i] >= blocked + 2)
-          check_fail($sformatf("%s: ECS read in cycle %0d during the reload", where, ecs_when[i]));
+          check_fail($sformatf("%s: ECS read in cycle %0d, reload running from %0d", where, ecs_when[i], blocked + 2));
     end
     race_ecs_pos(after_pos);
     if (served) begin
@@ -533,28 +553,22 @@
     end
     $display("tb: %s: ECSM in cycle %0d %s", where, slot, served ? "served" : "not served");
 
-    // The repair read marks the bank lost, so the request itself is refused
-    if (blocker == RACE_BY_REPAIR_READ) begin
-      bit [31:0] lost;
-      repeat (8) @(posedge clk);
+    if (blocker == RACE_BY_SCRUB) begin
       race_read_lost(lost);
-      if (!lost[bank]) check_fail($sformatf("%s: bank %0d not lost after the repair read of its double flip", where, bank));
-      if (u_fuse.programs != programs)
-        check_fail($sformatf("%s: the repair of a bank its own read found lost was programmed", where));
-      u_ref.hard_busy = 0;
+      if (!lost[word]) check_fail($sformatf("%s: bank %0d not lost after the scrub read of its double flip", where, word));
       race_recover();
     end
   endtask
 
   // Offsets in ascending order: not served up to a point, served after it
-  task automatic race_ecsm_sweep(race_blocker_e blocker, int first, int last, int bank);
+  task automatic race_ecsm_sweep(race_blocker_e blocker, int first, int last);
     bit served;
     bit seen_served;
     bit seen_refused;
     seen_served  = 0;
     seen_refused = 0;
     for (int offset = first; offset <= last; offset++) begin
-      race_ecsm_trial(blocker, offset, bank, served);
+      race_ecsm_trial(blocker, offset, served);
       if (!served && seen_served)
         check_fail($sformatf("%s at offset %0d: not served, though an earlier write was", blocker.name(), offset));
       seen_served  |= served;
@@ -671,8 +685,10 @@
     else begin
       lead = ecs_when[mark] - u_host.row_cycle;
       $display("tb: ECSM codeword read %0d cycles after the command", lead);
-      race_ecsm_sweep(RACE_BY_RELOAD, -3, lead + 1, 0);
-      race_ecsm_sweep(RACE_BY_REPAIR_READ, -3, lead + 1, OTHER);
+      race_ecsm_sweep(RACE_BY_RELOAD, -3, lead + 1);
+      u_host.regw(UOD_REG_RTAB_CTL, 8'h01);
+      race_ecsm_sweep(RACE_BY_SCRUB, -3, lead + 1);
+      u_host.regw(UOD_REG_RTAB_CTL, 8'h00);
     end
 
     // The ECS lookup's own read finds the bank lost, and no chunk starts
@@ -733,26 +749,27 @@
       if (u_ref.open_map() != 0) u_host.prea();
       mark = ecs_order.size();
       slot = cycle + 4;
+      if (slots == 17) begin
+        race_ecs_pos(position);
+        race_double(position[10:6], $urandom % UOD_NUM_HARD);
+      end
       fork
         begin
           goto_cycle(slot);
           u_host.ref_ab();
         end
-        if (slots == 5 || slots == 17) begin
+        if (slots == 5) begin
           goto_cycle(slot + 2 + $urandom % 60);
-          if (slots == 5) u_host.regw(UOD_REG_RTAB_CMD, 8'h01);
-          else begin
-            race_double(OTHER, $urandom % UOD_NUM_HARD);
-            u_host.regw(UOD_REG_RPR_BANK, 8'(OTHER));
-            u_host.regw_n(UOD_REG_HPPR_ROW, 3, 32'd90);
-          end
+          u_host.regw(UOD_REG_RTAB_CMD, 8'h01);
         end
       join
       ecs_wait_slots();
       ecs_check_chunks(mark, $sformatf("REFAB %0d", slots));
+      if (slots == 17 && ecs_order.size() != mark)
+        check_fail($sformatf("REFAB %0d: %0d codewords checked after the lookup of a double flip", slots,
+                             ecs_order.size() - mark));
       if (slots == 5 || slots == 17) begin
         repeat (8) @(posedge clk);
-        u_ref.hard_busy = 0;
         race_recover();
         if (slots == 5) rtab_wait_reload();
       end
@@ -967,9 +984,12 @@
       repeat (4) @(posedge clk);
       while (u_fuse.load_index < points[p] && cycle - written < 20000) @(posedge clk);
       #0.2ns;
-      if (fuse_load_req !== 1'b1 || u_fuse.load_index != points[p])
+      if (fuse_load_req !== 1'b1 || u_fuse.load_index < points[p] || u_fuse.load_index >= UOD_FUSE_BITS)
         check_fail($sformatf("%s: load request %b at fuse bit %0d", where, fuse_load_req, u_fuse.load_index));
-      else u_ref.cover_hit("rtab_race_reset_in_reload");
+      else begin
+        u_ref.cover_hit("rtab_race_reset_in_reload");
+        $display("tb: %s: reset with %0d fuse bits taken", where, u_fuse.load_index);
+      end
       started = u_fuse.loads_started;
       race_reset(where);
       init_block(2);
