@@ -499,6 +499,7 @@
     localparam bit [16:0] ROW_NEW   = 17'h00C00;
     localparam bit [16:0] ROW_SOFT  = 17'h00300;
     longint     w;
+    longint     first_act;
     longint     burst [$];
     int         burst_bank [$];
     bit         burst_done [$];
@@ -544,11 +545,14 @@
     u_host.plan_read(UOD_REG_RTAB_STAT);
     fork
       u_host.plan_run();
-      u_host.act(table_bg(BANK_OLD), table_ba(BANK_OLD), ROW_OLD);
+      begin
+        u_host.act(table_bg(BANK_OLD), table_ba(BANK_OLD), ROW_OLD);
+        first_act = u_host.row_cycle;
+        u_host.act(table_bg(BANK_SOFT), table_ba(BANK_SOFT), ROW_SOFT);
+      end
     join
     w = u_host.burst_first;
-    if (u_host.row_cycle != w) check_fail($sformatf("ACT in cycle %0d, reload written in %0d", u_host.row_cycle, w));
-    u_host.act(table_bg(BANK_SOFT), table_ba(BANK_SOFT), ROW_SOFT);
+    if (first_act != w) check_fail($sformatf("ACT in cycle %0d, reload written in %0d", first_act, w));
     if (u_host.row_cycle != w + 1 || u_host.last_executed)
       check_fail($sformatf("ACT in cycle %0d after the reload write in %0d: %s", u_host.row_cycle, w,
                            u_host.last_executed ? "executed" : "dropped"));
@@ -559,9 +563,10 @@
     table_traffic_hold = 0;
 
     // While the load runs: ACTs and NRRs refused, repairs refused, REFs go on
-    while (u_fuse.load_index < UOD_FUSE_BITS - 120) begin
+    forever begin
       repeat (700) @(posedge clk);
       #0.2ns;
+      if (u_fuse.load_index >= UOD_FUSE_BITS - 400) break;
       table_traffic_pause();
       table_act_refused(BANK_NEW, ROW_NEW, "ACT during the reload");
       u_host.regw(UOD_REG_RPR_BANK, 8'(BANK_SOFT));
@@ -576,6 +581,7 @@
 
     // ACTs in every cycle across the load end, one bank group after another
     table_traffic_pause();
+    while (u_fuse.load_index < UOD_FUSE_BITS - 3) @(posedge clk);
     next_bank = 0;
     u_host.inject = 1;
     while (!(u_ref.rtab_reload_end >= 0 && burst.size() > 0 && burst[burst.size()-1] >= u_ref.rtab_reload_end)) begin
@@ -778,6 +784,7 @@
   task automatic test_rtab_nrr_lost();
     localparam int BANK = 5;
     longint    start;
+    int        length;
     int        aggressor;
     int        seen [$];
 
@@ -810,20 +817,30 @@
     check_viol(7'h40, "NRR to a lost bank");
     clear_viol();
 
-    // Without pending work no step runs
+    // Without pending work no step runs, with a request held and without
     neighbor_end_episode("after the pending steps");
     neighbor_clear_drop();
     table_reload("NRR with pending work");
-    rtab_double(BANK, 0, 7, 21);
-    neighbor_request(BANK, 520, start);
-    lane_b_acts(BANK, start, start + neighbor_length, seen);
-    if (seen.size() != 0)
-      check_fail($sformatf("NRR finding the double flip with no pending work activated%s", nrr_rows_text(seen)));
-    neighbor_expect_status(32'(1) << BANK, 1'b1, BANK, "NRR finding the double flip with no pending work");
-    neighbor_expect_count(BANK, 520, 0, "dropped row");
-    if (alert !== 1'b0) check_fail("alert high after an NRR that ran no step");
-    table_reload("NRR without pending work");
-    neighbor_clear_drop();
+    for (int pass = 0; pass < 2; pass++) begin
+      int    row;
+      string where;
+      row   = 520 + 80 * pass;
+      where = pass ? "NRR finding the double flip with nothing pending or held"
+                   : "NRR finding the double flip with a request held and nothing pending";
+      if (pass == 1) begin
+        neighbor_refresh(1'b0, BANK, start, length);
+        neighbor_expect_status(32'd0, 1'b0, 0, "REFAB running the held request");
+      end
+      rtab_double(BANK, 0, 7 + pass, 21);
+      neighbor_request(BANK, row, start);
+      lane_b_acts(BANK, start, start + neighbor_length, seen);
+      if (seen.size() != 0) check_fail($sformatf("%s: lane B activated%s", where, nrr_rows_text(seen)));
+      neighbor_expect_status(pass ? 32'd0 : 32'(1) << BANK, 1'b1, BANK, where);
+      table_expect_lost(32'(1) << BANK, where);
+      if (alert !== 1'b0) check_fail($sformatf("%s: alert high after an NRR that ran no step", where));
+      table_reload(where);
+      neighbor_clear_drop();
+    end
   endtask
 
   // ==========================================================================
