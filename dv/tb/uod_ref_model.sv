@@ -2316,6 +2316,8 @@ module uod_ref_model;
         if (data[UOD_RPR_CMD_SOFT_CLR]) release_soft(value[UOD_REG_RPR_BANK][4:0], t);
       UOD_REG_RTAB_CMD: begin
         if (data[UOD_RTAB_CMD_CLEAR]) begin
+          // No read in cycle t or later can need a count the clear removes
+          for (int i = rtab_ce_events.size() - 1; i >= 0; i--) if (rtab_ce_events[i] <= t) rtab_ce_events.delete(i);
           rtab_clears.push_back(t);
           cover_hit("rtab_clear_cecnt");
         end

@@ -263,6 +263,8 @@
       rtab_reload_end = tb_top.u_fuse.load_done_time + 3;
       load_fuses();
       rtab_lost_clear = rtab_reload_end;
+      // Marks from before the load no longer count
+      for (int i = rtab_losses.size() - 1; i >= 0; i--) if (rtab_losses[i].r < rtab_lost_clear) rtab_losses.delete(i);
       cover_hit("rtab_reload_done");
     end
   endfunction
