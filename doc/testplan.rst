@@ -488,8 +488,9 @@ turned off.
 ==============
 
 A test that fails on the RTL stays in the suite and is listed with its
-reason in ``dv/tests/known_issues.list``. No test of the list is known to
-fail at present.
+reason in ``dv/tests/known_issues.list``. ``rtab_nrr_lost`` fails at present:
+an NRR whose own lookup finds an uncorrectable entry in a bank with no
+pending work runs its directed step and reports no drop.
 
 7 Random Start State
 ====================
@@ -1156,3 +1157,142 @@ cores and the unit builds share the other. The longest runs were
 simulator, far below the 900 s limit of a run. ``make formal`` runs its jobs
 one after another with two engines each, so it takes as long on eight cores
 as on two.
+
+13 Protected Hard Table
+=======================
+
+13.1 Model
+----------
+
+The reference model keeps the word that the hard table RAM holds for every
+bank. Every load writes all 32 words from the fuse image with the entry code
+of section 13.1 of the specification, which the model computes on its own,
+and a hard repair commit writes the word of its own read with the new entry.
+Flips and whole words planted through the RAM backdoor of the testbench
+(``rtab_flip``, ``rtab_flip_word_bit``, ``rtab_write``) reach the model in
+the same call. Each lookup of a row command decodes the word in cycle 2,
+ignores uncorrectable entries when it maps the row, counts a corrected read
+in cycle 3 and takes the corrected word as written back, or marks the bank
+lost from cycle 4. The detecting ACT opens its row and marks it untrusted
+for column commands from cycle 3 until its PRE or PREA. A reload is
+predicted from the write of RTAB_CMD bit 0 to the load end, which the model
+takes from the fuse model as three cycles after the edge at which the last
+bit is sent. The model also checks that ``fuse_load_req`` rises exactly in
+cycle w+3 of a reload.
+
+The table scrub and the ECS lookups read the table in cycles that the
+specification bounds but does not give. A planted error in a word is
+therefore a finding that can happen from the next cycle on while the scrub
+or ECS runs, that has happened within 9,216 cycles while the scrub is
+enabled, and that can no longer happen once the word is rewritten, a reload
+starts, or both readers are off. RTAB_LOST, RTAB_FLOST, RTAB_STAT and
+RTAB_CECNT are compared only where every allowed order gives the same
+value. A background finding of a correctable word counts once, or up to
+three times when its word found the write-back slot full. The testbench
+task ``rtab_sync`` reads RTAB_LOST and the RAM and resolves the findings
+that they show, and ``rtab_check_regs`` checks RTAB_CECNT against its whole
+allowed range. The model fails a test that sends an ACT, NRR or hard repair
+to a bank whose outcome still depends on an unresolved finding. Tests that
+need exact counts turn the scrub off and keep ECS off.
+
+The readings below settle points that the specification leaves open.
+
+* A RTAB_CMD clear is a command, which reaches the table in the cycle after
+  its write. A read of RTAB_CECNT or RTAB_STAT bit 0 in that cycle is not
+  compared.
+* A read of RTAB_STAT bit 1 in the load end cycle is not compared. From the
+  next cycle it reads clear.
+* During a reload every bank counts as lost. RTAB_LOST, RTAB_STAT bit 2 and
+  RPR_STAT bit 2 are not compared from cycle w+1 to the load end.
+* RPR_HARD of a bank with an uncorrectable entry is not compared.
+* A hard repair whose own word read finds an uncorrectable entry marks the
+  bank lost and is refused with RPR_STAT bit 1.
+* The detecting ACT itself sets no violation flag.
+
+13.2 Tests
+----------
+
+The table tests below run on the merged design. The code table is split by
+entry over four runs (``+code_first`` and ``+code_count``) to keep each run
+short.
+
+======================  ==========================================================
+Test                    Checks
+======================  ==========================================================
+rtab_code_table         all 24 single and 276 double flips of one entry in each
+                        of the 8 entry positions, 32 bank words at a time: the
+                        row of the flipped entry and of another entry on lane A,
+                        RD data of the opened row, RTAB_CECNT (32 a round),
+                        RTAB_STAT, the written-back word, RTAB_LOST of every
+                        flipped bank, RTAB_FLOST, the second ACT refused with
+                        the table flag and the reload that brings every bank
+                        back. The counts are printed.
+rtab_act_double         a double flip found by an ACT's own lookup (design review
+                        RT-1): column commands 1 to 6 cycles after it with tRCD
+                        at its floor (1 and 2 executed with the spacing flag, 3
+                        and more dropped with the table flag and no rvalid), a
+                        reload with the row open leaving the mark, the PRE, a
+                        REFAB and a REFSB refreshing the bank, an RFM step, a
+                        later ACT refused, and the spare after a reload
+rtab_reset_slow_fuse    random table RAM before and during reset and a fuse that
+                        sends one bit every 4 cycles (design review RT-2): no
+                        bank lost, RTAB_CECNT and RTAB_STAT 0 after the load
+                        and after a scrub round, every word as the fuse image
+                        gives it, repaired and unrepaired rows served, on two
+                        seeds
+rtab_reload_traffic     a reload at one fuse bit every 4 cycles under REFAB,
+                        REFSB and RFM traffic (design review RT-3): an ACT in the
+                        write's cycle served with the old table, one in the next
+                        cycle dropped, RTAB_STAT bit 1 in cycles w+1 and w+2,
+                        ACTs and soft repairs refused during the load, ACTs in
+                        every cycle across the load end, the lost vector and
+                        RTAB_FLOST clear, the new mapping, soft entries kept,
+                        every REF executed and no refresh flag
+rtab_regs               RTAB_CTL reset and RW, RTAB_CMD reading 0, RTAB_CECNT
+                        saturating at 255 after 300 corrected reads, the clear
+                        and its same-cycle rule, RTAB_LOST latched by its low
+                        byte, RTAB_FLOST with two banks lost in either order, a
+                        hard repair of a lost bank refused, reloads refused
+                        during a hard repair and during a reload, a hard repair
+                        refused during a reload
+rtab_nrr_lost           an NRR whose own lookup finds a double flip: with pending
+                        work the pending step runs, the row is dropped with
+                        MIT_STAT bit 1 and NRR_DROP and the held request stays;
+                        with no pending work, with and without a held request,
+                        no lane B activation and the drop reported; a later NRR
+                        refused with the table flag
+rtab_reload_map         hard repairs made since reset and a soft entry over a
+                        fuse entry, then a reload at the normal fuse rate: an ACT
+                        refused during it and every mapping unchanged after it,
+                        RPR_HARD, RTAB_STAT, RTAB_CECNT and RTAB_LOST. It uses no
+                        RAM backdoor and runs on the synthesized netlist.
+======================  ==========================================================
+
+13.3 Cover points
+-----------------
+
+The reference model counts the cover points below.
+
+==========================  ======================================================
+Cover point                 Event
+==========================  ======================================================
+rtab_flip_planted           a flip planted in the table RAM
+rtab_corrected_read         a lookup or repair read with a corrected entry
+rtab_read_uncorrectable     a lookup or repair read that marks its bank lost
+rtab_act_detecting          an ACT whose own lookup marks its bank lost
+rtab_act_refused_lost       an ACT dropped because its bank is lost
+rtab_act_refused_reload     an ACT dropped during a reload
+rtab_col_untrusted          a column command dropped at an untrusted row
+rtab_col_early_executed     a column command 1 or 2 cycles after a detecting ACT
+rtab_pre_clears_untrusted   a PRE or PREA that clears an untrusted mark
+rtab_nrr_detecting          an NRR whose own lookup marks its bank lost
+rtab_nrr_refused            an NRR dropped because its bank is lost or a reload
+                            runs
+rtab_hard_refused_lost      a hard repair refused for a lost bank
+rtab_repair_refused_reload  a soft or hard repair refused during a reload
+rtab_reload_done            the end of a reload
+rtab_reload_refused         a reload refused during a hard repair or a load
+rtab_cecnt_saturated        RTAB_CECNT read at 255
+rtab_clear_cecnt            a RTAB_CMD clear
+violation_class_6           a table violation predicted
+==========================  ======================================================
