@@ -6,7 +6,8 @@
   // entry i in bits 24i+23:24i. Every backdoor change below is told to the
   // model in the same call, so call them between clock edges (after a
   // falling edge); the model takes the change as seen by every table read
-  // from the next cycle on.
+  // from the next cycle on. The changes are tasks, because the RAM model's
+  // own hooks are, and rtab_ram_word and rtab_check_ram are functions.
   //
   //   rtab_flip(bank, entry, position)   flip bit position (0 to 23) of entry
   //   rtab_flip_word_bit(bank, index)    flip word bit index (0 to 191)
@@ -32,44 +33,44 @@
   // Gate-level runs have no backdoor, so a test that plants flips fails there.
 
 `ifdef UOD_GLS
-  function automatic void rtab_flip_word_bit(int bank, int index);
+  task automatic rtab_flip_word_bit(int bank, int index);
     check_fail("the table RAM backdoor is not available in gate-level runs");
-  endfunction
+  endtask
 
-  function automatic void rtab_write(int bank, bit [191:0] word);
+  task automatic rtab_write(int bank, bit [191:0] word);
     check_fail("the table RAM backdoor is not available in gate-level runs");
-  endfunction
+  endtask
 
   function automatic bit [191:0] rtab_ram_word(int bank);
     check_fail("the table RAM backdoor is not available in gate-level runs");
     return '0;
   endfunction
 `else
-  function automatic void rtab_flip_word_bit(int bank, int index);
+  task automatic rtab_flip_word_bit(int bank, int index);
     u_dut.u_hard_ram.flip_bit(bank, index);
     u_ref.rtab_planted(bank, index, cycle);
-  endfunction
+  endtask
 
-  function automatic void rtab_write(int bank, bit [191:0] word);
+  task automatic rtab_write(int bank, bit [191:0] word);
     u_dut.u_hard_ram.write_word(bank, word);
     u_ref.rtab_poked(bank, word, cycle);
-  endfunction
+  endtask
 
   function automatic bit [191:0] rtab_ram_word(int bank);
     return u_dut.u_hard_ram.read_word(bank);
   endfunction
 `endif
 
-  function automatic void rtab_flip(int bank, int entry, int position);
+  task automatic rtab_flip(int bank, int entry, int position);
     rtab_flip_word_bit(bank, 24 * entry + position);
-  endfunction
+  endtask
 
-  function automatic void rtab_double(int bank, int entry, int first, int second);
+  task automatic rtab_double(int bank, int entry, int first, int second);
     rtab_flip(bank, entry, first);
     rtab_flip(bank, entry, second);
-  endfunction
+  endtask
 
-  function automatic void rtab_fill_random(int seed);
+  task automatic rtab_fill_random(int seed);
     int state;
     bit [191:0] word;
     state = seed;
@@ -77,7 +78,7 @@
       for (int i = 0; i < 6; i++) word[32*i +: 32] = $random(state);
       rtab_write(b, word);
     end
-  endfunction
+  endtask
 
   function automatic int rtab_check_ram(string where);
     bit [191:0] expected;
