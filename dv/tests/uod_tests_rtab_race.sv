@@ -349,6 +349,94 @@
     if (commit < 0) check_fail($sformatf("table word %0d never took the new entry", bank));
   endtask
 
+  // The commit race with the scrub read of the word in place of the ACT
+  // lookup. A flip written back in the word before gives the scrub phase,
+  // and the repair is started so that its commit falls offset cycles before
+  // the next scrub read, which must be that of the word. The read that the
+  // scrub makes is found from the cycle in which RTAB_CECNT moves.
+  task automatic race_scrub_commit(int bank, int request_to_commit, longint write_to_request, inout int entry,
+                                   inout int cecnt, inout bit [16:0] rows [$]);
+    longint                   scrub_read;
+    longint                   top_write;
+    longint                   request;
+    longint                   ack;
+    longint                   commit;
+    int                       waited;
+    int                       index;
+    int                       seen;
+    bit [UOD_RTAB_WORD_W-1:0] earlier;
+
+    u_host.regw(UOD_REG_RTAB_CTL, 8'h01);
+    for (int offset = -1; offset <= 1; offset++) begin
+      bit [16:0] row;
+      string     where;
+      row   = 17'(220 + offset);
+      where = $sformatf("repair raced by a scrub read at offset %0d", offset);
+      race_flip(bank - 1, $urandom % UOD_RTAB_WORD_W);
+      race_wait_clean(bank - 1, race_fuse_word(bank - 1), RACE_SWEEP + 8, waited);
+      cecnt++;
+      if (waited < 0) begin
+        check_fail($sformatf("%s: flip in word %0d never written back", where, bank - 1));
+        continue;
+      end
+      scrub_read = cycle - 3 + RACE_SCRUB_PERIOD;
+      top_write  = scrub_read - offset - request_to_commit - write_to_request;
+      u_host.regw(UOD_REG_RPR_BANK, 8'(bank));
+      u_host.regw(UOD_REG_HPPR_ROW, row[7:0]);
+      u_host.regw(UOD_REG_HPPR_ROW + 1, {7'd0, row[16:8]});
+      goto_cycle(top_write);
+      fork
+        begin
+          u_host.regw(UOD_REG_HPPR_ROW + 2, 8'd0);
+          if (u_host.reg_cycle != top_write)
+            check_fail($sformatf("%s: HPPR_ROW committed in cycle %0d, intended %0d", where, u_host.reg_cycle, top_write));
+          repeat (6) @(posedge clk);
+          for (int i = 0; i < 24; i++) u_host.plan_read(UOD_REG_RTAB_CECNT);
+          goto_cycle(scrub_read - 10);
+          u_host.plan_run();
+        end
+        begin
+          @(negedge clk);
+          while (fuse_prog_req !== 1'b1) @(negedge clk);
+          request = cycle;
+          earlier = race_ram(bank);
+          index   = $urandom % UOD_RTAB_WORD_W;
+          if (offset <= 0) begin
+            repeat (10) @(negedge clk);
+            race_flip(bank, index);
+            earlier = race_ram(bank);
+          end
+          race_hard_finish(bank, earlier, offset > 0, index, ack, commit);
+        end
+      join
+      rows.push_back(row);
+      cecnt++;
+      seen = -1;
+      foreach (u_host.burst_data[i])
+        if (seen < 0 && i > 0 && u_host.burst_data[i] != u_host.burst_data[0]) seen = i;
+      if (seen < 0) check_fail($sformatf("%s: RTAB_CECNT did not move around the scrub read", where));
+      else begin
+        $display("tb: %s: scrub read in cycle %0d, commit in %0d (offset %0d)", where, u_host.burst_first + seen - 2,
+                 commit, u_host.burst_first + seen - 2 - commit);
+        if (u_host.burst_first + seen - 2 - commit != offset)
+          check_fail($sformatf("%s: the scrub read fell %0d cycles from the commit", where,
+                               u_host.burst_first + seen - 2 - commit));
+      end
+      // The model does not place the scrub read, so the corrected read and
+      // its write-back are told to it here
+      settle_repair();
+      race_check_word(bank, race_fuse_word(bank), where);
+      if (race_ram(bank) === race_fuse_word(bank)) u_ref.rtab_observe_word(bank, race_ram(bank), cycle);
+      race_check_regs(cecnt, 0, -1, 0, where);
+      act_expect(bank, row, spare_row(entry), where);
+      u_host.pre(3'(bank / 4), 2'(bank % 4));
+      entry++;
+      u_ref.cover_hit(offset < 0 ? "rtab_race_commit_read_before" :
+                      offset == 0 ? "rtab_race_commit_read_same" : "rtab_race_commit_read_after");
+    end
+    u_host.regw(UOD_REG_RTAB_CTL, 8'h00);
+  endtask
+
   task automatic test_rtab_wb_commit_race();
     localparam int        BANK  = 5;
     localparam bit [16:0] OTHER = 17'd300;
@@ -363,8 +451,10 @@
     int                       entry;
     bit [UOD_RTAB_WORD_W-1:0] earlier;
     bit [16:0]                rows [$];
-    bit [UOD_RTAB_WORD_W-1:0] expected;
     longint                   written;
+    longint                   hq;
+    string                    source;
+    bit                       offsets_act;
 
     u_fuse.preset(BANK, 0, 1'b1, 17'd100);
     u_fuse.preset(BANK, 1, 1'b1, 17'd101);
@@ -375,6 +465,7 @@
     // Calibration: the commit cycle against the acknowledge
     earlier = race_ram(BANK);
     race_hard_start(BANK, 17'd200, request);
+    hq = request - u_host.reg_cycle;
     race_hard_finish(BANK, earlier, 1'b0, 0, ack, commit);
     to_ack    = ack - request;
     to_commit = commit - ack;
@@ -387,9 +478,16 @@
     cecnt = 0;
     entry = 3;
 
+    // The scrub takes the place of the ACT lookup on a line with
+    // +race_source=scrub
+    if ($value$plusargs("race_source=%s", source) && source == "scrub") begin
+      race_scrub_commit(BANK, to_ack + to_commit, hq, entry, cecnt, rows);
+      offsets_act = 0;
+    end else offsets_act = 1;
+
     // A corrected read of the word one cycle before the commit, in it and in
     // the two cycles after it, made by an ACT lookup in the ACT's cycle 2
-    for (int offset = -1; offset <= 2; offset++) begin
+    for (int offset = -1; offset <= 2 && offsets_act; offset++) begin
       bit [16:0] row;
       row    = 17'(210 + offset);
       earlier = race_ram(BANK);
@@ -476,7 +574,7 @@
   // One ECSM, and a reload written offset cycles after it, or a scrub read
   // offset cycles after it that finds a double flip. The codeword is checked
   // (served) or not, and ECS_POS must agree.
-  task automatic race_ecsm_trial(race_blocker_e blocker, int offset, output bit served);
+  task automatic race_ecsm_trial(race_blocker_e blocker, inout int offset, output bit served);
     bit [27:0] before_pos;
     bit [27:0] after_pos;
     bit [31:0] lost;
@@ -510,8 +608,14 @@
         check_fail($sformatf("%s: no scrub write-back within a period", where));
         word = 0;
       end
+      // The ECS bank's word would be found by the ECS lookup itself, so the
+      // word after it is taken then
       scrub_read = cycle - 3 + RACE_SCRUB_PERIOD;
       word       = (word + 1) % 32;
+      if (word == before_pos[10:6]) begin
+        scrub_read += RACE_SCRUB_PERIOD;
+        word = (word + 1) % 32;
+      end
       race_double(word, $urandom % 7);
       slot = scrub_read - offset;
     end
@@ -521,6 +625,11 @@
         goto_cycle(slot);
         u_host.ecs_manual();
         if (u_host.row_cycle != slot) check_fail($sformatf("%s: ECSM in cycle %0d, intended %0d", where, u_host.row_cycle, slot));
+      end
+      if (blocker == RACE_BY_SCRUB) begin
+        goto_cycle(slot - 8);
+        for (int i = 0; i < 48; i++) u_host.plan_read(UOD_REG_RTAB_STAT);
+        u_host.plan_run();
       end
       if (blocker == RACE_BY_RELOAD) begin
         goto_cycle(slot + offset);
@@ -533,12 +642,26 @@
     ecs_wait_slots();
     served = ecs_order.size() > mark;
 
-    // No codeword once the reload runs
+    // A chunk answered before the reload may go on reading, but none starts
+    // while it runs
     if (blocker == RACE_BY_RELOAD) begin
       rtab_wait_reload();
-      for (int i = mark; i < ecs_order.size(); i++)
-        if (ecs_when[i] >= blocked + 2)
-          check_fail($sformatf("%s: ECS read in cycle %0d, reload running from %0d", where, ecs_when[i], blocked + 2));
+      if (served && blocked + 2 <= slot)
+        check_fail($sformatf("%s: ECS read in cycle %0d, reload running from %0d before the slot", where, ecs_when[mark],
+                             blocked + 2));
+    end
+
+    // The first cycle that shows the bank lost gives the real scrub read
+    if (blocker == RACE_BY_SCRUB) begin
+      int seen;
+      seen = -1;
+      foreach (u_host.burst_data[i]) if (seen < 0 && u_host.burst_data[i][UOD_RTAB_STAT_LOST]) seen = i;
+      if (seen < 0) check_fail($sformatf("%s: RTAB_STAT never showed the bank lost around the slot", where));
+      else begin
+        scrub_read = u_host.burst_first + seen - 2;
+        $display("tb: %s: scrub read of word %0d in cycle %0d of the slot", where, word, scrub_read - slot);
+        offset = scrub_read - slot;
+      end
     end
     race_ecs_pos(after_pos);
     if (served) begin
@@ -560,70 +683,109 @@
     end
   endtask
 
-  // Offsets in ascending order: not served up to a point, served after it
-  task automatic race_ecsm_sweep(race_blocker_e blocker, int first, int last);
-    bit served;
+  // Outcome of a trial by the offset of its blocker from the slot command,
+  // which for the scrub is the offset seen. A blocker at lo must leave the
+  // lookup unserved and one at hi must not. The boundary is found by halving
+  // and its two sides checked, which takes far fewer reloads than a sweep.
+  task automatic race_ecsm_search(race_blocker_e blocker, int lo, int hi);
+    bit served [int];
     bit seen_served;
-    bit seen_refused;
-    seen_served  = 0;
-    seen_refused = 0;
-    for (int offset = first; offset <= last; offset++) begin
-      race_ecsm_trial(blocker, offset, served);
-      if (!served && seen_served)
-        check_fail($sformatf("%s at offset %0d: not served, though an earlier write was", blocker.name(), offset));
-      seen_served  |= served;
-      seen_refused |= !served;
+    int probe;
+    int trials;
+    bit one;
+
+    probe = lo;
+    race_ecsm_trial(blocker, probe, one);
+    served[probe] = one;
+    probe = hi;
+    race_ecsm_trial(blocker, probe, one);
+    served[probe] = one;
+    trials = 2;
+    if (served[lo] || !served[hi])
+      check_fail($sformatf("%s: served %b at offset %0d and %b at %0d, expected 0 and 1", blocker.name(), served[lo], lo,
+                           served[hi], hi));
+    else
+      while (hi - lo > 1 && trials < 10) begin
+        int intended;
+        probe    = (lo + hi) / 2;
+        intended = probe;
+        race_ecsm_trial(blocker, probe, one);
+        trials++;
+        if (served.exists(probe) && served[probe] != one)
+          check_fail($sformatf("%s at offset %0d: served %b and %b in two trials", blocker.name(), probe, one,
+                               served[probe]));
+        served[probe] = one;
+        if (one && probe < hi) hi = probe;
+        if (!one && probe > lo) lo = probe;
+        // A scrub read that loses the port to the ECS lookup lands a cycle
+        // late, so the offset between lo and hi cannot be made
+        if (probe != intended) begin
+          $display("tb: %s: offset %0d cannot be made, the read came at %0d", blocker.name(), intended, probe);
+          break;
+        end
+      end
+    seen_served = 0;
+    foreach (served[offset]) begin
+      if (!served[offset] && seen_served)
+        check_fail($sformatf("%s at offset %0d: not served, though a blocker at a smaller offset was", blocker.name(),
+                             offset));
+      seen_served |= served[offset];
     end
-    if (!seen_served || !seen_refused)
-      check_fail($sformatf("%s offsets %0d to %0d never straddled the ECS lookup", blocker.name(), first, last));
+    $display("tb: %s: last offset not served %0d, first served %0d, %0d trials", blocker.name(), lo, hi, trials);
   endtask
 
-  // A REFSB of the ECS bank's ba with host ACTs to the 24 other banks in
-  // consecutive cycles from two cycles before it, whose lookups hold the
-  // ECS lookup off the read port. The blocker is none (0), a reload written
-  // in cycle slot + offset (1), or a double flip in the word of the bank of
-  // the ACT in cycle slot + offset + 1 (2). Blocker 3 sends no ACTs. Returns
-  // the cycle of the first ECS read counted from the slot, or -1.
-  task automatic race_refsb_trial(int blocker, int offset, output longint read_at);
+  // A REFSB of the ECS bank's ba, with host ACTs to the 24 other banks in
+  // consecutive cycles from cycle slot + start (skipping the slot command's
+  // cycle), whose lookups hold the ECS lookup off the read port. The
+  // blocker is none (0), a reload written in cycle slot + offset (1), or a
+  // double flip in the word of the bank of ACT number offset (2). Blocker 3
+  // sends no ACTs. Returns the first ECS read and the ECS row's ACT on lane
+  // B, counted from the slot, or -1.
+  task automatic race_refsb_trial(int blocker, int offset, int start, output longint read_at, output longint act_at);
     bit [27:0] before_pos;
     bit [27:0] after_pos;
     bit [1:0]  ba;
     longint    slot;
     longint    written;
+    longint    when [$];
     int        mark;
+    int        lane_mark;
     int        banks [$];
     string     where;
 
     where = $sformatf("REFSB with blocker %0d at offset %0d", blocker, offset);
     race_ecs_pos(before_pos);
     ba = before_pos[7:6];
+    slot = cycle + 40;
     for (int i = 0; i < 24; i++) begin
-      int other;
-      other = (ba + 1 + i / 8) % 4;
-      banks.push_back((i % 8) * 4 + other);
+      banks.push_back((i % 8) * 4 + (ba + 1 + i / 8) % 4);
+      when.push_back(slot + start + i + ((start + i >= 0 && start <= 0) ? 1 : 0));
     end
-    if (blocker == 2) race_double(banks[offset + 2], $urandom % UOD_NUM_HARD);
-    mark    = ecs_order.size();
-    slot    = cycle + 16;
-    written = -1;
+    if (blocker == 2) begin
+      race_double(banks[offset], $urandom % UOD_NUM_HARD);
+      // With the scrub off the only background reader is the ECS lookup,
+      // which reads the word of the ECS bank alone, so the model is told that
+      // no background read finds this one
+      foreach (u_ref.rtab_items[i])
+        if (u_ref.rtab_items[i].bank == banks[offset]) u_ref.rtab_items[i].start = u_ref.RTAB_NEVER;
+    end
+    mark      = ecs_order.size();
+    lane_mark = u_array.lane_b_cycle.size();
+    written   = -1;
     fork
       begin
         goto_cycle(slot);
         u_host.ref_sb(ba);
-        if (u_host.row_cycle != slot && u_host.row_cycle != slot + 1)
+        if (u_host.row_cycle != slot)
           check_fail($sformatf("%s: REFSB in cycle %0d, intended %0d", where, u_host.row_cycle, slot));
       end
-      if (blocker != 3) begin
-        goto_cycle(slot - 2);
+      if (blocker != 3)
         for (int i = 0; i < 24; i++) begin
-          if (i == 2) begin
-            // The REFSB takes the row lane in this cycle
-            @(posedge clk);
-            #0.2ns;
-          end
+          goto_cycle(when[i]);
           u_host.act(3'(banks[i] / 4), 2'(banks[i] % 4), 17'd5);
+          if (u_host.row_cycle != when[i])
+            check_fail($sformatf("%s: ACT %0d in cycle %0d, intended %0d", where, i, u_host.row_cycle, when[i]));
         end
-      end
       if (blocker == 1) begin
         goto_cycle(slot + offset);
         u_host.regw(UOD_REG_RTAB_CMD, 8'h01);
@@ -632,11 +794,14 @@
     join
     ecs_wait_slots();
     read_at = (ecs_order.size() > mark) ? ecs_when[mark] - slot : -1;
+    act_at  = -1;
+    for (int i = lane_mark; i < u_array.lane_b_cycle.size(); i++)
+      if (act_at < 0 && u_array.lane_b_op[i] == UOD_AOP_ACT && u_array.lane_b_bank[i] == before_pos[10:6])
+        act_at = u_array.lane_b_cycle[i] - slot;
     if (written >= 0) begin
       rtab_wait_reload();
-      for (int i = mark; i < ecs_order.size(); i++)
-        if (ecs_when[i] >= written + 2)
-          check_fail($sformatf("%s: ECS read in cycle %0d, reload running from %0d", where, ecs_when[i], written + 2));
+      if (read_at >= 0 && written + 2 <= slot)
+        check_fail($sformatf("%s: ECS read %0d cycles into the slot, reload running from before it", where, read_at));
     end
     race_ecs_pos(after_pos);
     if (read_at < 0 && after_pos != before_pos)
@@ -645,15 +810,31 @@
       check_fail($sformatf("%s: %0d codewords checked from %h, ECS_POS %h then %h", where, ecs_order.size() - mark,
                            ecs_order[mark], before_pos, after_pos));
     u_ref.cover_hit(read_at < 0 ? "rtab_race_ecs_not_served" : "rtab_race_ecs_served");
-    $display("tb: %s: REFSB in cycle %0d, ECS read %0d", where, u_host.row_cycle, read_at);
+    $display("tb: %s: ECS lane B ACT %0d and first read %0d cycles into the slot", where, act_at, read_at);
     for (int i = 0; i < 24; i++) if (u_ref.bank_open[banks[i]]) u_host.pre(3'(banks[i] / 4), 2'(banks[i] % 4));
     u_host.drain();
     race_recover();
   endtask
 
+  // Outcomes by ascending offset: not served, then served
+  function automatic void race_check_order(bit served [$], string where);
+    string text;
+    text = "";
+    foreach (served[i]) text = {text, served[i] ? "1" : "0"};
+    $display("tb: %s: served by offset %s", where, text);
+    foreach (served[i])
+      if (i > 0 && served[i - 1] && !served[i]) check_fail($sformatf("%s: served by offset %s", where, text));
+    if (served[0] || !served[served.size() - 1]) check_fail($sformatf("%s: served by offset %s, no straddle", where, text));
+  endfunction
+
+  // The part of the test that a line runs (+ecs_part=): a reload or a scrub
+  // read against an ECSM lookup, a reload or a lost bank against a waiting
+  // REFSB lookup, or (pass, the default) an ECS lookup that finds its own
+  // bank lost and a whole pass with a reload and a lost bank
   task automatic test_rtab_ecs_lost();
     localparam int OTHER = 9;
     ecs_result_t expected;
+    string       part;
     bit [27:0]   position;
     bit [27:0]   after;
     bit [31:0]   lost;
@@ -662,78 +843,113 @@
     int          slots;
     int          passes;
     longint      written;
-    longint      plain_read;
-    longint      crowded_read;
+    longint      read_at;
+    longint      act_at;
+    bit          served [$];
     int          refsb_offsets [$];
-    bit          waited;
+    int          refsb_indices [$];
 
-    refsb_offsets = '{0, 6, 12, 17};
+    if (!$value$plusargs("ecs_part=%s", part)) part = "pass";
+    refsb_offsets = '{-12, -4, -2, -1, 0, 2};
+    refsb_indices = '{0, 23};
     for (int e = 0; e < 4; e++) u_fuse.preset(OTHER, e, 1'b1, 17'(50 + e));
     start_block(2);
     u_fuse.pause_percent = 0;
     u_host.regw(UOD_REG_RTAB_CTL, 8'h00);
     u_host.regw(UOD_REG_ECS_TMODE, 8'h80);
-    u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_MANUAL});
-    ecs_preset(ecs_key(0, 3, 10));
-    ecs_watch_clear(1'b0);
 
-    // The ECS read of a plain ECSM gives the sweep its place
-    mark = ecs_order.size();
-    u_host.ecs_manual();
-    ecs_wait_slots();
-    if (ecs_order.size() != mark + 1) check_fail("a plain ECSM checked no codeword");
-    else begin
-      lead = ecs_when[mark] - u_host.row_cycle;
-      $display("tb: ECSM codeword read %0d cycles after the command", lead);
-      race_ecsm_sweep(RACE_BY_RELOAD, -3, lead + 1);
-      u_host.regw(UOD_REG_RTAB_CTL, 8'h01);
-      race_ecsm_sweep(RACE_BY_SCRUB, -3, lead + 1);
-      u_host.regw(UOD_REG_RTAB_CTL, 8'h00);
-    end
+    if (part == "reload" || part == "scrub") begin
+      u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_MANUAL});
+      ecs_preset(ecs_key(0, 3, 10));
+      ecs_watch_clear(1'b0);
 
-    // The ECS lookup's own read finds the bank lost, and no chunk starts
-    // until the reload
-    race_ecs_pos(position);
-    race_double(position[10:6], $urandom % UOD_NUM_HARD);
-    mark = ecs_order.size();
-    for (int i = 0; i < 3; i++) begin
+      // The ECS read of a plain ECSM bounds the search
+      mark = ecs_order.size();
       u_host.ecs_manual();
       ecs_wait_slots();
+      if (ecs_order.size() != mark + 1) check_fail("a plain ECSM checked no codeword");
+      else begin
+        lead = ecs_when[mark] - u_host.row_cycle;
+        $display("tb: ECSM codeword read %0d cycles after the command", lead);
+        if (part == "scrub") u_host.regw(UOD_REG_RTAB_CTL, 8'h01);
+        race_ecsm_search(part == "scrub" ? RACE_BY_SCRUB : RACE_BY_RELOAD, -2, lead + 1);
+        u_host.regw(UOD_REG_RTAB_CTL, 8'h00);
+      end
+      u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
     end
-    race_read_lost(lost);
-    if (lost != 32'(1) << position[10:6])
-      check_fail($sformatf("RTAB_LOST %h after the ECS lookup of a double flip in bank %0d", lost, position[10:6]));
-    if (ecs_order.size() != mark) check_fail($sformatf("%0d codewords checked with bank %0d lost", ecs_order.size() - mark,
-                                                       position[10:6]));
-    race_ecs_pos(after);
-    if (after != position) check_fail($sformatf("ECS_POS moved from %h to %h with a lost bank", position, after));
-    race_reload(written);
-    race_ecs_pos(position);
-    u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
 
-    // A lookup waiting behind host lookups in a REFSB slot, met by a reload
-    // and by a bank made lost by one of those lookups
-    ecs_preset(ecs_key(0, 2, 0));
-    ecs_auto_setup(0, 1);
-    race_refsb_trial(3, 0, plain_read);
-    race_refsb_trial(0, 0, crowded_read);
-    if (plain_read < 0 || crowded_read < 0) check_fail("a REFSB slot with no blocker checked no codeword");
-    waited = crowded_read - plain_read > 10;
-    $display("tb: ECS read %0d cycles after a plain REFSB and %0d after a crowded one, lookup %s", plain_read,
-             crowded_read, waited ? "waited" : "did not wait");
-    foreach (refsb_offsets[i]) begin
-      longint read_at;
-      race_refsb_trial(1, refsb_offsets[i], read_at);
-      if (read_at >= 0 && waited && refsb_offsets[i] < 20)
-        check_fail($sformatf("reload at offset %0d of a crowded REFSB, ECS read in cycle %0d", refsb_offsets[i], read_at));
-      race_refsb_trial(2, refsb_offsets[i], read_at);
-      if (read_at >= 0 && waited && refsb_offsets[i] < 18)
-        check_fail($sformatf("lost bank at offset %0d of a crowded REFSB, ECS read in cycle %0d", refsb_offsets[i], read_at));
+    // A lookup held off the port by host lookups in a REFSB slot, met by a
+    // reload and by a bank that one of those lookups finds lost
+    if (part == "refsb") begin
+      longint plain_act;
+      int     start;
+      int     answer;
+      bit     waited;
+      // A short refresh interval keeps every REFSB refreshing, so that the
+      // ECS chunk starts at the same point of every slot
+      u_host.regw(UOD_REG_T_REFI, 8'hE8);
+      u_host.regw(UOD_REG_T_REFI + 1, 8'h03);
+      ecs_preset(ecs_key(0, 2, 0));
+      ecs_auto_setup(0, 1);
+      ecs_watch_clear(1'b0);
+
+      // The ECS row's ACT in a plain slot places the lookup request a few
+      // cycles before it. The host ACTs start 14 cycles before that request,
+      // so that it waits for the end of their 24 lookups.
+      race_refsb_trial(3, 0, 0, read_at, plain_act);
+      start = plain_act - 18;
+      race_refsb_trial(0, 0, start, read_at, act_at);
+      waited = act_at >= plain_act + 6;
+      answer = act_at - 2;
+      $display("tb: ECS lane B ACT %0d cycles into a plain REFSB and %0d with host ACTs from %0d, lookup %s", plain_act,
+               act_at, start, waited ? "waited" : "did not wait");
+      if (!waited) check_fail("host lookups did not hold the ECS lookup off the port, so the waiting case was not made");
+      served.delete();
+      foreach (refsb_offsets[i]) begin
+        race_refsb_trial(1, answer + refsb_offsets[i], start, read_at, act_at);
+        served.push_back(read_at >= 0);
+      end
+      race_check_order(served, "reload against a waiting REFSB lookup");
+
+      // Every host lookup of the run comes before the ECS answer, so a bank
+      // that one of them finds lost leaves the chunk unserved
+      foreach (refsb_indices[i]) begin
+        race_refsb_trial(2, refsb_indices[i], start, read_at, act_at);
+        if (read_at >= 0 && waited)
+          check_fail($sformatf("lost bank found by host ACT %0d of the run, ECS read %0d cycles into the slot",
+                               refsb_indices[i], read_at));
+      end
+      u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
     end
-    u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
 
-    // A whole pass in REFAB slots, a reload in the middle of one slot and a
-    // repair read of a double flip in another
+    if (part == "pass") begin
+      // The ECS lookup's own read finds the bank lost, and no chunk starts
+      // until the reload
+      u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_MANUAL});
+      ecs_preset(ecs_key(0, 3, 10));
+      ecs_watch_clear(1'b0);
+      race_ecs_pos(position);
+      race_double(position[10:6], $urandom % UOD_NUM_HARD);
+      mark = ecs_order.size();
+      for (int i = 0; i < 3; i++) begin
+        u_host.ecs_manual();
+        ecs_wait_slots();
+      end
+      race_read_lost(lost);
+      if (lost != 32'(1) << position[10:6])
+        check_fail($sformatf("RTAB_LOST %h after the ECS lookup of a double flip in bank %0d", lost, position[10:6]));
+      if (ecs_order.size() != mark)
+        check_fail($sformatf("%0d codewords checked with bank %0d lost", ecs_order.size() - mark, position[10:6]));
+      race_ecs_pos(after);
+      if (after != position) check_fail($sformatf("ECS_POS moved from %h to %h with a lost bank", position, after));
+      race_reload(written);
+      u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
+    end
+
+    if (part != "pass") return;
+
+    // A whole pass in REFAB slots, a reload in the middle of one slot and the
+    // ECS lookup of a double flip in another
     u_host.regw(UOD_REG_ECS_CMD, 8'h01);
     for (int i = 0; i < 8; i++) plant_corrected($urandom % 32, 0, $urandom % 64);
     plant_uncorrectable(30, 0, 1);
@@ -747,12 +963,12 @@
     while (passes == 0 && slots < 8 * 32) begin
       longint slot;
       if (u_ref.open_map() != 0) u_host.prea();
-      mark = ecs_order.size();
-      slot = cycle + 4;
       if (slots == 17) begin
         race_ecs_pos(position);
         race_double(position[10:6], $urandom % UOD_NUM_HARD);
       end
+      mark = ecs_order.size();
+      slot = cycle + 4;
       fork
         begin
           goto_cycle(slot);
@@ -770,8 +986,8 @@
                              ecs_order.size() - mark));
       if (slots == 5 || slots == 17) begin
         repeat (8) @(posedge clk);
-        race_recover();
         if (slots == 5) rtab_wait_reload();
+        race_recover();
       end
       slots++;
       ecs_read_passes(passes);
@@ -789,6 +1005,7 @@
   int race_flips;
   int race_doubles;
   int race_reloads;
+  int race_act_waits;
 
   // A flip in a random word and entry, a double flip in one case of
   // double_in
@@ -816,40 +1033,49 @@
       int        bank;
       bit [7:0]  data;
       bit [31:0] lost;
-      choice = $urandom % 100;
+      longint    written;
+      choice = $urandom % 1000;
       bank   = banks[$urandom % banks.size()];
-      if (choice < 3) begin
+      if (choice < 30) begin
         traffic_closing = '1;
         if (u_ref.open_map() != 0) u_host.prea();
         u_host.ref_ab();
-      end else if (choice < 5) begin
+      end else if (choice < 50) begin
         bit [1:0] ba;
         ba = 2'($urandom);
         for (int g = 0; g < 8; g++) traffic_closing[g * 4 + ba] = 1'b1;
         for (int g = 0; g < 8; g++) if (u_ref.bank_open[g * 4 + ba]) u_host.pre(3'(g), ba);
         u_host.ref_sb(ba);
-      end else if (choice < 7) begin
+      end else if (choice < 70) begin
         traffic_closing[bank] = 1'b1;
         if (u_ref.bank_open[bank]) u_host.pre(3'(bank / 4), 2'(bank % 4));
         u_host.rfm(3'(bank / 4), 2'(bank % 4));
-      end else if (choice < 8) begin
+      end else if (choice < 80) begin
         traffic_closing = '1;
         if (u_ref.open_map() != 0) u_host.prea();
         u_host.ecs_manual();
-      end else if (choice < 12) begin
+      end else if (choice < 120) begin
         case ($urandom % 4)
           0: u_host.regr(UOD_REG_RTAB_STAT, data);
           1: u_host.regr(UOD_REG_RTAB_CECNT, data);
           2: u_host.regr(UOD_REG_RTAB_FLOST, data);
           default: race_read_lost(lost);
         endcase
-      end else if (choice < 17) begin
+      end else if (choice < 170) begin
         race_random_flip(6);
-      end else if (choice < 18) begin
-        u_host.regw(UOD_REG_RTAB_CMD, 8'h01);
+      end else if (choice < 173) begin
+        rtab_reload(written);
         race_reloads++;
-      end else if (choice < 62) begin
-        if (!u_ref.bank_open[bank]) u_host.act(3'(bank / 4), 2'(bank % 4), rows[$urandom % rows.size()]);
+      end else if (choice < 620) begin
+        bit known_now;
+        bit known_later;
+        // The model cannot tell an ACT's outcome while a background read may
+        // or may not have found a bad word of its bank, so such ACTs wait
+        void'(u_ref.rtab_is_lost(bank, cycle, known_now));
+        void'(u_ref.rtab_is_lost(bank, cycle + 32, known_later));
+        if (!u_ref.bank_open[bank] && known_now && known_later)
+          u_host.act(3'(bank / 4), 2'(bank % 4), rows[$urandom % rows.size()]);
+        else if (!known_now || !known_later) race_act_waits++;
       end else begin
         traffic_closing[bank] = 1'b1;
         if (u_ref.bank_open[bank]) u_host.pre(3'(bank / 4), 2'(bank % 4));
@@ -864,7 +1090,7 @@
   endtask
 
   task automatic test_rtab_random_flips();
-    localparam int THRESHOLD = 32;
+    localparam int THRESHOLD = 16;
     int          banks [$];
     bit [16:0]   rows [$];
     int          slots;
@@ -873,11 +1099,12 @@
     bit [31:0]   lost;
     longint      written;
 
-    race_flips   = 0;
-    race_doubles = 0;
-    race_reloads = 0;
+    race_flips     = 0;
+    race_doubles   = 0;
+    race_reloads   = 0;
+    race_act_waits = 0;
     for (int i = 0; i < 6; i++) banks.push_back($urandom % 32);
-    for (int i = 0; i < 6; i++) rows.push_back(17'(8 + $urandom % 48));
+    for (int i = 0; i < 4; i++) rows.push_back(17'(8 + $urandom % 48));
     foreach (banks[i])
       for (int e = 0; e < 3; e++) u_fuse.preset(banks[i], e, 1'b1, rows[(i + e) % rows.size()]);
     start_block(2);
@@ -926,8 +1153,9 @@
     u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
     if (race_doubles != 0) u_ref.cover_hit("rtab_race_random_lost");
     if (race_flips != 0) u_ref.cover_hit("rtab_race_random_corrected");
-    $display("tb: %0d flips, %0d double flips, %0d reloads, %0d alerts", race_flips, race_doubles, race_reloads,
-             u_alert.rises);
+    $display("tb: %0d flips, %0d double flips, %0d reloads, %0d alerts, %0d ACTs held back", race_flips, race_doubles,
+             race_reloads, u_alert.rises, race_act_waits);
+    if (u_alert.rises == 0) check_fail("the traffic never raised the alert, so the bound was not exercised");
     $display("METRIC max_over_T %0d", u_array.max_true_count - THRESHOLD);
   endtask
 
