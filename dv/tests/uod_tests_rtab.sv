@@ -192,6 +192,7 @@
       table_expect_lost(32'd0, $sformatf("single round %0d", round));
       table_expect_reg(UOD_REG_RTAB_CECNT, 8'((round + 1) * 32), $sformatf("single round %0d", round));
       table_expect_reg(UOD_REG_RTAB_STAT, 8'h01, $sformatf("single round %0d", round));
+      table_expect_reg(UOD_REG_RTAB_FLOST, 8'h00, $sformatf("single round %0d", round));
       for (int b = 0; b < 32; b++) begin
         if (rtab_ram_word(b) != table_clean_word(b))
           check_fail($sformatf("single round %0d: word %0d not written back clean: %h", round, b, rtab_ram_word(b)));
