@@ -488,9 +488,8 @@ turned off.
 ==============
 
 A test that fails on the RTL stays in the suite and is listed with its
-reason in ``dv/tests/known_issues.list``. ``rtab_nrr_lost`` fails at present:
-an NRR whose own lookup finds an uncorrectable entry in a bank with no
-pending work runs its directed step and reports no drop.
+reason in ``dv/tests/known_issues.list``. No test of the list is known to
+fail at present.
 
 7 Random Start State
 ====================
@@ -1212,18 +1211,19 @@ The readings below settle points that the specification leaves open.
 13.2 Tests
 ----------
 
-The table tests below run on the merged design. The code table is split by
-entry over four runs (``+code_first`` and ``+code_count``) to keep each run
-short.
+The table tests are listed below. The code table is split by entry over
+eight runs (``+code_first`` and ``+code_count``), one entry position each, to
+keep each run short.
 
 ======================  ==========================================================
 Test                    Checks
 ======================  ==========================================================
 rtab_code_table         all 24 single and 276 double flips of one entry in each
-                        of the 8 entry positions, 32 bank words at a time: the
-                        row of the flipped entry and of another entry on lane A,
-                        RD data of the opened row, RTAB_CECNT (32 a round),
-                        RTAB_STAT, the written-back word, RTAB_LOST of every
+                        of the 8 entry positions, up to 32 bank words at a time:
+                        the row of the flipped entry and of another entry on
+                        lane A, RD data of the opened row, RTAB_CECNT (one for
+                        each single flip), RTAB_STAT, the written-back word,
+                        RTAB_LOST of every
                         flipped bank, RTAB_FLOST, the second ACT refused with
                         the table flag and the reload that brings every bank
                         back. The counts are printed.
@@ -1239,7 +1239,8 @@ rtab_reset_slow_fuse    random table RAM before and during reset and a fuse that
                         bank lost, RTAB_CECNT and RTAB_STAT 0 after the load
                         and after a scrub round, every word as the fuse image
                         gives it, repaired and unrepaired rows served, on two
-                        seeds
+                        seeds and on a third from a random start state of the
+                        RAM wrappers
 rtab_reload_traffic     a reload at one fuse bit every 4 cycles under REFAB,
                         REFSB and RFM traffic (design review RT-3): an ACT in the
                         write's cycle served with the old table, one in the next

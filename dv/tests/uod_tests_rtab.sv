@@ -122,17 +122,18 @@
   // ==========================================================================
   // Exhaustive single and double flips of one entry, in every entry position
   // ==========================================================================
-  // Every run checks all single flips. The double flips of the entries
-  // +code_first to +code_first + +code_count - 1 are checked, so that the
-  // list can split the 2,208 cases over short runs.
+  // A run checks the single and double flips of the entries +code_first to
+  // +code_first + +code_count - 1, so that the list can split the 192 and
+  // 2,208 cases over short runs.
   task automatic test_rtab_code_table();
-    localparam int SINGLES = 24 * 8;
     localparam int PAIRS   = 276;
     int        pair_a [PAIRS];
     int        pair_b [PAIRS];
     int        first_entry;
     int        entries;
     int        first_case;
+    int        first_single;
+    int        singles;
     int        doubles;
     int        corrected;
     int        detected;
@@ -144,8 +145,10 @@
 
     if (!$value$plusargs("code_first=%d", first_entry)) first_entry = 0;
     if (!$value$plusargs("code_count=%d", entries)) entries = 8;
-    first_case = first_entry * PAIRS;
-    doubles    = entries * PAIRS;
+    first_case   = first_entry * PAIRS;
+    doubles      = entries * PAIRS;
+    first_single = first_entry * 24;
+    singles      = entries * 24;
 
     count = 0;
     for (int a = 0; a < 24; a++)
@@ -163,18 +166,21 @@
 
     // Singles: 32 cases a round, one in each bank word
     corrected = 0;
-    for (int round = 0; round < SINGLES / 32; round++) begin
-      for (int b = 0; b < 32; b++) begin
+    count     = 0;
+    for (int round = 0; round < (singles + 31) / 32; round++) begin
+      used = '0;
+      for (int b = 0; b < 32 && round * 32 + b < singles; b++) begin
         int c;
-        c = round * 32 + b;
+        c       = first_single + round * 32 + b;
+        used[b] = 1'b1;
         rtab_flip(b, c / 24, c % 24);
       end
-      for (int b = 0; b < 32; b++) begin
+      for (int b = 0; b < 32 && used[b]; b++) begin
         int    c;
         int    entry;
         int    other;
         string where;
-        c     = round * 32 + b;
+        c     = first_single + round * 32 + b;
         entry = c / 24;
         other = (entry + 1 + b % 7) % 8;
         where = $sformatf("bank %0d entry %0d bit %0d flipped", b, entry, c % 24);
@@ -189,14 +195,15 @@
       u_host.drain();
       repeat (8) @(posedge clk);
       #0.2ns;
+      count += $countones(used);
       table_expect_lost(32'd0, $sformatf("single round %0d", round));
-      table_expect_reg(UOD_REG_RTAB_CECNT, 8'((round + 1) * 32), $sformatf("single round %0d", round));
+      table_expect_reg(UOD_REG_RTAB_CECNT, 8'(count), $sformatf("single round %0d", round));
       table_expect_reg(UOD_REG_RTAB_STAT, 8'h01, $sformatf("single round %0d", round));
       table_expect_reg(UOD_REG_RTAB_FLOST, 8'h00, $sformatf("single round %0d", round));
       for (int b = 0; b < 32; b++) begin
         if (rtab_ram_word(b) != table_clean_word(b))
           check_fail($sformatf("single round %0d: word %0d not written back clean: %h", round, b, rtab_ram_word(b)));
-        else if (total_errors() == errors_before[b]) corrected++;
+        else if (used[b] && total_errors() == errors_before[b]) corrected++;
       end
     end
     check_viol(7'h00, "single flips");
@@ -249,8 +256,8 @@
       u_host.pre(table_bg(b), table_ba(b));
     end
     $display("tb: rtab_code_table: %0d of %0d single flips corrected, %0d of %0d double flips detected (entries %0d to %0d)",
-             corrected, SINGLES, detected, doubles, first_entry, first_entry + entries - 1);
-    if (corrected != SINGLES || detected != doubles) check_fail("not every flip of the code table was handled");
+             corrected, singles, detected, doubles, first_entry, first_entry + entries - 1);
+    if (corrected != singles || detected != doubles) check_fail("not every flip of the code table was handled");
   endtask
 
   // ==========================================================================
