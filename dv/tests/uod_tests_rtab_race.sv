@@ -928,7 +928,9 @@
       u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_MANUAL});
       ecs_preset(ecs_key(0, 3, 10));
       ecs_watch_clear(1'b0);
+      repeat (8) @(posedge clk);
       race_ecs_pos(position);
+      if (position != ecs_key(0, 3, 10)) check_fail($sformatf("ECS_POS %h after its preset to %h", position, ecs_key(0, 3, 10)));
       race_double(position[10:6], $urandom % UOD_NUM_HARD);
       mark = ecs_order.size();
       for (int i = 0; i < 3; i++) begin
@@ -1006,21 +1008,35 @@
   int race_doubles;
   int race_reloads;
   int race_act_waits;
+  bit race_trace;
+  initial race_trace = $test$plusargs("race_trace");
 
   // A flip in a random word and entry, a double flip in one case of
-  // double_in
-  function automatic void race_random_flip(int double_in);
-    int bank;
-    int entry;
-    bank  = $urandom % 32;
+  // double_in. The model predicts an ACT's lookup when the ACT is issued, so
+  // a bank whose ACT of the last three cycles has not yet read its word is
+  // left alone. Double flips go to banks without host traffic, because the
+  // model cannot tell whether a background read found one before a host
+  // ACT, and such ACTs would be held back for a whole scrub round.
+  function automatic void race_random_flip(int double_in, int banks [$]);
+    int  bank;
+    int  entry;
+    bit  double;
+    bit  busy;
+    double = ($urandom % double_in == 0);
+    do begin
+      bank = $urandom % 32;
+      busy = 0;
+      foreach (banks[i]) if (banks[i] == bank) busy = double;
+    end while (cycle - u_ref.last_act[bank] <= 3 || busy);
     entry = $urandom % UOD_NUM_HARD;
-    if ($urandom % double_in == 0) begin
+    if (double) begin
       race_double(bank, entry);
       race_doubles++;
     end else begin
       race_flip(bank, UOD_RTAB_ENT_W * entry + $urandom % UOD_RTAB_ENT_W);
       race_flips++;
     end
+    if (race_trace) $display("tb: cycle %0d: table word %0d now %h", cycle, bank, race_ram(bank));
   endfunction
 
   // Row operations on a few rows of a few banks, so that rows reach the
@@ -1036,36 +1052,40 @@
       longint    written;
       choice = $urandom % 1000;
       bank   = banks[$urandom % banks.size()];
-      if (choice < 30) begin
+      if (choice < 20) begin
         traffic_closing = '1;
         if (u_ref.open_map() != 0) u_host.prea();
         u_host.ref_ab();
-      end else if (choice < 50) begin
+      end else if (choice < 40) begin
         bit [1:0] ba;
         ba = 2'($urandom);
         for (int g = 0; g < 8; g++) traffic_closing[g * 4 + ba] = 1'b1;
         for (int g = 0; g < 8; g++) if (u_ref.bank_open[g * 4 + ba]) u_host.pre(3'(g), ba);
         u_host.ref_sb(ba);
-      end else if (choice < 70) begin
+      end else if (choice < 55) begin
         traffic_closing[bank] = 1'b1;
         if (u_ref.bank_open[bank]) u_host.pre(3'(bank / 4), 2'(bank % 4));
         u_host.rfm(3'(bank / 4), 2'(bank % 4));
-      end else if (choice < 80) begin
+      end else if (choice < 62) begin
         traffic_closing = '1;
         if (u_ref.open_map() != 0) u_host.prea();
         u_host.ecs_manual();
-      end else if (choice < 120) begin
+      end else if (choice < 92) begin
         case ($urandom % 4)
           0: u_host.regr(UOD_REG_RTAB_STAT, data);
           1: u_host.regr(UOD_REG_RTAB_CECNT, data);
           2: u_host.regr(UOD_REG_RTAB_FLOST, data);
           default: race_read_lost(lost);
         endcase
-      end else if (choice < 170) begin
-        race_random_flip(6);
-      end else if (choice < 173) begin
-        rtab_reload(written);
-        race_reloads++;
+      end else if (choice < 142) begin
+        // The load rewrites each word when its fuse bits arrive, which the
+        // model does not follow word by word, so no flip goes in during one
+        if (!u_ref.rtab_reload_running(cycle)) race_random_flip(6, banks);
+      end else if (choice < 144) begin
+        if (!u_ref.rtab_reload_running(cycle)) begin
+          rtab_reload(written);
+          race_reloads++;
+        end
       end else if (choice < 620) begin
         bit known_now;
         bit known_later;
@@ -1103,10 +1123,12 @@
     race_doubles   = 0;
     race_reloads   = 0;
     race_act_waits = 0;
-    for (int i = 0; i < 6; i++) banks.push_back($urandom % 32);
-    for (int i = 0; i < 4; i++) rows.push_back(17'(8 + $urandom % 48));
+    // Few rows in few banks, two of the three rows of each bank on spares, so
+    // that rows reach the threshold
+    for (int i = 0; i < 4; i++) banks.push_back(8 * i + $urandom % 8);
+    for (int i = 0; i < 3; i++) rows.push_back(17'(8 + 16 * i + $urandom % 16));
     foreach (banks[i])
-      for (int e = 0; e < 3; e++) u_fuse.preset(banks[i], e, 1'b1, rows[(i + e) % rows.size()]);
+      for (int e = 0; e < 2; e++) u_fuse.preset(banks[i], e, 1'b1, rows[(i + e) % rows.size()]);
     start_block(2);
     u_fuse.pause_percent = 0;
     set_threshold(THRESHOLD, 1'b0);
