@@ -315,6 +315,8 @@
       table_expect_lost(32'(1) << BANK, where);
       table_expect_reg(UOD_REG_RTAB_FLOST, 8'h80 | 8'(BANK), where);
       check_viol((gap <= 2) ? 7'h41 : 7'h40, where);
+      table_expect_reg(UOD_REG_VIOL_FCLASS, (gap <= 2) ? 8'h80 : 8'h86, where);
+      table_expect_reg(UOD_REG_VIOL_FBANK, 8'(BANK), where);
       clear_viol();
 
       // A reload with the row open leaves the mark, so the row stays closed
@@ -508,6 +510,8 @@
     localparam bit [16:0] ROW_SOFT  = 17'h00300;
     longint     w;
     longint     first_act;
+    longint     lost_cycle;
+    bit [31:0]  lost_seen;
     longint     burst [$];
     int         burst_bank [$];
     bit         burst_done [$];
@@ -576,6 +580,10 @@
       #0.2ns;
       if (u_fuse.load_index >= UOD_FUSE_BITS - 400) break;
       table_traffic_pause();
+      // The specification does not say what RTAB_LOST shows while every bank
+      // counts as lost, so it is only printed
+      rtab_read_lost(lost_seen, lost_cycle);
+      $display("tb: RTAB_LOST %h in cycle %0d of the reload", lost_seen, lost_cycle);
       table_act_refused(BANK_NEW, ROW_NEW, "ACT during the reload");
       u_host.regw(UOD_REG_RPR_BANK, 8'(BANK_SOFT));
       u_host.regw_n(UOD_REG_SPPR_ROW, 3, 32'h00500);
