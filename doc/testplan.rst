@@ -1249,7 +1249,10 @@ rtab_reload_traffic     a reload at one fuse bit every 4 cycles under REFAB,
                         every cycle across the load end, the lost vector and
                         RTAB_FLOST clear, the new mapping, soft entries kept,
                         every REF executed and no refresh flag
-rtab_regs               RTAB_CTL reset and RW, RTAB_CMD reading 0, RTAB_CECNT
+rtab_regs               RTAB_CTL reset and RW, a flip left alone for a scrub
+                        round with bit 0 clear and found, counted and written
+                        back within a round once it is set, a double flip found
+                        by the scrub, RTAB_CMD reading 0, RTAB_CECNT
                         saturating at 255 after 300 corrected reads, the clear
                         and its same-cycle rule, RTAB_LOST latched by its low
                         byte, RTAB_FLOST with two banks lost in either order, a

@@ -655,6 +655,8 @@
     localparam int        BANK_A = 5;
     localparam int        BANK_B = 17;
     localparam int        BANK_C = 26;
+    localparam int        BANK_D = 11;
+    localparam int        BANK_E = 12;
     bit [7:0]  data;
     bit [31:0] lost;
     longint    t;
@@ -674,7 +676,34 @@
     table_expect_reg(UOD_REG_RTAB_CTL, 8'h00, "RTAB_CTL written 0xFE");
     u_host.regw(UOD_REG_RTAB_CTL, 8'hFF);
     table_expect_reg(UOD_REG_RTAB_CTL, 8'h01, "RTAB_CTL written 0xFF");
+
+    // RTAB_CTL bit 0 runs the scrub: a flip stays while it is clear, and a
+    // round after it is set the flip is counted and written back. A double
+    // flip found by the scrub marks its bank lost.
     rtab_scrub(1'b0);
+    rtab_flip(BANK_D, 0, 13);
+    rtab_wait_scrub_round();
+    table_expect_reg(UOD_REG_RTAB_CECNT, 8'h00, "a round with the scrub off");
+    if (rtab_ram_word(BANK_D) == table_clean_word(BANK_D))
+      check_fail("the flip was written back with the scrub off");
+    rtab_scrub(1'b1);
+    rtab_wait_scrub_round();
+    rtab_sync("a round with the scrub on");
+    rtab_check_regs("a round with the scrub on");
+    u_host.regr(UOD_REG_RTAB_CECNT, data);
+    if (data < 1 || data > 3) check_fail($sformatf("RTAB_CECNT %0d after the scrub found one flip", data));
+    table_expect_reg(UOD_REG_RTAB_STAT, 8'h01, "a round with the scrub on");
+    if (rtab_ram_word(BANK_D) != table_clean_word(BANK_D))
+      check_fail("the scrub did not write the corrected word back");
+    rtab_double(BANK_E, 0, 2, 22);
+    rtab_wait_scrub_round();
+    rtab_sync("a double flip found by the scrub");
+    table_expect_lost(32'(1) << BANK_E, "a double flip found by the scrub");
+    table_expect_reg(UOD_REG_RTAB_FLOST, 8'h80 | 8'(BANK_E), "a double flip found by the scrub");
+    rtab_scrub(1'b0);
+    table_reload("a double flip found by the scrub");
+    u_host.regw(UOD_REG_RTAB_CMD, 8'h02);
+    repeat (2) @(posedge clk);
 
     // 300 corrected reads saturate the count at 255
     for (int i = 0; i < 300; i++) begin
