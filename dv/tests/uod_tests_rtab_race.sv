@@ -421,6 +421,9 @@
         if (u_host.burst_first + seen - 2 - commit != offset)
           check_fail($sformatf("%s: the scrub read fell %0d cycles from the commit", where,
                                u_host.burst_first + seen - 2 - commit));
+        else
+          u_ref.cover_hit(offset < 0 ? "rtab_race_commit_read_before" :
+                          offset == 0 ? "rtab_race_commit_read_same" : "rtab_race_commit_read_after");
       end
       // The model does not place the scrub read, so the corrected read and
       // its write-back are told to it here
@@ -431,8 +434,6 @@
       act_expect(bank, row, spare_row(entry), where);
       u_host.pre(3'(bank / 4), 2'(bank % 4));
       entry++;
-      u_ref.cover_hit(offset < 0 ? "rtab_race_commit_read_before" :
-                      offset == 0 ? "rtab_race_commit_read_same" : "rtab_race_commit_read_after");
     end
     u_host.regw(UOD_REG_RTAB_CTL, 8'h00);
   endtask
@@ -514,8 +515,9 @@
                u_host.last_cycle + 2 - commit);
       if (commit != act_at + 2 - offset)
         check_fail($sformatf("commit in cycle %0d, the calibration gives %0d", commit, act_at + 2 - offset));
-      u_ref.cover_hit(offset < 0 ? "rtab_race_commit_read_before" :
-                      offset == 0 ? "rtab_race_commit_read_same" : "rtab_race_commit_read_after");
+      else
+        u_ref.cover_hit(offset < 0 ? "rtab_race_commit_read_before" :
+                        offset == 0 ? "rtab_race_commit_read_same" : "rtab_race_commit_read_after");
       // The model predicts a lookup in the ACT's cycle 0, before a flip
       // planted after the commit lands, so that corrected read and its
       // write-back are told to it here
@@ -683,55 +685,38 @@
     end
   endtask
 
-  // Outcome of a trial by the offset of its blocker from the slot command,
-  // which for the scrub is the offset seen. A blocker at lo must leave the
-  // lookup unserved and one at hi must not. The boundary is found by halving
-  // and its two sides checked, which takes far fewer reloads than a sweep.
-  task automatic race_ecsm_search(race_blocker_e blocker, int lo, int hi);
-    bit served [int];
-    bit seen_served;
-    int probe;
-    int trials;
-    bit one;
+  // Every offset of the blocker from lo to hi against one ECSM each, by the
+  // offset seen for a scrub read, which loses the port to the ECS lookup and
+  // then lands a cycle late. Not served up to a point and served after it,
+  // with lo not served and hi served.
+  task automatic race_ecsm_sweep(race_blocker_e blocker, int lo, int hi);
+    bit    served [int];
+    bit    seen_served;
+    string text;
 
-    probe = lo;
-    race_ecsm_trial(blocker, probe, one);
-    served[probe] = one;
-    probe = hi;
-    race_ecsm_trial(blocker, probe, one);
-    served[probe] = one;
-    trials = 2;
-    if (served[lo] || !served[hi])
-      check_fail($sformatf("%s: served %b at offset %0d and %b at %0d, expected 0 and 1", blocker.name(), served[lo], lo,
-                           served[hi], hi));
-    else
-      while (hi - lo > 1 && trials < 10) begin
-        int intended;
-        probe    = (lo + hi) / 2;
-        intended = probe;
-        race_ecsm_trial(blocker, probe, one);
-        trials++;
-        if (served.exists(probe) && served[probe] != one)
-          check_fail($sformatf("%s at offset %0d: served %b and %b in two trials", blocker.name(), probe, one,
-                               served[probe]));
-        served[probe] = one;
-        if (one && probe < hi) hi = probe;
-        if (!one && probe > lo) lo = probe;
-        // A scrub read that loses the port to the ECS lookup lands a cycle
-        // late, so the offset between lo and hi cannot be made
-        if (probe != intended) begin
-          $display("tb: %s: offset %0d cannot be made, the read came at %0d", blocker.name(), intended, probe);
-          break;
-        end
-      end
+    for (int offset = lo; offset <= hi; offset++) begin
+      int probe;
+      bit one;
+      probe = offset;
+      race_ecsm_trial(blocker, probe, one);
+      if (probe != offset) $display("tb: %s: offset %0d not made, the read came at %0d", blocker.name(), offset, probe);
+      if (served.exists(probe) && served[probe] != one)
+        check_fail($sformatf("%s at offset %0d: served %b and %b in two trials", blocker.name(), probe, one,
+                             served[probe]));
+      served[probe] = one;
+    end
     seen_served = 0;
+    text        = "";
     foreach (served[offset]) begin
+      text = {text, $sformatf(" %0d:%b", offset, served[offset])};
       if (!served[offset] && seen_served)
         check_fail($sformatf("%s at offset %0d: not served, though a blocker at a smaller offset was", blocker.name(),
                              offset));
       seen_served |= served[offset];
     end
-    $display("tb: %s: last offset not served %0d, first served %0d, %0d trials", blocker.name(), lo, hi, trials);
+    $display("tb: %s: served by offset%s", blocker.name(), text);
+    if (!served.exists(lo) || served[lo] || !served.exists(hi) || !served[hi])
+      check_fail($sformatf("%s: offsets %0d to %0d do not straddle the ECS lookup:%s", blocker.name(), lo, hi, text));
   endtask
 
   // A REFSB of the ECS bank's ba, with host ACTs to the 24 other banks in
@@ -850,7 +835,7 @@
     int          refsb_indices [$];
 
     if (!$value$plusargs("ecs_part=%s", part)) part = "pass";
-    refsb_offsets = '{-12, -4, -2, -1, 0, 2};
+    refsb_offsets = '{-14, -12, -10, -8, -6, -4, -3, -2, -1, 0, 1, 2};
     refsb_indices = '{0, 23};
     for (int e = 0; e < 4; e++) u_fuse.preset(OTHER, e, 1'b1, 17'(50 + e));
     start_block(2);
@@ -863,7 +848,7 @@
       ecs_preset(ecs_key(0, 3, 10));
       ecs_watch_clear(1'b0);
 
-      // The ECS read of a plain ECSM bounds the search
+      // The ECS read of a plain ECSM bounds the sweep
       mark = ecs_order.size();
       u_host.ecs_manual();
       ecs_wait_slots();
@@ -872,7 +857,7 @@
         lead = ecs_when[mark] - u_host.row_cycle;
         $display("tb: ECSM codeword read %0d cycles after the command", lead);
         if (part == "scrub") u_host.regw(UOD_REG_RTAB_CTL, 8'h01);
-        race_ecsm_search(part == "scrub" ? RACE_BY_SCRUB : RACE_BY_RELOAD, -2, lead + 1);
+        race_ecsm_sweep(part == "scrub" ? RACE_BY_SCRUB : RACE_BY_RELOAD, -2, lead + 1);
         u_host.regw(UOD_REG_RTAB_CTL, 8'h00);
       end
       u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
@@ -1073,9 +1058,15 @@
       end else if (choice < 92) begin
         case ($urandom % 4)
           0: u_host.regr(UOD_REG_RTAB_STAT, data);
-          1: u_host.regr(UOD_REG_RTAB_CECNT, data);
+          1: begin
+            u_host.regr(UOD_REG_RTAB_CECNT, data);
+            if (data != 0) u_ref.cover_hit("rtab_race_random_corrected");
+          end
           2: u_host.regr(UOD_REG_RTAB_FLOST, data);
-          default: race_read_lost(lost);
+          default: begin
+            race_read_lost(lost);
+            if (lost != 0) u_ref.cover_hit("rtab_race_random_lost");
+          end
         endcase
       end else if (choice < 142) begin
         // The load rewrites each word when its fuse bits arrive, which the
@@ -1173,8 +1164,6 @@
     void'(ecs_check_visits(ecs_key(0, 0, 0), ecs_key(0, 31, 63), "pass under traffic with table flips"));
     if (ecs_errors != 0) check_fail($sformatf("%0d ECS watch errors", ecs_errors));
     u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
-    if (race_doubles != 0) u_ref.cover_hit("rtab_race_random_lost");
-    if (race_flips != 0) u_ref.cover_hit("rtab_race_random_corrected");
     $display("tb: %0d flips, %0d double flips, %0d reloads, %0d alerts, %0d ACTs held back", race_flips, race_doubles,
              race_reloads, u_alert.rises, race_act_waits);
     if (u_alert.rises == 0) check_fail("the traffic never raised the alert, so the bound was not exercised");
@@ -1270,6 +1259,9 @@
     int                       waited;
     bit [UOD_RTAB_WORD_W-1:0] clean;
     bit [UOD_RTAB_WORD_W-1:0] stale;
+    int                       stream [$];
+    longint                   issued [$];
+    bit                       busy;
 
     u_fuse.preset(BANK, 0, 1'b1, 17'd12);
     u_fuse.preset(BANK, 2, 1'b1, 17'd13);
@@ -1277,20 +1269,28 @@
     clean = race_fuse_word(BANK);
 
     // A write-back waiting in the slot: an ACT whose lookup in its cycle 2
-    // corrects the word, and a reset in cycles 2 to 5 of the ACT. A word
+    // corrects the word, and a reset from the middle of cycle 2, 3, 4 or 5
+    // of the ACT. The write-back enters the slot at the end of cycle 3 and
+    // is written in cycle 4, so only the last reset comes after it. A word
     // with a further valid entry that the fuses lack shows the rewrite.
     for (int offset = 2; offset <= 5; offset++) begin
-      string where;
+      string                    where;
+      bit [UOD_RTAB_WORD_W-1:0] dirty;
       where = $sformatf("reset in cycle %0d of a correcting ACT", offset);
       stale = clean;
       stale[UOD_RTAB_ENT_W*5 +: UOD_RTAB_ENT_W] = race_entry(1'b1, 17'd77);
       race_poke(BANK, stale);
       race_flip(BANK, $urandom % UOD_RTAB_WORD_W);
+      dirty = race_ram(BANK);
       u_host.act(3'(BANK / 4), 2'(BANK % 4), 17'd20);
       act_at = u_host.last_cycle;
       goto_cycle(act_at + offset);
       @(negedge clk);
-      if (offset <= 4) u_ref.cover_hit("rtab_race_reset_wb_waiting");
+      if (offset < 5 && race_ram(BANK) !== dirty)
+        check_fail($sformatf("%s: word written back before cycle 4 of the ACT", where));
+      else if (offset == 5 && race_ram(BANK) !== stale)
+        check_fail($sformatf("%s: word %h, the write-back of cycle 4 gives %h", where, race_ram(BANK), stale));
+      else if (offset == 4) u_ref.cover_hit("rtab_race_reset_wb_waiting");
       race_reset(where);
       init_block(2);
       race_check_word(BANK, clean, where);
@@ -1299,21 +1299,40 @@
 
     // A scrub read waiting behind ACT lookups in every cycle. The timer
     // phase comes from a flip written back, and the reset falls in the run
-    // of lookups over the next expiry.
+    // of lookups over the next read, of a word with a flip and an entry that
+    // the fuses lack. The word still holding its flip at the reset shows
+    // that the read was waiting.
     race_flip(BANK + 1, $urandom % UOD_RTAB_WORD_W);
     race_wait_clean(BANK + 1, race_fuse_word(BANK + 1), RACE_SWEEP + 8, waited);
     if (waited < 0) check_fail("flip for the scrub phase never written back");
-    expire = cycle - 2 + RACE_SCRUB_PERIOD;
-    stale = clean;
+    expire = cycle - 3 + RACE_SCRUB_PERIOD;
+    stale = race_fuse_word(BANK + 2);
     stale[UOD_RTAB_ENT_W*6 +: UOD_RTAB_ENT_W] = race_entry(1'b1, 17'd78);
     race_poke(BANK + 2, stale);
-    goto_cycle(expire - 12);
+    race_flip(BANK + 2, $urandom % UOD_RTAB_WORD_W);
+    stale = race_ram(BANK + 2);
+    for (int ba = 0; ba < 4; ba++)
+      for (int g = 0; g < 8; g++) if (g * 4 + ba != BANK + 2 && stream.size() < 24) stream.push_back(g * 4 + ba);
+    goto_cycle(expire - 14);
     fork
-      for (int i = 0; i < 24; i++) u_host.act(3'(i % 8), 2'(i / 8), 17'd21);
+      foreach (stream[i]) begin
+        u_host.act(3'(stream[i] / 4), 2'(stream[i] % 4), 17'd21);
+        issued.push_back(u_host.row_cycle);
+      end
     join_none
     goto_cycle(expire + 4);
+    @(negedge clk);
+    busy = 1;
+    for (longint c = expire - 2; c <= expire + 2; c++) begin
+      bit found;
+      found = 0;
+      foreach (issued[i]) if (issued[i] == c) found = 1;
+      if (!found) busy = 0;
+    end
+    if (!busy) check_fail("the ACT lookups left the port free around the scrub read");
+    else if (race_ram(BANK + 2) !== stale) check_fail("the scrub read of the word was made before the reset");
+    else u_ref.cover_hit("rtab_race_reset_scrub_waiting");
     disable fork;
-    u_ref.cover_hit("rtab_race_reset_scrub_waiting");
     race_reset("reset with a scrub read waiting");
     init_block(2);
     race_check_all_words("reset with a scrub read waiting");
