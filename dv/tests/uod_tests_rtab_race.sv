@@ -74,23 +74,23 @@
     return rtab_ram_word(bank);
   endfunction
 
-  function automatic void race_flip(int bank, int index);
+  task automatic race_flip(int bank, int index);
     rtab_flip_word_bit(bank, index);
-  endfunction
+  endtask
 
-  function automatic void race_poke(int bank, bit [UOD_RTAB_WORD_W-1:0] word);
+  task automatic race_poke(int bank, bit [UOD_RTAB_WORD_W-1:0] word);
     rtab_write(bank, word);
-  endfunction
+  endtask
 
   // Two bits of one entry, which the code flags
-  function automatic void race_double(int bank, int entry);
+  task automatic race_double(int bank, int entry);
     int first;
     int second;
     first = $urandom % UOD_RTAB_ENT_W;
     do second = $urandom % UOD_RTAB_ENT_W; while (second == first);
     race_flip(bank, UOD_RTAB_ENT_W * entry + first);
     race_flip(bank, UOD_RTAB_ENT_W * entry + second);
-  endfunction
+  endtask
 
   function automatic int race_errors_in(int bank);
     return $countones(race_ram(bank) ^ race_fuse_word(bank));
@@ -353,9 +353,12 @@
   // lookup. A flip written back in the word before gives the scrub phase,
   // and the repair is started so that its commit falls offset cycles before
   // the next scrub read, which must be that of the word. The read that the
-  // scrub makes is found from the cycle in which RTAB_CECNT moves.
+  // scrub makes is found from the cycle in which RTAB_CECNT moves. The
+  // repaired rows are added to race_repaired.
+  bit [16:0] race_repaired [$];
+
   task automatic race_scrub_commit(int bank, int request_to_commit, longint write_to_request, inout int entry,
-                                   inout int cecnt, inout bit [16:0] rows [$]);
+                                   inout int cecnt);
     longint                   scrub_read;
     longint                   top_write;
     longint                   request;
@@ -409,7 +412,7 @@
           race_hard_finish(bank, earlier, offset > 0, index, ack, commit);
         end
       join
-      rows.push_back(row);
+      race_repaired.push_back(row);
       cecnt++;
       seen = -1;
       foreach (u_host.burst_data[i])
@@ -482,7 +485,9 @@
     // The scrub takes the place of the ACT lookup on a line with
     // +race_source=scrub
     if ($value$plusargs("race_source=%s", source) && source == "scrub") begin
-      race_scrub_commit(BANK, to_ack + to_commit, hq, entry, cecnt, rows);
+      race_repaired.delete();
+      race_scrub_commit(BANK, to_ack + to_commit, hq, entry, cecnt);
+      foreach (race_repaired[i]) rows.push_back(race_repaired[i]);
       offsets_act = 0;
     end else offsets_act = 1;
 
@@ -1002,7 +1007,7 @@
   // left alone. Double flips go to banks without host traffic, because the
   // model cannot tell whether a background read found one before a host
   // ACT, and such ACTs would be held back for a whole scrub round.
-  function automatic void race_random_flip(int double_in, int banks [$]);
+  task automatic race_random_flip(int double_in, int banks [$]);
     int  bank;
     int  entry;
     bit  double;
@@ -1022,7 +1027,7 @@
       race_flips++;
     end
     if (race_trace) $display("tb: cycle %0d: table word %0d now %h", cycle, bank, race_ram(bank));
-  endfunction
+  endtask
 
   // Row operations on a few rows of a few banks, so that rows reach the
   // alert threshold, with table flips, reloads and register reads
@@ -1131,7 +1136,7 @@
     ecs_watch_clear(1'b0);
 
     fork
-      race_traffic_rows(1500, banks, rows);
+      race_traffic_rows(3000, banks, rows);
       while (!traffic_rows_done) begin
         int bank;
         int choice;
