@@ -998,15 +998,25 @@
   int race_doubles;
   int race_reloads;
   int race_act_waits;
+  bit race_doubles_anywhere;
+
+  // Banks whose last detecting ACT the model recorded
+  function automatic int race_detecting();
+    int count;
+    count = 0;
+    for (int b = 0; b < 32; b++) if (u_ref.rtab_act_detected[b] >= 0) count++;
+    return count;
+  endfunction
   bit race_trace;
   initial race_trace = $test$plusargs("race_trace");
 
   // A flip in a random word and entry, a double flip in one case of
   // double_in. The model predicts an ACT's lookup when the ACT is issued, so
   // a bank whose ACT of the last three cycles has not yet read its word is
-  // left alone. Double flips go to banks without host traffic, because the
-  // model cannot tell whether a background read found one before a host
-  // ACT, and such ACTs would be held back for a whole scrub round.
+  // left alone. While background reads run, double flips go to banks
+  // without host traffic, because the model cannot tell whether a
+  // background read found one before a host ACT, and such ACTs would be
+  // held back for a whole scrub round.
   task automatic race_random_flip(int double_in, int banks [$]);
     int  bank;
     int  entry;
@@ -1016,7 +1026,7 @@
     do begin
       bank = $urandom % 32;
       busy = 0;
-      foreach (banks[i]) if (banks[i] == bank) busy = double;
+      foreach (banks[i]) if (banks[i] == bank) busy = double && !race_doubles_anywhere;
     end while (cycle - u_ref.last_act[bank] <= 3 || busy);
     entry = $urandom % UOD_NUM_HARD;
     if (double) begin
@@ -1076,7 +1086,7 @@
       end else if (choice < 142) begin
         // The load rewrites each word when its fuse bits arrive, which the
         // model does not follow word by word, so no flip goes in during one
-        if (!u_ref.rtab_reload_running(cycle)) race_random_flip(6, banks);
+        if (!u_ref.rtab_reload_running(cycle)) race_random_flip(race_doubles_anywhere ? 3 : 6, banks);
       end else if (choice < 144) begin
         if (!u_ref.rtab_reload_running(cycle)) begin
           rtab_reload(written);
@@ -1135,23 +1145,38 @@
     ecs_auto_setup(0, 1);
     ecs_watch_clear(1'b0);
 
-    fork
-      race_traffic_rows(3000, banks, rows);
-      while (!traffic_rows_done) begin
-        int bank;
-        int choice;
-        traffic_bank(bank);
-        if (bank < 0) continue;
-        choice = $urandom % 10;
-        if (choice < 4) u_host.rd(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8));
-        else if (choice < 7) u_host.wr(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8), random_data());
-        else u_host.wrm(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8), random_data(), 16'($urandom));
+    // Traffic with every background read running, then with the scrub and
+    // ECS off, where double flips also go to the traffic's banks and an ACT
+    // finds them itself
+    for (int phase = 0; phase < 2; phase++) begin
+      race_doubles_anywhere = (phase == 1);
+      if (phase == 1) begin
+        u_host.regw(UOD_REG_RTAB_CTL, 8'h00);
+        u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
       end
-    join
+      traffic_rows_done = 0;
+      fork
+        race_traffic_rows(phase == 0 ? 3000 : 1000, banks, rows);
+        while (!traffic_rows_done) begin
+          int bank;
+          int choice;
+          traffic_bank(bank);
+          if (bank < 0) continue;
+          choice = $urandom % 10;
+          if (choice < 4) u_host.rd(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8));
+          else if (choice < 7) u_host.wr(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8), random_data());
+          else u_host.wrm(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8), random_data(), 16'($urandom));
+        end
+      join
+    end
     u_host.skip_closed = 0;
     u_host.drain();
     if (u_ref.viol[4:0] != 0) check_fail($sformatf("the model saw violations in legal traffic: %b", u_ref.viol));
     u_host.prea();
+    u_host.regw(UOD_REG_RTAB_CTL, 8'h01);
+    u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_AUTO});
+    $display("tb: %0d ACTs found their own bank lost, %0d column commands dropped on untrusted rows", race_detecting(),
+             u_ref.rtab_col_refusals);
 
     // Table back in service, then the pass completed in REFAB slots
     if (u_ref.rtab_reload_running(cycle)) rtab_wait_reload();
