@@ -1115,6 +1115,24 @@
     traffic_rows_done = 1;
   endtask
 
+  // Column commands to the open banks until the row process ends, mostly
+  // reads, so that a read of a row whose ACT found its bank lost, or a wrong
+  // read without a flag, comes soon after the flip
+  task automatic race_columns();
+    while (!traffic_rows_done) begin
+      int        bank;
+      bit [6:0]  col;
+      traffic_bank(bank);
+      if (bank < 0) continue;
+      col = 7'($urandom % 16);
+      case ($urandom % 8)
+        0, 1, 2, 3, 4: u_host.rd(3'(bank / 4), 2'(bank % 4), col);
+        5, 6:          u_host.wr(3'(bank / 4), 2'(bank % 4), col, random_data());
+        default:       u_host.wrm(3'(bank / 4), 2'(bank % 4), col, random_data(), 16'($urandom));
+      endcase
+    end
+  endtask
+
   task automatic test_rtab_random_flips();
     localparam int THRESHOLD = 16;
     int          banks [$];
@@ -1157,16 +1175,7 @@
       traffic_rows_done = 0;
       fork
         race_traffic_rows(phase == 0 ? 3000 : 1000, banks, rows);
-        while (!traffic_rows_done) begin
-          int bank;
-          int choice;
-          traffic_bank(bank);
-          if (bank < 0) continue;
-          choice = $urandom % 10;
-          if (choice < 4) u_host.rd(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8));
-          else if (choice < 7) u_host.wr(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8), random_data());
-          else u_host.wrm(3'(bank / 4), 2'(bank % 4), 6'($urandom % 8), random_data(), 16'($urandom));
-        end
+        race_columns();
       join
     end
     u_host.skip_closed = 0;
