@@ -8,13 +8,7 @@
   localparam int RACE_SCRUB_PERIOD = 256;
   localparam int RACE_SWEEP        = 32 * RACE_SCRUB_PERIOD;
 
-  typedef enum int {
-    RACE_CLEAN,
-    RACE_CORRECTED,
-    RACE_UNCORRECTABLE
-  } race_result_e;
-
-  // Hamming position of data bit k (interface specification, section 13.1)
+  // Hamming position of data bit k
   function automatic int race_position(int k);
     int position;
     int count;
@@ -37,26 +31,6 @@
     entry     = {1'b0, check, data};
     entry[23] = ^entry[22:0];
     return entry;
-  endfunction
-
-  function automatic race_result_e race_decode(bit [UOD_RTAB_ENT_W-1:0] entry);
-    bit [4:0] syndrome;
-    syndrome = race_entry(entry[17], entry[16:0]) >> 18;
-    syndrome ^= entry[22:18];
-    if (^entry) return RACE_CORRECTED;
-    return (syndrome == 0) ? RACE_CLEAN : RACE_UNCORRECTABLE;
-  endfunction
-
-  // Worst entry result of a word
-  function automatic race_result_e race_word_result(bit [UOD_RTAB_WORD_W-1:0] word);
-    race_result_e worst;
-    race_result_e one;
-    worst = RACE_CLEAN;
-    for (int i = 0; i < UOD_NUM_HARD; i++) begin
-      one = race_decode(word[UOD_RTAB_ENT_W*i +: UOD_RTAB_ENT_W]);
-      if (one > worst) worst = one;
-    end
-    return worst;
   endfunction
 
   // Clean word of the fuse image of a bank, programmed entries included
@@ -91,10 +65,6 @@
     race_flip(bank, UOD_RTAB_ENT_W * entry + first);
     race_flip(bank, UOD_RTAB_ENT_W * entry + second);
   endtask
-
-  function automatic int race_errors_in(int bank);
-    return $countones(race_ram(bank) ^ race_fuse_word(bank));
-  endfunction
 
   // ==========================================================================
   // Registers and expectations
@@ -317,9 +287,8 @@
   // ==========================================================================
   // Write-back and hard repair commit
   // ==========================================================================
-  // Start a hard repair of row in bank, and return the cycles of the request
-  // and of the acknowledge, and the cycle whose write put the new entry into
-  // the table word
+  // Start a hard repair of row in bank, and return the first cycle of its
+  // fuse program request
   task automatic race_hard_start(int bank, bit [16:0] row, output longint request);
     longint start;
     u_host.regw(UOD_REG_RPR_BANK, 8'(bank));
@@ -331,8 +300,10 @@
     if (fuse_prog_req !== 1'b1) check_fail($sformatf("no fuse program request for bank %0d row %h", bank, row));
   endtask
 
-  // From a negedge before the acknowledge: the acknowledge cycle and the
-  // commit cycle, seen at the following negedge
+  // Watch from a falling edge before the acknowledge for the acknowledge and
+  // for the commit, whose cycle is the one before the falling edge that first
+  // shows the new word. With plant_after the flip at index goes in at that
+  // edge.
   task automatic race_hard_finish(int bank, bit [UOD_RTAB_WORD_W-1:0] earlier, bit plant_after, int index,
                                   output longint ack, output longint commit);
     ack    = -1;
@@ -1139,9 +1110,7 @@
     bit [16:0]   rows [$];
     int          slots;
     int          passes;
-    bit [7:0]    stat;
     bit [31:0]   lost;
-    longint      written;
 
     race_flips     = 0;
     race_doubles   = 0;
