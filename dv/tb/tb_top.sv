@@ -503,17 +503,22 @@ module tb_top;
   endfunction
 
   // Expected and seen VIOL, then clear it
-  task automatic check_viol(bit [5:0] expected, string where);
+  task automatic check_viol(bit [6:0] expected, string where);
     bit [7:0] seen;
     repeat (8) @(posedge clk);
     #0.2ns;
     u_host.regr(UOD_REG_VIOL, seen);
-    if (seen[4:0] != expected[4:0]) check_fail($sformatf("%s: VIOL %h, expected %h", where, seen[5:0], expected));
+    if (seen[6:0] != expected) check_fail($sformatf("%s: VIOL %h, expected %h", where, seen[6:0], expected));
   endtask
 
   task automatic clear_viol();
-    u_host.regw(UOD_REG_VIOL, 8'h3F);
+    u_host.regw(UOD_REG_VIOL, 8'h7F);
   endtask
+
+  // ==========================================================================
+  // Hard table backdoor
+  // ==========================================================================
+`include "uod_tb_rtab.svh"
 
   // ==========================================================================
   // Tests
@@ -538,6 +543,8 @@ module tb_top;
 `include "uod_tests_nrr_bound.sv"
 `include "uod_tests_nrr_choice.sv"
 `include "uod_tests_temp_rise.sv"
+`include "uod_tests_rtab.sv"
+`include "uod_tests_rtab_race.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -667,6 +674,19 @@ module tb_top;
   `UOD_TEST(nrr_ecs_share)
   `UOD_TEST(nrr_choice_lowering)
   `UOD_TEST(temp_rise_hot_act)
+  `UOD_TEST(rtab_code_table)
+  `UOD_TEST(rtab_act_double)
+  `UOD_TEST(rtab_reset_slow_fuse)
+  `UOD_TEST(rtab_reload_traffic)
+  `UOD_TEST(rtab_regs)
+  `UOD_TEST(rtab_nrr_lost)
+  `UOD_TEST(rtab_reload_map)
+  `UOD_TEST(rtab_ecs_lost)
+  `UOD_TEST(rtab_wb_commit_race)
+  `UOD_TEST(rtab_random_flips)
+  `UOD_TEST(rtab_reset_reload)
+  `UOD_TEST(rtab_reset_scrub)
+  `UOD_TEST(rtab_scrub_sweep)
 `ifndef UOD_GLS
   `UOD_TEST(chk_forced_faults)
   `UOD_TEST(chk_sc1)
