@@ -791,7 +791,7 @@
   // The part of the test that a line runs (+ecs_part=): a reload or a scrub
   // read against an ECSM lookup, a reload or a lost bank against a waiting
   // REFSB lookup, or (pass, the default) an ECS lookup that finds its own
-  // bank lost and a whole pass with a reload and a lost bank
+  // bank lost. Every part ends with a whole pass.
   task automatic test_rtab_ecs_lost();
     localparam int OTHER = 9;
     ecs_result_t expected;
@@ -909,10 +909,9 @@
       u_host.regw(UOD_REG_ECS_CTL, {6'd0, UOD_ECS_OFF});
     end
 
-    if (part != "pass") return;
-
-    // A whole pass in REFAB slots, a reload in the middle of one slot and the
-    // ECS lookup of a double flip in another
+    // After the races of every part, a whole pass in REFAB slots, a reload
+    // in the middle of one slot and the ECS lookup of a double flip in
+    // another
     u_host.regw(UOD_REG_ECS_CMD, 8'h01);
     for (int i = 0; i < 8; i++) plant_corrected($urandom % 32, 0, $urandom % 64);
     plant_uncorrectable(30, 0, 1);
