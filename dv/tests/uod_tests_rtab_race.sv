@@ -809,6 +809,7 @@
     bit          served [$];
     int          refsb_offsets [$];
     int          refsb_indices [$];
+    int          scrub_lost;
 
     if (!$value$plusargs("ecs_part=%s", part)) part = "pass";
     refsb_offsets = '{-14, -12, -10, -8, -6, -4, -3, -2, -1, 0, 1, 2};
@@ -922,6 +923,8 @@
     ecs_watch_clear(1'b0);
     slots  = 0;
     passes = 0;
+    u_host.regw(UOD_REG_RTAB_CTL, 8'h01);
+    scrub_lost = 0;
     while (passes == 0 && slots < 8 * 32) begin
       longint slot;
       if (u_ref.open_map() != 0) u_host.prea();
@@ -929,6 +932,10 @@
         race_ecs_pos(position);
         race_double(position[10:6], $urandom % UOD_NUM_HARD);
       end
+      // A double flip that the scrub finds at a time of its own, and a slot
+      // that starts with a bank lost runs no chunk
+      if (slots == 7) race_double(20, $urandom % UOD_NUM_HARD);
+      race_read_lost(lost);
       mark = ecs_order.size();
       slot = cycle + 4;
       fork
@@ -946,6 +953,13 @@
       if (slots == 17 && ecs_order.size() != mark)
         check_fail($sformatf("REFAB %0d: %0d codewords checked after the lookup of a double flip", slots,
                              ecs_order.size() - mark));
+      if (lost != 0 && ecs_order.size() != mark)
+        check_fail($sformatf("REFAB %0d: %0d codewords checked with RTAB_LOST %h before the slot", slots,
+                             ecs_order.size() - mark, lost));
+      if (lost[20]) begin
+        scrub_lost++;
+        race_recover();
+      end
       if (slots == 5 || slots == 17) begin
         repeat (8) @(posedge clk);
         if (slots == 5) rtab_wait_reload();
@@ -954,7 +968,9 @@
       slots++;
       ecs_read_passes(passes);
     end
+    u_host.regw(UOD_REG_RTAB_CTL, 8'h00);
     if (passes != 1) check_fail($sformatf("no ECS pass end after %0d REFAB slots", slots));
+    if (scrub_lost == 0) $display("tb: the scrub found bank 20 lost only after the pass");
     void'(ecs_check_visits(ecs_key(0, 0, 0), ecs_key(0, 31, 63), "pass with a reload and a lost bank"));
     ecs_check_snapshot(expected, 1, "pass with a reload and a lost bank");
     if (ecs_errors != 0) check_fail($sformatf("%0d ECS watch errors", ecs_errors));
