@@ -1301,10 +1301,90 @@ rtab_reload_map         hard repairs made since reset and a soft entry over a
                         RAM backdoor and runs on the synthesized netlist.
 ======================  ==========================================================
 
+The race, scrub, random and reset tests of the table are listed below. They
+take their expected values from the reference model, and where the model
+only bounds an outcome (the cycle of a scrub read or of an ECS lookup), from
+the specification's rule applied in the test.
+
+======================  ==========================================================
+Test                    Checks
+======================  ==========================================================
+rtab_scrub_sweep        a single flip in a word that no command touches written
+                        back within one scrub sweep, with RTAB_CECNT 1 and the
+                        write-back bit low; flips in neighbouring words written
+                        back 256 cycles apart; flips in two entries of one word
+                        counted once; with the scrub disabled a flip kept for
+                        two sweeps and written back once it is enabled again; a
+                        double flip found by the scrub marking its bank lost and
+                        never written, until a reload
+rtab_wb_commit_race     a correctable flip in a bank's word read by an ACT
+                        lookup one cycle before the commit of a hard repair of
+                        that bank, in it and in the two cycles after it (design
+                        review RT-5), and by the scrub's read at -1, 0 and +1
+                        (``+race_source=scrub``): the repair survives, the word
+                        holds the new entry with clean check bits, RTAB_CECNT
+                        rises by one a race and no bank is lost, and the
+                        repaired rows open their spares after a scrub sweep and
+                        after a reload
+rtab_ecs_lost           a reload and a scrub read of a double flip swept over
+                        every offset around the lookup of an ECSM, a reload and
+                        a bank found lost by a queued host lookup meeting an ECS
+                        lookup held off the port in a REFSB slot, and an ECS
+                        lookup that finds its own bank lost (design review
+                        RT-4): each chunk served or not, consistently by offset,
+                        an unserved one leaving ECS_POS unchanged, and a whole
+                        row-limited pass in REFAB slots with a reload, a lost
+                        bank and the scrub running that reads every codeword
+                        once with ECS_EC and ECS_UE as planted, one line a part
+                        (``+ecs_part=``)
+rtab_random_flips       random row, column, refresh, RFM, ECSM and register
+                        traffic on four banks with single and double table
+                        flips and reloads, and a second phase with the scrub and
+                        ECS off in which ACTs find double flips of their own
+                        banks: every read, drop and lane A operation as the
+                        model predicts, the T+8 bound, and a row-limited ECS
+                        pass that visits every codeword once; two x8 seeds and
+                        one x4
+rtab_reset_reload       reset after 13, 2,305 and 4,606 fuse bits of a reload:
+                        the next load runs all 4,608 bits, every word equals the
+                        fuse image, the table registers read 0 and repaired rows
+                        open their spares; in the first accepted cycle a
+                        register read returns RTAB_STAT 0 and a row command is
+                        refused by init
+rtab_reset_scrub        reset in cycles 2 to 5 of an ACT whose lookup corrects
+                        its word (the write-back pending before cycle 4 and
+                        landed after it), and reset with a scrub read waiting
+                        behind ACT lookups: after each reset the word is
+                        rewritten by the load, the slot is empty and the count
+                        is 0, and the first accepted cycle is checked as in
+                        rtab_reset_reload
+======================  ==========================================================
+
+The unit benches add the tests below. ``uod_rtab_tb`` (test ``rtab_unit``)
+runs all 24 single and 276 double flips of random entries through the RAM
+model and the entry decoder, and encodes and decodes every one of the 2^18
+data words, against the code table of the specification computed in the
+bench. ``uod_row_tb`` test ``row_tab`` checks the row unit's table status
+against a cycle model of the reads on the RAM port and the planted flips,
+and every RAM write against the bench's own encoder, the commit race with
+the read in each of its three cycles included. ``uod_cmd_tb`` test ``rtab``
+covers the refusals, the untrusted mark at gaps 1 to 6, PRE and PREA, and
+the table class in the first-violation latch. ``uod_ecs_tb`` covers the
+not-served answer and the block, and ``uod_mit_tb`` test ``nrr_lost`` the
+NRR whose lookup found the table uncorrectable.
+
 13.3 Cover points
 -----------------
 
-The reference model counts the cover points below.
+The reference model counts the cover points below. The race tests add 13
+more, counted by the model as well: ``rtab_race_commit_read_before``,
+``_same`` and ``_after``, ``rtab_race_scrub_two_entries``,
+``rtab_race_scrub_disabled_held``, ``rtab_race_scrub_double``,
+``rtab_race_reset_in_reload``, ``rtab_race_reset_wb_waiting``,
+``rtab_race_reset_scrub_waiting``, ``rtab_race_ecs_served``,
+``rtab_race_ecs_not_served``, ``rtab_race_random_lost`` and
+``rtab_race_random_corrected``. Each is counted only where its test showed the
+race happening.
 
 ==========================  ======================================================
 Cover point                 Event
