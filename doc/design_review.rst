@@ -520,3 +520,81 @@ The table below lists them. No finding eased a requirement.
        880"), top ``temp_rise_hot_act`` (4 before
        to 4 after, by TEMP_SCALE0 and by MIT_THR), bound assertion
        ``a_rise_not_hot``, temperature proof ``temp_no_rise_hot``
+
+9 Protected Hard-Repair Table
+=============================
+
+The plan of the protected hard-repair table was reviewed in the same way
+before its design work, by a reviewer who had no part in it and was given
+the requirements and the whole plan. The reviewer worked cases through it in
+ordinary operation, at limits, errors and mode changes, and against its
+budgets. The table below lists the findings. No finding eased a requirement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run that covers it
+   * - RT-1
+     - An ACT's own lookup finds a double flip in the entry that maps row L
+       to spare 3. The ACT opens the retired row L and the bank is lost. If
+       a lost bank refused every command, its PRE would be dropped, every
+       later REFAB too, refresh would stop for the die, and after a reload
+       RD and WR would be served from the retired row with no flag.
+     - high
+     - A lost bank refuses only ACT, NRR and hard repair. PRE, PREA, REFAB,
+       REFSB, RFM and ECSM are served. The detecting ACT's open row is
+       marked untrusted, and every column command to it is dropped with the
+       table flag until its PRE, whatever a reload does meanwhile
+       (interface specification, section 13.3).
+     - top ``rtab_act_double``
+   * - RT-2
+     - The scrub runs during the fuse load after reset and reads words not
+       yet loaded. Their power-up contents make about half of the entries
+       uncorrectable, so most banks come up lost, and the count depends on
+       the RAM's initial values.
+     - high
+     - Nothing is checked, counted, marked or written back before the load
+       after reset ends, the scrub timer starts at that end, and the lost
+       vector clears at the end of every load (section 13.2 and 13.5).
+     - top ``rtab_reset_slow_fuse`` (random RAM contents, one fuse bit
+       every four cycles, two seeds)
+   * - RT-3
+     - A reload takes at least 4,608 cycles, about three refresh intervals.
+       Refusing every row command meanwhile drops the host's REFs and RFMs,
+       and the refresh credits pass +5 on every bank though the host broke
+       no rule.
+     - high
+     - During a reload every bank counts as lost, so only ACT, NRR and
+       repairs are refused. Refresh, RFM, PRE and ECSM slots are served
+       (section 13.5).
+     - top ``rtab_reload_traffic`` (REFAB, REFSB and RFM traffic at the
+       slow fuse rate)
+   * - RT-4
+     - A reload or a new lost bank meets an ECS lookup that is waiting. It
+       waits through the load, far past the row unit's answer bound of 64
+       cycles, and its slot ends with the chunk still outstanding.
+     - medium
+     - No ECS chunk starts while any bank is lost or a reload runs. A
+       lookup waiting or in flight when that happens, or whose own read
+       finds the error, is answered as not served, and its chunk ends
+       without advancing the position (section 13.3).
+     - top ``rtab_ecs_lost`` (followed by a full row-limited pass), unit
+       ``uod_ecs_tb``
+   * - RT-5
+     - An ACT reads word 5 in the cycle in which a hard repair commits
+       entry 6 to it. The read returns the old word with a correctable flip,
+       and its write-back, queued after the commit, erases entry 6. The same
+       race lets a scrub rewrite a lost word during a reload with fresh
+       check bits.
+     - medium
+     - A write-back is cancelled by any write to its word from the
+       detecting read's own cycle onward, a word that holds an
+       uncorrectable entry is never written back, and a reload cancels a
+       waiting write-back (section 13.4).
+     - top ``rtab_wb_commit_race`` (the read one cycle before, in and two
+       cycles after the commit), unit ``uod_row_tb``
