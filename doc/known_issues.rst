@@ -228,3 +228,38 @@ which keeps it from failing ``make test``.
        changed only control lines, so a draw limited to them cannot give a
        data row, and the table script refused it (``--per-class 1``). No row
        was drawn on those lines.
+   * - A rise of the hot threshold can wait under continuous count updates
+     - A cycle with a count update on either lane is not quiet (interface
+       specification, section 15.3), also when the update leaves its row
+       cold. A host or a maintenance job that activates a row in every cycle
+       therefore holds a waiting rise back for as long as it does so. This
+       keeps the lower threshold in force, which is the safe side, and no
+       test measures how long a rise can wait under such traffic.
+   * - Entry decoder checked by deferred assertions
+     - The entry decoder of the hard table has no clock, so its bound checker
+       uses deferred immediate assertions rather than concurrent ones. The
+       decoder is proved for every input by the entry-code job (Ulysses-ODECC
+       Formal Proofs, section 3.10), and the row unit's own checker asserts
+       the table rules concurrently.
+   * - Table model bounds the background reads
+     - The reference model does not know the cycle of a table scrub read or
+       of an ECS lookup, which the specification bounds but does not give.
+       A planted table error is a finding that may happen from the next cycle
+       and must have happened within 9,216 cycles while the scrub runs, and
+       registers are compared only where every allowed order gives one value.
+       The random test therefore plants no flip inside a lookup's window or
+       during a reload, and places double flips in traffic banks only with
+       the scrub and ECS off.
+   * - Untrusted-row checks mirror the RTL
+     - The bound checker and the proof harness of the command unit rebuild
+       the untrusted mark from the row unit's pulse and the open-bank state,
+       as the RTL does, so they are a second implementation rather than one
+       derived from the specification. The top-level tests
+       ``rtab_act_double`` and ``rtab_random_flips`` check the outcome
+       against the reference model.
+   * - Column commands under the tRCD floor
+     - A RD or WRM one cycle after its ACT breaks the tRCD floor of 3, sets
+       the spacing flag and is executed, and reaches the array before the row
+       is open, so the data it returns is not defined. The specification
+       does not give this outcome. The table test of a detecting ACT uses WR
+       at gaps 1 and 2.

@@ -1015,6 +1015,10 @@
       foreach (banks[i]) if (banks[i] == bank) busy = double && !race_doubles_anywhere;
     end while (cycle - u_ref.last_act[bank] <= 3 || busy);
     entry = $urandom % UOD_NUM_HARD;
+    // A flip still waiting for a background read may have been written back
+    // already. The model learns this from the RAM before a new flip goes in,
+    // or it would take a second flip in the same entry for a double one.
+    u_ref.rtab_observe_word(bank, race_ram(bank), cycle);
     if (double) begin
       race_double(bank, entry);
       race_doubles++;
@@ -1125,7 +1129,7 @@
     bit [16:0]   rows [$];
     int          slots;
     int          passes;
-    bit [31:0]   lost;
+    longint      written;
 
     race_flips     = 0;
     race_doubles   = 0;
@@ -1171,9 +1175,12 @@
     $display("tb: %0d ACTs found their own bank lost, %0d column commands dropped on untrusted rows", race_detecting(),
              u_ref.rtab_col_refusals);
 
-    // Table back in service, then the pass completed in REFAB slots
+    // Table back in service, then the pass completed in REFAB slots. A double
+    // flip of the second phase can sit in a word that no read has found yet,
+    // and the scrub would mark its bank lost during the pass, which stops ECS
+    // until a reload. The reload rewrites every word, so it always runs here.
     if (u_ref.rtab_reload_running(cycle)) rtab_wait_reload();
-    race_recover();
+    race_reload(written);
     slots = 0;
     ecs_read_passes(passes);
     while (passes == 0 && slots < 8 * 32) begin
