@@ -1107,8 +1107,9 @@ finds an uncorrectable entry is abandoned before the fuse program. RPR_STAT
 bit 1 is set and bit 0 falls from cycle r+2 of that read, and the bank is
 lost.
 
-The ACT whose own lookup marks its bank lost has been accepted. It opens the
-row that its lookup mapped and marks the bank's open row untrusted. From the
+The ACT whose own lookup marks its bank lost has been accepted and sets no
+violation flag. It opens the row that its lookup mapped and marks the bank's
+open row untrusted. From the
 ACT's cycle 4, a RD, WR or WRM to the bank whose cycle 1 is 4 or later after
 the ACT's cycle 0 (that is, whose cycle 0 is 3 or more after the ACT's) is
 dropped with the table flag, and a dropped RD returns no ``rvalid``. The mark
@@ -1134,7 +1135,9 @@ lookup that is waiting for the read port when this happens is granted at
 once without a read and answered as not served two cycles later. A chunk
 whose lookup is not served ends without any codeword read, and the ECS
 position does not advance, so every pass still visits every codeword exactly
-once. In an ECSM slot no ECS codeword is then checked, and the slot runs a
+once. A chunk whose lookup was served before a bank became lost or a
+reload started goes on reading its codewords, because codeword reads do not
+use the table. In an ECSM slot no ECS codeword is then checked, and the slot runs a
 mitigation step if the ECS bank has pending work. While ECS is blocked in
 this way it asks for no slot time, so its share of section 10.3 is
 suspended and resumes with the next slot after the block ends.
@@ -1161,7 +1164,9 @@ word replaces it. A corrected read of another word while the slot is full is
 counted but not queued, and the scrub finds that word again. A slot counts
 as full for the whole cycle of its own write-back. The slot is written to
 the RAM in the first cycle after entry in which no other write takes the
-port (the fuse load and the hard repair commit come first). A slot that
+port (the fuse load and the hard repair commit come first). A hard repair
+commits its word in the cycle after the cycle in which ``fuse_prog_ack`` is
+high. A slot that
 holds a word is still written back when a later read of the same word finds
 an uncorrectable entry, which restores the word as the earlier read
 corrected it. The bank stays lost until the next load.
@@ -1191,9 +1196,11 @@ and ``fuse_load_req`` rises in cycle w+3. While it runs every bank counts as
 lost. An ACT or NRR whose cycle 0 is w+1 or later is dropped with the table
 flag, and one whose cycle 0 is w or earlier is served with the table as it
 was. Repair requests, soft and hard, are refused with RPR_STAT bit 1, and
-soft entries are kept. REFAB, REFSB, RFM, ECSM, PRE and PREA are served, and
-STATUS bit 0 stays set. The scrub timer is held and a waiting scrub read is
-withdrawn.
+soft entries are kept. RTAB_LOST and RTAB_STAT bit 2 go on showing the
+banks found lost before the reload until it ends. REFAB, REFSB, RFM, ECSM,
+PRE and PREA are served, and STATUS bit 0 stays set. The scrub timer and
+word pointer are held and a waiting scrub read is withdrawn, and the scrub
+goes on from the same word when the load ends.
 
 The load ends in the second cycle after the cycle in which the last fuse bit
 is taken. In that cycle RTAB_STAT bit 1, the lost vector and RTAB_FLOST
