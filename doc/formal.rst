@@ -56,12 +56,19 @@ cmd_slot_closed             ``uod_cmd``         abc pdr               unbounded 
 cmd_one_row_dispatch        ``uod_cmd``         abc pdr               unbounded        PASS    6 s
 cmd_org_captured            ``uod_cmd``         abc pdr               unbounded        PASS    6 s
 cmd_half_x8                 ``uod_cmd``         abc pdr               unbounded        PASS    6 s
+cmd_no_col_untrusted        ``uod_cmd``         abc pdr               unbounded        PASS    14 s
+cmd_no_act_refused          ``uod_cmd``         abc pdr               unbounded        PASS    14 s
+cmd_no_nrr_refused          ``uod_cmd``         abc pdr               unbounded        PASS    14 s
 reg_rvalid_latency          ``uod_reg``         abc pdr               unbounded        PASS    2 s
 reg_rdata_idle              ``uod_reg``         abc pdr               unbounded        PASS    2 s
 reg_ec_low_now              ``uod_reg``         abc pdr               unbounded        PASS    2 s
 reg_ec_mid_latched          ``uod_reg``         abc pdr               unbounded        PASS    2 s
 reg_ec_high_latched         ``uod_reg``         abc pdr               unbounded        PASS    2 s
 reg_floors                  ``uod_reg``         abc pdr               unbounded        PASS    2 s
+reg_rtab_lost_latched       ``uod_reg``         abc pdr               unbounded        PASS    12 s
+reg_rtab_reload_pulse       ``uod_reg``         abc pdr               unbounded        PASS    12 s
+reg_rtab_clear_pulse        ``uod_reg``         abc pdr               unbounded        PASS    12 s
+reg_viol_clr_pulse          ``uod_reg``         abc pdr               unbounded        PASS    12 s
 ecs_checked_at_position     ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    51 s
 ecs_pos_step                ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    51 s
 wr_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    10 s
@@ -502,7 +509,34 @@ overall parity bit and a double flip within the data bits.
 The assumptions of every harness are listed below. Each comes from the
 specification's input rules or from the behaviour of a neighbouring unit.
 
-=====================  ============================================================
+=====================  ===================================================================
+Harness                Assumptions
+=====================  ===================================================================
+uod_rmw_fwd_fv         one reset at the start, valid column opcodes only, organization
+                       constant over the trace (either value)
+uod_ref_laneb_fv       one reset at the start, requests held with operation and bank until
+                       the grant
+uod_cmd_fv             one reset at the start
+uod_reg_fv             one reset at the start
+uod_ecs_fv             one reset at the start, grants only of requests, ECS results
+                       exactly three cycles after each read grant
+uod_eccchk_wr_fv       one reset at the start, check-bit override, error injection and
+                       checker test off
+uod_eccchk_rd_fv       one reset at the start, organization constant over the trace
+                       (either value), checker test off
+uod_ref_window_fv      one reset at the start, slots only after the sweep and never to a
+                       busy bank, slot lengths constant and at or above their floors,
+                       requesters that keep the requester contract (section 3.6)
+uod_temp_fv            one reset at the start (``mit_upd_s2`` free)
+uod_rtab_dec_fv        error weight 0, 1 or 2, bit indices below 24 and distinct at
+                       weight 2
+uod_rtab_dec_table_fv  none
+uod_mit_bank_fv        one reset at the start, the threshold in force a register of the
+                       next one and never rising after a cycle with the bank's pending bit
+                       high or in the cycle after a lowering, the scheduler contract of
+                       section 4.1, no count update in the two cycles after a go
+=====================  ===================================================================
+
 4.1 Scheduler contract of the holder proof
 ------------------------------------------
 
@@ -700,6 +734,9 @@ Unit               Fault                                                   Faile
 ``uod_cmd``        strap capture never marked done, so the pin is sampled  cmd_org_captured,
                    in every cycle                                          cmd_half_x8
 ``uod_reg``        ECS_EC latched on a read of byte 1                      reg_ec_high_latched
+``uod_cmd``        column command accepted without the table check         cmd_no_col_untrusted
+``uod_cmd``        ACT accepted without the table check                    cmd_no_act_refused
+``uod_reg``        RTAB_LOST latched on a read of byte 1                   reg_rtab_lost_latched
 ``uod_ecs``        position advances by two                                ecs_pos_step
 ``uod_ecs``        results kept after an abort                             ecs_checked_at_position
 ``uod_ecs``        job column loaded from the position instead of the      none
