@@ -12,38 +12,40 @@ against a 2,500 ps clock (400 MHz). The table below gives the figures that
 =================================  ========================
 Figure                             Value
 =================================  ========================
-Cells                              223,167
-Registers                          36,067
-Area                               33,154.8 um\ :sup:`2`
-Worst setup slack, clock ``clk``   +11.3 ps
+Cells                              225,170
+Registers                          36,470
+Area                               33,594.1 um\ :sup:`2`
+Worst setup slack, clock ``clk``   +111.3 ps
 Total negative setup slack         0 ps
 =================================  ========================
 
 The constraints (``syn/uod_top.sdc``) define one clock, so every timed path
 falls in the single path group of ``clk``. This covers register to register
 paths as well as paths from the inputs and to the outputs, whose external
-delays are 30 % of the period. The worst path runs from the counter field
-input of lane A (``arr_a_cnt_rdata``), which arrives 30 % into the cycle,
-through the parity check and the increment of the activation counting unit
-into its parity error counter (``act_perr_cnt``). The paths of the
-mitigation unit that release 1.7 changed have more slack. The x4 datapath,
-the tree checkers, the errant-address log and the temperature unit are not
-on the worst path. The worst path into the log runs from its
-cycle-6 event key through the 16 address compares and the rank of the hit
-into ``log_rank``, with a slack of +498.6 ps, which ``make synth`` reports on
-its own (``log.rpt``). Release 1.7 adds 193 registers and 1,530 cells to
-release 1.6, most of them the late hot entry of each bank's step choice (6
-flops for each of 32 banks). Release 1.6 added 1,463 registers and 6,576 cells to
-release 1.5 (215,061 cells and 34,411 registers), most of them the NRR row
-register and the request holder of each bank, 19 bits each for 32 banks, and
-their selects.
+delays are 30 % of the period. The worst path of release 1.8 runs from the
+step state of a mitigation bank (``mit_step_state`` of bank 4) through the
+lane B pick of the mitigation unit into its row register (``mit_lb_prow``).
+Release 1.7's worst path, from the counter field input of lane A
+(``arr_a_cnt_rdata``) into the parity error counter, now has more slack, and
+such paths have traded places before when the RTL changed (see below). The
+lookup stage of the hard table, from the RAM's read data through the eight
+entry decoders, the row compares and the spare priority into the mapped-row
+registers, has a slack of +661.3 ps (section 7). The worst path into the log
+runs from its cycle-6 event key through the 16 address compares and the rank
+of the hit into ``log_rank``, which ``make synth`` reports on its own
+(``log.rpt``). Release 1.8 adds 403 registers and 2,003 cells to release
+1.7, most of them the entry decoders and encoders of the hard table, its
+write-back slot, the lost vector and the untrusted marks. Release 1.7 added
+193 registers and 1,530 cells to release 1.6, and release 1.6 added 1,463
+registers and 6,576 cells to release 1.5 (215,061 cells and 34,411
+registers).
 
 The first synthesis of the release 1.6 RTL missed the clock by 19.7 ps on
 the lane B pick path of the mitigation unit, whose enables of the lane B
 request register and the round-robin start took the neighbour region
 compare. The request fields now load on every pick and the request bit alone
-takes the compare. The release 1.7 RTL met the clock at its first
-synthesis.
+takes the compare. The release 1.7 and 1.8 RTL met the clock at their
+first synthesis.
 
 2 Conditions
 ============
@@ -81,21 +83,22 @@ parasitics extracted from the routing. The table below gives the figures that
 =============================  ==============  ==============
 Figure                         WC              BC
 =============================  ==============  ==============
-Cells, without fillers         257,764         257,764
-Area                           35,711.5 um2    35,711.5 um2
-Setup WNS                      +619.3 ps       +1,229.3 ps
+Cells, without fillers         258,634         258,634
+Area                           36,068.2 um2    36,068.2 um2
+Setup WNS                      +418.8 ps       +1,150.6 ps
 Setup TNS                      0 ps            0 ps
-Hold WNS                       +45.4 ps        +14.3 ps
+Hold WNS                       +38.6 ps        +20.1 ps
 Hold TNS                       0 ps            0 ps
-Recovery WNS                   +874.4 ps       +1,709.2 ps
-Removal WNS                    +267.4 ps       +127.4 ps
+Recovery WNS                   +1,311.7 ps     +1,881.2 ps
+Removal WNS                    +211.2 ps       +102.4 ps
 Unrouted nets                  0               0
 Router DRC violations          0               0
 =============================  ==============  ==============
 
 Cells count every placed instance but fillers, so they include taps, tie
 cells, the clock tree and the buffers of timing repair. The area is that of
-the same cells and the four register-file macros. The WNS row gives the worst
+the same cells and the five register-file macros of the hard table, whose
+192-bit word takes five 32x46 macros (230 bits, the top 38 tied to zero). The WNS row gives the worst
 slack, which is positive where every path is met. Recovery and removal are
 the checks of the synchronized reset at the flops' asynchronous pins.
 
@@ -131,9 +134,11 @@ and XNOR2 cells carry an extra timing arc that the slow corner's cells lack,
 and the flow skips it with a warning. The conditional arcs of both corners
 are timed as usual.
 
-The layout of this release was run once, on four threads of a loaded
-machine, and passed at the first attempt. The flow took 929 s from the
-netlist to the reports. The kept checker modules are placed and routed with the rest of the
+The layout of release 1.8 passed at the first attempt on the final RTL, on
+four threads of a loaded machine, in 19 min 46 s for ``make pnr`` with its
+synthesis. A layout of an earlier state of the same release (before the
+rise rule fix, with the same table RTL) had passed as well, with WC setup
++506.9 ps and hold +52.7 ps. The kept checker modules are placed and routed with the rest of the
 block. The netlist is the one of section 1,
 which synthesis wrote in the same ``make pnr`` call.
 
@@ -299,3 +304,39 @@ Sections 4 and 5 were run on the kept hierarchy: ``make eqcheck`` proved
 the synthesized and the routed netlists equal to the RTL with the job
 unchanged, and ``make gls`` ran the hierarchical netlist, ``chk_selftest``
 included.
+
+7 Hard Table Decoders
+=====================
+
+The eight entry decoders of the hard table (``uod_rtab_dec`` in
+``u_row.u_tab``) are kept as modules of their own, like the tree checkers,
+so that their cells can be counted on the netlist. ``make synth`` fails when
+one is missing or has a weighted XOR count below 23, which is what the
+parity of an entry's 24 stored bits alone needs. The decoders sit in the
+lookup stage, between the RAM's read data and the row compares, and the
+table below gives what ``make synth`` measured.
+
+==========  =====  ============
+Decoder     Cells  Weighted XOR
+==========  =====  ============
+entry 0     87     63
+entry 1     90     63
+entry 2     87     61
+entry 3     88     61
+entry 4     88     61
+entry 5     88     64
+entry 6     84     63
+entry 7     83     62
+all eight   695
+==========  =====  ============
+
+The report ``lookup.rpt`` gives the three worst paths into the mapped-row
+registers of the lookup (``arr_a_prow``, ``row_nrr_prow_p4`` and
+``row_ecs_map_prow``). The worst has a slack of +661.3 ps. It starts at the
+read-enable register of the RAM wrapper, whose hold mux selects the macro's
+read data, and runs through the decoder of entry 6 (the parity and the
+syndrome in full adders, the position decode and the correcting XOR), the
+17-bit compare with the looked-up row, the priority of the spares and the
+output mux. The same report on the release 1.7 RTL, which compared the raw
+word, gave +1,512.9 ps, so the decode costs about 850 ps of the stage and
+the word is still read in cycle 2.
