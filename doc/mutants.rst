@@ -323,6 +323,21 @@ never replaces an entry made hot by a lowering in the cycle of the insertion
 then moved the lines of ``uod_mit_bank.v``, and the line column of its rows
 was updated. The whole table was run again on that tree.
 
+For the protected hard-repair table and the rise rule of release 1.8, a draw
+limited to the lines changed since the release 1.7 commit added M78 to M85,
+four of each class, committed before they were run. The fix that keeps an NRR
+whose lookup found the table uncorrectable out of its bank rewrote the line
+of M72 in ``uod_mit``, so M72 left the table (its line is gone), and M83 fell
+on the rewritten line with the same fault. Five rows were killed at their
+first run with ``--ids``. Three survived: M78 (the ECS want term's first
+``&`` made ``|``) and M85 (the lost vector's ``|`` made ``&``) ran tests that
+do not reach their lines, the full-pass ECS bench and ``row_unit``. Their
+test columns now name ``uod_ecs_tb ecs_unit`` and ``uod_row_tb row_tab``,
+written for this release, which kill both. M80 fell on the range check of
+``read_word``, a testbench access task of the RAM's simulation model that no
+port of the model depends on, so the row is equivalent for the RAM, and the
+proof of section 3.1 shows it. The check itself is not covered by a mutant.
+
 The figures come from ``scripts/mutants_run.py`` on the whole table, which
 is what ``make mutants`` runs. They are summarized by class in the following
 table.
@@ -330,9 +345,9 @@ table.
 =========  ====  ======  ==========  ======  ========
 Class      Rows  Killed  Equivalent  Waived  Survived
 =========  ====  ======  ==========  ======  ========
-control    36    34      1           1       0
-data       36    31      5           0       0
-all        72    65      6           1       0
+control    40    37      2           1       0
+data       39    34      5           0       0
+all        79    71      7           1       0
 =========  ====  ======  ==========  ======  ========
 
 The rows fell on the units as in the following table.
@@ -340,24 +355,26 @@ The rows fell on the units as in the following table.
 ==========  ========================  ====  ======  ======================
 Unit        Test                      Rows  Killed  Not killed
 ==========  ========================  ====  ======  ======================
-uod_mit     uod_mit_tb all            16    13      M14 (waived), M74, M77
+uod_mit     uod_mit_tb all            17    14      M14 (waived), M74, M77
                                                     (equivalent)
 uod_cmd     uod_cmd_tb cmd_unit       6     5       M16 (equivalent)
 uod_ref     uod_ref_tb ref_unit       7     5       M21, M33 (equivalent)
 uod_ref     uod_ref_tb ref_nrr        3     3
-uod_ecs     uod_ecs_tb ecs_unit       4     3       M20
+uod_ecs     uod_ecs_tb ecs_unit       5     4       M20
 uod_act     uod_row_tb row_unit       3     3
-uod_row     uod_row_tb row_unit       2     2
+uod_row     uod_row_tb row_unit       4     4
+uod_row     uod_row_tb row_tab        1     1
 uod_trn     uod_ecs_tb ecs_unit       1     1
 uod_rmw     uod_datapath_tb datapath  7     7
 uod_dec     uod_datapath_tb datapath  2     2
 uod_enc     uod_datapath_tb datapath  1     1
-uod_reg     uod_cmd_tb cmd_unit       6     6
+uod_reg     uod_cmd_tb cmd_unit       7     7
 uod_eccchk  uod_datapath_tb datapath  1     1
 uod_log     top log_full_rate,        5     5
             top log_ecs_spare
 uod_temp    uod_temp_tb temp_unit     7     7
 lib         uod_temp_tb temp_unit     1     1
+lib         uod_row_tb row_unit       1     0       M80 (equivalent)
 ==========  ========================  ====  ======  ======================
 
 Every kill is a failed check of the bench or of a bound checker. No row
@@ -367,8 +384,8 @@ failed to build or ran out of time.
 ===========
 
 The rows that the first runs did not kill are listed in the following table.
-Rows M16, M20, M21 and M33 are proved equal to the original module on every
-run, by the proof of section 3.1, and rows M74 and M77 by the sequential
+Rows M16, M20, M21, M33 and M80 are proved equal to the original module on
+every run, by the proof of section 3.1, and rows M74 and M77 by the sequential
 proof of section 3.2. Row M14 is the one waiver, and it is equal to the
 original by the reasoning given. Row M07 was a gap in the tests and is now
 killed.
@@ -421,6 +438,17 @@ M77   equivalent,        The default of the choice's row read in ``uod_mit_bank`
                          and below 18 because no row is held by two entries. The
                          proof of section 3.1 fails on a register state that no
                          run reaches (the pick found at index 26).
+M78   killed             The first ``&`` of the ECS want term made ``|``, so ECS
+                         asks for slot time while it is off or blocked. The
+                         full-pass bench always runs ECS in automatic mode and
+                         never blocks it, so the row now names ``ecs_unit``.
+M80   equivalent         The range check of ``read_word`` in the RAM's simulation
+                         model never fires. The function is a testbench access
+                         that no port of the model reads, so the model's ports
+                         are unchanged, which the proof of section 3.1 shows.
+M85   killed             The lost vector keeps only banks that are lost already,
+                         so no bank is ever marked lost. ``row_unit`` plants no
+                         table error, so the row now names ``row_tab``.
 ====  =================  ==========================================================
 
 The proofs of section 3.1 for M74 and M77 were run once with ``--ids`` on a
@@ -437,6 +465,7 @@ shared machine whose load average was about 8. Each time is the wall time of
 the proof, from the row's line in the report. The two jobs of section 3.2 on
 the original ``uod_mit_bank`` took 16.5 s (lemmas) and 5.5 s (cover) in the
 same run, once for both rows. The whole run of 72 rows took 1 min 53 s.
+The time of M80 comes from its first run with ``--ids`` on a loaded machine.
 
 ===  ===============================================  ========  ======
 Row  Method                                           Run time  Result
@@ -447,6 +476,7 @@ M21  combinational miter, registers cut (3.1)         12.5 s    proved
 M33  combinational miter, registers cut (3.1)         1.2 s     proved
 M74  miter from reset, k-induction of depth 1 (3.2)   14.9 s    proved
 M77  miter from reset, k-induction of depth 1 (3.2)   16.9 s    proved
+M80  combinational miter, registers cut (3.1)         2.3 s     proved
 ===  ===============================================  ========  ======
 
 ``make mutants`` runs in ``make ci``. Every row is killed, proved or waived,
