@@ -149,7 +149,7 @@ which synthesis wrote in the same ``make pnr`` call.
 netlist of ``make synth`` and the routed netlist of a layout run, whose path
 is the make variable ``PNR_NETLIST``. The reference is written from the
 synthesis file list, so the four register-file macros are black boxes on both
-sides and are compared at their pins. Each proof covers the whole block in
+sides and are compared at their pins (five of them for the hard table). Each proof covers the whole block in
 one job, guided by the inner stages that synthesis writes beside the
 netlist. Only a proof passes. A difference, a proof left open and a budget
 that runs out all fail the target.
@@ -162,21 +162,20 @@ removed are allowed for. The results are given in the table below.
 ==============================  =======  =============  ==========  ==========
 Netlist                         Cells    Register bits  Result      Proof time
 ==============================  =======  =============  ==========  ==========
-Synthesized                     223,167  36,067         equivalent  505 s
-Routed                          257,764  see below      equivalent  213 s
+Synthesized                     225,170  36,470         equivalent  953 s
+Routed                          258,634  see below      equivalent  320 s
 ==============================  =======  =============  ==========  ==========
 
-Both proofs ran on the release 1.7 RTL in the build folder of the layout of
+Both proofs ran on the release 1.8 RTL in the build folder of the layout of
 section 3, on a loaded machine, with the job of ``make eqcheck`` (the proof
-script of ``tools/`` called on each netlist in turn). The cells of the routed
-netlist are those of section 3.1. For release 1.6 the routed proof did not
-finish before its results were written, and the routed netlist of release
-1.7 was proved in its place.
+script of ``tools/`` called on each netlist in turn) and its budget of
+3,600 s. The cells of the routed netlist are those of section 3.1. A second
+run of the routed proof with a budget of 10,800 s, started by hand with the
+same script, also answered equivalent, in 346 s.
 
 Registers that synthesis merged into equal ones or removed make the
 reference hold more register bits than the netlists. Each proof compared
-every output bit and every macro pin on every clock and had a budget of
-10,800 s.
+every output bit and every macro pin on every clock.
 
 The checker's rule against pulses on clocks and clears is turned off. With
 it on, an earlier run of the synthesized netlist ended without an answer,
@@ -199,7 +198,9 @@ plusargs of its own follow the name. The list holds ``wrm_flip_example``,
 ``rw_stream``, ``x4_rw_stream+org_x4=1``, which runs the x4 test with the
 strap plusarg, the checker test ``chk_selftest``, the log test
 ``log_full_rate``, the temperature tests ``temp_change_rule`` and
-``temp_sensor``, and the neighbor refresh test ``nrr_idle``. Every run is judged by
+``temp_sensor``, the neighbor refresh test ``nrr_idle`` and the table test
+``rtab_reload_map``, which reloads the hard table from the fuses and reaches
+into no RAM of the block. Every run is judged by
 the test runner's judge and must also print the count of cycles in which the
 control outputs were checked. The target fails if any run fails, and
 ``build/gls/summary.txt`` gives the result of each. The netlist is compiled
@@ -230,20 +231,23 @@ Test                        Seed  Result  Cycles
 ``wrm_flip_example``        1     pass    9,202
 ``rw_stream``               1     pass    12,002
 ``x4_rw_stream`` (x4)       1     pass    10,251
-``chk_selftest``            1     pass    9,896
+``chk_selftest``            1     pass    9,870
 ``log_full_rate``           1     pass    6,321
 ``temp_change_rule``        1     pass    10,035
 ``temp_sensor``             1     pass    10,394
 ``nrr_idle``                1     pass    8,754
+``rtab_reload_map``         1     pass    11,944
 ==========================  ====  ======  ======
 
-The table gives the runs on the netlist of the release 1.7 RTL, all in one
+The table gives the runs on the netlist of the release 1.8 RTL, all in one
 ``make gls`` call. The control outputs were known in all 9,193, 11,993,
-10,242, 9,887, 6,312, 10,026, 10,385 and 8,745 cycles after reset.
+10,242, 9,861, 6,312, 10,026, 10,385, 8,745 and 11,935 cycles after reset.
+``rtab_reload_map`` checked the mappings of hard repairs programmed since
+reset across a reload at the normal fuse rate on the netlist.
 ``nrr_idle`` checked the lane B activations of two directed steps, radius 1
 and 2, against the model on the netlist. ``rw_stream`` measured 1.000 codewords per cycle and
 ``x4_rw_stream`` 1.000 bursts per cycle on the netlist, and ``chk_selftest``
-checked 451 register reads and 180 host reads. ``log_full_rate`` logged
+checked 451 register reads and 168 host reads. ``log_full_rate`` logged
 52 errant reads issued in 52 cycles and checked 465 register reads, the
 scan of the log among them, against the model. ``temp_change_rule`` and
 ``temp_sensor`` checked 748 and 1,264 register reads, TEMP_STAT among them,
