@@ -683,7 +683,10 @@
     end
     seen_served = 0;
     text        = "";
-    foreach (served[offset]) begin
+    // Walk the offsets in signed order. A foreach over the array follows its
+    // key order, which one simulator takes as unsigned, so -2 came last.
+    for (int offset = lo - 2; offset <= hi + 2; offset++) begin
+      if (!served.exists(offset)) continue;
       text = {text, $sformatf(" %0d:%b", offset, served[offset])};
       if (!served[offset] && seen_served)
         check_fail($sformatf("%s at offset %0d: not served, though a blocker at a smaller offset was", blocker.name(),
