@@ -336,7 +336,10 @@ test columns now name ``uod_ecs_tb ecs_unit`` and ``uod_row_tb row_tab``,
 written for this release, which kill both. M80 fell on the range check of
 ``read_word``, a testbench access task of the RAM's simulation model that no
 port of the model depends on, so the row is equivalent for the RAM, and the
-proof of section 3.1 shows it. The check itself is not covered by a mutant.
+proof of section 3.1 shows it. The check itself is not covered by a mutant. The read-address select of
+the hard table gained the scrub as a fourth requester, which rewrote the
+line of M30 in ``uod_row``, so M30 left the table as well (its line is
+gone), after the whole table had been run on the release 1.8 tree.
 
 The figures come from ``scripts/mutants_run.py`` on the whole table, which
 is what ``make mutants`` runs. They are summarized by class in the following
@@ -346,8 +349,8 @@ table.
 Class      Rows  Killed  Equivalent  Waived  Survived
 =========  ====  ======  ==========  ======  ========
 control    40    37      2           1       0
-data       39    34      5           0       0
-all        79    71      7           1       0
+data       38    33      5           0       0
+all        78    70      7           1       0
 =========  ====  ======  ==========  ======  ========
 
 The rows fell on the units as in the following table.
@@ -362,7 +365,7 @@ uod_ref     uod_ref_tb ref_unit       7     5       M21, M33 (equivalent)
 uod_ref     uod_ref_tb ref_nrr        3     3
 uod_ecs     uod_ecs_tb ecs_unit       5     4       M20
 uod_act     uod_row_tb row_unit       3     3
-uod_row     uod_row_tb row_unit       4     4
+uod_row     uod_row_tb row_unit       3     3
 uod_row     uod_row_tb row_tab        1     1
 uod_trn     uod_ecs_tb ecs_unit       1     1
 uod_rmw     uod_datapath_tb datapath  7     7
