@@ -263,3 +263,10 @@ which keeps it from failing ``make test``.
        is open, so the data it returns is not defined. The specification
        does not give this outcome. The table test of a detecting ACT uses WR
        at gaps 1 and 2.
+   * - CI time on two cores not measured for release 1.8
+     - Release 1.7 measured 44.8 minutes on two cores. The lines that release
+       1.8 added took 2,443 s of Verilator runs and 489 s of simulator runs in
+       an eight-core CI run on a loaded machine, on which the longest line of
+       release 1.7 ran about twice as long as when it was measured. From
+       these figures the two-core time is estimated at about 65 minutes,
+       within the limit of 120, but it was not measured.
