@@ -16,3 +16,8 @@ coverage_off -file "dv/*"
 // nets, so they carry no statement or branch to cover.
 coverage_off -file "rtl/uod_top.v"
 coverage_off -file "rtl/uod_ref.v"
+
+// The entry encoder of the hard table holds only continuous assignments, so
+// it carries no statement or branch to cover. The decoder it feeds is
+// measured.
+coverage_off -file "rtl/uod_rtab_enc.v"
