@@ -76,6 +76,12 @@ rows to spares.
   counter in snapshot registers.
 - Soft repair (4 entries per bank) and fuse-loaded hard repair (8 entries per
   bank) with fuse programming.
+- Protected hard-repair table: every hard entry stored with six check bits
+  of an extended Hamming code, single flips corrected and double flips
+  detected on every read at the released lookup timing, a table scrub with
+  write-back of corrected words, banks with an uncorrectable entry taken out
+  of service for ACT, NRR and hard repair while refresh and mitigation go
+  on, and a reload from the fuses that brings them back.
 - Errant-address log of the last 16 codeword addresses at which a decoded
   read found an error, with a recency rank, an occurrence count that tells a
   repeating fault from a transient one, and entries kept apart across
@@ -115,7 +121,7 @@ the following targets in order:
 | `make coverage-report` | line, branch and checker cover-point coverage of the Verilator runs of `make test`, and the testbench cover points of its runs in both simulators |
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `formal/` |
-| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, 72 rows |
+| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, 78 rows |
 
 `make regress`, `make synth`, `make pnr`, `make eqcheck`, `make gls`,
 `make coverage` and `make ecs-full` run outside CI. `make regress` runs every
@@ -126,7 +132,9 @@ list line marked `ci=simulator` would run in the simulator alone under
 `make pnr` lays out the whole block in one
 piece, not unit by unit, and fails unless every pass criterion of the layout
 is met at both corners. `make synth` fails when either tree checker is
-missing from the netlist or has lost its syndrome trees. `make pnr-report`
+missing from the netlist or has lost its syndrome trees, or when an entry
+decoder of the hard table is missing or has fewer XOR cells than an entry's
+parity needs. `make pnr-report`
 prints the figures of the last run again. The tools behind each target are listed in `tools/README.rst`.
 
 ## Measured results
@@ -155,16 +163,131 @@ simulator and in Verilator.
 | Proactive window after scaling | never empty while MIT_PTHR is below the hot threshold | a row at P gets a proactive step at scales 7 and 3 of MIT_THR 64, MIT_PTHR 56, radius 2 (`temp_proactive`); P against the formula for every MIT_THR, MIT_PTHR, scale and radius (temperature proof) | `make test`, `make formal` |
 | Alert after the host ACT that makes a row hot | within 10 cycles | at most 7 cycles (`uod_mit_tb`) | `make test` |
 | Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 11 minutes of simulation | `make ecs-full` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.8 % lines, 97.8 % branches, 239 cover points: 227 hit, 12 excluded with reasons, 0 missed | `make coverage-report` after `make test` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.6 % lines, 97.5 % branches, 296 cover points: 284 hit, 12 excluded with reasons, 0 missed | `make coverage-report` after `make test` |
 | Stuck-at faults on the encoder's check bits, the decoder's syndrome bits, the array write register and the result bus | reported by a check on the first access that each alters | 576 of 576 in x8 and 576 of 576 in x4, each on its first altering access (`chk_forced_faults`) | `make test` |
 | Cells of the two tree checkers | about 1,500 | 1,031 (518 write check, 513 read check), kept as modules with 403 and 409 weighted XOR cells | `make synth` |
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +11.3 ps, 223,167 cells, 36,067 flops, area 33,155 um2 | `make synth` |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +111.3 ps, 225,170 cells, 36,470 flops, area 33,594 um2 | `make synth` |
 | Layout of the whole block at 2.5 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | all met, see the release table below | `make pnr` |
 | Errant-address log at full read rate across bank groups | one event per cycle, none lost, x8 and x4 | 52 errant reads issued in 52 cycles, all 52 logged, the 24 oldest of 40 addresses evicted and the 16 newest in rank order, in x8 and x4 (`log_full_rate`) | `make test` |
 | Log and its counters against the reference model | equal after every test that reads them | equal in every read of the 11 log tests, x8 and x4 lines | `make test` |
 | Flops of the errant-address log | about 1,000 (estimate) | 1,230 in the netlist (of 34,257), listed in the known issues | `make synth` |
-| Formal proofs | pass | 9 jobs, all pass on the release 1.7 tree, the two tree checks, the temperature unit's filter, change rule and arithmetic, and the NRR request holder among them (52 properties, 50 unbounded, 2 to a depth of 40 cycles) | `make formal` |
-| One-line RTL mutants | at most 2 waived | 72 rows: 65 killed, 6 proved equivalent (M74 and M77 from reset, under the contract of the bank's inputs given in the mutation test document), 1 waived with its reason | `make mutants` |
+| Formal proofs | pass | 10 jobs, all pass on the release 1.8 tree, the two tree checks, the temperature unit's filter, change rule and arithmetic, the NRR request holder and the hard table's entry code among them (66 properties, 58 unbounded, 6 over every input of the entry encoder and decoder, 2 to a depth of 40 cycles) | `make formal` |
+| One-line RTL mutants | at most 2 waived | 78 rows: 70 killed, 7 proved equivalent (M74 and M77 from reset, under the contract of the bank's inputs given in the mutation test document), 1 waived with its reason | `make mutants` |
+| Single flips in any of the 24 bits of a hard entry | every one corrected on the lookup path, mapping and lookup timing unchanged | 192 of 192 (24 bits in each of the 8 entry positions) corrected through the lookup, lane A row, RD data and count checked (`rtab_code_table`); every single flip of every entry value proved corrected (entry-code proof) | `make test`, `make formal` |
+| Double flips within one entry | every one detected, the bank lost before any column command reaches the row opened by the detecting ACT | 2,208 of 2,208 (276 in each of the 8 positions) detected, each bank lost and brought back by a reload (`rtab_code_table`); column commands 3 or more cycles after the detecting ACT dropped, 1 and 2 executed with the spacing flag at the tRCD floor (`rtab_act_double`); every double flip of every entry value proved detected | `make test`, `make formal` |
+| Refresh, RFM and PRE in lost banks and during a reload, and the ECS pass | go on, every codeword visited once | every REF executed with no refresh flag through a reload at one fuse bit every 4 cycles (416 refreshes for 7 REFAB and 24 REFSB, `rtab_reload_traffic`); PRE, REFAB, REFSB and RFM served in a lost bank (`rtab_act_double`); 2,048 codewords of a row-limited pass read once each across a reload and a lost bank (`rtab_ecs_lost`) | `make test` |
+| Single flip in a word that no command touches | written back within one scrub sweep | written back within 8,192 cycles, words 256 cycles apart (`rtab_scrub_sweep`) | `make test` |
+| Reload | every lost bank back with the fuse image's mapping, soft entries kept | mappings as the fuse image gives them after every reload, soft entries kept (`rtab_reload_traffic`, `rtab_reload_map`, `rtab_code_table`) | `make test` |
+| Lookup stage with the entry decoders, slow corner | met at 2.5 ns with the word read in cycle 2 | +661.3 ps into the mapped-row registers; the eight decoders hold 695 cells | `make synth` |
+
+## Release 1.8
+
+Release 1.8 protects the hard-repair table (interface specification, section
+13.1 to 13.6) and fixes the rule by which a higher hot threshold comes into
+force (section 15.3). No latency, rate or earlier register address changed:
+an ACT still reaches array lane A in its cycle 4, an NRR's row reaches
+mitigation in its cycle 4 and an ECS lookup is answered two cycles after its
+grant.
+
+Every hard entry (valid bit and 17-bit row) is stored with six check bits of
+an extended Hamming code, 24 bits an entry and 192 bits a bank word, so the
+RAM wrapper now maps five 32x46 register files. The fuse image and the fuse
+port are unchanged. Every read of the table decodes all eight entries of its
+word in the compare stage of the lookup: single flips are corrected before
+any compare, and double flips are detected. A read with a corrected entry is
+counted and offers its corrected word to a one-word write-back slot. A
+table scrub reads one word every 256 cycles at the lowest priority of the
+read port, starting when the fuse load after reset ends. A write-back is
+cancelled by any write to its word from the detecting read's cycle onward,
+and a word with an uncorrectable entry is never written back.
+
+A read that finds an uncorrectable entry marks its bank lost. A lost bank
+refuses ACT and NRR with the new table violation (VIOL bit 6, class 6) and
+hard repairs with RPR_STAT bit 1, and serves PRE, PREA, REFAB, REFSB, RFM and
+ECSM, so refresh and mitigation never stop. The ACT whose own lookup found
+the error opens its row, which is marked untrusted: RD, WR and WRM to it are
+dropped with the table flag until its PRE. An NRR whose own lookup found the
+error is dropped and reported as an NRR drop. ECS starts no chunk while a
+bank is lost or a reload runs, and a lookup that meets either is answered as
+not served and ends its chunk without advancing. Software brings lost banks
+back with a reload (RTAB_CMD bit 0), which runs the fuse load again from bit
+0. While it runs every bank counts as lost, repairs are refused, soft entries
+are kept and refresh goes on. The lost vector clears at the end of every
+load.
+
+The new registers are listed in the table below.
+
+| Address | Register | Content |
+|---|---|---|
+| 0xC0 | RTAB_CTL | bit 0 table scrub enable, reset 1 |
+| 0xC1 | RTAB_CMD | bit 0 reload, bit 1 clear RTAB_CECNT and RTAB_STAT bit 0 (write only) |
+| 0xC2 | RTAB_STAT | bit 0 corrected read seen, 1 reload running, 2 a bank is lost, 3 write-back waiting |
+| 0xC3 | RTAB_CECNT | corrected table reads, saturating at 255 |
+| 0xC4 | RTAB_FLOST | bit 7 valid, 4:0 first lost bank |
+| 0xC8 | RTAB_LOST | 32-bit vector of lost banks, latched on its low-byte read |
+
+The rise rule: a count update and its entry's hot flag are compared with two
+different thresholds in the update's cycle, so a rise applied at the end of
+that cycle could leave the alert standing with no bank pending (TS-5 in
+the Ulysses-ODECC Design Review, section 8). A cycle with a count update on either lane is now not quiet,
+so an episode never sees its threshold rise. The term is the OR of the two
+registered update valids of the counter unit, with no new compare on the
+threshold path.
+
+The review of the table plan found RT-1 to RT-5, which the Ulysses-ODECC
+Design Review lists with their tests in section 9.
+
+The tests added for this release are listed below, with what each showed.
+Every line passes in both simulators (`make test`). The test plan gives them
+in full (Ulysses-ODECC Test Plan, section 13).
+
+| Test | What it showed |
+|---|---|
+| `rtab_code_table` (8 lines, one entry position each) | 192 single flips corrected, 2,208 double flips detected, checked on lane A, in RD data, RTAB_CECNT, the written-back word, RTAB_LOST and RTAB_FLOST, and each bank back after a reload |
+| `rtab_act_double` (RT-1) | the detecting ACT's row untrusted (column commands 3 to 6 cycles after it dropped with the table flag and no rvalid), PRE, REFAB, REFSB and RFM served, later ACTs refused, the spare back after a reload |
+| `rtab_reset_slow_fuse` (RT-2, 3 lines) | random RAM contents and one fuse bit every 4 cycles: no bank lost, count 0, normal service |
+| `rtab_reload_traffic` (RT-3) | a reload under REFAB, REFSB and RFM traffic: every REF executed, no refresh flag, ACTs refused from cycle w+1 to the load end |
+| `rtab_ecs_lost` (RT-4, 4 lines) | a reload, a scrub read of a double flip and queued host lookups swept against ECS lookups: an unserved chunk leaves ECS_POS unchanged, and a whole row-limited pass reads every codeword once |
+| `rtab_wb_commit_race` (RT-5, 2 lines) | a correctable flip read one cycle before, in and two cycles after a repair commit, by a lookup and by the scrub: the repair survives every time |
+| `rtab_scrub_sweep` | a flip in an untouched word written back within one sweep, none with the scrub disabled, a double flip never written back |
+| `rtab_random_flips` (3 lines, one x4) | random traffic with single and double flips and reloads: no wrong read without a flag, no command lost except as specified, T+8 held, every codeword visited once by ECS |
+| `rtab_reset_reload`, `rtab_reset_scrub` | reset in a reload and with a scrub read or a write-back waiting: the next load runs from bit 0, the slot is empty, and an access in the first cycle after reset behaves as specified |
+| `rtab_regs`, `rtab_nrr_lost`, `rtab_reload_map` | the registers and their same-cycle rules, an NRR dropped by its own lookup, and a reload that keeps the mappings of hard repairs, also on the synthesized netlist |
+| `temp_rise_hot_act` (2 lines) | a rise by TEMP_SCALE0 and by MIT_THR swept from 4 cycles before to 4 after the ACT that makes a row hot: the row mitigated, the alert falling only with MIT_PEND at 0; it failed at offset 0 on release 1.7 |
+| unit `uod_mit_tb rise_hot_update` (2 lines) | the update swept from 3 cycles before to 3 after the rise's decision on lanes A and B; on release 1.7 it failed at offset 0 with "hot threshold rose from 146 to 196 at the end of cycle 878, in which a count update of 150 made a row of bank 5" |
+| unit `uod_row_tb row_tab`, `uod_rtab_tb rtab_unit`, `uod_cmd_tb rtab`, `uod_ecs_tb`, `uod_mit_tb nrr_lost` | the table logic of each unit against the benches' own models, all 2^18 entry values encoded and decoded, the refusals and the untrusted mark, the not-served ECS answer |
+
+The CI figures of this release are given below. One `.ci/run` ran on a clean
+clone with an empty HOME, on the eight cores of a machine that was running
+the equivalence proofs and the gate-level tests of the sign-off for the
+first 10 minutes of it.
+
+| Check | Requirement | Result | Target that measured it |
+|---|---|---|---|
+| Every line of the test list in both simulators | every run passes | 434 of 436 runs passed; `rtab_ecs_lost` lines 1 and 2 failed in Verilator alone, because Verilator walks an associative array with negative keys in unsigned order and the test's sweep check took that order; the test now walks the offsets in signed order, and both lines then passed in both simulators in a run of their own | `.ci/run` (`make test`), then `make test` on the two lines |
+| CI wall time on eight cores | within 120 minutes | 41.6 min for `make lint` and `make test` of that run, which stopped there because of the two failures; `make elab`, `make formal` and `make mutants` then passed in the same folder | `.ci/run` |
+| CI wall time on two cores | within 120 minutes | not measured for this release; estimated at about 65 minutes from the 45 minutes of release 1.7 and the run times of the added lines (listed in the known issues) | none |
+| Line and branch coverage of the RTL, and the cover points | 90 %, every new cover point hit or excluded | 98.6 % lines, 97.5 % branches, 296 cover points: 284 hit, the 12 exclusions of release 1.7, 0 missed; the report ran in the folder of that CI run, with the two fixed lines' Verilator data from their own run and the entry encoder, which has no statements, left out of the scope | `make coverage-report` |
+| Formal proofs | pass | all 10 jobs pass, 22 tasks whose times add up to 390 s | `make formal` |
+| One-line RTL mutants | every row killed, proved or waived | 78 rows: 70 killed, 7 proved equivalent, 1 waived | `make mutants` |
+
+The sign-off ran outside CI on the RTL of this release. Synthesis met the
+clock at its first run, and the layout passed at its first attempt.
+
+| Check | Requirement | WC (slow) | BC (fast) | Target that measured it |
+|---|---|---|---|---|
+| Setup slack at 2.5 ns after layout | not negative | +418.8 ps, TNS 0 | +1,150.6 ps, TNS 0 | `make pnr` |
+| Hold slack after layout | not negative | +38.6 ps, TNS 0 | +20.1 ps, TNS 0 | `make pnr` |
+| Recovery and removal of the synchronized reset | not negative | +1,311.7 ps and +211.2 ps | +1,881.2 ps and +102.4 ps | `make pnr` |
+| Unrouted nets and router DRC violations | none | 0 and 0 | 0 and 0 | `make pnr` |
+| Cells without fillers, and area with the five macros | | 258,634 cells, 36,068.2 um2 | same layout | `make pnr` |
+
+| Check | Requirement | Result | Target that measured it |
+|---|---|---|---|
+| Synthesized netlist against the RTL | proved equal | equivalent, 953 s | `make eqcheck` |
+| Routed netlist against the RTL | proved equal | equivalent, 320 s | `make eqcheck` |
+| Synthesized netlist under top-level tests | passes its checks | the eight tests of release 1.7 and `rtab_reload_map` pass | `make gls` |
+| Control outputs of the netlist started from unknown values | known from the first cycle after reset | known in every cycle of the nine runs | `make gls` |
 
 ## Release 1.7
 
