@@ -753,6 +753,19 @@ Addr     Name          Bytes   Type   Reset        Fields
 0xC3     RTAB_CECNT    1       RO     0            corrected table reads, saturating
 0xC4     RTAB_FLOST    1       RO     0            7 valid, 4:0 first lost bank
 0xC8     RTAB_LOST     4       RO     0            lost banks (section 13.3)
+0xD0     BIST_CTL      1       RW     0            0 repair, 1 checkerboard, 2 row limit,
+                                                   7:3 k (section 18)
+0xD1     BIST_CMD      1       WO     0            0 start, 1 abort, 2 clear
+0xD2     BIST_STAT     1       RO     0            0 running, 1 repairing, 2 done,
+                                                   3 failed, 4 aborted, 5 refused,
+                                                   6 overflow
+0xD3     BIST_IDX      1       RW     0            3:0 fail-list entry in BIST_ENTRY
+0xD4     BIST_ENTRY    4       RO     0            fail-list entry (section 18.3)
+0xD8     BIST_FAIL     2       RO     0            failing rows, saturating
+0xDA     BIST_SKIP     3       RO     0            rows skipped in lost banks
+0xDD     BIST_RPR      1       RO     0            4:0 listed rows repaired
+0xDE     BIST_UNRPR    1       RO     0            4:0 listed rows left unrepaired
+0xDF     BIST_SPFAIL   1       RO     0            failing free spares, saturating
 =======  ============  ======  =====  ===========  ====================================
 
 The effective value of a minimum or slot length is the larger of the
@@ -815,6 +828,9 @@ Any command to a bank inside a slot                  slot      dropped
 PREA, REFAB or ECSM while any bank is in a slot      slot      dropped
 ACT or NRR to a lost bank, or during a reload        table     dropped
 RD, WR or WRM to an untrusted open row (13.3)        table     dropped, no rvalid
+Any host command during a self-test period (18)      slot      dropped, no rvalid
+RD, WRM, or a WR in x4, 1 or 2 cycles after the      state     dropped, no rvalid
+ACT to its bank (9.4)
 PRE to a closed bank                                 none      no operation
 ===================================================  ========  =================
 
@@ -840,6 +856,21 @@ the array). The column command then counts as earlier than the PRE with a gap
 of 0, so that PRE sets the spacing flag through tRTP (after a RD) or tWR
 (after a write).
 
+9.4 Column commands under the tRCD floor
+----------------------------------------
+
+A column command whose cycle 0 is 1 or 2 cycles after the cycle 0 of the ACT
+that opened its bank would reach the array read lane in the cycle of the
+ACT on lane A or before it, when the row is not yet open. A RD, a WRM, and in
+x4 a WR, which all read the array, are therefore dropped with the state flag,
+and a dropped RD returns no ``rvalid``. An x8 WR does not read the array and
+writes after the row has opened, so it is executed and sets the spacing flag
+through tRCD. A dropped command neither sets the spacing flag nor counts as
+the earlier command of a minimum (9.2). A column command in the same cycle
+as the ACT is dropped as a command to a closed bank (9.3), and one whose
+cycle 0 is 3 or more after the ACT is executed, with the spacing flag while
+it breaks the programmed tRCD.
+
 10 Maintenance Slots and Refresh
 ================================
 
@@ -851,7 +882,8 @@ T_RFCSB, T_RFM, T_ECSM or T_NRR. A slot command in cycle s covers its banks (sec
 4.1) for host commands arriving in cycles s+1 to s+L-1, which are dropped
 with the slot flag. A command arriving in cycle s+L is accepted. Inside the
 slot the block refreshes, mitigates and scrubs the covered banks on lane B
-and leaves them precharged.
+and leaves them precharged. A self-test period (section 18) covers every
+bank like a slot without an end.
 
 10.2 Refresh
 ------------
@@ -1017,7 +1049,8 @@ HPPR_ROW takes the next free hard entry of RPR_BANK, programs the fuse and
 makes the entry live on the acknowledge, with RPR_STAT bit 0 high meanwhile.
 A full table, or a request during the fuse load or during a program, sets
 RPR_STAT bit 1 and changes nothing. A hard repair of a lost bank, and any
-repair during a reload, is refused in the same way (section 13.3).
+repair during a reload or a self-test period, is refused in the same way
+(sections 13.3 and 18.6).
 
 13.1 Protected hard table
 -------------------------
@@ -1117,8 +1150,8 @@ is cleared by the bank's PRE or by PREA, whatever a reload does meanwhile. A
 column command in the cycle of that PRE still sees the mark (section 9.3). A
 PRE or PREA whose cycle 1 is the ACT's cycle 4 (which breaks tRAS) closes
 the bank and leaves no mark, and a mark is never set on a closed bank. A
-column command 1 or 2 cycles after the ACT is executed and breaks the tRCD
-floor of 3, which sets the spacing flag. Rows opened before the error was
+column command 1 or 2 cycles after the ACT is below the tRCD floor of 3
+(section 9.4). Rows opened before the error was
 found keep being served, because their lookups decoded a correct word.
 
 An NRR whose own lookup marks its bank lost has its row dropped. The drop is
@@ -1942,8 +1975,8 @@ Bank marked lost and an ECS lookup waiting or    not served, the chunk ends
 in flight                                        without advancing (13.3)
 Detecting ACT and a column command to its row    cycle 0 of 3 or more after the
                                                  ACT: dropped with the table
-                                                 flag; 1 or 2: executed, with
-                                                 the spacing flag (13.3)
+                                                 flag; 1 or 2: as under the
+                                                 tRCD floor (9.4)
 PRE of an untrusted row and a column command     the column command sees the
 to it in one cycle                               mark and is dropped (9.3)
 Reload written in cycle w and a hard repair      the reload is refused with
@@ -1956,4 +1989,251 @@ Own-lookup NRR drop and another bank's drop in   the lower bank is recorded
 one cycle                                        first (13.3)
 RTAB_CMD clear and a corrected read in one       the read is counted after the
 cycle                                            clear (13.6)
+Self-test start written in cycle t and an ACT,   the command is executed and the
+NRR or slot command arriving in cycle t          start refused (18.1)
+Self-test start written in cycle t and a host    the command is dropped with the
+command arriving in cycle t+1 or later           slot flag (18.1)
+Self-test start and a register repair or         a repair or reload taken by
+reload                                           cycle t+1 refuses the start;
+                                                 one written in t+1 or later is
+                                                 refused (18.1, 18.6)
+Self-test start and abort in one BIST_CMD write  the test starts, the abort is
+                                                 ignored (18.1)
+Abort and the end of the march's last row        ignored once the last row is
+                                                 tested and no repair remains
+                                                 (18.5)
+End of a self-test period in cycle e and a host  executed from cycle e+1, exactly
+command                                          when BIST_STAT read in its cycle
+                                                 shows bit 0 clear (18.5)
+BIST_IDX write and a BIST_ENTRY read in one      the read returns the entry of
+cycle                                            the old index (18.7)
 ===============================================  ================================
+
+18 Self-Test and Self-Repair
+============================
+
+Software can run a self-test of the array through the block, which writes and
+reads every cell of the tested rows with both values, lists the rows that
+fail and repairs them with the hard repair entries that remain. The test
+runs inside a test period in which the block serves no host command, and it
+destroys the data of every row that it tests. It is the block's form of a
+memory built-in self-test with post-package repair.
+
+18.1 Start
+----------
+
+Writing BIST_CMD bit 0 in register port cycle t requests a start. The start
+is decided in cycle t+1 together with the row command that arrived in cycle
+t. It is accepted when all of the following hold, and refused otherwise:
+
+* init done (section 10.4);
+* every bank is precharged once the row command of cycle t has been applied;
+* no slot is open, counting a slot command accepted in an earlier cycle;
+* no reload runs (section 13.5) and no repair is busy, and no repair or
+  soft-entry release requested through the registers is taken in cycle t+1;
+* the row command of cycle t is not an ACT, NRR or slot command that is
+  executed;
+* no test period runs.
+
+A refused start changes nothing but BIST_STAT bit 5, which reads set from a
+read in cycle t+3. An accepted start begins the test period. Every host row
+and column command arriving in cycle t+1 or later is dropped with the slot
+flag, REF commands included, until the period ends. The row command of cycle
+t and every column command of cycle t or earlier are executed as usual. From
+a read in cycle t+3 BIST_STAT shows bit 0 set, and bits 1 to 6 and every
+count and fail-list entry are cleared. BIST_CTL is taken as it stands in
+cycle t+1, and a later write to it applies to the next test. The march
+issues its first array operation only after every command executed before
+the period has left the pipeline, at most 16 cycles after cycle t+1.
+
+A write of BIST_CMD with both bit 0 and bit 1 set starts a test and ignores
+the abort.
+
+18.2 March
+----------
+
+The march walks the banks from 0 to 31. In each bank it tests the logical
+rows from 0 upwards, all 131,072 of them, or the first 2^k when BIST_CTL bit
+2 is set and k (BIST_CTL bits 7:3) is below 17. It then tests the bank's free
+hard spares, the spares i (physical row 0x20000 + i) whose hard entry i is
+not valid, from i = 0 upwards. A logical row is mapped exactly as an ACT maps
+it (section 13), so a repaired row is tested in its spare.
+
+Each row is opened on lane B and closed there with the array's own row
+timing. Its ACT is counted on its row like any lane B ACT (section 11.1). The
+march then runs three elements over the row's 64 codewords, each element at
+one codeword per cycle on the array read and write lanes:
+
+1. write P(c) to every codeword c;
+2. read every codeword c, compare it with P(c), and write the inverse of
+   P(c) to it after the read;
+3. read every codeword c and compare it with the inverse of P(c).
+
+Writes and compares are raw. All 136 bits of a codeword, check bits
+included, are written with the pattern, without check-bit generation,
+override or injection, and compared bit by bit with what the array returns.
+With BIST_CTL bit 1 clear the background P(c) is all zeros. With it set, bit
+i of P(c) is r[0] XOR c[0] XOR i[0], where r is the physical row. A row fails
+when any compared bit differs. Every cell of a tested row is thus written
+with 0 and with 1 and read back after each write, so a cell stuck at either
+value always fails its row. When the period ends, every codeword of every
+tested row holds the inverse of its background, except cells that do not
+hold a value.
+
+The march never opens a row in a bank with pending mitigation work (section
+11) and waits for such a bank. Before it opens its next row in a bank whose
+refresh credit is above zero, the bank is refreshed (18.6).
+
+A bank that is lost (section 13.3) when one of its rows is due is not
+tested. That row and every later row of the bank, logical and spare, are
+skipped and counted in BIST_SKIP. A logical row whose own mapping read finds
+the bank lost is skipped in the same way. A bank that becomes lost while the
+march has a row open in it finishes that row, and its later rows are
+skipped.
+
+The march's reads are decoded as usual, and the read check (section 5.6)
+runs on them. Their results reach no host port, no capture register, no ECS
+count and no log entry. Their writes are skipped by the write check like
+other altered writes, enter no forwarding history and leave the log's
+written bits unchanged. x8 and x4 test the same way.
+
+18.3 Fail list and counts
+-------------------------
+
+A failing logical row is entered once, in the order found, into the next
+empty entry of a fail list of 16 entries, with its bank, its logical row and
+the state failing. A failing logical row that finds the list full sets the
+overflow bit. BIST_FAIL counts every failing logical row, listed or not,
+saturating at 65,535. A failing free spare is not listed. It is counted in
+BIST_SPFAIL, saturating at 255, and no repair of this test takes its entry.
+BIST_STAT bit 3 is set when any row, logical or spare, fails.
+
+The entry states are given below.
+
+=====  ==========  ============================================================
+Code   State       Meaning
+=====  ==========  ============================================================
+0      empty       no row
+1      failing     listed, no repair done (repair bit clear, abort, or a
+                   repair not reached)
+2      repaired    a hard entry now maps the row, bits 27:25 give its index
+3      no spare    no free hard entry above the row's own whose spare passed
+4      lost        the bank was lost when the repair was due
+5      soft        a soft entry maps the row, so its soft spare failed; no
+                   fuse is programmed
+=====  ==========  ============================================================
+
+18.4 Repair
+-----------
+
+When the march has tested its last row without an abort and BIST_CTL bit 0
+was set at the start, the listed rows are repaired one after another in list
+order, inside the period, with BIST_STAT bit 1 set. For an entry with bank b
+and logical row L:
+
+* If bank b is lost, the state becomes lost.
+* Otherwise, if a soft entry of bank b maps L, the state becomes soft.
+* Otherwise let h be the highest index of a valid hard entry of bank b that
+  maps L (none if no entry maps it). The repair takes the lowest index i
+  above h whose hard entry is not valid and whose spare was tested in this
+  test and passed. If there is none, the state becomes no spare.
+* Otherwise entry i is programmed through the fuse port (section 7.2) with
+  row L, exactly as a register hard repair, and made valid on the
+  acknowledge. The state becomes repaired with index i.
+
+A repair whose word read finds an uncorrectable entry marks the bank lost
+(section 13.3) and ends with the state lost, with no fuse programmed. BIST_RPR
+counts the repaired entries and BIST_UNRPR those that end as no spare, lost
+or soft. A repair's entry is in force from its commit as for a register hard
+repair, and the errant-address log sees it as one (section 14.5). While a
+repair runs, RPR_STAT bit 0 and STATUS bit 3 are set.
+
+18.5 End and abort
+------------------
+
+The period ends when the march has tested its last row, or an abort has
+stopped it, and every repair of 18.4 has ended. From then on no refresh job
+and no mitigation step starts, and the jobs already running on lane B, with
+the refresh hold after a REF, finish. Then, in cycle e, the period ends: a
+read of BIST_STAT in cycle e+1 or later shows bit 0 and bit 1 clear and bit
+2 set, and a host command is executed from cycle e+1 on, exactly when a read
+of BIST_STAT in the command's own cycle shows bit 0 clear. Every bank is
+precharged and free then. Pending mitigation work left over stays in
+MIT_PEND with the alert, for the host's RFM and REF as usual.
+
+Writing BIST_CMD bit 1 while the period runs requests an abort, which
+reaches the test one cycle after the write. During the march the row in
+progress, whose bank has been taken for it, completes all three elements and
+closes, no further row is tested and no repair is made. During the repairs
+the repair in progress ends as usual and no other starts, so the remaining
+entries stay failing. BIST_STAT bit 4 is set in both cases. An abort that
+arrives after the march has tested its last row and no repair remains, or
+while no period runs, is ignored.
+
+Writing BIST_CMD bit 2 outside the period clears BIST_STAT bits 2 to 6, every
+count and every fail-list entry. A clear during the period is ignored.
+
+18.6 The block during the period
+--------------------------------
+
+The period covers all 32 banks like one slot without an end. The refresh
+timer keeps running. A bank whose credit is above zero has its group
+refreshed on lane B before the march opens its next row in it and before
+its next mitigation step, and a refresh has priority over every other
+operation on lane B, so no credit leaves its range and the refresh flag is
+not set by the period. Banks with pending work get one mitigation step after
+another, as in a REFAB slot. Proactive steps, held NRR requests and ECS
+chunks wait for the period's end, so the ECS position and counts do not
+change, although automatic ECS keeps earning credit (section 12.1). The
+table scrub (section 13.4) goes on. Reloads and every register repair command
+(SPPR_ROW, HPPR_ROW and RPR_CMD) written in cycle t+1 or later are refused
+with RPR_STAT bit 1, as are those written during the period. The register
+port works as usual, and registers that change the block's behaviour, such
+as MIT_THR or the slot lengths, take effect at once.
+
+The march's ACTs and the mitigation steps count on their rows as in section
+11, so a tested row's counter field gains one for the march, and a row that
+its ACT makes hot raises the alert and becomes pending work, with the T+8
+bound of section 11.4. Untested rows keep their codewords, and every counter
+field keeps its value except for the counted activations.
+
+18.7 Registers and reset
+------------------------
+
+The self-test registers are listed below. BIST_ENTRY, BIST_FAIL and BIST_SKIP
+are latched when their low byte is read (section 8.1). Counts and the list
+are live during the period.
+
+===========  ===============================================================
+Register     Fields
+===========  ===============================================================
+BIST_CTL     0 repair, 1 checkerboard background, 2 row limit, 7:3 k
+BIST_CMD     0 start, 1 abort, 2 clear (write only)
+BIST_STAT    0 running, 1 repairing, 2 done, 3 failed, 4 aborted, 5 refused,
+             6 overflow
+BIST_IDX     3:0 fail-list entry shown in BIST_ENTRY
+BIST_ENTRY   16:0 logical row, 21:17 bank, 24:22 state, 27:25 hard entry
+             (repaired only, 0 otherwise)
+BIST_FAIL    failing logical rows, saturating at 65,535
+BIST_SKIP    rows skipped in lost banks
+BIST_RPR     4:0 listed rows repaired
+BIST_UNRPR   4:0 listed rows left unrepaired
+BIST_SPFAIL  failing free spares, saturating at 255
+===========  ===============================================================
+
+A read of BIST_ENTRY in the cycle of a BIST_IDX write returns the entry of
+the old index. Reset ends the test period at once and returns every self-test
+register, count and entry to 0. The array keeps what the march has written
+so far, and a row that the march had open is left as the array leaves an
+open row at reset. A repair whose fuse program was acknowledged before the
+reset is in the fuses and is loaded with them, and one that was not has no
+effect. After reset the block starts as after any reset: the register port
+accepts an access in the first cycle, and row commands are refused with the
+init flag until init done (section 2).
+
+18.8 Throughput
+---------------
+
+A full-die self-test without repairs, 131,080 rows in each of 32 banks with
+no spare in use, takes at most 2^30 cycles (2.7 s at 400 MHz), 256 cycles a
+row on average, with the alert quiet and the refresh of the period included.

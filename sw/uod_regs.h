@@ -362,4 +362,52 @@
 #define UOD_RTAB_FLOST_BANK_MASK  0x1Fu
 #define UOD_RTAB_LOST_BYTES       4u
 
+/* Self-test and self-repair */
+#define UOD_REG_BIST_CTL          0xD0u
+#define UOD_REG_BIST_CMD          0xD1u
+#define UOD_REG_BIST_STAT         0xD2u
+#define UOD_REG_BIST_IDX          0xD3u
+#define UOD_REG_BIST_ENTRY        0xD4u
+#define UOD_REG_BIST_FAIL         0xD8u
+#define UOD_REG_BIST_SKIP         0xDAu
+#define UOD_REG_BIST_RPR          0xDDu
+#define UOD_REG_BIST_UNRPR        0xDEu
+#define UOD_REG_BIST_SPFAIL       0xDFu
+
+#define UOD_BIST_CTL_REPAIR       0
+#define UOD_BIST_CTL_CHECKER      1
+#define UOD_BIST_CTL_LIMIT        2
+#define UOD_BIST_CTL_K            3
+#define UOD_BIST_CMD_START        0
+#define UOD_BIST_CMD_ABORT        1
+#define UOD_BIST_CMD_CLEAR        2
+#define UOD_BIST_STAT_RUN         0
+#define UOD_BIST_STAT_RPR         1
+#define UOD_BIST_STAT_DONE        2
+#define UOD_BIST_STAT_FAIL        3
+#define UOD_BIST_STAT_ABORT       4
+#define UOD_BIST_STAT_REFUSE      5
+#define UOD_BIST_STAT_OVF         6
+#define UOD_BIST_ENTRY_BYTES      4u
+#define UOD_BIST_FAIL_BYTES       2u
+#define UOD_BIST_SKIP_BYTES       3u
+
+/* BIST_ENTRY fields, bit positions in the 32-bit value */
+#define UOD_BIST_F_ROW            0
+#define UOD_BIST_F_BANK           17
+#define UOD_BIST_F_STATE          22
+#define UOD_BIST_F_ENTRY          25
+#define UOD_BIST_ROW_MASK         0x1FFFFu
+#define UOD_BIST_BANK_MASK        0x1Fu
+#define UOD_BIST_STATE_MASK       0x7u
+#define UOD_BIST_ENTRY_MASK       0x7u
+
+/* Fail-list entry states */
+#define UOD_BIST_E_EMPTY          0u
+#define UOD_BIST_E_FAILING        1u
+#define UOD_BIST_E_REPAIRED       2u
+#define UOD_BIST_E_NOSPARE        3u
+#define UOD_BIST_E_LOST           4u
+#define UOD_BIST_E_SOFT           5u
+
 #endif /* UOD_REGS_H */

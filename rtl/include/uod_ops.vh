@@ -23,6 +23,7 @@ localparam [2:0] UOD_SLOT_REFSB = 3'd1;
 localparam [2:0] UOD_SLOT_RFM   = 3'd2;
 localparam [2:0] UOD_SLOT_ECSM  = 3'd3;
 localparam [2:0] UOD_SLOT_NRR   = 3'd4;
+localparam [2:0] UOD_SLOT_TEST  = 3'd5;
 
 // Array row lanes A and B
 localparam [2:0] UOD_AOP_ACT    = 3'd0;
@@ -35,6 +36,7 @@ localparam [2:0] UOD_AOP_REFCLR = 3'd4;
 localparam [1:0] UOD_SRC_HOST  = 2'd0;
 localparam [1:0] UOD_SRC_RMW   = 2'd1;
 localparam [1:0] UOD_SRC_ECS   = 2'd2;
+localparam [1:0] UOD_SRC_BIST  = 2'd3;
 
 // Violation classes, also the bit index in the VIOL register
 localparam [2:0] UOD_VIOL_SPACING = 3'd0;
@@ -57,3 +59,15 @@ localparam [2:0] UOD_MJOB_HELD    = 3'd4;
 localparam [1:0] UOD_ECS_OFF    = 2'd0;
 localparam [1:0] UOD_ECS_MANUAL = 2'd1;
 localparam [1:0] UOD_ECS_AUTO   = 2'd2;
+
+// Self-test repair results from the row unit
+localparam [1:0] UOD_BRPR_DONE  = 2'd0;
+localparam [1:0] UOD_BRPR_NONE  = 2'd1;
+localparam [1:0] UOD_BRPR_LOST  = 2'd2;
+localparam [1:0] UOD_BRPR_SOFT  = 2'd3;
+
+// Self-test background pattern: bit 1 alternates with the bit index, bit 0
+// is the value of bit 0 of the codeword
+localparam integer UOD_BPAT_W     = 2;
+localparam integer UOD_BPAT_ALT   = 1;
+localparam integer UOD_BPAT_PHASE = 0;

@@ -198,3 +198,47 @@ localparam integer UOD_RTAB_STAT_LOST   = 2;
 localparam integer UOD_RTAB_STAT_WBPEND = 3;
 localparam integer UOD_RTAB_FLOST_VALID = 7;
 localparam integer UOD_RTAB_LOST_BYTES  = 4;
+
+// Self-test and self-repair
+localparam [7:0] UOD_REG_BIST_CTL    = 8'hD0;
+localparam [7:0] UOD_REG_BIST_CMD    = 8'hD1;
+localparam [7:0] UOD_REG_BIST_STAT   = 8'hD2;
+localparam [7:0] UOD_REG_BIST_IDX    = 8'hD3;
+localparam [7:0] UOD_REG_BIST_ENTRY  = 8'hD4;
+localparam [7:0] UOD_REG_BIST_FAIL   = 8'hD8;
+localparam [7:0] UOD_REG_BIST_SKIP   = 8'hDA;
+localparam [7:0] UOD_REG_BIST_RPR    = 8'hDD;
+localparam [7:0] UOD_REG_BIST_UNRPR  = 8'hDE;
+localparam [7:0] UOD_REG_BIST_SPFAIL = 8'hDF;
+
+localparam integer UOD_BIST_CTL_REPAIR  = 0;
+localparam integer UOD_BIST_CTL_CHECKER = 1;
+localparam integer UOD_BIST_CTL_LIMIT   = 2;
+localparam integer UOD_BIST_CTL_K       = 3;
+localparam integer UOD_BIST_CMD_START   = 0;
+localparam integer UOD_BIST_CMD_ABORT   = 1;
+localparam integer UOD_BIST_CMD_CLEAR   = 2;
+localparam integer UOD_BIST_STAT_RUN    = 0;
+localparam integer UOD_BIST_STAT_RPR    = 1;
+localparam integer UOD_BIST_STAT_DONE   = 2;
+localparam integer UOD_BIST_STAT_FAIL   = 3;
+localparam integer UOD_BIST_STAT_ABORT  = 4;
+localparam integer UOD_BIST_STAT_REFUSE = 5;
+localparam integer UOD_BIST_STAT_OVF    = 6;
+localparam integer UOD_BIST_ENTRY_BYTES = 4;
+localparam integer UOD_BIST_FAIL_BYTES  = 2;
+localparam integer UOD_BIST_SKIP_BYTES  = 3;
+
+// BIST_ENTRY fields, bit positions in the 32-bit value
+localparam integer UOD_BIST_F_ROW       = 0;
+localparam integer UOD_BIST_F_BANK      = 17;
+localparam integer UOD_BIST_F_STATE     = 22;
+localparam integer UOD_BIST_F_ENTRY     = 25;
+
+// Fail-list entry states
+localparam [2:0] UOD_BIST_E_EMPTY    = 3'd0;
+localparam [2:0] UOD_BIST_E_FAILING  = 3'd1;
+localparam [2:0] UOD_BIST_E_REPAIRED = 3'd2;
+localparam [2:0] UOD_BIST_E_NOSPARE  = 3'd3;
+localparam [2:0] UOD_BIST_E_LOST     = 3'd4;
+localparam [2:0] UOD_BIST_E_SOFT     = 3'd5;

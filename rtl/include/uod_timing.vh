@@ -47,3 +47,7 @@ localparam [5:0]  UOD_ECS_HOURS_RST = 6'd24;
 localparam [5:0]  UOD_ECS_HOURS_MIN = 6'd12;
 localparam [5:0]  UOD_ECS_HOURS_MAX = 6'd48;
 localparam [6:0]  UOD_ECS_RTHR_RST  = 7'd1;
+
+// Self-test: cycles from the start's decision to the march's first operation,
+// covering the last host write and a lane A PRE with its array tRP
+localparam integer UOD_BIST_DRAIN = 16;
