@@ -100,11 +100,13 @@ Order  Condition                                             Flag      Lane
 =====  ====================================================  ========  ==============
 1      ``row_init_done`` or ``ref_init_done`` low in the     init      row
        command's cycle 0
-2      a covered bank busy (section 1.5)                     slot      row, column
+2      a covered bank busy (section 1.5), or a self-test     slot      row, column
+       period running (section 1.9)
 3      ACT, RFM or NRR to an open bank, REFAB or ECSM with   state     row
        any bank open, REFSB with a covered bank open
 4      PRE to a closed bank                                  none      row
-5      RD, WR or WRM to a closed bank                        state     column
+5      RD, WR or WRM to a closed bank, or a column command   state     column
+       under the tRCD floor (section 1.10)
 6      ACT or NRR to a bank whose ``row_rtab_refuse`` bit    table     row
        is set in the command's cycle 1
 7      RD, WR or WRM to a bank with an untrusted open row    table     column
@@ -253,6 +255,61 @@ The second ACT reads the same table word, which still holds the
 uncorrectable entry, so its own lookup would mark the row two cycles later
 in any case.
 
+1.9 Self-test start and period
+------------------------------
+
+A BIST_CMD start written in register cycle t reaches ``uod_cmd`` as the
+``reg_bist_start`` pulse in cycle t+1, which is the check cycle of the row
+command that arrived in cycle t. The start is decided in that cycle and the
+result is driven as a registered pulse in cycle t+2. It is accepted when every
+condition below holds, and refused otherwise.
+
+=====================================  ================================================
+Condition                              Signals in cycle t+1
+=====================================  ================================================
+init done                              ``row_init_done`` and ``ref_init_done``
+every bank precharged                  open map after the row command of cycle t
+no slot open                           ``ref_busy`` and the slot dispatched in t+1
+no reload and no repair                ``row_rtab_reloading``, ``row_rpr_busy`` and
+                                       ``row_rpr_take`` low
+row command of cycle t                 not an executed ACT, NRR or slot command
+no period running                      period flag clear
+=====================================  ================================================
+
+The outputs are listed below.
+
+======================  ===========  =================================================
+Output                  Cycle        Meaning
+======================  ===========  =================================================
+``cmd_bist_go``         t+2          start accepted
+``cmd_bist_refused``    t+2          start refused
+======================  ===========  =================================================
+
+An accepted start sets the period flag at the end of cycle t+1. While the flag
+is set, every host row and column command is dropped with the slot flag, as if
+all 32 banks were busy, so a dropped RD gives no ``rvalid`` and a PRE to a
+closed bank also sets the slot flag. The first command dropped this way arrives
+in cycle t+1. ``bist_end`` in cycle x is registered once and clears the flag
+at the end of cycle x+1, so a command arriving in cycle x is dropped and one
+arriving in x+1 is executed, which matches the BIST_STAT bit 0 seen by a read
+in the command's own cycle.
+
+A reload written in cycle t reaches ``uod_row`` in t+1 and shows on
+``row_rtab_reloading`` only from t+2. The decision sees it only if
+``uod_row`` includes the reload it takes in ``row_rpr_take``.
+
+1.10 tRCD floor
+---------------
+
+``uod_cmd_spacing`` exports ``cmd_col_rcd_floor_p1``, which is high when the
+last accepted ACT to the column command's bank was checked one or two cycles
+before, so its cycle 0 was 1 or 2 cycles before the column command's. A RD, a
+WRM, or in x4 a WR under the floor is dropped with the state flag, after the
+slot check and before the untrusted-row check, because its array read in
+cycle 2 would reach lane A no later than the ACT. An x8 WR is executed and
+sets the spacing flag through tRCD, whose floor is 3. A dropped command does
+not update the spacing counters.
+
 2 Register File
 ===============
 
@@ -380,6 +437,34 @@ RTAB_LOST    31:0        ``row_rtab_lost``, latched on the low-byte read (sectio
 RTAB_STAT bit 2 and RTAB_LOST show the lost vector without the reload, so a
 reload reads as bit 1 of RTAB_STAT alone.
 
+2.9 Self-test registers
+-----------------------
+
+The BIST registers are held in the register group ``uod_reg_bist``. BIST_CTL
+drives ``reg_bist_repair``, ``reg_bist_checker``, ``reg_bist_limit`` and
+``reg_bist_k`` as levels, and BIST_IDX drives ``reg_bist_idx``. A write of
+BIST_CMD drives the pulses ``reg_bist_start``, ``reg_bist_abort`` and
+``reg_bist_clear`` in the next cycle. A write with both the start and the
+abort bit set drives the start alone. The read-only registers read the inputs
+below from ``uod_bist``.
+
+===========  ==========  ============================================================
+Register     Bits        Input
+===========  ==========  ============================================================
+BIST_STAT    6:0         ``bist_stat``
+BIST_ENTRY   27:0        ``bist_entry``, latched on the low-byte read
+BIST_FAIL    15:0        ``bist_fail_cnt``, latched on the low-byte read
+BIST_SKIP    23:0        ``bist_skip_cnt``, latched on the low-byte read
+BIST_RPR     4:0         ``bist_rpr_cnt``
+BIST_UNRPR   4:0         ``bist_unrpr_cnt``
+BIST_SPFAIL  7:0         ``bist_spfail_cnt``
+===========  ==========  ============================================================
+
+``bist_entry`` follows ``reg_bist_idx`` without a register, and the index
+changes at the end of its write cycle. A BIST_ENTRY read therefore shows the
+new entry from the cycle after the BIST_IDX write. BIST_STAT bit 7 and
+BIST_ENTRY bits 31:28 read 0 whatever ``uod_bist`` drives.
+
 3 Verification
 ==============
 
@@ -460,5 +545,15 @@ rtab           ACT and NRR to a refused bank (no dispatch, no open bank, no
                state drops ahead of table, the first-violation latch
                against spacing, state, back-off and refresh, the VIOL bit 6
                clear, and reset
+rcd_floor      RD, WR and WRM at gaps 1 to 3 after an ACT in x8, WR and RD
+               in x4, a clean RD at gap 3 with tRCD at its floor, a dropped
+               RD not counted for tRTW, the slot flag ahead of the floor
+bist           start refused with a bank open, with an ACT, REFAB or NRR in
+               its own cycle, inside a slot, with a repair busy or taken in
+               t+1, during a reload, during the period and before init done,
+               accepted with the PRE of the last open bank, host commands
+               dropped during the period, the end cycle and the one after,
+               BIST_ENTRY after a BIST_IDX write and the entry and skip
+               latches
 random         40,000 cycles of random traffic on both lanes and the port
 =============  ==============================================================

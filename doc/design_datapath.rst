@@ -61,15 +61,17 @@ organizations. ``rmw_rd_half`` is 0 for ECS reads and masked-write reads.
 
 The read lane carries a host RD or masked write in its cycle 2 and otherwise
 an ECS read. ``rmw_ecs_col_gnt`` is asserted in every cycle in which ECS
-requests and ``cmd_col_valid_p2`` is low. Because every host command uses the
+requests and neither ``cmd_col_valid_p2`` nor ``bist_col_req`` is high
+(section 13). Because every host command uses the
 read lane in its cycle 2 or the write lane in its cycle 6, such a cycle also
 has a free write-lane slot four cycles later, which the ECS write-back uses.
 The request must be held with its address until the grant. In x4 every host
 command reads, so ECS finds a free read-lane cycle only where the host lane
 is idle.
 
-The read lane carries a source tag (``UOD_SRC_HOST``, ``UOD_SRC_RMW`` or
-``UOD_SRC_ECS``), and ``uod_dec`` returns every result with it in cycle 5.
+The read lane carries a source tag (``UOD_SRC_HOST``, ``UOD_SRC_RMW``,
+``UOD_SRC_ECS`` or ``UOD_SRC_BIST``), and ``uod_dec`` returns every result
+with it in cycle 5.
 Only host results reach the read port, where data and flags are zero while
 ``host_rvalid`` is low.
 
@@ -266,7 +268,8 @@ figures above and prints the residual counts, and ``make test`` runs it.
 ------------
 
 The test modes act on host writes only, in both organizations, after the
-merge and the mark. ECS write-backs always carry computed check bits.
+merge and the mark. ECS write-backs always carry computed check bits, and
+raw self-test writes carry their pattern unaltered.
 
 ======================  ==========================================================================
 Mode                    Effect
@@ -310,8 +313,9 @@ u_chk_rd   ``{dec_res_chk, dec_res_data}`` with        0, or ``dec_res_syn`` whe
 
 ``uod_enc`` registers ``enc_wr_exp_syn`` and ``enc_wr_skip`` beside
 ``arr_wr_data``. The write check is skipped for a host write made while
-check-bit override is set and for the write that takes an injection, whose
-check bits are altered on purpose. ECS write-backs are never skipped.
+check-bit override is set, for the write that takes an injection, whose
+check bits are altered on purpose, and for every raw self-test write. ECS
+write-backs are never skipped.
 ``uod_dec`` registers ``dec_res_chk`` (the received check bits with a
 corrected check-bit position flipped back) and ``dec_res_syn`` (the syndrome
 of the correction stage) beside ``dec_res_data``. The read check never skips.
@@ -374,7 +378,11 @@ uod_rmw_sva      ECS never granted in a host slot, ECS write slot free of host w
                  order, every decoder result matched by a pending read, log
                  address equal to the slot's address in cycle 5, write row equal
                  to the row of its slot, forwarding flag equal to the checker's
-                 own history match and raised on masked-write slots only
+                 own history match and raised on masked-write slots only, no
+                 host command or ECS grant in the cycle of a march op and no
+                 merged write beside a raw write, march read on the lane in
+                 its own cycle with the self-test tag, raw write three cycles
+                 after its op with its pattern, bank and column
 uod_dec_sva      result three cycles after the read with its tag, flags exclusive,
                  result data always corrected, clean and uncorrectable codewords
                  unchanged, unknown halves as in section 5.2, read port placed and
@@ -386,9 +394,12 @@ uod_dec_sva      result three cycles after the read with its tag, flags exclusiv
 uod_enc_sva      write lane follows the merge stage, written codeword has syndrome
                  zero or the syndrome of its mark, override replaces the whole
                  check byte, one injection per arming, ECS write-backs clean,
-                 expected syndrome and skip of the write check
+                 expected syndrome and skip of the write check, raw writes
+                 alone on the lane with their pattern, skipped and never
+                 injected
 uod_dec_sva      (continued) result syndrome and corrected check bits of the read
-                 check
+                 check, capture registers unchanged by any result but a host
+                 read, no self-test result on the host port
 uod_eccchk_sva   pulse only for a valid and unskipped codeword, pulse exactly when
                  the syndrome of the codeword (with the test bit inverted) differs
                  from the expected one, computed column by column, no pulse with
@@ -412,6 +423,11 @@ c_mark_hi_to_none        uod_rmw_sva      masked write over a high mark that cle
 c_mark_forwarded         uod_rmw_sva      masked write that takes a mark from the history
 c_x4_halves_gap1         uod_rmw_sva      x4 writes to the two halves of one codeword in
                                           consecutive cycles
+c_march_read             uod_rmw_sva      march op that reads only
+c_march_write            uod_rmw_sva      march op that writes only
+c_march_read_write       uod_rmw_sva      march op that reads and writes
+c_march_checkerboard     uod_rmw_sva      raw write of a checkerboard
+c_bist_result            uod_dec_sva      self-test result on the result bus
 c_x4_half_outside_mark   uod_dec_sva      x4 read of a known half of an uncorrectable
                                           codeword
 c_log_fwd_gap1           uod_rmw_sva      masked write forwarded from the write one cycle
@@ -472,3 +488,52 @@ low for RD and ECS slots, which are logged whatever the history holds.
 
 ``rmw_wr_row`` carries the row of a host write and of an ECS write-back. Its
 bank and codeword index are ``rmw_wr_bank`` and ``rmw_wr_col``.
+
+13 Self-test column ops
+-----------------------
+
+During a test period the march of ``uod_bist`` drives the column lanes
+directly, one op a cycle, with no grant. An op with ``bist_col_rd`` reads
+the array in its own cycle, which is numbered cycle 2 like the grant of an
+ECS read, and its result returns on ``dec_res_*`` in cycle 5 with source
+``UOD_SRC_BIST``. An op with ``bist_col_wr`` follows the slot pipeline like
+an ECS write-back and reaches the encoder in cycle 5 on ``rmw_raw_valid``,
+with its bank and column on ``rmw_wr_bank`` and ``rmw_wr_col``. The encoder
+places the raw pattern on the array write lane in cycle 6. An op can read
+and write, and its write then lands four cycles after its read.
+
+The ports below are added for the march.
+
+===============  ====  =====  ===========  ==============================================
+Port             Dir   Width  Unit         Meaning
+===============  ====  =====  ===========  ==============================================
+bist_col_req     in    1      rmw          march op in this cycle
+bist_col_bank    in    5      rmw          bank of the op
+bist_col_col     in    6      rmw          codeword index of the op
+bist_col_rd      in    1      rmw          array read in this cycle
+bist_col_wr      in    1      rmw          raw write of this op in cycle 6
+bist_col_pat     in    2      rmw          pattern of the write (``UOD_BPAT_*``)
+rmw_raw_valid    out   1      rmw to enc   raw write at the merge stage (cycle 5)
+rmw_raw_pat      out   2      rmw to enc   its pattern
+===============  ====  =====  ===========  ==============================================
+
+Bit i of the raw 136-bit codeword is the phase bit of the pattern XORed with
+the alternate bit when i is odd, so the alternate bit set gives a
+checkerboard. Check bits are written with the pattern like data bits. A raw
+write applies no override and no injection, and an armed injection stays
+armed for the next host write. Its write check is skipped. It keeps
+``rmw_wr_valid`` low, so it enters no forwarding history and sets no written
+bit in the log. The decoder sends self-test results to no host port and no
+capture register, and the log takes none of them as an event. The read
+check runs on them as on every other read.
+
+The march owns the lanes only while the period blocks every host column
+command, so ``uod_rmw`` has no arbitration against the host. ECS is held off
+in the cycle of a march op, because a scrub job that began before the period
+may still ask for codewords. ``uod_rmw_sva`` asserts that no host command or
+ECS grant meets a march op. Host and ECS traffic keep every latency and rate
+of section 1.
+
+The datapath unit testbench runs three march rows in x8 and three in x4
+under check-bit override, an armed injection, the checker test of both trees
+and ECS requests, with faults planted between the elements.

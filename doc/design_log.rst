@@ -32,10 +32,12 @@ compare, so the compare reads the entry flops directly.
 
 A result is an event when it is corrected, or uncorrectable without
 ``dec_res_qmark``, unless it is a masked-write read (source
-``UOD_SRC_RMW``) with ``rmw_log_fwd`` high. The syndrome, source and
-uncorrectable flag are registered with it. The write is the one that
-``uod_rmw`` presents to ``uod_enc`` in cycle 5 and that reaches the array
-write lane in cycle 6.
+``UOD_SRC_RMW``) with ``rmw_log_fwd`` high or a self-test read (source
+``UOD_SRC_BIST``). The syndrome, source and uncorrectable flag are
+registered with it. The write is the one that ``uod_rmw`` presents to
+``uod_enc`` on ``rmw_wr_valid`` in cycle 5 and that reaches the array write
+lane in cycle 6. The raw writes of the self-test march leave
+``rmw_wr_valid`` low, so they set no written bit.
 
 2 Ports
 =======
@@ -190,6 +192,7 @@ a_current_valid        no current bit on an empty slot
 a_empty_reads_zero     an empty slot reads 0 on ``log_entry``
 a_event_stage          event of cycle 6 equal to the rebuilt event, with its
                        bank, row and column
+a_bist_not_event       no event in the cycle after a self-test result
 a_hit_is_match         hit exactly when a valid, current and unretired entry
                        holds the event's key
 a_logged_newest        after a logged event its key is held by a current

@@ -13,9 +13,10 @@ lane B. It is split into three units, each in its own file.
 Unit                 Contents
 ===================  ==========================================================
 ``uod_ref_slot``     per-bank slot window, phase and job slack, job choice,
-                     admission, go pulses, busy vector
-``uod_ref_credit``   tREFI timer, per-bank credit and group pointer, overflow
-                     events, readback
+                     admission, go pulses, busy vector, march bank grant and
+                     self-test idle
+``uod_ref_credit``   tREFI timer, per-bank credit and group pointer, credit
+                     above zero, overflow events, readback
 ``uod_ref_laneb``    refresh engine, counter initialization sweep, lane B
                      round-robin arbiter and output register
 ===================  ==========================================================
@@ -76,6 +77,8 @@ PHASE_MAINTENANCE  a job may be admitted
 PHASE_GO           go pulse issued
 PHASE_RUN          job running, until ``mit_step_busy`` of the bank falls or
                    ``ecs_done`` pulses, then back to PHASE_MAINTENANCE
+PHASE_MARCH        bank held by the self-test march, until
+                   ``bist_bank_rel`` (section 9.2)
 =================  =========================================================
 
 The first admission after a REF grant in cycle g is decided in g+18, so its
@@ -259,10 +262,11 @@ No floor needs to change for the work that the scheduler admits. A floor of
 7 Lane B
 ========
 
-Three requesters share lane B: the refresh engine (REF, and REFCLR during the
-sweep), ``mit_lb_*`` and ``ecs_lb_*``. The arbiter serves them round robin in
-the order engine, mitigation, ECS, starting after the last one served, so a
-held request is granted within three cycles. The grant is combinational, and
+Outside a self-test period three requesters share lane B: the refresh engine
+(REF, and REFCLR during the sweep), ``mit_lb_*`` and ``ecs_lb_*``. The arbiter
+serves them round robin in the order engine, mitigation, ECS, starting after
+the last one served, so a held request is granted within three cycles. The
+arbitration inside the period is given in section 9.3. The grant is combinational, and
 the granted operation is registered onto ``arr_b_valid``, ``arr_b_op``,
 ``arr_b_bank`` and ``arr_b_prow`` in the next cycle. ``ref_lb_reset`` is high
 with a granted mitigation ACT whose ``mit_lb_reset`` is set.
@@ -294,15 +298,140 @@ short, k from 0 to 12          (2^k + 1) x 32         (2^k + 1) x 32 + 22
 short, k of 13 or more         as full                as full
 =============================  =====================  ====================
 
-9 Reset
-=======
+9 Self-Test Period
+==================
+
+9.1 Ports
+---------
+
+The self-test unit ``uod_bist`` drives the period. The ports below are added
+to ``uod_ref``.
+
+===================  ====  =====  ============================================
+Port                 Dir   Width  Meaning
+===================  ====  =====  ============================================
+``bist_active``      in    1      the period runs
+``bist_bank_req``    in    1      the march wants bank ``bist_bank_sel``
+``bist_bank_sel``    in    5      bank of the march's next row
+``ref_bist_gnt``     out   1      the bank is the march's until its release
+``bist_bank_rel``    in    1      the march's row is closed and tRP has passed
+``bist_end_req``     in    1      no further refresh or job may start
+``ref_bist_idle``    out   1      no job, REF or REF hold left in any bank
+``bist_lb_req``      in    1      march lane B request, held until its grant
+``bist_lb_op``       in    3      UOD_AOP_ACT or UOD_AOP_PRE
+``bist_lb_bank``     in    5      bank of the request
+``bist_lb_prow``     in    18     physical row of the request
+``ref_lb_bist_gnt``  out   1      the request is on lane B in the next cycle
+===================  ====  =====  ============================================
+
+9.2 Banks in the period
+-----------------------
+
+The period covers every bank like a slot of kind UOD_SLOT_TEST without an
+end. ``uod_cmd`` starts it only with every slot closed, so every bank is in
+PHASE_IDLE when ``bist_active`` rises, and in the next cycle every bank takes
+the kind UOD_SLOT_TEST and PHASE_MAINTENANCE. ``ref_slot_left`` stays at zero.
+No refresh, step or bank grant starts until ``bist_active`` has been high for
+UOD_BIST_DRAIN cycles, because a host PRE executed just before the start can
+still be on its way to the array.
+
+A bank in PHASE_MAINTENANCE chooses its next job as below, in order of
+priority. The credit is read live from ``uod_ref_credit``
+(``ref_credit_above_zero``), and the pending work from both the live and the
+registered copy of ``mit_pending``.
+
+===========================================  ==================================
+Condition                                    Job
+===========================================  ==================================
+credit above zero                            PHASE_REF, then PHASE_HOLD as in a
+                                             REFAB slot
+pending work                                 step of kind PENDING, PHASE_GO and
+                                             PHASE_RUN
+``bist_bank_req`` names the bank, no         ``ref_bist_gnt``, then PHASE_MARCH
+pending work, credit at or below zero        until ``bist_bank_rel``
+===========================================  ==================================
+
+A step always fits, because the period has no end, so the admission budgets
+and the job slack of section 5 are not applied. No proactive, held or NRR
+step and no ECS chunk is chosen. One step is admitted per cycle, lowest bank
+first, and a bank grant is not given in a cycle that admits a step.
+
+A bank whose credit rises above zero while a job runs in it is refreshed when
+the job ends, ahead of its next step or march row. With T_REFI at 200 and a
+march row open for about 215 cycles, two ticks can fall inside one row, so a
+bank leaves the row with a credit of at most 2 and refreshes twice before its
+next row.
+
+The march holds one bank at a time. A request for another bank waits until
+the release of the held one, because ``bist_bank_rel`` carries no bank.
+``ref_bist_gnt`` is combinational and answers the request of the same cycle,
+as the lane B grants do, so the march can drop an ungranted request without
+leaving a bank in PHASE_MARCH. The march must raise its first lane B request
+no earlier than the cycle after the grant. A step's first ACT can reach the
+array UOD_ARR_TREF cycles after the REF, and a march ACT one cycle sooner, so
+a bank that leaves PHASE_HOLD waits one further cycle before a bank grant.
+
+``ref_busy`` stays low during the period. ``uod_cmd`` drops every host
+command by its own period flag.
+
+9.3 Lane B in the period
+------------------------
+
+While ``bist_active`` is high the refresh engine is served first. Mitigation
+and the march share the remaining cycles round robin through a one-bit
+pointer that only their own grants move, so neither loses two grants in a
+row to the other. ECS is served last, and it never asks in the period. A
+mitigation step can thus wait for up to one REF per bank after a tick, and
+the three-cycle service bound of section 7 holds only outside the period.
+
+9.4 End
+-------
+
+From the first cycle with ``bist_end_req`` high no bank enters PHASE_REF,
+no step is admitted and no bank is granted. A bank in PHASE_REF whose REF was
+not granted in that cycle returns to PHASE_MAINTENANCE, and the refresh
+engine drops a request whose bank no longer needs it, so the credit of that
+bank does not change. ``ref_bist_idle`` is high while ``bist_active`` and
+``bist_end_req`` are high and no bank is in PHASE_REF, PHASE_HOLD, PHASE_GO,
+PHASE_RUN or PHASE_MARCH. A step stays in PHASE_RUN until its last PRE and
+tRP are over, and a REF's hold ends 17 cycles after the REF reached the
+array. A host ACT after the period reaches lane A at least four cycles after
+the first idle cycle, so it finds the bank out of its row timing.
+
+In the cycle in which ``bist_active`` falls no job or grant starts, and at its
+end every bank returns to PHASE_IDLE with its kind reset. Pending work left
+over stays with ``uod_mit`` for the host's RFM and REF.
+
+9.5 Measured behaviour
+----------------------
+
+The unit testbench test ``ref_test``, run by ``make test`` with the
+``uod_ref_tb`` lines, measured the figures below with T_REFI at its floor of
+200. The checks behind them are listed in section 11.
+
+=====================================================  =========================
+Case                                                   Result
+=====================================================  =========================
+idle period of 20 intervals                            640 REFs, credit 0 to 1,
+                                                       REF at most 34 cycles
+                                                       after the tick
+12 march rows with 2 steps raised in the march bank    credit 0 to 1
+240 steps back to back in 8 banks beside 16 march      credit 0 to 2, no
+rows                                                   overflow event
+end request with a step, a march row and 32 REFs due   idle 40 cycles after the
+                                                       request, 30 REFs
+                                                       withdrawn
+=====================================================  =========================
+
+10 Reset
+========
 
 Every register of the unit is cleared by the active-low reset. During reset
 lane B, the go pulses, the busy vector and ``ref_init_done`` are low. After
 reset every credit and pointer is 0, every bank is idle and the sweep starts
 again once ``row_init_done`` is high.
 
-10 Verification
+11 Verification
 ===============
 
 The bound checker ``uod_ref_sva`` keeps its own slot windows and lane B row
@@ -340,12 +469,30 @@ REFSB beside running RFM steps               no overrun
 ECS and proactive share                      3 of 12, no run of 4 proactive
 400 random slot bursts                       all of the above checks
 reset during a running step                  quiet lane B, cleared state
+self-test period, refresh only               one REF per bank and tick, credit
+                                             at most 1, REF latency
+march rows with pending work raised          step before the next row, REF
+                                             between rows, no grant with credit
+                                             above zero or pending work
+steps back to back beside the march          240 steps of kind PENDING, credit
+                                             range, no overflow, engine first
+end request with jobs and REFs in flight     idle only after every job and
+                                             hold, withdrawn REFs keep their
+                                             credit, quiet after the fall
 ===========================================  ====================================
+
+The period cases ran in the simulator with seeds 1, 2 and 3 (test
+``ref_test``, and at the end of ``ref_unit``). The bound checker adds the
+period rules: the grant conditions, one march bank at a time, the march's
+lane B requests only to its bank, steps of kind PENDING only when no REF is
+due, no ECS, the end request, and the idle level with every bank closed and
+out of its REF hold. The lane B proof (``make formal``) covers the engine's
+priority and the share between mitigation and the march.
 
 Sixteen single-line faults, each planted in a copy of the unit and never in
 the product, were all caught by the testbench or the checker.
 
-11 Limits
+12 Limits
 =========
 
 * The admission bound is conservative. The testbench's stand-ins never came
@@ -353,6 +500,18 @@ the product, were all caught by the testbench or the checker.
   admission model of the testbench and not by an overrun.
 * Admission assumes radius 2 for every step, so a radius-1 step reserves
   more lane B time than it uses.
+* A bank that enters a self-test period at a credit of +5 within about 40
+  cycles of a tick can overflow before the engine reaches it, because all 32
+  banks ask for their REF at once. The host allowance of section 3 keeps the
+  credit below +5 in practice, and no test covers this case.
+* The march holds one bank at a time, so a grant for its next bank cannot be
+  fetched while a row runs in another bank.
+* The march must not raise its first lane B request in the cycle of
+  ``ref_bist_gnt``. Neither the unit testbench nor the bound checker sees a
+  march that does.
+* During a period a mitigation request can wait behind up to one REF per
+  bank, and the three-cycle service bound is asserted outside the period
+  only.
 * The job choice reads inputs that are one cycle old. ``mit_pending`` cannot
   rise in a bank inside a slot except through that bank's own job, which has
   ended by then, so the delay never lets ECS into a pending bank.

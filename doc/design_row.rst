@@ -2,9 +2,11 @@
 Ulysses-ODECC Row Mapping, Repair and Activation Counting
 =========================================================
 
-``uod_row`` maps the logical row of every host ACT and every ECS lookup to a
-physical row, loads the hard repair table from the fuses, carries out soft and
-hard repairs and computes the physical neighbours of an aggressor. ``uod_act``
+``uod_row`` maps the logical row of every host ACT, every ECS lookup and every
+self-test lookup to a physical row and computes the physical neighbours of an
+aggressor. Its sub-module ``uod_row_rpr`` loads the hard repair table from the
+fuses, holds the soft and hard valid bits and the soft rows, and carries out
+soft repairs, hard repairs and the repairs of the self-test. ``uod_act``
 checks and updates the per-row counter field of every ACT on both array row
 lanes. Cycle numbers follow the conventions of the microarchitecture (cycle 0
 is the cycle in which a host command is on its lane at the port), and ``w``
@@ -71,8 +73,9 @@ in this order:
 1. a host ACT or NRR in its cycle 2;
 2. an ECS lookup, once the fuse load has ended, and not while a previous answer
    is in flight;
-3. the word read of a hard repair (section 3.3);
-4. a table scrub read (section 6.2).
+3. a self-test lookup under the same conditions (section 7.1);
+4. the word read of a hard repair (section 3.3);
+5. a table scrub read (section 6.2).
 
 An ECS lookup granted in cycle g is answered in cycle g+2 with the mapping in
 force in cycle g, and ``row_ecs_map_served`` tells whether the mapping may be
@@ -144,8 +147,8 @@ later repair of the same row must win over the earlier one. The soft table is
 full when soft entry 3 is valid, and the hard table is full when hard entry 7
 is valid.
 
-``reg_sppr_clr`` releases every soft entry of ``reg_rpr_bank``. It is always
-carried out. A clear and a soft repair in the same cycle leave only the new
+``reg_sppr_clr`` releases every soft entry of ``reg_rpr_bank``. It is carried
+out except during the self-test (section 7.3). A clear and a soft repair in the same cycle leave only the new
 entry, in soft entry 0. Hard entries are released only by a new fuse image.
 
 3.2 Refused requests
@@ -158,7 +161,8 @@ following holds:
 - ``row_rpr_busy`` is high (a hard repair is in progress);
 - a reload is running (``row_rtab_reloading``);
 - the table that it needs is full;
-- for a hard repair, the bank is lost (``row_rtab_lost``).
+- for a hard repair, the bank is lost (``row_rtab_lost``);
+- ``cmd_bist_go`` or ``bist_active`` was high in cycle w+1 (section 7.3).
 
 A hard repair that has been taken is abandoned in the cycle after its own
 word read when that read finds an uncorrectable entry. The fuse is not
@@ -337,8 +341,12 @@ inside ``uod_row``, holds the table protection. It contains 8 entry decoders
 (``uod_rtab_dec``) on the RAM read data, 8 entry encoders (``uod_rtab_enc``)
 on the RAM write data, the lost vector, the first lost bank, the corrected
 read count, the scrub timer and word pointer, the write-back slot and the
-reload decision. The fuse load state machine, the repair state machine and
-the lookup pipeline stay in ``uod_row``.
+reload decision. The fuse load and the repair state machine are in
+``uod_row_rpr``, and the lookup pipeline stays in ``uod_row``.
+
+Each decoder forms its syndrome with an instance of the entry encoder on the
+stored data bits, so the check-bit equations exist once. The decoders stay
+kept modules in synthesis, and their cells are counted there.
 
 The decoders see the word of the read made one cycle earlier. Their corrected
 word goes to the hard compare and to the read-modify-write of a hard repair,
@@ -427,7 +435,8 @@ uncorrectable entry never enters the slot.
 ----------
 
 A ``reg_rtab_reload`` pulse in cycle w+1 is accepted when no load runs, no
-hard repair is busy and none is taken in cycle w+1. A refused reload sets
+hard repair is busy, none is taken in cycle w+1 and neither ``cmd_bist_go``
+nor ``bist_active`` is high in cycle w+1. A refused reload sets
 ``row_rpr_err`` from cycle w+2 and changes nothing else. The hard repair taken
 in cycle w+1 counts as busy, because its fuse program could otherwise meet
 the load. An accepted reload restarts the fuse load state machine at bit 0,
@@ -478,7 +487,67 @@ read address multiplexer and the read tracking in ``uod_row_tab`` take the
 read-enable and address of any cycle, so only the lookup pipeline registers
 of ``uod_row`` need to move.
 
-7 Verification
+7 Self-Test Support
+===================
+
+7.1 Lookups
+-----------
+
+The self-test holds ``bist_map_req`` with bank and row until
+``row_bist_map_valid`` pulses, as ECS does, and its lookup takes the read
+port slot of ECS when ECS does not use it. ECS asks for no lookup during the
+test period. A lookup granted in cycle g is answered in cycle g+2 with the
+mapping in force in cycle g. Unlike ECS, the self-test lookup is blocked only
+by its own bank. A lookup whose bank is refused (``row_rtab_refuse``, lost or
+reloading) when it waits is granted at once without a read and answered two
+cycles later with ``row_bist_map_served`` low and a zero physical row. A
+lookup with a read is not served when its bank is refused in cycle g+1, when
+its own read finds an uncorrectable entry (which marks the bank lost as any
+read does) or when a reload starts in cycle g+1.
+
+``row_bist_free`` is taken straight from the hard valid flops of
+``bist_free_bank``, and bit i is set when hard entry i is not valid.
+
+7.2 Repairs
+-----------
+
+A ``bist_rpr_req`` pulse in cycle q is taken by the repair sequencer, which
+must be idle, and ``row_rpr_busy`` is high from cycle q+1 until the answer.
+The answer is a ``row_bist_rpr_done`` pulse with ``row_bist_rpr_result`` and
+``row_bist_rpr_entry``. The steps and their results are listed below.
+
+=====================================================  ================  ===========
+Step                                                   Result            Done
+=====================================================  ================  ===========
+bank refused in cycle q+1                              LOST              q+2
+a soft entry of the bank maps the row in cycle q+1     SOFT              q+2
+word read in cycle g finds an uncorrectable entry      LOST              g+2
+no entry i qualifies (rule below)                      NONE              g+2
+fuse program acknowledged in cycle a                   DONE, entry i     a+2
+=====================================================  ================  ===========
+
+Entry i is chosen on the corrected word of the read. Let h be the highest
+valid entry whose row equals the requested row. Entry i is the lowest entry
+above h (any entry when none matches) that is not valid and whose bit of
+``bist_rpr_good`` is set, so a failing spare is never taken and a row that is
+already repaired gets an entry above its own. The program, the commit of the
+word and the retire record then follow exactly as for a register hard repair
+(sections 3.3 and 3.4), and ``row_bist_rpr_entry`` is zero for every result
+but DONE. A self-test repair never sets ``row_rpr_err``, since its result goes
+to the fail list.
+
+7.3 Register requests during the test
+-------------------------------------
+
+Soft repairs, hard repairs, releases and reloads whose pulse arrives in a
+cycle in which ``cmd_bist_go`` or ``bist_active`` is high are refused and set
+``row_rpr_err``. For a register write in cycle w the pulse arrives in cycle
+w+1, so a write from the cycle after the start write up to the last cycle of
+the period is refused. ``row_rpr_take`` is high in the cycle in which a soft
+repair, a hard repair or a release from the registers is taken (cycle w+2),
+and ``uod_cmd`` refuses a self-test start in that cycle.
+
+8 Verification
 ==============
 
 The unit testbench ``uod_row_tb`` drives the dispatch bus, a fuse model with
@@ -521,4 +590,21 @@ refusals, and a hard repair abandoned on its own read. A second checker,
 write before any write-back, no read, count, mark or write-back before the
 load after reset, the lost vector clear after every load, and the refuse
 vector over every lost bank and every bank during a reload. ``uod_row_sva``
-adds that a scrub read never takes the port from a higher user.
+adds that a scrub read never takes the port from a higher user. The checks
+of the fuse load, the fuse program, the soft packing and the records of
+section 3.4 sit in ``uod_row_rpr_sva``, bound into ``uod_row_rpr``.
+
+The row_bist test of the same testbench covers section 7. It refuses soft
+repairs, hard repairs, releases and reloads in the cycle of ``cmd_bist_go``
+and during ``bist_active``, runs random self-test lookups with host ACTs in
+between, then with a bank lost by its own lookup, and checks every answer and
+its served flag against the model. It checks ``row_bist_free`` and
+``row_rpr_take`` in every cycle. Its repairs reach every result: a lost bank,
+a soft entry, a full bank, a row already repaired in entries 1 and 5 (entry
+6), the same row with spare 7 failing (none), failing low spares skipped,
+a repair read delayed by host ACTs and a word read with an uncorrectable
+entry. ``uod_row_rpr_sva`` checks the repair choice against the rule, that
+only a DONE result follows a fuse program, that a DONE entry is valid, and
+that no register request is taken while the self-test holds the tables.
+``uod_row_sva`` checks the self-test lookup handshake, that an ECS and a
+self-test request never meet, and that no refused bank is served.

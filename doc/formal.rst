@@ -859,3 +859,246 @@ failed.
   synchronizer output and decoded range by name (``temp_cand_t_eff_s2``,
   ``temp_cand_hot_s2``, ``temp_cand_pro_s2``, ``temp_code_sync``,
   ``temp_range_sync``), so a rename in ``uod_temp`` must be copied into them.
+
+8 Self-Test Proofs
+==================
+
+The self-test unit ``uod_bist`` has two jobs of its own. ``uod_bist_walk``
+proves the bank, row and spare order of the walker ``uod_bist_walk`` alone.
+``uod_bist`` proves on the whole unit, with its sequencer, walker, march and
+fail list, that the test period ends within a bound after an abort. Both run
+in ``make formal`` with the other jobs. The command and register properties
+of the self-test start, which belong to the jobs ``uod_cmd`` and ``uod_reg``,
+are listed with their simulation checkers in section 8.4.
+
+8.1 Jobs
+--------
+
+The jobs and their tasks are listed below. The times come from runs of each
+job alone with ``sby -f -j 2`` on a machine shared with other simulation
+work. In a run of ``make formal`` in which every job passed, made before the
+last edits of comments and constant names in the two harnesses, the four
+tasks took 118 s, 11 s, 1 s and 18 s.
+
+=================  ========  ===================  ==========================  ======  ======
+Job                Task      Engine               Depth                       Result  Time
+=================  ========  ===================  ==========================  ======  ======
+``uod_bist_walk``  prove     smtbmc bitwuzla      k-induction, 4 cycles       PASS    139 s
+``uod_bist_walk``  cover     smtbmc bitwuzla      40 cycles                   PASS    9 s
+``uod_bist``       prove     smtbmc bitwuzla      k-induction, 4 cycles       PASS    1 s
+``uod_bist``       cover     smtbmc bitwuzla      40 cycles                   PASS    19 s
+=================  ========  ===================  ==========================  ======  ======
+
+Both prove tasks are unbounded. Each closes by induction because its harness
+states the invariants that the induction needs as assertions
+(``helper_*``), which are proved with the properties. The end proof was
+first tried with ``abc pdr``, which had not finished after 4 minutes and was
+stopped.
+
+8.2 Walker order
+----------------
+
+The walker is proved at die size: 32 banks, 8 hard spares a bank with any
+free mask, and any row limit, so that a bank holds N = 2^k logical rows for
+k from 0 to 16 with the limit set, or 131,072. A position is a bank with a
+logical row or a spare index. Its key orders banks first, then the logical
+rows, then the spares by index, which is the walk order of section 18.2 of
+the interface specification. A position is in range when it is a logical row
+below N or a spare whose bit is set in the bank's free mask.
+
+The harness follows one witness position, whose bank, spare flag, row and
+index are free inputs held constant over the trace. It counts how often the
+witness is visited (``walk_next`` at the witness) or skipped (``walk_skip``
+at or before the witness in its bank, with the witness in range). A move in
+a cycle of ``walk_stop`` is not a visit, because the walker keeps its
+position then. A walk that ``walk_stop`` ends is not checked for
+completeness. The properties are listed below.
+
+===================  ==========  ===================================================
+Property             Kind        Statement
+===================  ==========  ===================================================
+``walk_once``        unbounded   The witness is visited or skipped at most once in
+                                 a test.
+``walk_all``         unbounded   When a walk ends without a stop, the witness has
+                                 been visited or skipped once if it is in range and
+                                 never otherwise.
+``walk_order``       unbounded   Every visit has a higher key than the previous visit
+                                 of the same test.
+``walk_skip_total``  unbounded   When a walk ends without a stop, BIST_SKIP plus the
+                                 number of visits equals the positions of all 32
+                                 banks, N plus the free spares of each bank.
+``walk_ends``        unbounded   While the walker holds a position, fewer than
+                                 32 (N + 8) moves have been made.
+===================  ==========  ===================================================
+
+With ``walk_once`` and ``walk_all``, every position in range is visited or
+skipped exactly once, so the positions skipped are the positions in range
+less the visits, and ``walk_skip_total`` makes BIST_SKIP equal to that
+number. Every move consumes at least one position, so the walk ends at the
+latest with the move that consumes the last one (``walk_ends``).
+
+The harness assumes the walker's handshake with ``uod_bist``, listed below.
+
+* ``walk_next`` and ``walk_skip`` are never high in one cycle. In
+  ``uod_bist`` a skip is decided either when a row is due or at the bank
+  grant, never both in one cycle.
+* ``walk_clear`` comes only while ``walk_valid`` is low. ``uod_bist`` takes a
+  clear only outside the period.
+* The free mask holds while the walker stays in one bank. The mask is the
+  bank's hard valid bits inverted, and the period refuses every repair and
+  reload that could change them until the march has ended.
+
+The cover task sets the row limit with k up to 2, so that a whole walk of 32
+banks fits in its 40 cycles. It reaches a visit of a spare, a skip that takes
+a later spare and the end of a walk with a skip.
+
+8.3 End after an abort
+----------------------
+
+The abort counts from the cycle in which the unit takes it, the cycle in
+which ``reg_bist_abort`` is high while the unit drains, marches or runs a
+repair. That is one cycle after the BIST_CMD write (section 18.5 of the
+interface specification). The properties are listed below.
+
+========================  ==========  ==============================================
+Property                  Kind        Statement
+========================  ==========  ==============================================
+``bist_abort_end``        unbounded   With the answer bounds below, ``bist_end``
+                                      comes no later than 217 cycles after the
+                                      abort is taken.
+``bist_abort_end_own``    unbounded   With no bound on the answers, ``bist_end``
+                                      comes no later than 209 cycles after the abort
+                                      is taken plus the cycles after it in which the
+                                      unit waited for an answer.
+``bist_end_in_period``    unbounded   ``bist_end`` is high only while
+                                      ``bist_active`` is.
+========================  ==========  ==============================================
+
+The bound allows for a row whose bank is granted in the cycle of the abort,
+which completes with its ACT, tRCD (7 cycles), three elements of 64 codewords and
+its PRE with tRP (7 cycles), and the end then waits for the refresh side to go
+idle. A waiting cycle is one in which a bank request, a lane B request or a
+lookup is held without its answer, a repair runs without its done pulse, or
+``bist_end_req`` is high without ``ref_bist_idle``.
+
+The answer bounds of ``bist_abort_end`` are given below. They are the
+harness's choice, and the specification gives no such bound.
+
+======================  ===================================  ===========
+Answer                  Request                              Most cycles
+                                                             without it
+======================  ===================================  ===========
+``ref_bist_gnt``        ``bist_bank_req``                    4
+``ref_lb_bist_gnt``     ``bist_lb_req``                      2
+``row_bist_map_valid``  ``bist_map_req``                     4
+``row_bist_rpr_done``   ``bist_rpr_req`` (repair running)    8
+``ref_bist_idle``       ``bist_end_req``                     4
+======================  ===================================  ===========
+
+The harness also assumes that every answer comes only while its request is
+held (a repair done only after the repair request), and that a start comes
+only outside the period and is never also refused. The job reads the
+walker, the march and the fail list at their die size, with no state cut. The array
+data, the lookup result, the free masks, the lost banks, the repair results
+and the BIST_CTL fields are free, so any mix of tested, failing and skipped
+rows can precede the abort.
+
+The cover task reaches an abort in the drain, an abort while a row waits for
+lane B and an end after an abort. An abort during a repair is not reached,
+because a repair needs a tested failing row, more than 200 cycles into the
+period. The proof covers that case, but no trace shows it reachable.
+
+8.4 Simulation checkers
+-----------------------
+
+``dv/sva/uod_bist_fv_sva.sv`` holds two checkers. ``uod_bist_walk_fv_sva``
+is bound into ``uod_bist_walk`` and asserts the five walker properties with
+the harness's expressions. It draws a new witness with ``$urandom`` at each
+start, a logical row up to one past the last row so that a row out of range
+is also drawn. It asserts the three assumptions of section 8.2 as
+``walk_in_one_move``, ``walk_in_clear_idle`` and ``walk_in_free_steady``.
+``uod_bist_end_fv_sva`` is bound into ``uod_bist`` and asserts
+``bist_abort_end_own`` and ``bist_end_in_period``. ``bist_abort_end`` has no
+simulation twin, because the block's own answers can take longer than the
+harness's bounds. ``bist_abort_end_own`` holds it without them. Both
+checkers are listed in ``dv/sva.f``.
+
+The new properties of the command and register jobs are mirrored in
+``dv/sva/uod_formal_props_sva.sv`` under the same names, as listed below.
+
+============================  ==================  =================================
+Formal property               Job                 Checker (bound into)
+============================  ==================  =================================
+``cmd_period_no_dispatch``    ``uod_cmd``         ``uod_cmd_bist_fv_sva`` (uod_cmd)
+``cmd_bist_one_result``       ``uod_cmd``         ``uod_cmd_bist_fv_sva`` (uod_cmd)
+``cmd_bist_go_idle``          ``uod_cmd``         ``uod_cmd_bist_fv_sva`` (uod_cmd)
+``cmd_rcd_floor``             ``uod_cmd``         ``uod_cmd_bist_fv_sva`` (uod_cmd)
+``reg_bist_start_pulse``      ``uod_reg``         ``uod_reg_bist_fv_sva``
+                                                  (uod_reg_bist)
+``reg_bist_abort_pulse``      ``uod_reg``         ``uod_reg_bist_fv_sva``
+                                                  (uod_reg_bist)
+``reg_bist_clear_pulse``      ``uod_reg``         ``uod_reg_bist_fv_sva``
+                                                  (uod_reg_bist)
+``reg_bist_entry_latched``    ``uod_reg``         ``uod_reg_bist_fv_sva``
+                                                  (uod_reg_bist)
+============================  ==================  =================================
+
+The command harness follows one tagged bank, and its checker keeps the ACT
+age of all 32 banks for ``cmd_rcd_floor``. The register harness checks
+``reg_rdata`` one cycle after a read of BIST_ENTRY bytes 1 to 3, and its
+checker checks the group's byte ``reg_bist_rdata`` in the cycle of the read.
+``uod_reg`` registers the OR of the group bytes into ``reg_rdata``, so that
+merge is checked by the harness and not by the checker.
+
+The checkers ran without a failure in the top-level tests ``rw_single``,
+``bist_random_stuck``, ``bist_repair`` and ``bist_abort_inflight`` with seed
+1 in the simulator. The unit testbench ``uod_bist_tb`` does not list
+``dv/sva/uod_bist_fv_sva.sv`` in its file list. Its test ``bist_unit`` passed
+with seeds 1 to 3 when run with the checker file added to the list. The
+assertions ``walk_order``, ``walk_skip_total``, ``cmd_bist_go_idle``,
+``reg_bist_entry_latched`` and ``bist_abort_end_own`` were also altered in
+copies of their files so that they must fail, and each altered copy failed in
+``bist_repair`` or ``bist_abort_inflight``. This shows that the four checkers
+are bound and reached. The other assertions were not altered.
+
+8.5 Planted faults
+------------------
+
+The faults below are deliberate test bugs, each planted in a copy of the RTL
+and never in the product.
+
+=================  ======================================================  ===========================
+Unit               Fault                                                   Failed property
+=================  ======================================================  ===========================
+``uod_bist_walk``  next spare searched from the current one, not above it  ``walk_order`` (step 5)
+``uod_bist_walk``  skip amount without the free spares                     ``walk_skip_total`` (step 36)
+``uod_bist``       row started at a grant in spite of an earlier abort     none (induction fails)
+=================  ======================================================  ===========================
+
+Each walker fault failed a helper in the induction of the prove task and in
+a bounded run of 40 cycles with the row limit at k up to 2. With the helpers
+removed, that bounded run failed the property in the table at the step
+given. The ``uod_bist`` fault fails ``helper_left`` in the induction step
+only, so ``make formal`` fails on it, but with no trace from reset. A trace
+would need the abort after a first row, more than 200 cycles into the period.
+
+8.6 Limits
+----------
+
+* The walker proof covers the walker alone. That ``uod_bist`` tests the row
+  of every visit, and only that row, is not proved. A row whose bank grant
+  comes in the cycle in which the abort is taken is tested, and the walker
+  stops without stepping past it.
+* A skip in the cycle in which the abort is taken still adds its rows to
+  BIST_SKIP. The walk is then stopped, so the proof does not check it.
+* The answer bounds of ``bist_abort_end`` are not those of ``uod_ref`` and
+  ``uod_row``, which can make the march wait longer (a bank grant waits for
+  the bank's refresh and mitigation steps). ``bist_abort_end_own`` holds for
+  any waits, and neither property shows that the answers come at all.
+* An abort that the unit ignores (after the march with no repair running)
+  starts no count, and the end of a period without an abort is not proved.
+* The end harness reads the unit's phase, row step, drain count, march state,
+  timer, element and the list's repair flags by name, so a rename in
+  ``uod_bist``, ``uod_bist_march`` or ``uod_bist_list`` must be copied into
+  it.
+* No harness applies a reset after the first cycle.

@@ -39,6 +39,11 @@ module uod_cmd_fv (
     input logic [31:0] row_rtab_refuse,
     input logic        row_rtab_untrust_valid,
     input logic [ 4:0] row_rtab_untrust_bank,
+    input logic        reg_bist_start,
+    input logic        bist_end,
+    input logic        row_rpr_busy,
+    input logic        row_rpr_take,
+    input logic        row_rtab_reloading,
     input logic        mit_bo_viol_valid,
     input logic [ 4:0] mit_bo_viol_bank,
     input logic        ref_ref_viol_valid,
@@ -68,6 +73,8 @@ module uod_cmd_fv (
   wire [ 2:0] cmd_viol_first_class;
   wire [ 4:0] cmd_viol_first_bank;
   wire [31:0] cmd_open_banks;
+  wire        cmd_bist_go;
+  wire        cmd_bist_refused;
 
   uod_cmd dut (
       .clk                 (clk),
@@ -106,6 +113,11 @@ module uod_cmd_fv (
       .row_rtab_refuse       (row_rtab_refuse),
       .row_rtab_untrust_valid(row_rtab_untrust_valid),
       .row_rtab_untrust_bank (row_rtab_untrust_bank),
+      .reg_bist_start        (reg_bist_start),
+      .bist_end              (bist_end),
+      .row_rpr_busy          (row_rpr_busy),
+      .row_rpr_take          (row_rpr_take),
+      .row_rtab_reloading    (row_rtab_reloading),
       .mit_bo_viol_valid   (mit_bo_viol_valid),
       .mit_bo_viol_bank    (mit_bo_viol_bank),
       .ref_ref_viol_valid  (ref_ref_viol_valid),
@@ -129,7 +141,9 @@ module uod_cmd_fv (
       .cmd_viol_first_valid(cmd_viol_first_valid),
       .cmd_viol_first_class(cmd_viol_first_class),
       .cmd_viol_first_bank (cmd_viol_first_bank),
-      .cmd_open_banks      (cmd_open_banks)
+      .cmd_open_banks      (cmd_open_banks),
+      .cmd_bist_go         (cmd_bist_go),
+      .cmd_bist_refused    (cmd_bist_refused)
   );
 
   // ==========================================================================
@@ -216,6 +230,35 @@ module uod_cmd_fv (
     end
   end
 
+  // Self-test period as the check cycle of this cycle's dispatches saw it,
+  // rebuilt from the start result and the end pulse
+  reg end_prev;
+  reg end_prev2;
+  reg period_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_prev    <= 1'b0;
+      end_prev2   <= 1'b0;
+      period_seen <= 1'b0;
+    end else begin
+      end_prev  <= bist_end;
+      end_prev2 <= end_prev;
+      if (cmd_bist_go) period_seen <= 1'b1;
+      else if (end_prev2) period_seen <= 1'b0;
+    end
+  end
+
+  // Cycles since the last ACT dispatch to the tagged bank, up to 3
+  reg [1:0] act_age;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) act_age <= 2'd3;
+    else if (row_hits && cmd_row_op_p2 == UOD_AOP_ACT && cmd_row_bank_p2 == tag_bank)
+      act_age <= 2'd1;
+    else if (act_age != 2'd3) act_age <= act_age + 2'd1;
+  end
+
+  wire col_reads = cmd_col_op_p2 != UOD_COP_WR || cmd_org_x4;
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -241,6 +284,12 @@ module uod_cmd_fv (
                                               cmd_row_bank_p2 == tag_bank) || !refuse_prev);
       cmd_no_nrr_refused : assert property (!(cmd_nrr_valid_p2 && cmd_row_bank_p2 == tag_bank) ||
                                             !refuse_prev);
+      cmd_period_no_dispatch : assert property (!period_seen || !(cmd_row_valid_p2 ||
+                                                cmd_slot_valid_p2 || cmd_col_valid_p2));
+      cmd_bist_one_result : assert property (!(cmd_bist_go && cmd_bist_refused));
+      cmd_bist_go_idle : assert property (!cmd_bist_go || (cmd_open_banks == 32'd0 &&
+                                          !cmd_slot_valid_p2 && !period_seen));
+      cmd_rcd_floor : assert property (!(col_hits && col_reads) || act_age == 2'd3);
     end
   end
 
@@ -250,6 +299,9 @@ module uod_cmd_fv (
       cover_slot_then_act : cover property (row_hits && cmd_row_op_p2 == UOD_AOP_ACT && slot_seen);
       cover_nrr_on_bank : cover property (cmd_nrr_valid_p2 && cmd_row_bank_p2 == tag_bank);
       cover_col_after_untrust : cover property (col_hits && untrust_seen);
+      cover_bist_go : cover property (cmd_bist_go);
+      cover_bist_refused : cover property (cmd_bist_refused);
+      cover_wr_under_floor : cover property (col_hits && !col_reads && act_age == 2'd1);
     end
   end
 

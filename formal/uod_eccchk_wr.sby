@@ -20,5 +20,6 @@ prep -top uod_eccchk_wr_fv
 rtl/uod_enc.v ../rtl/uod_enc.v
 rtl/uod_eccchk.v ../rtl/uod_eccchk.v
 rtl/include/uod_geom.vh ../rtl/include/uod_geom.vh
+rtl/include/uod_ops.vh ../rtl/include/uod_ops.vh
 rtl/include/uod_hmatrix.vh ../rtl/include/uod_hmatrix.vh
 formal/uod_eccchk_wr_fv.sv ../formal/uod_eccchk_wr_fv.sv

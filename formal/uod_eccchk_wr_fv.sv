@@ -10,7 +10,9 @@ module uod_eccchk_wr_fv (
     input logic [  5:0] rmw_wr_col,
     input logic [127:0] rmw_wr_data,
     input logic [  1:0] rmw_wr_mark,
-    input logic         rmw_wr_host
+    input logic         rmw_wr_host,
+    input logic         rmw_raw_valid,
+    input logic [  1:0] rmw_raw_pat
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -36,6 +38,8 @@ module uod_eccchk_wr_fv (
       .rmw_wr_data    (rmw_wr_data),
       .rmw_wr_mark    (rmw_wr_mark),
       .rmw_wr_host    (rmw_wr_host),
+      .rmw_raw_valid  (rmw_raw_valid),
+      .rmw_raw_pat    (rmw_raw_pat),
       .reg_chk_ovr_en (1'b0),
       .reg_chk_ovr_val(8'h00),
       .reg_inj_arm    (1'b0),
@@ -75,6 +79,9 @@ module uod_eccchk_wr_fv (
   always @(posedge clk) started <= 1'b1;
   always @(*) assume (rst_n == started);
 
+  // The merge stage never sends a raw write with a merged one
+  always @(*) assume (!(rmw_raw_valid && rmw_wr_valid));
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -94,6 +101,7 @@ module uod_eccchk_wr_fv (
       cover_write_mark_hi : cover property (arr_wr_en && !enc_wr_skip &&
                                             enc_wr_exp_syn == UOD_MARK_HI_SYN);
       cover_write_poison : cover property (arr_wr_en && !enc_wr_skip && enc_wr_exp_syn == UOD_POISON_SYN);
+      cover_write_raw : cover property (arr_wr_en && enc_wr_skip && arr_wr_data[0] != arr_wr_data[1]);
     end
   end
 

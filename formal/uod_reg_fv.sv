@@ -60,7 +60,14 @@ module uod_reg_fv (
     input logic [31:0] row_rtab_lost,
     input logic        row_rtab_first_valid,
     input logic [ 4:0] row_rtab_first_bank,
-    input logic        row_rtab_wb_pend
+    input logic        row_rtab_wb_pend,
+    input logic [ 7:0] bist_stat,
+    input logic [31:0] bist_entry,
+    input logic [15:0] bist_fail_cnt,
+    input logic [23:0] bist_skip_cnt,
+    input logic [ 4:0] bist_rpr_cnt,
+    input logic [ 4:0] bist_unrpr_cnt,
+    input logic [ 7:0] bist_spfail_cnt
 );
 
   `include "uod_timing.vh"
@@ -133,6 +140,15 @@ module uod_reg_fv (
   wire        reg_rtab_scrub_en;
   wire        reg_rtab_reload;
   wire        reg_rtab_clear;
+
+  wire       reg_bist_repair;
+  wire       reg_bist_checker;
+  wire       reg_bist_limit;
+  wire [4:0] reg_bist_k;
+  wire       reg_bist_start;
+  wire       reg_bist_abort;
+  wire       reg_bist_clear;
+  wire [3:0] reg_bist_idx;
 
   uod_reg dut (
       .clk                 (clk),
@@ -259,7 +275,22 @@ module uod_reg_fv (
       .row_rtab_lost       (row_rtab_lost),
       .row_rtab_first_valid(row_rtab_first_valid),
       .row_rtab_first_bank (row_rtab_first_bank),
-      .row_rtab_wb_pend    (row_rtab_wb_pend)
+      .row_rtab_wb_pend    (row_rtab_wb_pend),
+      .reg_bist_repair     (reg_bist_repair),
+      .reg_bist_checker    (reg_bist_checker),
+      .reg_bist_limit      (reg_bist_limit),
+      .reg_bist_k          (reg_bist_k),
+      .reg_bist_start      (reg_bist_start),
+      .reg_bist_abort      (reg_bist_abort),
+      .reg_bist_clear      (reg_bist_clear),
+      .reg_bist_idx        (reg_bist_idx),
+      .bist_stat           (bist_stat),
+      .bist_entry          (bist_entry),
+      .bist_fail_cnt       (bist_fail_cnt),
+      .bist_skip_cnt       (bist_skip_cnt),
+      .bist_rpr_cnt        (bist_rpr_cnt),
+      .bist_unrpr_cnt      (bist_unrpr_cnt),
+      .bist_spfail_cnt     (bist_spfail_cnt)
   );
 
   // ==========================================================================
@@ -349,6 +380,19 @@ module uod_reg_fv (
     end
   end
 
+  // BIST_ENTRY as it was when its low byte was last read, reserved bits 0
+  reg        bist_snap_valid;
+  reg [31:0] bist_snap;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bist_snap_valid <= 1'b0;
+      bist_snap       <= 32'd0;
+    end else if (reg_req && !reg_wr && reg_addr == UOD_REG_BIST_ENTRY) begin
+      bist_snap_valid <= 1'b1;
+      bist_snap       <= {4'd0, bist_entry[27:0]};
+    end
+  end
+
   wire ec_read_done = reg_rvalid && read_prev;
   wire entry_byte_read = ec_read_done && entry_snap_valid &&
                          addr_prev > UOD_REG_LOG_ENTRY && addr_prev <= UOD_REG_LOG_ENTRY + 8'd7;
@@ -359,6 +403,10 @@ module uod_reg_fv (
   wire lost_byte_read = ec_read_done && lost_snap_valid &&
                         addr_prev > UOD_REG_RTAB_LOST && addr_prev <= UOD_REG_RTAB_LOST + 8'd3;
   wire [1:0] lost_byte = addr_prev[1:0];
+  wire bist_byte_read = ec_read_done && bist_snap_valid &&
+                        addr_prev > UOD_REG_BIST_ENTRY && addr_prev <= UOD_REG_BIST_ENTRY + 8'd3;
+  wire [1:0] bist_byte = addr_prev[1:0];
+  wire bist_cmd_prev = write_prev && addr_prev == UOD_REG_BIST_CMD;
 
   // ==========================================================================
   // Properties
@@ -404,6 +452,15 @@ module uod_reg_fv (
       reg_rtab_clear_pulse : assert property (reg_rtab_clear == (write_prev &&
                                                   addr_prev == UOD_REG_RTAB_CMD &&
                                                   wdata_prev[UOD_RTAB_CMD_CLEAR]));
+      reg_bist_start_pulse : assert property (reg_bist_start == (bist_cmd_prev &&
+                                                  wdata_prev[UOD_BIST_CMD_START]));
+      reg_bist_abort_pulse : assert property (reg_bist_abort == (bist_cmd_prev &&
+                                                  wdata_prev[UOD_BIST_CMD_ABORT] &&
+                                                  !wdata_prev[UOD_BIST_CMD_START]));
+      reg_bist_clear_pulse : assert property (reg_bist_clear == (bist_cmd_prev &&
+                                                  wdata_prev[UOD_BIST_CMD_CLEAR]));
+      reg_bist_entry_latched : assert property (!bist_byte_read ||
+                                                reg_rdata == bist_snap[8*bist_byte+:8]);
       reg_viol_clr_pulse : assert property (reg_viol_clr == ((write_prev &&
                                                 addr_prev == UOD_REG_VIOL) ?
                                                 wdata_prev[6:0] : 7'd0));
@@ -420,6 +477,8 @@ module uod_reg_fv (
                                                 log_entry != entry_snap);
       cover_held_top_changed : cover property (held_byte_read && held_byte == 2'd3 &&
                                                mit_held != held_snap);
+      cover_bist_top_changed : cover property (bist_byte_read && bist_byte == 2'd3 &&
+                                               bist_entry[27:24] != bist_snap[27:24]);
       cover_lost_top_changed : cover property (lost_byte_read && lost_byte == 2'd3 &&
                                                row_rtab_lost != lost_snap);
     end

@@ -24,6 +24,12 @@ module uod_rmw_fwd_fv (
     input logic [  4:0] ecs_col_bank,
     input logic [ 16:0] ecs_col_row,
     input logic [  5:0] ecs_col_col,
+    input logic         bist_col_req,
+    input logic [  4:0] bist_col_bank,
+    input logic [  5:0] bist_col_col,
+    input logic         bist_col_rd,
+    input logic         bist_col_wr,
+    input logic [  1:0] bist_col_pat,
     input logic         reg_ecc_bypass,
     input logic [  4:0] tag_bank,
     input logic [ 16:0] tag_row,
@@ -49,6 +55,8 @@ module uod_rmw_fwd_fv (
   wire [127:0] rmw_wr_data;
   wire [  1:0] rmw_wr_mark;
   wire         rmw_wr_host;
+  wire         rmw_raw_valid;
+  wire [  1:0] rmw_raw_pat;
 
   uod_rmw dut (
       .clk             (clk),
@@ -73,6 +81,12 @@ module uod_rmw_fwd_fv (
       .ecs_col_row     (ecs_col_row),
       .ecs_col_col     (ecs_col_col),
       .rmw_ecs_col_gnt (rmw_ecs_col_gnt),
+      .bist_col_req    (bist_col_req),
+      .bist_col_bank   (bist_col_bank),
+      .bist_col_col    (bist_col_col),
+      .bist_col_rd     (bist_col_rd),
+      .bist_col_wr     (bist_col_wr),
+      .bist_col_pat    (bist_col_pat),
       .reg_ecc_bypass  (reg_ecc_bypass),
       .arr_rd_en       (arr_rd_en),
       .arr_rd_bank     (arr_rd_bank),
@@ -85,7 +99,9 @@ module uod_rmw_fwd_fv (
       .rmw_wr_col      (rmw_wr_col),
       .rmw_wr_data     (rmw_wr_data),
       .rmw_wr_mark     (rmw_wr_mark),
-      .rmw_wr_host     (rmw_wr_host)
+      .rmw_wr_host     (rmw_wr_host),
+      .rmw_raw_valid   (rmw_raw_valid),
+      .rmw_raw_pat     (rmw_raw_pat)
   );
 
   // ==========================================================================
@@ -99,6 +115,9 @@ module uod_rmw_fwd_fv (
   always @(*) assume (rst_n == started);
 
   always @(*) assume (!cmd_col_valid_p2 || cmd_col_op_p2 != 2'd3);
+
+  // March ops may come in any cycle without a host command
+  always @(*) assume (!(bist_col_req && cmd_col_valid_p2));
 
   // ==========================================================================
   // Symbolic codeword
@@ -244,6 +263,13 @@ module uod_rmw_fwd_fv (
 
   wire ecs_writeback = ecs_p5 && rmw_wr_valid && !rmw_wr_host;
 
+  // Raw march write in the previous cycle
+  reg raw_prev;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) raw_prev <= 1'b0;
+    else raw_prev <= rmw_raw_valid;
+  end
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -253,6 +279,7 @@ module uod_rmw_fwd_fv (
       fwd_no_byte_lost : assert property (!checked || (rmw_wr_valid && rmw_wr_data == expected));
       fwd_mark_kept : assert property (!checked || rmw_wr_mark == expected_mark);
       ecs_wb_not_stale : assert property (!ecs_writeback || recent_write == 4'd0);
+      raw_not_merged : assert property (!(rmw_raw_valid && rmw_wr_valid));
     end
   end
 
@@ -265,6 +292,7 @@ module uod_rmw_fwd_fv (
                                               half_p5 != last_half);
       cover_mark_forwarded : cover property (checked && gap_p5 == 3'd3 && rmw_wr_mark == 2'b10);
       cover_ecs_writeback : cover property (ecs_writeback);
+      cover_raw_between : cover property (checked && gap_p5 == 3'd4 && raw_prev);
     end
   end
 

@@ -52,6 +52,13 @@ module uod_cmd (
     input wire        row_rtab_untrust_valid,
     input wire [ 4:0] row_rtab_untrust_bank,
 
+    // Self-test start and end, repair and reload state
+    input wire reg_bist_start,
+    input wire bist_end,
+    input wire row_rpr_busy,
+    input wire row_rpr_take,
+    input wire row_rtab_reloading,
+
     // Violation events of other units
     input wire       mit_bo_viol_valid,
     input wire [4:0] mit_bo_viol_bank,
@@ -84,11 +91,15 @@ module uod_cmd (
     output reg cmd_org_x4,
 
     // Violations and bank state
-    output reg  [ 6:0] cmd_viol_flags,
-    output reg         cmd_viol_first_valid,
-    output reg  [ 2:0] cmd_viol_first_class,
-    output reg  [ 4:0] cmd_viol_first_bank,
-    output wire [31:0] cmd_open_banks
+    output wire [ 6:0] cmd_viol_flags,
+    output wire        cmd_viol_first_valid,
+    output wire [ 2:0] cmd_viol_first_class,
+    output wire [ 4:0] cmd_viol_first_bank,
+    output wire [31:0] cmd_open_banks,
+
+    // Self-test start decision (cycle 2)
+    output reg cmd_bist_go,
+    output reg cmd_bist_refused
 );
 
   // The include files hold more constants than this unit uses.
@@ -97,25 +108,12 @@ module uod_cmd (
   `include "uod_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer CLASS_W = 3;
   localparam integer HALF_BIT = 0;
   localparam [UOD_NUM_BANKS-1:0] ALL_BANKS = {UOD_NUM_BANKS{1'b1}};
   localparam [UOD_NUM_BANKS-1:0] NO_BANKS = {UOD_NUM_BANKS{1'b0}};
 
   integer index;
 
-  function automatic [UOD_BANK_W-1:0] lowest_bank;
-    input [UOD_NUM_BANKS-1:0] mask;
-    integer bit_index;
-    begin
-      lowest_bank = {UOD_BANK_W{1'b0}};
-      for (bit_index = UOD_NUM_BANKS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (mask[bit_index]) begin
-          lowest_bank = bit_index[UOD_BANK_W-1:0];
-        end
-      end
-    end
-  endfunction
 
   // ==========================================================================
   // Organization strap
@@ -231,7 +229,9 @@ module uod_cmd (
   reg  [    UOD_ROW_W-1:0] cmd_open_row_q     [0:UOD_NUM_BANKS-1];
   reg  [UOD_NUM_BANKS-1:0] cmd_slot_cover_p2;
   reg  [UOD_NUM_BANKS-1:0] cmd_untrust_q;
+  reg                      cmd_bist_period_q;
   wire [UOD_NUM_BANKS-1:0] cmd_busy_p1;
+  wire [UOD_NUM_BANKS-1:0] cmd_block_p1;
   wire [UOD_NUM_BANKS-1:0] cmd_untrust_set_p1;
   wire [UOD_NUM_BANKS-1:0] cmd_untrust_p1;
 
@@ -239,6 +239,9 @@ module uod_cmd (
 
   // The slot dispatched last cycle is not yet in ref_busy, so cover it here.
   assign cmd_busy_p1 = ref_busy | cmd_slot_cover_p2;
+
+  // A self-test period takes every bank like a slot.
+  assign cmd_block_p1 = cmd_busy_p1 | {UOD_NUM_BANKS{cmd_bist_period_q}};
 
   // The row unit's untrust pulse is used in the cycle it arrives, because a
   // column command 3 cycles after the detecting ACT is checked in that cycle.
@@ -261,7 +264,7 @@ module uod_cmd (
   wire                     cmd_row_noop_p1;
   wire                     cmd_row_accept_p1;
 
-  assign cmd_row_busy_mask_p1 = cmd_row_cover_p1 & cmd_busy_p1;
+  assign cmd_row_busy_mask_p1 = cmd_row_cover_p1 & cmd_block_p1;
   assign cmd_row_open_mask_p1 = cmd_row_cover_p1 & cmd_open_q;
 
   assign cmd_row_init_viol_p1 = cmd_row_known_p1 & ~cmd_init_done_p1;
@@ -288,6 +291,9 @@ module uod_cmd (
   // The column lane sees the bank state from before the row command of the
   // same cycle.
   wire cmd_col_known_p1;
+  wire cmd_col_reads_p1;
+  wire cmd_col_rcd_floor_p1;
+  wire cmd_col_early_p1;
   wire cmd_col_slot_viol_p1;
   wire cmd_col_state_viol_p1;
   wire cmd_col_table_viol_p1;
@@ -297,11 +303,18 @@ module uod_cmd (
   assign cmd_col_known_p1 = cmd_col_valid_p1 &
       ((cmd_col_op_p1 == UOD_COP_RD) | (cmd_col_op_p1 == UOD_COP_WR) |
        (cmd_col_op_p1 == UOD_COP_WRM));
-  assign cmd_col_slot_viol_p1 = cmd_col_known_p1 & cmd_busy_p1[cmd_col_bank_p1];
-  assign cmd_col_state_viol_p1 = cmd_col_known_p1 & ~cmd_busy_p1[cmd_col_bank_p1] &
-      ~cmd_open_q[cmd_col_bank_p1];
-  assign cmd_col_table_viol_p1 = cmd_col_known_p1 & ~cmd_busy_p1[cmd_col_bank_p1] &
-      cmd_open_q[cmd_col_bank_p1] & cmd_untrust_p1[cmd_col_bank_p1];
+
+  // Commands that read the array in cycle 2 would meet a row that lane A has
+  // not opened yet, so they are dropped under the tRCD floor.
+  assign cmd_col_reads_p1 = (cmd_col_op_p1 == UOD_COP_RD) | (cmd_col_op_p1 == UOD_COP_WRM) |
+      (cmd_org_x4 & (cmd_col_op_p1 == UOD_COP_WR));
+  assign cmd_col_early_p1 = cmd_col_reads_p1 & cmd_col_rcd_floor_p1;
+
+  assign cmd_col_slot_viol_p1 = cmd_col_known_p1 & cmd_block_p1[cmd_col_bank_p1];
+  assign cmd_col_state_viol_p1 = cmd_col_known_p1 & ~cmd_block_p1[cmd_col_bank_p1] &
+      (~cmd_open_q[cmd_col_bank_p1] | cmd_col_early_p1);
+  assign cmd_col_table_viol_p1 = cmd_col_known_p1 & ~cmd_block_p1[cmd_col_bank_p1] &
+      cmd_open_q[cmd_col_bank_p1] & ~cmd_col_early_p1 & cmd_untrust_p1[cmd_col_bank_p1];
   assign cmd_col_accept_p1 = cmd_col_known_p1 & ~cmd_col_slot_viol_p1 & ~cmd_col_state_viol_p1 &
       ~cmd_col_table_viol_p1;
 
@@ -340,7 +353,8 @@ module uod_cmd (
       .cmd_open_banks       (cmd_open_q),
       .cmd_row_space_mask_p1(cmd_row_space_mask_p1),
       .cmd_row_space_viol_p1(cmd_row_space_viol_p1),
-      .cmd_col_space_viol_p1(cmd_col_space_viol_p1)
+      .cmd_col_space_viol_p1(cmd_col_space_viol_p1),
+      .cmd_col_rcd_floor_p1 (cmd_col_rcd_floor_p1)
   );
 
   // ==========================================================================
@@ -377,6 +391,43 @@ module uod_cmd (
       end
     end else if (cmd_row_accept_p1 & cmd_row_act_p1) begin
       cmd_open_row_q[cmd_row_bank_p1] <= cmd_row_row_p1;
+    end
+  end
+
+  // ==========================================================================
+  // Self-test start and period
+  // ==========================================================================
+
+  wire cmd_row_holds_p1;
+  wire cmd_bist_ok_p1;
+  reg  cmd_bist_end_q;
+
+  // The start is decided with the row command of the write cycle. An executed
+  // ACT or slot command refuses it even though the bank state does not show
+  // it yet. A slot command includes NRR.
+  assign cmd_row_holds_p1 = cmd_row_accept_p1 & (cmd_row_act_p1 | cmd_row_slot_p1);
+
+  assign cmd_bist_ok_p1 = row_init_done & ref_init_done & ~(|cmd_open_next_p1) &
+      ~(|cmd_busy_p1) & ~row_rtab_reloading & ~row_rpr_busy & ~row_rpr_take &
+      ~cmd_row_holds_p1 & ~cmd_bist_period_q;
+
+  // The end pulse is delayed one cycle, so the command that arrives with it
+  // is still dropped and BIST_STAT shows the period over from the next one.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_bist_go       <= 1'b0;
+      cmd_bist_refused  <= 1'b0;
+      cmd_bist_end_q    <= 1'b0;
+      cmd_bist_period_q <= 1'b0;
+    end else begin
+      cmd_bist_go      <= reg_bist_start & cmd_bist_ok_p1;
+      cmd_bist_refused <= reg_bist_start & ~cmd_bist_ok_p1;
+      cmd_bist_end_q   <= bist_end;
+      if (reg_bist_start & cmd_bist_ok_p1) begin
+        cmd_bist_period_q <= 1'b1;
+      end else if (cmd_bist_end_q) begin
+        cmd_bist_period_q <= 1'b0;
+      end
     end
   end
 
@@ -460,134 +511,37 @@ module uod_cmd (
   end
 
   // ==========================================================================
-  // Violation classes of this cycle
+  // Violation flags
   // ==========================================================================
 
-  reg                  cmd_row_viol_p1;
-  reg [   CLASS_W-1:0] cmd_row_class_p1;
-  reg [UOD_BANK_W-1:0] cmd_row_viol_bank_p1;
-  reg                  cmd_col_viol_p1;
-  reg [   CLASS_W-1:0] cmd_col_class_p1;
-
-  // Each command raises at most one class: init, then slot, then state, then
-  // table, and spacing only for a command that is executed.
-  always @(*) begin
-    cmd_row_viol_p1      = 1'b1;
-    cmd_row_class_p1     = UOD_VIOL_SPACING;
-    cmd_row_viol_bank_p1 = lowest_bank(cmd_row_cover_p1);
-    if (cmd_row_init_viol_p1) begin
-      cmd_row_class_p1 = UOD_VIOL_INIT;
-    end else if (cmd_row_slot_viol_p1) begin
-      cmd_row_class_p1     = UOD_VIOL_SLOT;
-      cmd_row_viol_bank_p1 = lowest_bank(cmd_row_busy_mask_p1);
-    end else if (cmd_row_state_viol_p1) begin
-      cmd_row_class_p1     = UOD_VIOL_STATE;
-      cmd_row_viol_bank_p1 = lowest_bank(cmd_row_open_mask_p1);
-    end else if (cmd_row_table_viol_p1) begin
-      cmd_row_class_p1 = UOD_VIOL_TABLE;
-    end else if (cmd_row_accept_p1 & cmd_row_space_viol_p1) begin
-      if (|cmd_row_space_mask_p1) begin
-        cmd_row_viol_bank_p1 = lowest_bank(cmd_row_space_mask_p1);
-      end
-    end else begin
-      cmd_row_viol_p1 = 1'b0;
-    end
-  end
-
-  always @(*) begin
-    cmd_col_viol_p1  = 1'b1;
-    cmd_col_class_p1 = UOD_VIOL_SPACING;
-    if (cmd_col_slot_viol_p1) begin
-      cmd_col_class_p1 = UOD_VIOL_SLOT;
-    end else if (cmd_col_state_viol_p1) begin
-      cmd_col_class_p1 = UOD_VIOL_STATE;
-    end else if (cmd_col_table_viol_p1) begin
-      cmd_col_class_p1 = UOD_VIOL_TABLE;
-    end else if (!(cmd_col_accept_p1 & cmd_col_space_viol_p1)) begin
-      cmd_col_viol_p1 = 1'b0;
-    end
-  end
-
-  // ==========================================================================
-  // Sticky flags and first-violation latch
-  // ==========================================================================
-
-  reg  [UOD_NUM_VIOL-1:0] cmd_viol_set;
-  reg                     cmd_lane_viol;
-  reg  [     CLASS_W-1:0] cmd_lane_class;
-  reg  [  UOD_BANK_W-1:0] cmd_lane_bank;
-  reg                     cmd_lane_first;
-  reg                     cmd_first_take;
-  reg  [     CLASS_W-1:0] cmd_first_class;
-  reg  [  UOD_BANK_W-1:0] cmd_first_bank;
-  wire [UOD_NUM_VIOL-1:0] cmd_viol_kept;
-  wire [UOD_NUM_VIOL-1:0] cmd_viol_next;
-
-  // Lowest class wins, and the row lane wins a tie with the column lane. The
-  // table class of a lane ranks after the back-off and refresh events.
-  always @(*) begin
-    cmd_viol_set = {UOD_NUM_VIOL{1'b0}};
-    if (cmd_row_viol_p1) begin
-      cmd_viol_set[cmd_row_class_p1] = 1'b1;
-    end
-    if (cmd_col_viol_p1) begin
-      cmd_viol_set[cmd_col_class_p1] = 1'b1;
-    end
-    cmd_viol_set[UOD_VIOL_BACKOFF] = mit_bo_viol_valid;
-    cmd_viol_set[UOD_VIOL_REFRESH] = ref_ref_viol_valid;
-
-    cmd_lane_viol = cmd_row_viol_p1 | cmd_col_viol_p1;
-    cmd_lane_class = cmd_col_class_p1;
-    cmd_lane_bank = cmd_col_bank_p1;
-    if (cmd_row_viol_p1 & (!cmd_col_viol_p1 | (cmd_row_class_p1 <= cmd_col_class_p1))) begin
-      cmd_lane_class = cmd_row_class_p1;
-      cmd_lane_bank  = cmd_row_viol_bank_p1;
-    end
-    cmd_lane_first = cmd_lane_viol &
-        (!mit_bo_viol_valid | (cmd_lane_class < UOD_VIOL_BACKOFF)) &
-        (!ref_ref_viol_valid | (cmd_lane_class < UOD_VIOL_REFRESH));
-
-    cmd_first_take = 1'b1;
-    cmd_first_class = UOD_VIOL_SPACING;
-    cmd_first_bank = {UOD_BANK_W{1'b0}};
-    if (cmd_lane_first) begin
-      cmd_first_class = cmd_lane_class;
-      cmd_first_bank  = cmd_lane_bank;
-    end else if (mit_bo_viol_valid) begin
-      cmd_first_class = UOD_VIOL_BACKOFF;
-      cmd_first_bank  = mit_bo_viol_bank;
-    end else if (ref_ref_viol_valid) begin
-      cmd_first_class = UOD_VIOL_REFRESH;
-      cmd_first_bank  = ref_ref_viol_bank;
-    end else if (cmd_lane_viol) begin
-      cmd_first_class = cmd_lane_class;
-      cmd_first_bank  = cmd_lane_bank;
-    end else begin
-      cmd_first_take = 1'b0;
-    end
-  end
-
-  // A flag being set wins over its clear in the same cycle.
-  assign cmd_viol_kept = cmd_viol_flags & ~reg_viol_clr;
-  assign cmd_viol_next = cmd_viol_kept | cmd_viol_set;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_viol_flags       <= {UOD_NUM_VIOL{1'b0}};
-      cmd_viol_first_valid <= 1'b0;
-      cmd_viol_first_class <= {CLASS_W{1'b0}};
-      cmd_viol_first_bank  <= {UOD_BANK_W{1'b0}};
-    end else begin
-      cmd_viol_flags       <= cmd_viol_next;
-      cmd_viol_first_valid <= |cmd_viol_next;
-      if (~(|cmd_viol_next)) begin
-        cmd_viol_first_class <= {CLASS_W{1'b0}};
-        cmd_viol_first_bank  <= {UOD_BANK_W{1'b0}};
-      end else if (~(|cmd_viol_kept) & cmd_first_take) begin
-        cmd_viol_first_class <= cmd_first_class;
-        cmd_viol_first_bank  <= cmd_first_bank;
-      end
-    end
-  end
+  uod_cmd_viol u_viol (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cmd_row_cover_p1     (cmd_row_cover_p1),
+      .cmd_row_busy_mask_p1 (cmd_row_busy_mask_p1),
+      .cmd_row_open_mask_p1 (cmd_row_open_mask_p1),
+      .cmd_row_space_mask_p1(cmd_row_space_mask_p1),
+      .cmd_row_init_viol_p1 (cmd_row_init_viol_p1),
+      .cmd_row_slot_viol_p1 (cmd_row_slot_viol_p1),
+      .cmd_row_state_viol_p1(cmd_row_state_viol_p1),
+      .cmd_row_table_viol_p1(cmd_row_table_viol_p1),
+      .cmd_row_space_viol_p1(cmd_row_space_viol_p1),
+      .cmd_row_accept_p1    (cmd_row_accept_p1),
+      .cmd_col_bank_p1      (cmd_col_bank_p1),
+      .cmd_col_slot_viol_p1 (cmd_col_slot_viol_p1),
+      .cmd_col_state_viol_p1(cmd_col_state_viol_p1),
+      .cmd_col_table_viol_p1(cmd_col_table_viol_p1),
+      .cmd_col_space_viol_p1(cmd_col_space_viol_p1),
+      .cmd_col_accept_p1    (cmd_col_accept_p1),
+      .mit_bo_viol_valid    (mit_bo_viol_valid),
+      .mit_bo_viol_bank     (mit_bo_viol_bank),
+      .ref_ref_viol_valid   (ref_ref_viol_valid),
+      .ref_ref_viol_bank    (ref_ref_viol_bank),
+      .reg_viol_clr         (reg_viol_clr),
+      .cmd_viol_flags       (cmd_viol_flags),
+      .cmd_viol_first_valid (cmd_viol_first_valid),
+      .cmd_viol_first_class (cmd_viol_first_class),
+      .cmd_viol_first_bank  (cmd_viol_first_bank)
+  );
 
 endmodule

@@ -42,13 +42,15 @@ module uod_cmd_spacing (
     // Results
     output wire [31:0] cmd_row_space_mask_p1,
     output wire        cmd_row_space_viol_p1,
-    output wire        cmd_col_space_viol_p1
+    output wire        cmd_col_space_viol_p1,
+    output wire        cmd_col_rcd_floor_p1
 );
 
   // The include files hold more constants than this unit uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "uod_geom.vh"
   `include "uod_ops.vh"
+  `include "uod_timing.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SINCE_W = 8;
@@ -240,5 +242,9 @@ module uod_cmd_spacing (
   assign cmd_row_space_viol_p1 = (|cmd_row_space_mask_p1) | cmd_act_group_viol_p1;
 
   assign cmd_col_space_viol_p1 = cmd_rcd_mask_p1[cmd_col_bank_p1] | (|cmd_ccd_hit_p1);
+
+  // The last ACT to the column bank arrived 1 or 2 cycles before. The counter
+  // restarts at 1 in the cycle after the ACT's check.
+  assign cmd_col_rcd_floor_p1 = (cmd_act_since_q[cmd_col_bank_p1] < UOD_TRCD_MIN);
 
 endmodule

@@ -14,6 +14,10 @@ module uod_enc (
     input wire [  1:0] rmw_wr_mark,
     input wire         rmw_wr_host,
 
+    // Raw march write
+    input wire       rmw_raw_valid,
+    input wire [1:0] rmw_raw_pat,
+
     // Test modes
     input  wire       reg_chk_ovr_en,
     input  wire [7:0] reg_chk_ovr_val,
@@ -37,10 +41,12 @@ module uod_enc (
   // The include files hold more constants than this unit uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "uod_geom.vh"
+  `include "uod_ops.vh"
   `include "uod_hmatrix.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [UOD_MARK_W-1:0] MARK_BOTH = UOD_MARK_LO | UOD_MARK_HI;
+  localparam [UOD_CW_W-1:0] ODD_BITS = {(UOD_CW_W / 2) {2'b10}};
 
   // ==========================================================================
   // Check bits
@@ -102,6 +108,20 @@ module uod_enc (
   end
 
   // ==========================================================================
+  // Raw pattern
+  // ==========================================================================
+
+  // Even bits carry the phase and odd bits the phase XOR the alternate bit.
+  // The pattern replaces the whole codeword by an AND and an OR after the
+  // flip, because a raw write never takes an injection.
+  wire [UOD_CW_W-1:0] enc_raw_cw_p5;
+  wire                enc_wr_any_p5;
+
+  assign enc_raw_cw_p5 = {UOD_CW_W{rmw_raw_valid}} & ({UOD_CW_W{rmw_raw_pat[UOD_BPAT_PHASE]}} ^
+      ({UOD_CW_W{rmw_raw_pat[UOD_BPAT_ALT]}} & ODD_BITS));
+  assign enc_wr_any_p5 = rmw_wr_valid | rmw_raw_valid;
+
+  // ==========================================================================
   // Write lane registers
   // ==========================================================================
 
@@ -111,27 +131,29 @@ module uod_enc (
       arr_wr_bank <= {UOD_BANK_W{1'b0}};
       arr_wr_col  <= {UOD_COL_W{1'b0}};
     end else begin
-      arr_wr_en   <= rmw_wr_valid;
+      arr_wr_en   <= enc_wr_any_p5;
       arr_wr_bank <= rmw_wr_bank;
       arr_wr_col  <= rmw_wr_col;
     end
   end
 
   always @(posedge clk) begin
-    if (rmw_wr_valid) begin
-      arr_wr_data <= {enc_chk_p5, rmw_wr_data} ^ enc_flip_p5;
+    if (enc_wr_any_p5) begin
+      arr_wr_data <= (({enc_chk_p5, rmw_wr_data} ^ enc_flip_p5) & {UOD_CW_W{~rmw_raw_valid}}) |
+          enc_raw_cw_p5;
     end
   end
 
   // Expected syndrome of the written codeword. A host write altered by the
-  // override or an injection has no syndrome to expect, so it is skipped.
+  // override or an injection, and a raw write, have no syndrome to expect,
+  // so they are skipped.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enc_wr_exp_syn <= {UOD_CHK_W{1'b0}};
       enc_wr_skip    <= 1'b0;
-    end else if (rmw_wr_valid) begin
+    end else if (enc_wr_any_p5) begin
       enc_wr_exp_syn <= enc_mark_syn_p5;
-      enc_wr_skip    <= enc_ovr_p5 | enc_inj_take_p5;
+      enc_wr_skip    <= enc_ovr_p5 | enc_inj_take_p5 | rmw_raw_valid;
     end
   end
 

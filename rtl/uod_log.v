@@ -131,9 +131,10 @@ module uod_log (
   // ==========================================================================
 
   // An old-codeword read whose data came from the write history was replaced
-  // by that write, so it is no event.
+  // by that write, so it is no event. Self-test reads compare raw patterns
+  // that are not codewords and are never logged.
   wire log_ev_valid_p5 = dec_res_valid & (dec_res_corr | (dec_res_ue & ~dec_res_qmark)) &
-      ~((dec_res_src == UOD_SRC_RMW) & rmw_log_fwd);
+      ~((dec_res_src == UOD_SRC_RMW) & rmw_log_fwd) & (dec_res_src != UOD_SRC_BIST);
 
   wire [KEY_W-1:0] log_ev_key_p5 = {
     rmw_log_bank, rmw_log_row, rmw_log_col, log_bank_tag[rmw_log_bank*TAG_W+:TAG_W]

@@ -54,6 +54,20 @@ module uod_ref (
     input  wire [17:0] ecs_lb_prow,
     output wire        ref_lb_ecs_gnt,
 
+    // Self-test period
+    input  wire        bist_active,
+    input  wire        bist_bank_req,
+    input  wire [ 4:0] bist_bank_sel,
+    input  wire        bist_bank_rel,
+    input  wire        bist_end_req,
+    output wire        ref_bist_gnt,
+    output wire        ref_bist_idle,
+    input  wire        bist_lb_req,
+    input  wire [ 2:0] bist_lb_op,
+    input  wire [ 4:0] bist_lb_bank,
+    input  wire [17:0] bist_lb_prow,
+    output wire        ref_lb_bist_gnt,
+
     // Array lane B
     output wire        arr_b_valid,
     output wire [ 2:0] arr_b_op,
@@ -71,6 +85,7 @@ module uod_ref (
 );
 
   wire [ 31:0] ref_credit_at_min;
+  wire [ 31:0] ref_credit_above_zero;
   wire [447:0] ref_group_pointer_flat;
   wire [ 31:0] ref_refresh_need;
   wire         ref_lb_refresh_gnt;
@@ -92,6 +107,7 @@ module uod_ref (
       .reg_t_ecsm             (reg_t_ecsm),
       .reg_t_nrr              (reg_t_nrr),
       .ref_credit_at_min      (ref_credit_at_min),
+      .ref_credit_above_zero  (ref_credit_above_zero),
       .ref_refresh_need       (ref_refresh_need),
       .ref_lb_refresh_gnt     (ref_lb_refresh_gnt),
       .ref_lb_refresh_gnt_bank(ref_lb_refresh_gnt_bank),
@@ -111,6 +127,13 @@ module uod_ref (
       .ref_ecs_go             (ref_ecs_go),
       .ref_ecs_go_manual      (ref_ecs_go_manual),
       .ref_ecs_go_budget      (ref_ecs_go_budget),
+      .bist_active            (bist_active),
+      .bist_bank_req          (bist_bank_req),
+      .bist_bank_sel          (bist_bank_sel),
+      .bist_bank_rel          (bist_bank_rel),
+      .bist_end_req           (bist_end_req),
+      .ref_bist_gnt           (ref_bist_gnt),
+      .ref_bist_idle          (ref_bist_idle),
       .ref_busy               (ref_busy)
   );
 
@@ -126,6 +149,7 @@ module uod_ref (
       .ref_lb_refresh_gnt     (ref_lb_refresh_gnt),
       .ref_lb_refresh_gnt_bank(ref_lb_refresh_gnt_bank),
       .ref_credit_at_min      (ref_credit_at_min),
+      .ref_credit_above_zero  (ref_credit_above_zero),
       .ref_group_pointer_flat (ref_group_pointer_flat),
       .ref_ref_viol_valid     (ref_ref_viol_valid),
       .ref_ref_viol_bank      (ref_ref_viol_bank),
@@ -161,6 +185,12 @@ module uod_ref (
       .ecs_lb_bank            (ecs_lb_bank),
       .ecs_lb_prow            (ecs_lb_prow),
       .ref_lb_ecs_gnt         (ref_lb_ecs_gnt),
+      .bist_active            (bist_active),
+      .bist_lb_req            (bist_lb_req),
+      .bist_lb_op             (bist_lb_op),
+      .bist_lb_bank           (bist_lb_bank),
+      .bist_lb_prow           (bist_lb_prow),
+      .ref_lb_bist_gnt        (ref_lb_bist_gnt),
       .arr_b_valid            (arr_b_valid),
       .arr_b_op               (arr_b_op),
       .arr_b_bank             (arr_b_bank),

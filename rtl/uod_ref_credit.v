@@ -16,6 +16,7 @@ module uod_ref_credit (
 
     // Per-bank state
     output wire [ 31:0] ref_credit_at_min,
+    output wire [ 31:0] ref_credit_above_zero,
     output wire [447:0] ref_group_pointer_flat,
 
     // Overflow event
@@ -86,6 +87,8 @@ module uod_ref_credit (
       assign ref_credit_over[b] = ref_refi_tick & ~ref_refresh_executed
           & (ref_credit_count == CREDIT_TOP);
       assign ref_credit_at_min[b] = (ref_credit_count == CREDIT_BOTTOM);
+      assign ref_credit_above_zero[b] = ~ref_credit_count[CREDIT_W-1]
+          & (ref_credit_count != {CREDIT_W{1'b0}});
       assign ref_credit_count_flat[b*CREDIT_W+:CREDIT_W] = ref_credit_count;
       assign ref_group_pointer_flat[b*UOD_GROUP_W+:UOD_GROUP_W] = ref_group_pointer;
 

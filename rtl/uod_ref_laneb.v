@@ -34,6 +34,14 @@ module uod_ref_laneb (
     input  wire [17:0] ecs_lb_prow,
     output wire        ref_lb_ecs_gnt,
 
+    // Self-test requests
+    input  wire        bist_active,
+    input  wire        bist_lb_req,
+    input  wire [ 2:0] bist_lb_op,
+    input  wire [ 4:0] bist_lb_bank,
+    input  wire [17:0] bist_lb_prow,
+    output wire        ref_lb_bist_gnt,
+
     // Array lane B
     output reg        arr_b_valid,
     output reg [ 2:0] arr_b_op,
@@ -66,6 +74,7 @@ module uod_ref_laneb (
   localparam [1:0] REQUESTER_ENGINE = 2'd0;
   localparam [1:0] REQUESTER_MIT = 2'd1;
   localparam [1:0] REQUESTER_ECS = 2'd2;
+  localparam [1:0] REQUESTER_BIST = 2'd3;
 
   function automatic [UOD_BANK_W-1:0] lowest_bank;
     input [UOD_NUM_BANKS-1:0] vec;
@@ -149,17 +158,21 @@ module uod_ref_laneb (
   // ==========================================================================
 
   // The engine holds one registered refresh request. Banks with pending
-  // mitigation work go first so their steps can start early in the slot.
+  // mitigation work go first so their steps can start early in the slot. A
+  // request whose bank no longer needs its REF is dropped, which happens
+  // only when the end of a self-test period withdraws it.
   reg                      ref_refresh_req;
   reg  [   UOD_BANK_W-1:0] ref_refresh_bank;
   wire [UOD_NUM_BANKS-1:0] ref_refresh_candidate;
   wire [UOD_NUM_BANKS-1:0] ref_refresh_first;
   wire                     ref_refresh_load;
+  wire                     ref_refresh_live;
 
   assign ref_refresh_candidate = ref_refresh_need
       & ~(({{(UOD_NUM_BANKS-1){1'b0}}, ref_refresh_req}) << ref_refresh_bank);
   assign ref_refresh_first = ref_refresh_candidate & mit_pending;
-  assign ref_refresh_load = ~ref_refresh_req | (ref_engine_gnt & ~ref_sweeping);
+  assign ref_refresh_live = ref_refresh_req & ref_refresh_need[ref_refresh_bank];
+  assign ref_refresh_load = ~ref_refresh_live | (ref_engine_gnt & ~ref_sweeping);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,7 +192,7 @@ module uod_ref_laneb (
   wire [ UOD_BANK_W-1:0] ref_engine_bank;
   wire [UOD_GROUP_W-1:0] ref_engine_group;
 
-  assign ref_engine_req = ref_sweeping | ref_refresh_req;
+  assign ref_engine_req = ref_sweeping | ref_refresh_live;
   assign ref_engine_op = ref_sweeping ? UOD_AOP_REFCLR : UOD_AOP_REF;
   assign ref_engine_bank = ref_sweeping ? ref_sweep_bank : ref_refresh_bank;
   assign ref_engine_group = ref_sweeping ? ref_sweep_group
@@ -189,40 +202,55 @@ module uod_ref_laneb (
   assign ref_lb_refresh_gnt_bank = ref_refresh_bank;
 
   // ==========================================================================
-  // Round-robin arbiter
+  // Arbiter
   // ==========================================================================
 
+  // Outside a self-test period the three requesters are served round robin.
+  // During the period the engine goes first, and mitigation and the march
+  // share what is left round robin. ECS never asks in the period and is
+  // served last should it do so.
   reg [1:0] ref_last_gnt;
+  reg       ref_share_mit_last;
   reg       ref_arbiter_engine_gnt;
   reg       ref_arbiter_mit_gnt;
   reg       ref_arbiter_ecs_gnt;
+  reg       ref_arbiter_bist_gnt;
 
   always @* begin
     ref_arbiter_engine_gnt = 1'b0;
     ref_arbiter_mit_gnt    = 1'b0;
     ref_arbiter_ecs_gnt    = 1'b0;
-    case (ref_last_gnt)
-      REQUESTER_ENGINE: begin
-        if (mit_lb_req) ref_arbiter_mit_gnt = 1'b1;
-        else if (ecs_lb_req) ref_arbiter_ecs_gnt = 1'b1;
-        else if (ref_engine_req) ref_arbiter_engine_gnt = 1'b1;
-      end
-      REQUESTER_MIT: begin
-        if (ecs_lb_req) ref_arbiter_ecs_gnt = 1'b1;
-        else if (ref_engine_req) ref_arbiter_engine_gnt = 1'b1;
-        else if (mit_lb_req) ref_arbiter_mit_gnt = 1'b1;
-      end
-      default: begin
-        if (ref_engine_req) ref_arbiter_engine_gnt = 1'b1;
-        else if (mit_lb_req) ref_arbiter_mit_gnt = 1'b1;
-        else if (ecs_lb_req) ref_arbiter_ecs_gnt = 1'b1;
-      end
-    endcase
+    ref_arbiter_bist_gnt   = 1'b0;
+    if (bist_active) begin
+      if (ref_engine_req) ref_arbiter_engine_gnt = 1'b1;
+      else if (mit_lb_req && (!bist_lb_req || !ref_share_mit_last)) ref_arbiter_mit_gnt = 1'b1;
+      else if (bist_lb_req) ref_arbiter_bist_gnt = 1'b1;
+      else if (ecs_lb_req) ref_arbiter_ecs_gnt = 1'b1;
+    end else begin
+      case (ref_last_gnt)
+        REQUESTER_ENGINE: begin
+          if (mit_lb_req) ref_arbiter_mit_gnt = 1'b1;
+          else if (ecs_lb_req) ref_arbiter_ecs_gnt = 1'b1;
+          else if (ref_engine_req) ref_arbiter_engine_gnt = 1'b1;
+        end
+        REQUESTER_MIT: begin
+          if (ecs_lb_req) ref_arbiter_ecs_gnt = 1'b1;
+          else if (ref_engine_req) ref_arbiter_engine_gnt = 1'b1;
+          else if (mit_lb_req) ref_arbiter_mit_gnt = 1'b1;
+        end
+        default: begin
+          if (ref_engine_req) ref_arbiter_engine_gnt = 1'b1;
+          else if (mit_lb_req) ref_arbiter_mit_gnt = 1'b1;
+          else if (ecs_lb_req) ref_arbiter_ecs_gnt = 1'b1;
+        end
+      endcase
+    end
   end
 
-  assign ref_engine_gnt = ref_arbiter_engine_gnt;
-  assign ref_lb_mit_gnt = ref_arbiter_mit_gnt;
-  assign ref_lb_ecs_gnt = ref_arbiter_ecs_gnt;
+  assign ref_engine_gnt  = ref_arbiter_engine_gnt;
+  assign ref_lb_mit_gnt  = ref_arbiter_mit_gnt;
+  assign ref_lb_ecs_gnt  = ref_arbiter_ecs_gnt;
+  assign ref_lb_bist_gnt = ref_arbiter_bist_gnt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,6 +261,19 @@ module uod_ref_laneb (
       ref_last_gnt <= REQUESTER_MIT;
     end else if (ref_arbiter_ecs_gnt) begin
       ref_last_gnt <= REQUESTER_ECS;
+    end else if (ref_arbiter_bist_gnt) begin
+      ref_last_gnt <= REQUESTER_BIST;
+    end
+  end
+
+  // Mitigation against the march, ignoring the grants between them
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_share_mit_last <= 1'b0;
+    end else if (ref_arbiter_mit_gnt) begin
+      ref_share_mit_last <= 1'b1;
+    end else if (ref_arbiter_bist_gnt) begin
+      ref_share_mit_last <= 1'b0;
     end
   end
 
@@ -248,7 +289,8 @@ module uod_ref_laneb (
       arr_b_prow   <= {UOD_PROW_W{1'b0}};
       ref_lb_reset <= 1'b0;
     end else begin
-      arr_b_valid  <= ref_arbiter_engine_gnt | ref_arbiter_mit_gnt | ref_arbiter_ecs_gnt;
+      arr_b_valid  <= ref_arbiter_engine_gnt | ref_arbiter_mit_gnt | ref_arbiter_ecs_gnt
+          | ref_arbiter_bist_gnt;
       ref_lb_reset <= ref_arbiter_mit_gnt & mit_lb_reset & (mit_lb_op == UOD_AOP_ACT);
       if (ref_arbiter_mit_gnt) begin
         arr_b_op   <= mit_lb_op;
@@ -258,6 +300,10 @@ module uod_ref_laneb (
         arr_b_op   <= ecs_lb_op;
         arr_b_bank <= ecs_lb_bank;
         arr_b_prow <= ecs_lb_prow;
+      end else if (ref_arbiter_bist_gnt) begin
+        arr_b_op   <= bist_lb_op;
+        arr_b_bank <= bist_lb_bank;
+        arr_b_prow <= bist_lb_prow;
       end else begin
         arr_b_op   <= ref_engine_op;
         arr_b_bank <= ref_engine_bank;

@@ -20,6 +20,7 @@ module uod_ref_slot (
 
     // Refresh jobs
     input  wire [31:0] ref_credit_at_min,
+    input  wire [31:0] ref_credit_above_zero,
     output wire [31:0] ref_refresh_need,
     input  wire        ref_lb_refresh_gnt,
     input  wire [ 4:0] ref_lb_refresh_gnt_bank,
@@ -43,6 +44,15 @@ module uod_ref_slot (
     output reg         ref_ecs_go,
     output reg         ref_ecs_go_manual,
     output reg  [11:0] ref_ecs_go_budget,
+
+    // Self-test period
+    input  wire       bist_active,
+    input  wire       bist_bank_req,
+    input  wire [4:0] bist_bank_sel,
+    input  wire       bist_bank_rel,
+    input  wire       bist_end_req,
+    output wire       ref_bist_gnt,
+    output wire       ref_bist_idle,
 
     output reg [31:0] ref_busy
 );
@@ -96,6 +106,7 @@ module uod_ref_slot (
   localparam [PHASE_W-1:0] PHASE_MAINTENANCE = 3'd3;
   localparam [PHASE_W-1:0] PHASE_GO = 3'd4;
   localparam [PHASE_W-1:0] PHASE_RUN = 3'd5;
+  localparam [PHASE_W-1:0] PHASE_MARCH = 3'd6;
 
   function automatic [UOD_BANK_W-1:0] lowest_bank;
     input [UOD_NUM_BANKS-1:0] vec;
@@ -118,6 +129,33 @@ module uod_ref_slot (
       end
     end
   endfunction
+
+  // ==========================================================================
+  // Self-test period
+  // ==========================================================================
+
+  // No job starts before the commands executed ahead of the period have left
+  // the pipeline, because a host PRE of the start cycle may still be on its
+  // way to the array.
+  localparam integer DRAIN_W = 5;
+  localparam [DRAIN_W-1:0] DRAIN_LEN = UOD_BIST_DRAIN[DRAIN_W-1:0];
+
+  reg  [DRAIN_W-1:0] ref_test_drain;
+  wire               ref_test_ready;
+  wire               ref_test_start;
+
+  assign ref_test_ready = bist_active & (ref_test_drain == {DRAIN_W{1'b0}});
+  assign ref_test_start = ref_test_ready & ~bist_end_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_test_drain <= DRAIN_LEN;
+    end else if (!bist_active) begin
+      ref_test_drain <= DRAIN_LEN;
+    end else if (ref_test_drain != {DRAIN_W{1'b0}}) begin
+      ref_test_drain <= ref_test_drain - 5'd1;
+    end
+  end
 
   // ==========================================================================
   // Slot decode
@@ -245,6 +283,11 @@ module uod_ref_slot (
   wire [          UOD_BANK_W-1:0] ref_admit_bank;
   wire [       UOD_NUM_BANKS-1:0] ref_busy_next;
   wire [       UOD_NUM_BANKS-1:0] ref_nrr_close_next;
+  wire [       UOD_NUM_BANKS-1:0] ref_test_refresh;
+  wire [       UOD_NUM_BANKS-1:0] ref_test_busy;
+  wire [       UOD_NUM_BANKS-1:0] ref_march_free;
+  wire [       UOD_NUM_BANKS-1:0] ref_march_hold;
+  wire [       UOD_NUM_BANKS-1:0] ref_march_gnt_vec;
 
   assign ref_share_ecs_turn = (ref_share_count == 2'd3);
 
@@ -258,6 +301,7 @@ module uod_ref_slot (
       reg                ref_job_is_ecs;
       reg                ref_ecs_used;
       reg                ref_step_used;
+      reg                ref_hold_over;
       reg  [ LEFT_W-1:0] ref_job_slack;
       wire               ref_slot_start;
       wire               ref_admit_here;
@@ -265,6 +309,7 @@ module uod_ref_slot (
       wire               ref_ecs_free;
       wire               ref_refresh_kind;
       wire               ref_nrr_kind;
+      wire               ref_test_kind;
       wire               ref_held_here;
       wire               ref_job_end;
 
@@ -274,6 +319,7 @@ module uod_ref_slot (
       assign ref_refresh_kind = (ref_slot_kind == UOD_SLOT_REFAB)
           | (ref_slot_kind == UOD_SLOT_REFSB);
       assign ref_nrr_kind = (ref_slot_kind == UOD_SLOT_NRR);
+      assign ref_test_kind = (ref_slot_kind == UOD_SLOT_TEST);
       assign ref_held_here = ref_mit_held_q[b] & ~ref_mit_pending_q[b];
       assign ref_ecs_free = ref_is_ecs_bank & ~ref_ecs_used & ~ref_mit_pending_q[b];
       assign ref_job_end = ref_job_is_ecs ? ecs_done : ~mit_step_busy[b];
@@ -285,7 +331,9 @@ module uod_ref_slot (
       assign ref_ecs_pick[b] = (ref_refresh_kind & ref_ecs_free & ~ref_held_here & ref_ecs_want_q
           & (~ref_mit_proact_q[b] | ref_share_ecs_turn))
           | ((ref_slot_kind == UOD_SLOT_ECSM) & ref_ecs_free);
-      assign ref_step_want[b] = (ref_slot_kind == UOD_SLOT_RFM) ? ref_mit_any_q[b]
+      assign ref_step_want[b] = ref_test_kind ? (ref_test_start & ref_mit_pending_q[b]
+          & ~ref_credit_above_zero[b])
+          : (ref_slot_kind == UOD_SLOT_RFM) ? ref_mit_any_q[b]
           : (ref_slot_kind == UOD_SLOT_ECSM) ? (ref_is_ecs_bank & ref_mit_pending_q[b])
           : ref_nrr_kind ? ~ref_step_used
           : (ref_mit_pending_q[b] | ref_held_here | (ref_mit_proact_q[b] & ~ref_ecs_pick[b]));
@@ -294,16 +342,28 @@ module uod_ref_slot (
           : ref_mit_pending_q[b] ? UOD_MJOB_PENDING
           : ref_held_here ? UOD_MJOB_HELD : UOD_MJOB_PROACT;
 
-      assign ref_bank_maintenance[b] = (ref_slot_phase == PHASE_MAINTENANCE);
-      assign ref_step_fits[b] = (ref_slot_left >= ref_step_threshold);
+      assign ref_bank_maintenance[b] = (ref_slot_phase == PHASE_MAINTENANCE)
+          & (~ref_test_kind | bist_active);
+      assign ref_step_fits[b] = ref_test_kind | (ref_slot_left >= ref_step_threshold);
       assign ref_refresh_need[b] = (ref_slot_phase == PHASE_REF);
       assign ref_job_active[b] = (ref_slot_phase == PHASE_GO) | (ref_slot_phase == PHASE_RUN);
       assign ref_step_active[b] = ref_job_active[b] & ~ref_job_is_ecs;
-      assign ref_step_slack_ok[b] = ~ref_job_active[b] | (ref_job_slack >= STEP_DELAY[LEFT_W-1:0]);
-      assign ref_ecs_slack_ok[b] = ~ref_job_active[b] | (ref_job_slack >= ECS_DELAY[LEFT_W-1:0]);
+      assign ref_step_slack_ok[b] = ~ref_job_active[b] | ref_test_kind
+          | (ref_job_slack >= STEP_DELAY[LEFT_W-1:0]);
+      assign ref_ecs_slack_ok[b] = ~ref_job_active[b] | ref_test_kind
+          | (ref_job_slack >= ECS_DELAY[LEFT_W-1:0]);
       assign ref_slot_left_flat[b*LEFT_W+:LEFT_W] = ref_slot_left;
       assign ref_slot_kind_flat[b*3+:3] = ref_slot_kind;
       assign ref_busy_next[b] = ref_slot_start | (ref_slot_left > 12'd3);
+
+      // Test period: refresh first, then pending work, then the march
+      assign ref_test_refresh[b] = ref_test_kind & ref_bank_maintenance[b] & ref_test_start
+          & ref_credit_above_zero[b];
+      assign ref_march_free[b] = ref_test_kind & ref_bank_maintenance[b] & ~ref_hold_over
+          & ~ref_credit_above_zero[b] & ~ref_mit_pending_q[b] & ~mit_pending[b];
+      assign ref_march_hold[b] = (ref_slot_phase == PHASE_MARCH);
+      assign ref_test_busy[b] = ref_test_kind & (ref_slot_phase != PHASE_MAINTENANCE)
+          & (ref_slot_phase != PHASE_IDLE);
 
       // An NRR slot that admitted no step is closed in its last cycle. No job
       // fits with two cycles left, so the admission stays off this term.
@@ -325,6 +385,40 @@ module uod_ref_slot (
           ref_step_used <= 1'b0;
           ref_slot_phase <= (ref_slot_refresh_p2 && !ref_credit_at_min[b]) ? PHASE_REF
               : PHASE_MAINTENANCE;
+        end else if (bist_active) begin
+          ref_slot_kind <= UOD_SLOT_TEST;
+          case (ref_slot_phase)
+            PHASE_IDLE:  ref_slot_phase <= PHASE_MAINTENANCE;
+            PHASE_REF: begin
+              if (ref_lb_refresh_gnt && (ref_lb_refresh_gnt_bank == b)) begin
+                ref_slot_phase <= PHASE_HOLD;
+                ref_hold_count <= HOLD_LEN;
+              end else if (bist_end_req) begin
+                ref_slot_phase <= PHASE_MAINTENANCE;
+              end
+            end
+            PHASE_HOLD: begin
+              if (ref_hold_count == {HOLD_W{1'b0}}) ref_slot_phase <= PHASE_MAINTENANCE;
+              else ref_hold_count <= ref_hold_count - 5'd1;
+            end
+            PHASE_MAINTENANCE: begin
+              if (ref_test_refresh[b]) begin
+                ref_slot_phase <= PHASE_REF;
+              end else if (ref_admit_here) begin
+                ref_slot_phase <= PHASE_GO;
+                ref_job_is_ecs <= 1'b0;
+              end else if (ref_march_gnt_vec[b]) begin
+                ref_slot_phase <= PHASE_MARCH;
+              end
+            end
+            PHASE_GO:    ref_slot_phase <= PHASE_RUN;
+            PHASE_RUN:   if (ref_job_end) ref_slot_phase <= PHASE_MAINTENANCE;
+            PHASE_MARCH: if (bist_bank_rel) ref_slot_phase <= PHASE_MAINTENANCE;
+            default:     ref_slot_phase <= PHASE_MAINTENANCE;
+          endcase
+        end else if (ref_test_kind) begin
+          ref_slot_phase <= PHASE_IDLE;
+          ref_slot_kind  <= UOD_SLOT_REFAB;
         end else if (ref_slot_left != {LEFT_W{1'b0}}) begin
           ref_slot_left <= ref_slot_left - 12'd1;
 
@@ -359,6 +453,17 @@ module uod_ref_slot (
               default:   ref_slot_phase <= PHASE_IDLE;
             endcase
           end
+        end
+      end
+
+      // The march may request its ACT in the cycle after its grant, one cycle
+      // sooner than a step after its go, so it waits one more cycle after a
+      // REF hold.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ref_hold_over <= 1'b0;
+        end else begin
+          ref_hold_over <= (ref_slot_phase == PHASE_HOLD) & (ref_hold_count == {HOLD_W{1'b0}});
         end
       end
 
@@ -424,6 +529,21 @@ module uod_ref_slot (
       ref_ecs_go_budget <= ref_ecs_budget;
     end
   end
+
+  // ==========================================================================
+  // March bank grant and period idle
+  // ==========================================================================
+
+  // The march holds one bank at a time and its release names no bank. The
+  // grant answers the request of the same cycle, so the march can drop a
+  // request that was not granted without leaving a bank behind.
+  wire [UOD_NUM_BANKS-1:0] ref_march_want;
+
+  assign ref_march_want = {{(UOD_NUM_BANKS - 1) {1'b0}}, bist_bank_req} << bist_bank_sel;
+  assign ref_march_gnt_vec = ref_march_want & ref_march_free
+      & {UOD_NUM_BANKS{ref_test_start & ~(|ref_march_hold) & ~ref_admit_step}};
+  assign ref_bist_gnt = |ref_march_gnt_vec;
+  assign ref_bist_idle = bist_active & bist_end_req & ~(|ref_test_busy);
 
   // ==========================================================================
   // ECS job and share

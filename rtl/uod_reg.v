@@ -156,7 +156,24 @@ module uod_reg (
     input  wire [31:0] row_rtab_lost,
     input  wire        row_rtab_first_valid,
     input  wire [ 4:0] row_rtab_first_bank,
-    input  wire        row_rtab_wb_pend
+    input  wire        row_rtab_wb_pend,
+
+    // Self-test and self-repair
+    output wire        reg_bist_repair,
+    output wire        reg_bist_checker,
+    output wire        reg_bist_limit,
+    output wire [ 4:0] reg_bist_k,
+    output wire        reg_bist_start,
+    output wire        reg_bist_abort,
+    output wire        reg_bist_clear,
+    output wire [ 3:0] reg_bist_idx,
+    input  wire [ 7:0] bist_stat,
+    input  wire [31:0] bist_entry,
+    input  wire [15:0] bist_fail_cnt,
+    input  wire [23:0] bist_skip_cnt,
+    input  wire [ 4:0] bist_rpr_cnt,
+    input  wire [ 4:0] bist_unrpr_cnt,
+    input  wire [ 7:0] bist_spfail_cnt
 );
 
   // The include files hold more constants than this unit uses.
@@ -197,6 +214,7 @@ module uod_reg (
   wire [BYTE_W-1:0] reg_log_rdata;
   wire [BYTE_W-1:0] reg_temp_rdata;
   wire [BYTE_W-1:0] reg_rtab_rdata;
+  wire [BYTE_W-1:0] reg_bist_rdata;
 
   uod_reg_time u_time (
       .clk               (clk),
@@ -362,6 +380,31 @@ module uod_reg (
       .reg_rtab_rdata      (reg_rtab_rdata)
   );
 
+  uod_reg_bist u_bist (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_write       (reg_write),
+      .reg_read        (reg_read),
+      .reg_addr        (reg_addr),
+      .reg_wdata       (reg_wdata),
+      .reg_bist_repair (reg_bist_repair),
+      .reg_bist_checker(reg_bist_checker),
+      .reg_bist_limit  (reg_bist_limit),
+      .reg_bist_k      (reg_bist_k),
+      .reg_bist_start  (reg_bist_start),
+      .reg_bist_abort  (reg_bist_abort),
+      .reg_bist_clear  (reg_bist_clear),
+      .reg_bist_idx    (reg_bist_idx),
+      .bist_stat       (bist_stat),
+      .bist_entry      (bist_entry),
+      .bist_fail_cnt   (bist_fail_cnt),
+      .bist_skip_cnt   (bist_skip_cnt),
+      .bist_rpr_cnt    (bist_rpr_cnt),
+      .bist_unrpr_cnt  (bist_unrpr_cnt),
+      .bist_spfail_cnt (bist_spfail_cnt),
+      .reg_bist_rdata  (reg_bist_rdata)
+  );
+
   // ==========================================================================
   // Command pulses
   // ==========================================================================
@@ -432,7 +475,7 @@ module uod_reg (
   wire [BYTE_W-1:0] reg_read_data;
 
   assign reg_read_data = reg_status_rdata | reg_time_rdata | reg_ecc_rdata | reg_maint_rdata |
-                         reg_log_rdata | reg_temp_rdata | reg_rtab_rdata;
+                         reg_log_rdata | reg_temp_rdata | reg_rtab_rdata | reg_bist_rdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -34,6 +34,14 @@ module uod_rmw (
     input  wire [ 5:0] ecs_col_col,
     output wire        rmw_ecs_col_gnt,
 
+    // Self-test march ops
+    input wire       bist_col_req,
+    input wire [4:0] bist_col_bank,
+    input wire [5:0] bist_col_col,
+    input wire       bist_col_rd,
+    input wire       bist_col_wr,
+    input wire [1:0] bist_col_pat,
+
     input wire reg_ecc_bypass,
 
     // Array read lane
@@ -52,6 +60,8 @@ module uod_rmw (
     output wire [  1:0] rmw_wr_mark,
     output wire         rmw_wr_host,
     output wire [ 16:0] rmw_wr_row,
+    output wire         rmw_raw_valid,
+    output wire [  1:0] rmw_raw_pat,
 
     // Errant-address log (cycle 5, with dec_res_*)
     output wire [ 4:0] rmw_log_bank,
@@ -86,21 +96,31 @@ module uod_rmw (
   // Read lane (cycle 2)
   // ==========================================================================
 
-  wire                 rmw_host_rd_p2;
-  wire                 rmw_slot_valid_p2;
-  wire    [KIND_W-1:0] rmw_kind_p2;
+  wire              rmw_host_rd_p2;
+  wire              rmw_slot_valid_p2;
+  wire [KIND_W-1:0] rmw_kind_p2;
+  wire              rmw_march_p2;
+  wire              rmw_raw_p2;
 
-  assign rmw_ecs_col_gnt = ecs_col_req & ~cmd_col_valid_p2;
+  // A march op never shares a cycle with a host command, which the bound
+  // checker asserts. ECS yields to it, because a scrub job that started
+  // before the test period can still be asking for codewords.
+  assign rmw_march_p2 = bist_col_req & ~cmd_col_valid_p2;
+  assign rmw_raw_p2 = rmw_march_p2 & bist_col_wr;
+
+  assign rmw_ecs_col_gnt = ecs_col_req & ~cmd_col_valid_p2 & ~bist_col_req;
   assign rmw_host_rd_p2 = cmd_col_valid_p2 & ((cmd_col_op_p2 != UOD_COP_WR) | cmd_org_x4);
   assign rmw_slot_valid_p2 = cmd_col_valid_p2 | rmw_ecs_col_gnt;
   assign rmw_kind_p2 = cmd_col_valid_p2 ? cmd_col_op_p2 : KIND_ECS;
 
-  assign arr_rd_en = rmw_host_rd_p2 | rmw_ecs_col_gnt;
-  assign arr_rd_bank = cmd_col_valid_p2 ? cmd_col_bank_p2 : ecs_col_bank;
-  assign arr_rd_col = cmd_col_valid_p2 ? cmd_col_col_p2 : ecs_col_col;
+  assign arr_rd_en = rmw_host_rd_p2 | rmw_ecs_col_gnt | (rmw_march_p2 & bist_col_rd);
+  assign arr_rd_bank  = cmd_col_valid_p2 ? cmd_col_bank_p2
+                      : bist_col_req     ? bist_col_bank : ecs_col_bank;
+  assign arr_rd_col = cmd_col_valid_p2 ? cmd_col_col_p2 : bist_col_req ? bist_col_col : ecs_col_col;
   assign rmw_rd_valid = arr_rd_en;
-  assign rmw_rd_src   = !cmd_col_valid_p2 ? UOD_SRC_ECS
-                      : (cmd_col_op_p2 == UOD_COP_RD) ? UOD_SRC_HOST : UOD_SRC_RMW;
+  assign rmw_rd_src   = cmd_col_valid_p2 ?
+                        ((cmd_col_op_p2 == UOD_COP_RD) ? UOD_SRC_HOST : UOD_SRC_RMW)
+                      : bist_col_req ? UOD_SRC_BIST : UOD_SRC_ECS;
   assign rmw_rd_half = cmd_col_valid_p2 & cmd_col_half_p2;
 
   // ==========================================================================
@@ -124,6 +144,12 @@ module uod_rmw (
   reg [UOD_COL_W-1:0] rmw_col_p5;
   reg rmw_half_p3;
   reg rmw_half_p4;
+  reg rmw_raw_p3;
+  reg rmw_raw_p4;
+  reg rmw_raw_p5;
+  reg [UOD_BPAT_W-1:0] rmw_pat_p3;
+  reg [UOD_BPAT_W-1:0] rmw_pat_p4;
+  reg [UOD_BPAT_W-1:0] rmw_pat_p5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,6 +170,12 @@ module uod_rmw (
       rmw_col_p5   <= {UOD_COL_W{1'b0}};
       rmw_half_p3  <= 1'b0;
       rmw_half_p4  <= 1'b0;
+      rmw_raw_p3   <= 1'b0;
+      rmw_raw_p4   <= 1'b0;
+      rmw_raw_p5   <= 1'b0;
+      rmw_pat_p3   <= {UOD_BPAT_W{1'b0}};
+      rmw_pat_p4   <= {UOD_BPAT_W{1'b0}};
+      rmw_pat_p5   <= {UOD_BPAT_W{1'b0}};
     end else begin
       rmw_valid_p3 <= rmw_slot_valid_p2;
       rmw_valid_p4 <= rmw_valid_p3;
@@ -162,6 +194,12 @@ module uod_rmw (
       rmw_col_p5   <= rmw_col_p4;
       rmw_half_p3  <= rmw_rd_half;
       rmw_half_p4  <= rmw_half_p3;
+      rmw_raw_p3   <= rmw_raw_p2;
+      rmw_raw_p4   <= rmw_raw_p3;
+      rmw_raw_p5   <= rmw_raw_p4;
+      rmw_pat_p3   <= bist_col_pat;
+      rmw_pat_p4   <= rmw_pat_p3;
+      rmw_pat_p5   <= rmw_pat_p4;
     end
   end
 
@@ -320,6 +358,11 @@ module uod_rmw (
   assign rmw_wr_mark = rmw_mark_p5;
   assign rmw_wr_host = rmw_host_wr_p5;
   assign rmw_wr_row = rmw_row_p5;
+
+  // Raw march writes bypass the merge and stay out of the history and the
+  // log, so they leave rmw_wr_valid low and carry only their pattern.
+  assign rmw_raw_valid = rmw_raw_p5;
+  assign rmw_raw_pat = rmw_pat_p5;
 
   // ==========================================================================
   // Log address (cycle 5)

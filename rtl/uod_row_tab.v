@@ -6,11 +6,11 @@ module uod_row_tab (
     input wire clk,
     input wire rst_n,
 
-    // Load and repair state
+    // Load, repair and self-test state
     input wire tab_init_done,
     input wire tab_load_run,
     input wire tab_load_end,
-    input wire tab_rpr_busy,
+    input wire tab_reload_block,
     input wire tab_rpr_take,
 
     // Register controls
@@ -137,7 +137,7 @@ module uod_row_tab (
 
   // A hard repair taken in the cycle of the command counts as busy, so the
   // fuse port never carries a program during a load.
-  assign tab_reload_go = reg_rtab_reload & ~tab_load_run & ~tab_rpr_busy & ~tab_rpr_take;
+  assign tab_reload_go = reg_rtab_reload & ~tab_load_run & ~tab_reload_block & ~tab_rpr_take;
   assign tab_reload_refused = reg_rtab_reload & ~tab_reload_go;
 
   wire tab_reloading_next;

@@ -14,6 +14,8 @@ module uod_rtab_dec (
   `include "uod_rtab.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam integer RECODE_W = UOD_RTAB_CHK_LSB + UOD_RTAB_SYN_W + 1;
+
   wire [UOD_RTAB_DATA_W-1:0] rtab_dec_stored;
   wire [ UOD_RTAB_SYN_W-1:0] rtab_dec_check;
   wire [ UOD_RTAB_SYN_W-1:0] rtab_dec_syn;
@@ -22,6 +24,12 @@ module uod_rtab_dec (
   wire                       rtab_dec_syn_high;
   wire [UOD_RTAB_DATA_W-1:0] rtab_dec_flip;
 
+  // The encoder's own parity and data bits are not used, because the parity
+  // here is taken over the stored bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       RECODE_W-1:0] rtab_dec_recode;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign rtab_dec_stored = rtab_dec_entry[UOD_RTAB_DATA_W-1:0];
   assign rtab_dec_check  = rtab_dec_entry[UOD_RTAB_CHK_LSB+:UOD_RTAB_SYN_W];
 
@@ -29,13 +37,12 @@ module uod_rtab_dec (
   // Syndrome and parity
   // ==========================================================================
 
-  genvar check;
-  generate
-    for (check = 0; check < UOD_RTAB_SYN_W; check = check + 1) begin : g_syn
-      assign rtab_dec_syn[check] = rtab_dec_check[check] ^
-          (^(rtab_dec_stored & UOD_RTAB_CHK_MASK[check*UOD_RTAB_DATA_W+:UOD_RTAB_DATA_W]));
-    end
-  endgenerate
+  uod_rtab_enc u_enc (
+      .rtab_enc_data (rtab_dec_stored),
+      .rtab_enc_entry(rtab_dec_recode)
+  );
+
+  assign rtab_dec_syn = rtab_dec_check ^ rtab_dec_recode[UOD_RTAB_CHK_LSB+:UOD_RTAB_SYN_W];
 
   // Taken over the stored bits directly, so that it runs beside the syndrome
   assign rtab_dec_parity = ^rtab_dec_entry;

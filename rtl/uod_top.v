@@ -239,6 +239,8 @@ module uod_top (
   wire [  1:0] rmw_wr_mark;
   wire         rmw_wr_host;
   wire [ 16:0] rmw_wr_row;
+  wire         rmw_raw_valid;
+  wire [  1:0] rmw_raw_pat;
   wire [  4:0] rmw_log_bank;
   wire [ 16:0] rmw_log_row;
   wire [  5:0] rmw_log_col;
@@ -315,6 +317,60 @@ module uod_top (
   wire [ 10:0] temp_hot_thr;
   wire [ 10:0] temp_hot_thr_next;
   wire [ 10:0] temp_pro_thr;
+
+  // Self-test
+  wire         reg_bist_repair;
+  wire         reg_bist_checker;
+  wire         reg_bist_limit;
+  wire [  4:0] reg_bist_k;
+  wire         reg_bist_start;
+  wire         reg_bist_abort;
+  wire         reg_bist_clear;
+  wire [  3:0] reg_bist_idx;
+  wire         cmd_bist_go;
+  wire         cmd_bist_refused;
+  wire         bist_active;
+  wire         bist_end;
+  wire         bist_bank_req;
+  wire [  4:0] bist_bank_sel;
+  wire         bist_bank_rel;
+  wire         bist_end_req;
+  wire         ref_bist_gnt;
+  wire         ref_bist_idle;
+  wire         bist_lb_req;
+  wire [  2:0] bist_lb_op;
+  wire [  4:0] bist_lb_bank;
+  wire [ 17:0] bist_lb_prow;
+  wire         ref_lb_bist_gnt;
+  wire         bist_map_req;
+  wire [  4:0] bist_map_bank;
+  wire [ 16:0] bist_map_row;
+  wire         row_bist_map_valid;
+  wire [ 17:0] row_bist_map_prow;
+  wire         row_bist_map_served;
+  wire [  4:0] bist_free_bank;
+  wire [  7:0] row_bist_free;
+  wire         bist_col_req;
+  wire [  4:0] bist_col_bank;
+  wire [  5:0] bist_col_col;
+  wire         bist_col_rd;
+  wire         bist_col_wr;
+  wire [  1:0] bist_col_pat;
+  wire         bist_rpr_req;
+  wire [  4:0] bist_rpr_bank;
+  wire [ 16:0] bist_rpr_row;
+  wire [  7:0] bist_rpr_good;
+  wire         row_bist_rpr_done;
+  wire [  1:0] row_bist_rpr_result;
+  wire [  2:0] row_bist_rpr_entry;
+  wire         row_rpr_take;
+  wire [  7:0] bist_stat;
+  wire [ 31:0] bist_entry;
+  wire [ 15:0] bist_fail_cnt;
+  wire [ 23:0] bist_skip_cnt;
+  wire [  4:0] bist_rpr_cnt;
+  wire [  4:0] bist_unrpr_cnt;
+  wire [  7:0] bist_spfail_cnt;
 
   // uod_ref
   wire [ 31:0] ref_busy;
@@ -435,6 +491,11 @@ module uod_top (
       .row_rtab_refuse       (row_rtab_refuse),
       .row_rtab_untrust_valid(row_rtab_untrust_valid),
       .row_rtab_untrust_bank (row_rtab_untrust_bank),
+      .reg_bist_start        (reg_bist_start),
+      .bist_end              (bist_end),
+      .row_rpr_busy          (row_rpr_busy),
+      .row_rpr_take          (row_rpr_take),
+      .row_rtab_reloading    (row_rtab_reloading),
       .mit_bo_viol_valid     (mit_bo_viol_valid),
       .mit_bo_viol_bank      (mit_bo_viol_bank),
       .ref_ref_viol_valid    (ref_ref_viol_valid),
@@ -458,7 +519,9 @@ module uod_top (
       .cmd_viol_first_valid  (cmd_viol_first_valid),
       .cmd_viol_first_class  (cmd_viol_first_class),
       .cmd_viol_first_bank   (cmd_viol_first_bank),
-      .cmd_open_banks        (cmd_open_banks)
+      .cmd_open_banks        (cmd_open_banks),
+      .cmd_bist_go           (cmd_bist_go),
+      .cmd_bist_refused      (cmd_bist_refused)
   );
 
   uod_reg u_reg (
@@ -591,7 +654,22 @@ module uod_top (
       .row_rtab_lost       (row_rtab_lost),
       .row_rtab_first_valid(row_rtab_first_valid),
       .row_rtab_first_bank (row_rtab_first_bank),
-      .row_rtab_wb_pend    (row_rtab_wb_pend)
+      .row_rtab_wb_pend    (row_rtab_wb_pend),
+      .reg_bist_repair     (reg_bist_repair),
+      .reg_bist_checker    (reg_bist_checker),
+      .reg_bist_limit      (reg_bist_limit),
+      .reg_bist_k          (reg_bist_k),
+      .reg_bist_start      (reg_bist_start),
+      .reg_bist_abort      (reg_bist_abort),
+      .reg_bist_clear      (reg_bist_clear),
+      .reg_bist_idx        (reg_bist_idx),
+      .bist_stat           (bist_stat),
+      .bist_entry          (bist_entry),
+      .bist_fail_cnt       (bist_fail_cnt),
+      .bist_skip_cnt       (bist_skip_cnt),
+      .bist_rpr_cnt        (bist_rpr_cnt),
+      .bist_unrpr_cnt      (bist_unrpr_cnt),
+      .bist_spfail_cnt     (bist_spfail_cnt)
   );
 
   // ==========================================================================
@@ -673,7 +751,86 @@ module uod_top (
       .row_log_rel_valid     (row_log_rel_valid),
       .row_log_rel_bank      (row_log_rel_bank),
       .row_log_rel_mask      (row_log_rel_mask),
-      .row_log_rel_rows      (row_log_rel_rows)
+      .row_log_rel_rows      (row_log_rel_rows),
+      .cmd_bist_go           (cmd_bist_go),
+      .bist_active           (bist_active),
+      .row_rpr_take          (row_rpr_take),
+      .bist_map_req          (bist_map_req),
+      .bist_map_bank         (bist_map_bank),
+      .bist_map_row          (bist_map_row),
+      .row_bist_map_valid    (row_bist_map_valid),
+      .row_bist_map_prow     (row_bist_map_prow),
+      .row_bist_map_served   (row_bist_map_served),
+      .bist_free_bank        (bist_free_bank),
+      .row_bist_free         (row_bist_free),
+      .bist_rpr_req          (bist_rpr_req),
+      .bist_rpr_bank         (bist_rpr_bank),
+      .bist_rpr_row          (bist_rpr_row),
+      .bist_rpr_good         (bist_rpr_good),
+      .row_bist_rpr_done     (row_bist_rpr_done),
+      .row_bist_rpr_result   (row_bist_rpr_result),
+      .row_bist_rpr_entry    (row_bist_rpr_entry)
+  );
+
+  // ==========================================================================
+  // Self-test and self-repair
+  // ==========================================================================
+
+  uod_bist u_bist (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .cmd_bist_go        (cmd_bist_go),
+      .cmd_bist_refused   (cmd_bist_refused),
+      .reg_bist_repair    (reg_bist_repair),
+      .reg_bist_checker   (reg_bist_checker),
+      .reg_bist_limit     (reg_bist_limit),
+      .reg_bist_k         (reg_bist_k),
+      .reg_bist_abort     (reg_bist_abort),
+      .reg_bist_clear     (reg_bist_clear),
+      .reg_bist_idx       (reg_bist_idx),
+      .bist_active        (bist_active),
+      .bist_end           (bist_end),
+      .bist_bank_req      (bist_bank_req),
+      .bist_bank_sel      (bist_bank_sel),
+      .ref_bist_gnt       (ref_bist_gnt),
+      .bist_bank_rel      (bist_bank_rel),
+      .bist_end_req       (bist_end_req),
+      .ref_bist_idle      (ref_bist_idle),
+      .bist_lb_req        (bist_lb_req),
+      .bist_lb_op         (bist_lb_op),
+      .bist_lb_bank       (bist_lb_bank),
+      .bist_lb_prow       (bist_lb_prow),
+      .ref_lb_bist_gnt    (ref_lb_bist_gnt),
+      .bist_map_req       (bist_map_req),
+      .bist_map_bank      (bist_map_bank),
+      .bist_map_row       (bist_map_row),
+      .row_bist_map_valid (row_bist_map_valid),
+      .row_bist_map_prow  (row_bist_map_prow),
+      .row_bist_map_served(row_bist_map_served),
+      .bist_free_bank     (bist_free_bank),
+      .row_bist_free      (row_bist_free),
+      .row_rtab_lost      (row_rtab_lost),
+      .bist_col_req       (bist_col_req),
+      .bist_col_bank      (bist_col_bank),
+      .bist_col_col       (bist_col_col),
+      .bist_col_rd        (bist_col_rd),
+      .bist_col_wr        (bist_col_wr),
+      .bist_col_pat       (bist_col_pat),
+      .arr_rd_data        (arr_rd_data),
+      .bist_rpr_req       (bist_rpr_req),
+      .bist_rpr_bank      (bist_rpr_bank),
+      .bist_rpr_row       (bist_rpr_row),
+      .bist_rpr_good      (bist_rpr_good),
+      .row_bist_rpr_done  (row_bist_rpr_done),
+      .row_bist_rpr_result(row_bist_rpr_result),
+      .row_bist_rpr_entry (row_bist_rpr_entry),
+      .bist_stat          (bist_stat),
+      .bist_entry         (bist_entry),
+      .bist_fail_cnt      (bist_fail_cnt),
+      .bist_skip_cnt      (bist_skip_cnt),
+      .bist_rpr_cnt       (bist_rpr_cnt),
+      .bist_unrpr_cnt     (bist_unrpr_cnt),
+      .bist_spfail_cnt    (bist_spfail_cnt)
   );
 
   // ==========================================================================
@@ -703,6 +860,12 @@ module uod_top (
       .ecs_col_row     (ecs_col_row),
       .ecs_col_col     (ecs_col_col),
       .rmw_ecs_col_gnt (rmw_ecs_col_gnt),
+      .bist_col_req    (bist_col_req),
+      .bist_col_bank   (bist_col_bank),
+      .bist_col_col    (bist_col_col),
+      .bist_col_rd     (bist_col_rd),
+      .bist_col_wr     (bist_col_wr),
+      .bist_col_pat    (bist_col_pat),
       .reg_ecc_bypass  (reg_ecc_bypass),
       .arr_rd_en       (arr_rd_en),
       .arr_rd_bank     (arr_rd_bank),
@@ -717,6 +880,8 @@ module uod_top (
       .rmw_wr_mark     (rmw_wr_mark),
       .rmw_wr_host     (rmw_wr_host),
       .rmw_wr_row      (rmw_wr_row),
+      .rmw_raw_valid   (rmw_raw_valid),
+      .rmw_raw_pat     (rmw_raw_pat),
       .rmw_log_bank    (rmw_log_bank),
       .rmw_log_row     (rmw_log_row),
       .rmw_log_col     (rmw_log_col),
@@ -732,6 +897,8 @@ module uod_top (
       .rmw_wr_data    (rmw_wr_data),
       .rmw_wr_mark    (rmw_wr_mark),
       .rmw_wr_host    (rmw_wr_host),
+      .rmw_raw_valid  (rmw_raw_valid),
+      .rmw_raw_pat    (rmw_raw_pat),
       .reg_chk_ovr_en (reg_chk_ovr_en),
       .reg_chk_ovr_val(reg_chk_ovr_val),
       .reg_inj_arm    (reg_inj_arm),
@@ -987,7 +1154,19 @@ module uod_top (
       .ref_ref_viol_valid(ref_ref_viol_valid),
       .ref_ref_viol_bank (ref_ref_viol_bank),
       .ref_sel_credit    (ref_sel_credit),
-      .ref_sel_ptr       (ref_sel_ptr)
+      .ref_sel_ptr       (ref_sel_ptr),
+      .bist_active       (bist_active),
+      .bist_bank_req     (bist_bank_req),
+      .bist_bank_sel     (bist_bank_sel),
+      .bist_bank_rel     (bist_bank_rel),
+      .bist_end_req      (bist_end_req),
+      .ref_bist_gnt      (ref_bist_gnt),
+      .ref_bist_idle     (ref_bist_idle),
+      .bist_lb_req       (bist_lb_req),
+      .bist_lb_op        (bist_lb_op),
+      .bist_lb_bank      (bist_lb_bank),
+      .bist_lb_prow      (bist_lb_prow),
+      .ref_lb_bist_gnt   (ref_lb_bist_gnt)
   );
 
   // ==========================================================================

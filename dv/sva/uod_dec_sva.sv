@@ -149,6 +149,18 @@ module uod_dec_sva (
       dec_last_corr == host_rcorr && dec_last_ue == host_rue)
   else $error("capture registers differ from the read returned on the port");
 
+  // Only host reads reach the port and the capture registers, which load at
+  // the edge that brings the result
+  a_capture_host_only : assert property (dec_res_valid && dec_res_src != UOD_SRC_HOST |->
+      $stable(dec_last_syn) && $stable(dec_last_chk) && $stable(dec_last_corr) &&
+      $stable(dec_last_ue))
+  else $error("capture registers loaded by a result of source %0d", $sampled(dec_res_src));
+
+  a_bist_no_port : assert property (dec_res_valid && dec_res_src == UOD_SRC_BIST |-> !host_rvalid)
+  else $error("self-test result on the host read port");
+
+  c_bist_result : cover property (dec_res_valid && dec_res_src == UOD_SRC_BIST);
+
   a_unknown : assert property (!forced_faults && dec_res_valid |->
       dec_res_unk == unknown(received, dec_res_ue, cmd_org_x4))
   else $error("unknown halves %b for syndrome %02x", $sampled(dec_res_unk), $sampled(res_syn));

@@ -9,6 +9,8 @@ module uod_enc_sva (
     input logic [127:0] rmw_wr_data,
     input logic [  1:0] rmw_wr_mark,
     input logic         rmw_wr_host,
+    input logic         rmw_raw_valid,
+    input logic [  1:0] rmw_raw_pat,
     input logic         reg_chk_ovr_en,
     input logic [  7:0] reg_chk_ovr_val,
     input logic         reg_inj_arm,
@@ -21,6 +23,7 @@ module uod_enc_sva (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "uod_geom.vh"
+  `include "uod_ops.vh"
   `include "uod_hmatrix.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -48,6 +51,15 @@ module uod_enc_sva (
     endcase
   endfunction
 
+  // Raw self-test pattern, bit by bit
+  function automatic logic [UOD_CW_W-1:0] raw_pattern(input logic [UOD_BPAT_W-1:0] pat);
+    logic [UOD_CW_W-1:0] result;
+    for (int pos = 0; pos < UOD_CW_W; pos++) begin
+      result[pos] = pat[UOD_BPAT_PHASE] ^ (pat[UOD_BPAT_ALT] & (pos % 2 == 1));
+    end
+    return result;
+  endfunction
+
   // Injection bookkeeping
   logic inj_blocked;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -59,8 +71,19 @@ module uod_enc_sva (
   endclocking
   default disable iff (!rst_n);
 
-  a_wr_lane_follows : assert property (arr_wr_en == $past(rmw_wr_valid))
+  a_wr_lane_follows : assert property (arr_wr_en == $past(rmw_wr_valid || rmw_raw_valid))
   else $error("write lane enable is not the registered merge-stage request");
+
+  a_raw_alone : assert property (!(rmw_raw_valid && rmw_wr_valid))
+  else $error("raw write and merged write in one cycle");
+
+  a_raw_pattern : assert property (arr_wr_en && $past(rmw_raw_valid) |->
+      arr_wr_data == raw_pattern($past(rmw_raw_pat)) && enc_wr_skip && !enc_inj_done)
+  else $error("raw write %h, expected pattern %b", $sampled(arr_wr_data), $past(rmw_raw_pat));
+
+  // An armed injection waits for the next host write
+  a_raw_keeps_arm : assert property (rmw_raw_valid |=> !enc_inj_done)
+  else $error("raw write consumed the armed injection");
 
   a_ovr_whole_byte : assert property (arr_wr_en && $past(rmw_wr_host) && $past(reg_chk_ovr_en) &&
       !enc_inj_done |-> arr_wr_data[UOD_CW_W-1:UOD_DATA_W] == $past(reg_chk_ovr_val))
@@ -72,22 +95,25 @@ module uod_enc_sva (
   a_inj_once_per_arm : assert property (!(enc_inj_done && inj_blocked))
   else $error("second injection before the arm bit was seen low");
 
-  a_data_passes : assert property (!forced_faults && arr_wr_en && !enc_inj_done |->
+  a_data_passes : assert property (!forced_faults && arr_wr_en && !enc_inj_done &&
+      !$past(rmw_raw_valid) |->
       arr_wr_data[UOD_DATA_W-1:0] == $past(rmw_wr_data))
   else $error("written data differs from the merged data");
 
   a_check_bits : assert property (!forced_faults && arr_wr_en && !enc_inj_done &&
-      !($past(rmw_wr_host) && $past(reg_chk_ovr_en)) |->
+      !$past(rmw_raw_valid) && !($past(rmw_wr_host) && $past(reg_chk_ovr_en)) |->
       syndrome(arr_wr_data) == mark_syndrome($past(rmw_wr_mark)))
   else $error("written codeword has syndrome %02x", syndrome(arr_wr_data));
 
-  a_ecs_wb_clean : assert property (!forced_faults && arr_wr_en && !$past(rmw_wr_host) |->
+  a_ecs_wb_clean : assert property (!forced_faults && arr_wr_en && !$past(rmw_wr_host) &&
+      !$past(rmw_raw_valid) |->
       !enc_inj_done && $past(rmw_wr_mark) == '0 && syndrome(arr_wr_data) == '0)
   else $error("ECS write-back is not a clean codeword");
 
   a_write_check_inputs : assert property (arr_wr_en |->
       enc_wr_exp_syn == mark_syndrome($past(rmw_wr_mark)) &&
-      enc_wr_skip == (enc_inj_done || ($past(rmw_wr_host) && $past(reg_chk_ovr_en))))
+      enc_wr_skip == (enc_inj_done || $past(rmw_raw_valid) ||
+                      ($past(rmw_wr_host) && $past(reg_chk_ovr_en))))
   else $error("write check expects syndrome %02x, skip %b", $sampled(enc_wr_exp_syn),
               $sampled(enc_wr_skip));
 

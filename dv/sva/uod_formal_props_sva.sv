@@ -220,35 +220,49 @@ endmodule
 module uod_ref_laneb_fv_sva (
     input logic clk,
     input logic rst_n,
+    input logic ref_engine_req,
     input logic ref_engine_gnt,
     input logic mit_lb_req,
     input logic ecs_lb_req,
+    input logic bist_active,
+    input logic bist_lb_req,
     input logic ref_lb_mit_gnt,
-    input logic ref_lb_ecs_gnt
+    input logic ref_lb_ecs_gnt,
+    input logic ref_lb_bist_gnt
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
+  // Waits are counted outside the self-test period only, and the grants
+  // that one of mitigation and the march loses to the other inside it
   logic [1:0] mit_wait;
   logic [1:0] ecs_wait;
+  logic [1:0] mit_lost;
+  logic [1:0] bist_lost;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mit_wait <= 2'd0;
-      ecs_wait <= 2'd0;
+      mit_wait  <= 2'd0;
+      ecs_wait  <= 2'd0;
+      mit_lost  <= 2'd0;
+      bist_lost <= 2'd0;
     end else begin
-      mit_wait <= (mit_lb_req && !ref_lb_mit_gnt) ? mit_wait + 2'd1 : 2'd0;
-      ecs_wait <= (ecs_lb_req && !ref_lb_ecs_gnt) ? ecs_wait + 2'd1 : 2'd0;
+      mit_wait <= (mit_lb_req && !ref_lb_mit_gnt && !bist_active) ? mit_wait + 2'd1 : 2'd0;
+      ecs_wait <= (ecs_lb_req && !ref_lb_ecs_gnt && !bist_active) ? ecs_wait + 2'd1 : 2'd0;
+      if (!bist_active || !mit_lb_req || ref_lb_mit_gnt) mit_lost <= 2'd0;
+      else if (ref_lb_bist_gnt && mit_lost != 2'd3) mit_lost <= mit_lost + 2'd1;
+      if (!bist_active || !bist_lb_req || ref_lb_bist_gnt) bist_lost <= 2'd0;
+      else if (ref_lb_mit_gnt && bist_lost != 2'd3) bist_lost <= bist_lost + 2'd1;
     end
   end
 
-  logic [2:0] grants;
-  assign grants = {ref_engine_gnt, ref_lb_mit_gnt, ref_lb_ecs_gnt};
+  logic [3:0] grants;
+  assign grants = {ref_engine_gnt, ref_lb_mit_gnt, ref_lb_ecs_gnt, ref_lb_bist_gnt};
 
   laneb_one_grant :
-  assert property ((grants & (grants - 3'd1)) == 3'd0)
+  assert property ((grants & (grants - 4'd1)) == 4'd0)
   else $error("lane B granted two requesters in one cycle");
 
   laneb_mit_gnt_requested :
@@ -259,17 +273,29 @@ module uod_ref_laneb_fv_sva (
   assert property (!ref_lb_ecs_gnt || ecs_lb_req)
   else $error("lane B granted ECS without a request");
 
+  laneb_bist_gnt_requested :
+  assert property (!ref_lb_bist_gnt || (bist_lb_req && bist_active))
+  else $error("lane B granted the march without a request or outside the period");
+
   laneb_mit_served :
-  assert property (!(mit_lb_req && !ref_lb_mit_gnt && mit_wait == 2'd2))
+  assert property (!(mit_lb_req && !ref_lb_mit_gnt && mit_wait == 2'd2 && !bist_active))
   else $error("mitigation request waited more than three cycles");
 
   laneb_ecs_served :
-  assert property (!(ecs_lb_req && !ref_lb_ecs_gnt && ecs_wait == 2'd2))
+  assert property (!(ecs_lb_req && !ref_lb_ecs_gnt && ecs_wait == 2'd2 && !bist_active))
   else $error("ECS request waited more than three cycles");
 
   laneb_no_idle :
-  assert property (!(mit_lb_req || ecs_lb_req) || (grants != 3'd0))
+  assert property (!(mit_lb_req || ecs_lb_req || (bist_lb_req && bist_active)) || (grants != 4'd0))
   else $error("lane B idle with a request waiting");
+
+  laneb_engine_first :
+  assert property (!(bist_active && ref_engine_req && !ref_engine_gnt))
+  else $error("refresh engine not served first in the self-test period");
+
+  laneb_share :
+  assert property (mit_lost <= 2'd1 && bist_lost <= 2'd1)
+  else $error("mitigation or the march lost two grants in a row to the other");
 
 endmodule
 
@@ -567,3 +593,176 @@ bind uod_cmd uod_cmd_fv_sva u_cmd_fv_sva (.*);
 bind uod_reg uod_reg_fv_sva u_reg_fv_sva (.*);
 bind uod_ecs uod_ecs_fv_sva u_ecs_fv_sva (.*);
 bind uod_top uod_eccchk_fv_sva u_eccchk_fv_sva (.*);
+
+// ============================================================================
+// Self-test start and period dispatch, bound into uod_cmd
+// ============================================================================
+
+module uod_cmd_bist_fv_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cmd_bist_go,
+    input logic        cmd_bist_refused,
+    input logic        bist_end,
+    input logic [31:0] cmd_open_banks,
+    input logic        cmd_org_x4,
+    input logic        cmd_row_valid_p2,
+    input logic [ 2:0] cmd_row_op_p2,
+    input logic [ 4:0] cmd_row_bank_p2,
+    input logic        cmd_slot_valid_p2,
+    input logic        cmd_col_valid_p2,
+    input logic [ 1:0] cmd_col_op_p2,
+    input logic [ 4:0] cmd_col_bank_p2
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "uod_ops.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Period as the check cycle of this cycle's dispatches saw it
+  logic end_prev;
+  logic end_prev2;
+  logic period_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_prev    <= 1'b0;
+      end_prev2   <= 1'b0;
+      period_seen <= 1'b0;
+    end else begin
+      end_prev  <= bist_end;
+      end_prev2 <= end_prev;
+      if (cmd_bist_go) period_seen <= 1'b1;
+      else if (end_prev2) period_seen <= 1'b0;
+    end
+  end
+
+  // Cycles since the last ACT dispatch of each bank, up to 3
+  logic [1:0] act_age[32];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < 32; bank++) act_age[bank] <= 2'd3;
+    end else begin
+      for (int bank = 0; bank < 32; bank++) begin
+        if (cmd_row_valid_p2 && cmd_row_op_p2 == UOD_AOP_ACT && cmd_row_bank_p2 == 5'(bank))
+          act_age[bank] <= 2'd1;
+        else if (act_age[bank] != 2'd3) act_age[bank] <= act_age[bank] + 2'd1;
+      end
+    end
+  end
+
+  logic col_reads;
+  assign col_reads = cmd_col_op_p2 != UOD_COP_WR || cmd_org_x4;
+
+  cmd_period_no_dispatch :
+  assert property (!period_seen || !(cmd_row_valid_p2 || cmd_slot_valid_p2 || cmd_col_valid_p2))
+  else $error("command dispatched inside the self-test period");
+
+  cmd_bist_one_result :
+  assert property (!(cmd_bist_go && cmd_bist_refused))
+  else $error("self-test start both accepted and refused");
+
+  cmd_bist_go_idle :
+  assert property (!cmd_bist_go || (cmd_open_banks == 32'd0 && !cmd_slot_valid_p2 &&
+                                    !period_seen))
+  else $error("self-test started with a bank open, a slot or a period running");
+
+  cmd_rcd_floor :
+  assert property (!(cmd_col_valid_p2 && col_reads) || act_age[cmd_col_bank_p2] == 2'd3)
+  else $error("column read to bank %0d under the tRCD floor", cmd_col_bank_p2);
+
+endmodule
+
+// ============================================================================
+// Self-test command pulses and BIST_ENTRY latch, bound into uod_reg_bist
+// ============================================================================
+
+module uod_reg_bist_fv_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        reg_write,
+    input logic        reg_read,
+    input logic [ 7:0] reg_addr,
+    input logic [ 7:0] reg_wdata,
+    input logic        reg_bist_start,
+    input logic        reg_bist_abort,
+    input logic        reg_bist_clear,
+    input logic [31:0] bist_entry,
+    input logic [ 7:0] reg_bist_rdata
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "uod_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic       write_prev;
+  logic [7:0] addr_prev;
+  logic [7:0] wdata_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_prev <= 1'b0;
+      addr_prev  <= 8'd0;
+      wdata_prev <= 8'd0;
+    end else begin
+      write_prev <= reg_write;
+      addr_prev  <= reg_addr;
+      wdata_prev <= reg_wdata;
+    end
+  end
+
+  // BIST_ENTRY as it was when its low byte was last read, reserved bits 0
+  logic        snap_valid;
+  logic [31:0] snap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_valid <= 1'b0;
+      snap       <= 32'd0;
+    end else if (reg_read && reg_addr == UOD_REG_BIST_ENTRY) begin
+      snap_valid <= 1'b1;
+      snap       <= {4'd0, bist_entry[27:0]};
+    end
+  end
+
+  // The group's byte is checked in the read cycle. The port registers it
+  // unchanged into reg_rdata one cycle later.
+  logic       cmd_prev;
+  logic       byte_read;
+  logic [1:0] byte_sel;
+
+  assign cmd_prev  = write_prev && addr_prev == UOD_REG_BIST_CMD;
+  assign byte_read = reg_read && snap_valid &&
+      reg_addr > UOD_REG_BIST_ENTRY && reg_addr <= UOD_REG_BIST_ENTRY + 8'd3;
+  assign byte_sel  = reg_addr[1:0];
+
+  reg_bist_start_pulse :
+  assert property (reg_bist_start == (cmd_prev && wdata_prev[UOD_BIST_CMD_START]))
+  else $error("BIST_CMD start pulse wrong");
+
+  reg_bist_abort_pulse :
+  assert property (reg_bist_abort == (cmd_prev && wdata_prev[UOD_BIST_CMD_ABORT] &&
+                                      !wdata_prev[UOD_BIST_CMD_START]))
+  else $error("BIST_CMD abort pulse wrong");
+
+  reg_bist_clear_pulse :
+  assert property (reg_bist_clear == (cmd_prev && wdata_prev[UOD_BIST_CMD_CLEAR]))
+  else $error("BIST_CMD clear pulse wrong");
+
+  reg_bist_entry_latched :
+  assert property (!byte_read || reg_bist_rdata == snap[8*byte_sel+:8])
+  else $error("BIST_ENTRY byte %0d not read from the latch", byte_sel);
+
+endmodule
+
+bind uod_cmd uod_cmd_bist_fv_sva u_cmd_bist_fv_sva (.*);
+bind uod_reg_bist uod_reg_bist_fv_sva u_reg_bist_fv_sva (.*);

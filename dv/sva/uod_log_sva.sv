@@ -65,7 +65,7 @@ module uod_log_sva (
   // ==========================================================================
 
   wire event_p5 = dec_res_valid && (dec_res_corr || (dec_res_ue && !dec_res_qmark)) &&
-      !(dec_res_src == UOD_SRC_RMW && rmw_log_fwd);
+      !(dec_res_src == UOD_SRC_RMW && rmw_log_fwd) && dec_res_src != UOD_SRC_BIST;
 
   logic event_p6;
   logic [27:0] place_p6;
@@ -178,6 +178,10 @@ module uod_log_sva (
   a_event_stage :
   assert property (log_ev_valid_p6 == event_p6 && (!event_p6 || log_ev_key_p6[32:5] == place_p6))
   else $error("event stage differs from the decoded result");
+
+  a_bist_not_event :
+  assert property (dec_res_valid && dec_res_src == UOD_SRC_BIST |=> !log_ev_valid_p6)
+  else $error("self-test read taken as a log event");
 
   a_logged_newest :
   assert property (logged_p6 |=> newest_is(

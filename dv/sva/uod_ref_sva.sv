@@ -35,6 +35,19 @@ module uod_ref_sva (
     input logic [ 4:0] ecs_lb_bank,
     input logic [17:0] ecs_lb_prow,
     input logic        ref_lb_ecs_gnt,
+    input logic        bist_active,
+    input logic        bist_bank_req,
+    input logic [ 4:0] bist_bank_sel,
+    input logic        bist_bank_rel,
+    input logic        bist_end_req,
+    input logic        ref_bist_gnt,
+    input logic        ref_bist_idle,
+    input logic        bist_lb_req,
+    input logic [ 2:0] bist_lb_op,
+    input logic [ 4:0] bist_lb_bank,
+    input logic [17:0] bist_lb_prow,
+    input logic        ref_lb_bist_gnt,
+    input logic [31:0] ref_credit_above_zero,
     input logic        arr_b_valid,
     input logic [ 2:0] arr_b_op,
     input logic [ 4:0] arr_b_bank,
@@ -84,6 +97,7 @@ module uod_ref_sva (
   logic   [   UOD_BANK_W-1:0] ecs_job_bank;
   logic                       ecs_bank_pending_q;
   logic   [   UOD_BANK_W-1:0] ecs_bank_q;
+  logic                       test_q;
 
   always_comb begin
     slot_cover = '0;
@@ -114,8 +128,9 @@ module uod_ref_sva (
           || (now - last_ref[bank] < UOD_ARR_TREF);
     end
 
-    in_window = (now >= win_lo[arr_b_bank]) && (now <= win_hi[arr_b_bank]);
-    go_in_window = (now + 2 >= win_lo[ref_mit_go_bank]) && (now <= win_hi[ref_mit_go_bank]);
+    in_window = (now >= win_lo[arr_b_bank]) && (now <= win_hi[arr_b_bank]) || test_q;
+    go_in_window = (now + 2 >= win_lo[ref_mit_go_bank]) && (now <= win_hi[ref_mit_go_bank])
+        || test_q;
 
     case (arr_b_op)
       UOD_AOP_ACT:
@@ -137,6 +152,7 @@ module uod_ref_sva (
       ecs_job_bank       <= '0;
       ecs_bank_pending_q <= 1'b0;
       ecs_bank_q         <= '0;
+      test_q             <= 1'b0;
       for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
         busy_lo[bank]  <= NEVER;
         busy_hi[bank]  <= NEVER - 1;
@@ -177,6 +193,7 @@ module uod_ref_sva (
       end
       ecs_bank_pending_q <= mit_pending[ecs_bank];
       ecs_bank_q         <= ecs_bank;
+      test_q             <= bist_active;
     end
   end
 
@@ -281,7 +298,9 @@ module uod_ref_sva (
       end
     end else begin
       for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
-        if (slot_cover[bank]) begin
+        if (bist_active) begin
+          kind_m[bank] <= UOD_SLOT_TEST;
+        end else if (slot_cover[bank]) begin
           kind_m[bank]   <= cmd_slot_op_p2;
           close_at[bank] <= now + longint'(slot_len);
           jobs_m[bank]   <= 0;
@@ -398,13 +417,14 @@ module uod_ref_sva (
   ))
   else $error("ECS request changed before its grant");
 
-  // Three requesters under round robin: a held request waits at most two
+  // Three requesters under round robin: a held request waits at most two.
+  // The refresh engine goes first during a self-test period.
   a_mit_served :
-  assert property (mit_lb_req |-> ##[0:2] ref_lb_mit_gnt)
+  assert property (mit_lb_req && !bist_active |-> ##[0:2] ref_lb_mit_gnt)
   else $error("mitigation request not served within three cycles");
 
   a_ecs_served :
-  assert property (ecs_lb_req |-> ##[0:2] ref_lb_ecs_gnt)
+  assert property (ecs_lb_req && !bist_active |-> ##[0:2] ref_lb_ecs_gnt)
   else $error("ECS request not served within three cycles");
 
   a_mit_drive :
@@ -430,6 +450,113 @@ module uod_ref_sva (
       ecs_lb_prow
   ) && !ref_lb_reset)
   else $error("granted ECS op not on lane B in the next cycle");
+
+  // ==========================================================================
+  // Self-test period
+  // ==========================================================================
+
+  // The march holds one bank at a time, from its grant to its release
+  logic                     march_on;
+  logic [   UOD_BANK_W-1:0] march_bank;
+  logic [UOD_NUM_BANKS-1:0] credit_q;
+  logic                     idle_hold_ok;
+
+  always_comb begin
+    idle_hold_ok = 1'b1;
+    for (int bank = 0; bank < UOD_NUM_BANKS; bank++) begin
+      if (now - last_ref[bank] < UOD_ARR_TREF - 3) idle_hold_ok = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      march_on   <= 1'b0;
+      march_bank <= '0;
+      credit_q   <= '0;
+    end else begin
+      if (ref_bist_gnt) begin
+        march_on   <= 1'b1;
+        march_bank <= bist_bank_sel;
+      end else if (bist_bank_rel || !bist_active) begin
+        march_on <= 1'b0;
+      end
+      credit_q <= ref_credit_above_zero;
+    end
+  end
+
+  a_bist_gnt_ok :
+  assert property (ref_bist_gnt |-> bist_active && bist_bank_req && !bist_end_req && !march_on &&
+      !ref_credit_above_zero[bist_bank_sel] && !mit_pending[bist_bank_sel] &&
+      !mit_step_busy[bist_bank_sel])
+  else $error("march granted bank %0d against the period's rules", bist_bank_sel);
+
+  a_bist_rel_held :
+  assert property (bist_bank_rel |-> march_on)
+  else $error("march released a bank it did not hold");
+
+  a_bist_req_held_bank :
+  assert property (bist_lb_req |-> march_on && bist_lb_bank == march_bank)
+  else $error("march lane B request outside the bank it holds");
+
+  a_step_not_march :
+  assert property (ref_mit_go && march_on |-> ref_mit_go_bank != march_bank)
+  else $error("mitigation go for the bank that the march holds");
+
+  a_test_step_kind :
+  assert property (ref_mit_go && test_q |-> ref_mit_go_kind == UOD_MJOB_PENDING &&
+      !credit_q[ref_mit_go_bank])
+  else $error("step in the period of a kind other than pending, or ahead of a due refresh");
+
+  a_test_no_ecs :
+  assert property (bist_active |-> !ref_ecs_go && !ref_lb_ecs_gnt)
+  else $error("ECS work in the self-test period");
+
+  a_bist_gnt_req :
+  assert property (ref_lb_bist_gnt |-> bist_lb_req && bist_active)
+  else $error("march lane B grant without a request");
+
+  a_bist_hold :
+  assert property (bist_lb_req && !ref_lb_bist_gnt |=> bist_lb_req && $stable(
+      bist_lb_op
+  ) && $stable(
+      bist_lb_bank
+  ) && $stable(
+      bist_lb_prow
+  ))
+  else $error("march request changed before its grant");
+
+  a_bist_drive :
+  assert property (ref_lb_bist_gnt |=> arr_b_valid && arr_b_op == $past(
+      bist_lb_op
+  ) && arr_b_bank == $past(
+      bist_lb_bank
+  ) && arr_b_prow == $past(
+      bist_lb_prow
+  ) && !ref_lb_reset)
+  else $error("granted march op not on lane B in the next cycle");
+
+  a_end_no_start :
+  assert property (bist_end_req && $past(bist_end_req) |-> !ref_bist_gnt && !ref_mit_go)
+  else $error("job started after the end request");
+
+  // A host ACT reaches lane A at least four cycles after the idle level
+  a_idle_quiet :
+  assert property (ref_bist_idle |-> row_open == '0 && mit_step_busy == '0 && !march_on &&
+      idle_hold_ok)
+  else $error("period idle with a row open, a step running or a REF hold not over");
+
+  a_idle_lane_b :
+  assert property (ref_bist_idle |=> !arr_b_valid)
+  else $error("lane B op after the period went idle");
+
+  a_test_busy_low :
+  assert property (bist_active |-> ref_busy == '0)
+  else $error("busy vector set in the self-test period");
+
+  c_bist_idle :
+  cover property (ref_bist_idle);
+  c_test_step :
+  cover property (ref_mit_go && test_q);
 
   // ==========================================================================
   // Initialization and reset

@@ -59,7 +59,22 @@ module uod_reg_sva (
     input logic [31:0] row_rtab_lost,
     input logic        row_rtab_first_valid,
     input logic [ 4:0] row_rtab_first_bank,
-    input logic        row_rtab_wb_pend
+    input logic        row_rtab_wb_pend,
+    input logic        reg_bist_repair,
+    input logic        reg_bist_checker,
+    input logic        reg_bist_limit,
+    input logic [ 4:0] reg_bist_k,
+    input logic        reg_bist_start,
+    input logic        reg_bist_abort,
+    input logic        reg_bist_clear,
+    input logic [ 3:0] reg_bist_idx,
+    input logic [ 7:0] bist_stat,
+    input logic [31:0] bist_entry,
+    input logic [15:0] bist_fail_cnt,
+    input logic [23:0] bist_skip_cnt,
+    input logic [ 4:0] bist_rpr_cnt,
+    input logic [ 4:0] bist_unrpr_cnt,
+    input logic [ 7:0] bist_spfail_cnt
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -413,12 +428,131 @@ module uod_reg_sva (
   a_rtab_zero :
   assert property (reg_rvalid && (addr_prev == UOD_REG_RTAB_CMD ||
       (addr_prev > UOD_REG_RTAB_FLOST && addr_prev < UOD_REG_RTAB_LOST) ||
-      addr_prev > RTAB_LOST_LAST) |-> reg_rdata == '0)
+      (addr_prev > RTAB_LOST_LAST && addr_prev < UOD_REG_BIST_CTL)) |-> reg_rdata == '0)
   else $error("write-only or undefined address 0x%02x read %02x", $sampled(addr_prev),
               $sampled(reg_rdata));
 
   c_rtab_lost_changed :
   cover property (reg_rvalid && addr_prev == RTAB_LOST_LAST && row_rtab_lost != rtab_lost_snap);
+
+  // ==========================================================================
+  // Self-test registers and their read latches
+  // ==========================================================================
+
+  localparam logic [7:0] BIST_ENTRY_LAST = UOD_REG_BIST_ENTRY + UOD_BIST_ENTRY_BYTES - 1;
+  localparam logic [7:0] BIST_FAIL_LAST = UOD_REG_BIST_FAIL + UOD_BIST_FAIL_BYTES - 1;
+  localparam logic [7:0] BIST_SKIP_LAST = UOD_REG_BIST_SKIP + UOD_BIST_SKIP_BYTES - 1;
+
+  logic [31:0] bist_entry_snap;
+  logic [15:0] bist_fail_snap;
+  logic [23:0] bist_skip_snap;
+  logic        bist_cmd_prev;
+
+  assign bist_cmd_prev = write_prev && addr_prev == UOD_REG_BIST_CMD;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bist_entry_snap <= '0;
+      bist_fail_snap  <= '0;
+      bist_skip_snap  <= '0;
+    end else if (reg_req && !reg_wr) begin
+      if (reg_addr == UOD_REG_BIST_ENTRY) bist_entry_snap <= {4'd0, bist_entry[27:0]};
+      if (reg_addr == UOD_REG_BIST_FAIL) bist_fail_snap <= bist_fail_cnt;
+      if (reg_addr == UOD_REG_BIST_SKIP) bist_skip_snap <= bist_skip_cnt;
+    end
+  end
+
+  a_bist_start :
+  assert property (reg_bist_start == (bist_cmd_prev && wdata_prev[UOD_BIST_CMD_START]))
+  else $error("self-test start differs from the BIST_CMD write");
+
+  a_bist_abort :
+  assert property (reg_bist_abort == (bist_cmd_prev && wdata_prev[UOD_BIST_CMD_ABORT] &&
+      !wdata_prev[UOD_BIST_CMD_START]))
+  else $error("self-test abort differs from the BIST_CMD write");
+
+  a_bist_clear :
+  assert property (reg_bist_clear == (bist_cmd_prev && wdata_prev[UOD_BIST_CMD_CLEAR]))
+  else $error("self-test clear differs from the BIST_CMD write");
+
+  a_bist_ctl :
+  assert property ({reg_bist_k, reg_bist_limit, reg_bist_checker, reg_bist_repair} ==
+      ((write_prev && addr_prev == UOD_REG_BIST_CTL) ? wdata_prev :
+       $past({reg_bist_k, reg_bist_limit, reg_bist_checker, reg_bist_repair})))
+  else $error("BIST_CTL fields differ from the last BIST_CTL write");
+
+  a_bist_idx :
+  assert property (reg_bist_idx == ((write_prev && addr_prev == UOD_REG_BIST_IDX) ?
+      wdata_prev[3:0] : $past(reg_bist_idx)))
+  else $error("BIST_IDX differs from the last BIST_IDX write");
+
+  a_bist_ctl_read :
+  assert property (reg_rvalid && addr_prev == UOD_REG_BIST_CTL |->
+      reg_rdata == $past({reg_bist_k, reg_bist_limit, reg_bist_checker, reg_bist_repair}))
+  else $error("BIST_CTL read %02x", $sampled(reg_rdata));
+
+  a_bist_stat_read :
+  assert property (reg_rvalid && addr_prev == UOD_REG_BIST_STAT |->
+      reg_rdata == {1'b0, $past(bist_stat[6:0])})
+  else $error("BIST_STAT read %02x", $sampled(reg_rdata));
+
+  a_bist_idx_read :
+  assert property (reg_rvalid && addr_prev == UOD_REG_BIST_IDX |->
+      reg_rdata == {4'd0, $past(reg_bist_idx)})
+  else $error("BIST_IDX read %02x", $sampled(reg_rdata));
+
+  a_bist_entry_low :
+  assert property (reg_rvalid && addr_prev == UOD_REG_BIST_ENTRY |->
+      reg_rdata == $past(bist_entry[7:0]))
+  else $error("BIST_ENTRY byte 0 differs from the entry of the read's cycle");
+
+  a_bist_entry_latched :
+  assert property (reg_rvalid && addr_prev > UOD_REG_BIST_ENTRY &&
+      addr_prev <= BIST_ENTRY_LAST |->
+      reg_rdata == bist_entry_snap[8*(addr_prev-UOD_REG_BIST_ENTRY)+:8])
+  else $error("BIST_ENTRY byte %0d not read from the latch",
+              $sampled(addr_prev) - UOD_REG_BIST_ENTRY);
+
+  a_bist_fail_low :
+  assert property (reg_rvalid && addr_prev == UOD_REG_BIST_FAIL |->
+      reg_rdata == $past(bist_fail_cnt[7:0]))
+  else $error("BIST_FAIL byte 0 differs from the count of the read's cycle");
+
+  a_bist_fail_latched :
+  assert property (reg_rvalid && addr_prev == BIST_FAIL_LAST |-> reg_rdata == bist_fail_snap[15:8])
+  else $error("BIST_FAIL byte 1 not read from the latch");
+
+  a_bist_skip_low :
+  assert property (reg_rvalid && addr_prev == UOD_REG_BIST_SKIP |->
+      reg_rdata == $past(bist_skip_cnt[7:0]))
+  else $error("BIST_SKIP byte 0 differs from the count of the read's cycle");
+
+  a_bist_skip_latched :
+  assert property (reg_rvalid && addr_prev > UOD_REG_BIST_SKIP && addr_prev <= BIST_SKIP_LAST |->
+      reg_rdata == bist_skip_snap[8*(addr_prev-UOD_REG_BIST_SKIP)+:8])
+  else $error("BIST_SKIP byte %0d not read from the latch",
+              $sampled(addr_prev) - UOD_REG_BIST_SKIP);
+
+  a_bist_counts_read :
+  assert property (reg_rvalid && addr_prev inside {UOD_REG_BIST_RPR, UOD_REG_BIST_UNRPR,
+      UOD_REG_BIST_SPFAIL} |-> reg_rdata == ((addr_prev == UOD_REG_BIST_RPR) ?
+      {3'd0, $past(bist_rpr_cnt)} : (addr_prev == UOD_REG_BIST_UNRPR) ?
+      {3'd0, $past(bist_unrpr_cnt)} : $past(bist_spfail_cnt)))
+  else $error("self-test count at 0x%02x read %02x", $sampled(addr_prev), $sampled(reg_rdata));
+
+  a_bist_zero :
+  assert property (reg_rvalid && (addr_prev == UOD_REG_BIST_CMD ||
+      addr_prev > UOD_REG_BIST_SPFAIL) |-> reg_rdata == '0)
+  else $error("write-only or undefined address 0x%02x read %02x", $sampled(addr_prev),
+              $sampled(reg_rdata));
+
+  c_bist_start_abort :
+  cover property (bist_cmd_prev && wdata_prev[UOD_BIST_CMD_START] &&
+      wdata_prev[UOD_BIST_CMD_ABORT]);
+
+  c_bist_idx_then_entry :
+  cover property (write_prev && addr_prev == UOD_REG_BIST_IDX && reg_req && !reg_wr &&
+      reg_addr == UOD_REG_BIST_ENTRY);
 
   // ==========================================================================
   // Effective values never below their floors

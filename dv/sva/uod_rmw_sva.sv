@@ -24,14 +24,27 @@ module uod_rmw_sva (
     input logic [ 16:0] ecs_col_row,
     input logic [  5:0] ecs_col_col,
     input logic         rmw_ecs_col_gnt,
+    input logic         bist_col_req,
+    input logic [  4:0] bist_col_bank,
+    input logic [  5:0] bist_col_col,
+    input logic         bist_col_rd,
+    input logic         bist_col_wr,
+    input logic [  1:0] bist_col_pat,
     input logic         reg_ecc_bypass,
     input logic         arr_rd_en,
+    input logic [  4:0] arr_rd_bank,
+    input logic [  5:0] arr_rd_col,
+    input logic [  1:0] rmw_rd_src,
     input logic         rmw_rd_half,
     input logic         rmw_wr_valid,
+    input logic [  4:0] rmw_wr_bank,
+    input logic [  5:0] rmw_wr_col,
     input logic [127:0] rmw_wr_data,
     input logic [  1:0] rmw_wr_mark,
     input logic         rmw_wr_host,
     input logic [ 16:0] rmw_wr_row,
+    input logic         rmw_raw_valid,
+    input logic [  1:0] rmw_raw_pat,
     input logic [  4:0] rmw_log_bank,
     input logic [ 16:0] rmw_log_row,
     input logic [  5:0] rmw_log_col,
@@ -125,6 +138,49 @@ module uod_rmw_sva (
         end
         placed_p5 <= {UOD_NUM_HALVES{host_wdata[UOD_HALF_W-1:0]}};
       end
+    end
+  end
+
+  // March ops in cycles 3 to 5
+  logic                    march_rd_p3, march_rd_p4, march_rd_p5;
+  logic                    march_wr_p3, march_wr_p4, march_wr_p5;
+  logic [UOD_BPAT_W-1:0]   march_pat_p3, march_pat_p4, march_pat_p5;
+  logic [UOD_BANK_W-1:0]   march_bank_p3, march_bank_p4, march_bank_p5;
+  logic [ UOD_COL_W-1:0]   march_col_p3, march_col_p4, march_col_p5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      march_rd_p3   <= 1'b0;
+      march_rd_p4   <= 1'b0;
+      march_rd_p5   <= 1'b0;
+      march_wr_p3   <= 1'b0;
+      march_wr_p4   <= 1'b0;
+      march_wr_p5   <= 1'b0;
+      march_pat_p3  <= '0;
+      march_pat_p4  <= '0;
+      march_pat_p5  <= '0;
+      march_bank_p3 <= '0;
+      march_bank_p4 <= '0;
+      march_bank_p5 <= '0;
+      march_col_p3  <= '0;
+      march_col_p4  <= '0;
+      march_col_p5  <= '0;
+    end else begin
+      march_rd_p3   <= bist_col_req && bist_col_rd;
+      march_rd_p4   <= march_rd_p3;
+      march_rd_p5   <= march_rd_p4;
+      march_wr_p3   <= bist_col_req && bist_col_wr;
+      march_wr_p4   <= march_wr_p3;
+      march_wr_p5   <= march_wr_p4;
+      march_pat_p3  <= bist_col_pat;
+      march_pat_p4  <= march_pat_p3;
+      march_pat_p5  <= march_pat_p4;
+      march_bank_p3 <= bist_col_bank;
+      march_bank_p4 <= march_bank_p3;
+      march_bank_p5 <= march_bank_p4;
+      march_col_p3  <= bist_col_col;
+      march_col_p4  <= march_col_p3;
+      march_col_p5  <= march_col_p4;
     end
   end
 
@@ -223,6 +279,40 @@ module uod_rmw_sva (
   else $error("read-lane half is not the addressed half");
 
   // ==========================================================================
+  // March ops
+  // ==========================================================================
+
+  // The march owns the column lanes without a grant, so a host command or an
+  // ECS grant in its cycle would be a collision on both lanes.
+  a_march_no_host : assert property (bist_col_req |-> !cmd_col_valid_p2)
+  else $error("host column command in the cycle of a march op");
+
+  a_march_no_ecs : assert property (bist_col_req |-> !rmw_ecs_col_gnt)
+  else $error("ECS read granted in the cycle of a march op");
+
+  a_march_write_alone : assert property (rmw_raw_valid |-> !rmw_wr_valid)
+  else $error("host write or ECS write-back on the write lane with a raw march write");
+
+  a_march_read : assert property (bist_col_req |->
+      arr_rd_en == bist_col_rd &&
+      (!bist_col_rd || (arr_rd_bank == bist_col_bank && arr_rd_col == bist_col_col &&
+                        rmw_rd_src == UOD_SRC_BIST && !rmw_rd_half)))
+  else $error("march read not on the read lane in its own cycle");
+
+  a_march_source_only : assert property (arr_rd_en && rmw_rd_src == UOD_SRC_BIST |->
+      bist_col_req && bist_col_rd)
+  else $error("self-test source tag without a march read");
+
+  a_march_write_lane : assert property (rmw_raw_valid == march_wr_p5)
+  else $error("raw write not three cycles after its march op");
+
+  a_march_write_addr : assert property (rmw_raw_valid |->
+      rmw_raw_pat == march_pat_p5 && rmw_wr_bank == march_bank_p5 && rmw_wr_col == march_col_p5)
+  else $error("raw write pattern %b bank %0d col %0d, expected %b %0d %0d",
+              $sampled(rmw_raw_pat), $sampled(rmw_wr_bank), $sampled(rmw_wr_col),
+              $sampled(march_pat_p5), $sampled(march_bank_p5), $sampled(march_col_p5));
+
+  // ==========================================================================
   // Merge and marks
   // ==========================================================================
 
@@ -270,11 +360,19 @@ module uod_rmw_sva (
   else $error("write history entries out of age order");
 
   // Every result has a pending read of the same source
-  a_result_pending : assert property (dec_res_valid |->
+  a_result_pending : assert property (dec_res_valid && dec_res_src != UOD_SRC_BIST |->
       rmw_valid_p5 && (rmw_kind_p5 != UOD_COP_WR || cmd_org_x4) &&
       dec_res_src == (rmw_kind_p5 == UOD_COP_RD  ? UOD_SRC_HOST :
                       rmw_kind_p5 == KIND_ECS    ? UOD_SRC_ECS : UOD_SRC_RMW))
   else $error("decoder result without a pending read of its source");
+
+  a_march_result_pending : assert property (dec_res_valid && dec_res_src == UOD_SRC_BIST |->
+      march_rd_p5 && !rmw_valid_p5)
+  else $error("self-test result without a pending march read");
+
+  a_march_read_answered : assert property (march_rd_p5 |->
+      dec_res_valid && dec_res_src == UOD_SRC_BIST)
+  else $error("march read got no self-test result");
 
   a_read_answered : assert property (rmw_valid_p5 && (rmw_kind_p5 != UOD_COP_WR || cmd_org_x4)
       |-> dec_res_valid)
@@ -342,6 +440,11 @@ module uod_rmw_sva (
                   rmw_wr_mark == MARK_BOTH &&
                   ((old_syn == UOD_MARK_LO_SYN && kept == MARK_HI) ||
                    (old_syn == UOD_MARK_HI_SYN && kept == MARK_LO)));
+  c_march_read : cover property (bist_col_req && bist_col_rd && !bist_col_wr);
+  c_march_write : cover property (bist_col_req && bist_col_wr && !bist_col_rd);
+  c_march_read_write : cover property (bist_col_req && bist_col_rd && bist_col_wr);
+  c_march_checkerboard : cover property (rmw_raw_valid && rmw_raw_pat[UOD_BPAT_ALT]);
+
   c_x4_halves_gap1 :
   cover property (cmd_org_x4 && host_wr_p2 && prev_x4_wr && tag_p2 == prev_tag &&
                   cmd_col_half_p2 != prev_half);

@@ -1,5 +1,5 @@
 // ============================================================================
-// uod_row_sva.sv : lane A, fuse and repair checker, bound into uod_row
+// uod_row_sva.sv : lane A, lookup and table checker, bound into uod_row
 // ============================================================================
 
 module uod_row_sva (
@@ -20,53 +20,35 @@ module uod_row_sva (
     input logic [ 3:0] row_soft_hit_p3,
     input logic [ 7:0] row_hard_hit_p3,
     input logic        row_init_done,
-    input logic        fuse_load_req,
-    input logic        fuse_prog_req,
-    input logic [ 4:0] fuse_prog_bank,
-    input logic [ 2:0] fuse_prog_entry,
-    input logic [16:0] fuse_prog_row,
-    input logic        fuse_prog_ack,
     input logic        ecs_map_req,
     input logic [ 4:0] ecs_map_bank,
     input logic [16:0] ecs_map_row,
     input logic        row_ecs_map_valid,
     input logic [17:0] row_ecs_map_prow,
+    input logic        bist_map_req,
+    input logic [ 4:0] bist_map_bank,
+    input logic [16:0] bist_map_row,
+    input logic        row_bist_map_valid,
+    input logic [17:0] row_bist_map_prow,
+    input logic        row_bist_map_served,
     input logic        row_rpr_busy,
     input logic        row_ram_rd_en,
     input logic        row_ram_wr_en,
     input logic        row_rtab_reloading,
     input logic        row_rtab_wb_pend,
     input logic        row_rtab_untrust_valid,
+    input logic [31:0] row_rtab_refuse,
     input logic        row_ecs_map_served,
     input logic        row_look_host_p3,
     input logic        row_look_ecs_read_p3,
+    input logic        row_look_bist_read_p3,
     input logic        row_host_look_p2,
     input logic        row_ecs_gnt_p2,
+    input logic        row_bist_gnt_p2,
+    input logic        rpr_rd_req,
     input logic        rpr_rd_gnt_p2,
     input logic        tab_scrub_rd,
-    input logic [ 2:0] rpr_state_q,
-    input logic [ 4:0] row_ram_rd_addr,
-    input logic        tab_reload_go,
-    input logic [ 4:0] row_load_bit_q,
-    input logic [ 2:0] row_load_entry_q,
-    input logic [ 4:0] row_load_bank_q,
-    input logic        row_load_last,
-    input logic [ 3:0] row_soft_valid_q [32],
-    input logic        row_log_ret_valid,
-    input logic [ 4:0] row_log_ret_bank,
-    input logic [16:0] row_log_ret_row,
-    input logic [ 4:0] row_log_ret_tag,
-    input logic        row_log_rel_valid,
-    input logic [ 4:0] row_log_rel_bank,
-    input logic [ 3:0] row_log_rel_mask,
-    input logic [67:0] row_log_rel_rows,
-    input logic [16:0] row_soft_row_q  [128],
-    input logic        rpr_clr_r1,
-    input logic [ 4:0] rpr_bank_r1,
-    input logic [16:0] rpr_soft_row_r1,
-    input logic        rpr_soft_take,
-    input logic        ret_hard_take,
-    input logic        ret_rel_new
+    input logic [ 4:0] row_ram_rd_addr
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -77,9 +59,6 @@ module uod_row_sva (
 
   localparam int LANE_DELAY = UOD_ROWA_OFS - 2;
   localparam int ECS_WAIT_MAX = 64;
-  localparam int TAG_W = UOD_LOG_TAG_W;
-  localparam logic [TAG_W-1:0] TAG_SOFT_FIRST = {1'b1, 4'(UOD_NUM_HARD)};
-  localparam logic [TAG_W-1:0] TAG_SOFT_LAST = {1'b1, 4'(UOD_NUM_SPARES - 1)};
 
   default clocking cb @(posedge clk);
   endclocking
@@ -125,31 +104,6 @@ module uod_row_sva (
   c_nrr_normal : cover property (row_look_nrr_p3 && row_soft_hit_p3 == '0 &&
       row_hard_hit_p3 == '0);
 
-  // Fuse load
-  a_load_drop : assert property ($fell(fuse_load_req) |-> $past(row_load_last))
-  else $error("fuse load request dropped before the last bit");
-
-  a_load_once : assert property (!fuse_load_req && row_init_done && !row_rtab_reloading |=>
-      !fuse_load_req)
-  else $error("fuse load request raised again outside a reload");
-
-  a_init_stays : assert property (row_init_done |=> row_init_done)
-  else $error("init done fell without a reset");
-
-  // Fuse program handshake
-  a_prog_held : assert property (fuse_prog_req && !fuse_prog_ack |=> fuse_prog_req &&
-      $stable(fuse_prog_bank) && $stable(fuse_prog_entry) && $stable(fuse_prog_row))
-  else $error("fuse program request dropped or changed before its acknowledge");
-
-  a_prog_drop : assert property (fuse_prog_req && fuse_prog_ack |=> !fuse_prog_req)
-  else $error("fuse program request held after its acknowledge");
-
-  a_prog_ack_has_req : assert property (fuse_prog_ack |-> fuse_prog_req)
-  else $error("fuse acknowledge without a request");
-
-  a_prog_busy : assert property (fuse_prog_req |-> row_rpr_busy && row_init_done)
-  else $error("fuse program outside a busy repair");
-
   a_ram_write_legal : assert property (row_ram_wr_en |->
       !row_init_done || row_rtab_reloading || row_rpr_busy || row_rtab_wb_pend)
   else $error("hard table written outside a load, a repair and a write-back");
@@ -170,124 +124,39 @@ module uod_row_sva (
   a_ecs_spare_ok : assert property (row_ecs_map_valid |-> spare_ok(row_ecs_map_prow))
   else $error("ECS mapped to a spare row that does not exist");
 
-  // Soft entries fill from entry 0 without holes
-  genvar bank;
-  generate
-    for (bank = 0; bank < UOD_NUM_BANKS; bank = bank + 1) begin : g_soft
-      a_soft_packed : assert property (
-          ((row_soft_valid_q[bank] + 4'd1) & row_soft_valid_q[bank]) == '0)
-      else $error("soft entries of bank %0d not packed from entry 0", bank);
-    end
-  endgenerate
+  // Self-test mapping handshake, with the timing of ECS
+  a_bist_answer_has_req : assert property (row_bist_map_valid |-> $past(bist_map_req, 2))
+  else $error("self-test mapping answer without a request");
 
-  // ==========================================================================
-  // Retire records
-  // ==========================================================================
+  a_bist_req_held : assert property (bist_map_req && !row_bist_map_valid |=>
+      row_bist_map_valid || (bist_map_req && $stable(bist_map_bank) && $stable(bist_map_row)))
+  else $error("self-test mapping request dropped or changed before its answer");
 
-  function automatic logic soft_tag(logic [TAG_W-1:0] tag);
-    return tag >= TAG_SOFT_FIRST && tag <= TAG_SOFT_LAST;
-  endfunction
+  a_bist_answered : assert property (bist_map_req && row_init_done |->
+      ##[0:ECS_WAIT_MAX] row_bist_map_valid)
+  else $error("self-test mapping request not answered in time");
 
-  // Soft and hard retires
-  logic [UOD_NUM_SOFT-1:0] soft_before;
-  logic                    first_prev;
+  a_bist_spare_ok : assert property (row_bist_map_valid |-> spare_ok(row_bist_map_prow))
+  else $error("self-test lookup mapped to a spare row that does not exist");
 
-  assign soft_before = rpr_clr_r1 ? '0 : row_soft_valid_q[rpr_bank_r1];
+  a_bist_served_read : assert property (row_bist_map_served |->
+      row_bist_map_valid && $past(row_look_bist_read_p3))
+  else $error("self-test answer served without a table read");
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_prev <= 1'b0;
-    end else begin
-      first_prev <= rpr_soft_take || ret_hard_take;
-    end
-  end
+  // A bank refused in the cycle of the answer was lost by then or by its read.
+  a_bist_served_bank : assert property (row_bist_map_served |->
+      !row_rtab_refuse[$past(bist_map_bank, 2)])
+  else $error("self-test answer served for a refused bank");
 
-  a_ret_idle : assert property (!row_log_ret_valid |->
-      row_log_ret_bank == '0 && row_log_ret_row == '0 && row_log_ret_tag == '0)
-  else $error("retire fields not zero while idle");
+  // The two map users share one slot of the read port.
+  a_map_share : assert property (!(ecs_map_req && bist_map_req))
+  else $error("ECS and self-test mapping requests at once");
 
-  a_ret_tag_legal : assert property (row_log_ret_valid |->
-      row_log_ret_tag[TAG_W-1] && row_log_ret_tag[UOD_SPARE_W-1:0] < UOD_NUM_SPARES)
-  else $error("retire record with an illegal tag");
+  a_map_one_gnt : assert property (!(row_ecs_gnt_p2 && row_bist_gnt_p2))
+  else $error("ECS and self-test lookups granted in one cycle");
 
-  a_ret_has_repair : assert property (row_log_ret_valid |-> first_prev)
-  else $error("retire record without a soft or hard repair in the previous cycle");
-
-  // A soft repair takes the lowest free entry, so its tag follows the count of
-  // entries left after any clear of the same cycle.
-  a_ret_soft : assert property (rpr_soft_take |=> row_log_ret_valid &&
-      row_log_ret_bank == $past(rpr_bank_r1) && row_log_ret_row == $past(rpr_soft_row_r1) &&
-      row_log_ret_tag == TAG_SOFT_FIRST + TAG_W'($past($countones(soft_before))))
-  else $error("soft repair without its retire record in the next cycle");
-
-  // The hard record goes out two cycles after the acknowledge, with the
-  // programmed entry unless a soft entry of the row wins over it.
-  a_ret_hard : assert property (fuse_prog_ack |-> ##2 row_log_ret_valid &&
-      row_log_ret_bank == $past(fuse_prog_bank, 2) && row_log_ret_row == $past(fuse_prog_row, 2) &&
-      (row_log_ret_tag == {2'b10, $past(fuse_prog_entry, 2)} || soft_tag(row_log_ret_tag)))
-  else $error("hard repair without its retire record two cycles after the acknowledge");
-
-  a_ret_first_exclusive : assert property (!(rpr_soft_take && ret_hard_take))
-  else $error("soft repair taken in the commit cycle of a hard repair");
-
-  // Release model
-  logic                              rel_due;
-  logic [            UOD_BANK_W-1:0] rel_bank_exp;
-  logic [          UOD_NUM_SOFT-1:0] rel_mask_exp;
-  logic [UOD_NUM_SOFT*UOD_ROW_W-1:0] rel_rows_exp;
-  logic [UOD_NUM_SOFT*UOD_ROW_W-1:0] rel_rows_now;
-
-  assign rel_due = rpr_clr_r1 && row_soft_valid_q[rpr_bank_r1] != '0;
-
-  always_comb begin
-    for (int slot = 0; slot < UOD_NUM_SOFT; slot++) begin
-      rel_rows_now[slot*UOD_ROW_W+:UOD_ROW_W] = row_soft_valid_q[rpr_bank_r1][slot] ?
-          row_soft_row_q[rpr_bank_r1*UOD_NUM_SOFT+slot] : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rel_due) begin
-      rel_bank_exp <= rpr_bank_r1;
-      rel_mask_exp <= row_soft_valid_q[rpr_bank_r1];
-      rel_rows_exp <= rel_rows_now;
-    end
-  end
-
-  a_rel_new : assert property (ret_rel_new == rel_due)
-  else $error("release start disagrees with the clear and the soft table");
-
-  a_rel_pulse : assert property (rel_due |=> row_log_rel_valid)
-  else $error("release with a valid soft entry not sent in the next cycle");
-
-  a_rel_has_clear : assert property (row_log_rel_valid |-> $past(rel_due))
-  else $error("release record without a clear of a bank with soft entries");
-
-  a_rel_fields : assert property (row_log_rel_valid |-> row_log_rel_bank == rel_bank_exp &&
-      row_log_rel_mask == rel_mask_exp && row_log_rel_rows == rel_rows_exp)
-  else $error("release record differs from the soft table before the clear");
-
-  a_rel_idle : assert property (!row_log_rel_valid |->
-      row_log_rel_bank == '0 && row_log_rel_mask == '0 && row_log_rel_rows == '0)
-  else $error("release fields not zero while idle");
-
-  genvar pair;
-  generate
-    for (pair = 0; pair < UOD_NUM_SOFT; pair = pair + 1) begin : g_pair
-      a_rel_pair_unused : assert property (!row_log_rel_mask[pair] |->
-          row_log_rel_rows[pair*UOD_ROW_W+:UOD_ROW_W] == '0)
-      else $error("release pair %0d outside the mask not zero", pair);
-    end
-  endgenerate
-
-  c_ret_soft : cover property (row_log_ret_valid && $past(rpr_soft_take));
-  c_ret_hard : cover property (row_log_ret_valid && $past(ret_hard_take));
-  c_ret_hard_soft_wins : cover property (row_log_ret_valid && $past(ret_hard_take) &&
-      soft_tag(row_log_ret_tag));
-  c_rel : cover property (row_log_rel_valid);
-  c_rel_rows : cover property (row_log_rel_valid && $countones(row_log_rel_mask) > 1);
-  c_rel_back_to_back : cover property (row_log_rel_valid && $past(row_log_rel_valid));
-  c_rel_with_soft : cover property (row_log_rel_valid && row_log_ret_valid);
+  c_bist_not_served : cover property (row_bist_map_valid && !row_bist_map_served);
+  c_bist_spare : cover property (row_bist_map_served && row_bist_map_prow[UOD_PROW_SPARE]);
 
   // RAM port use
   c_ram_rd_wr : cover property (row_ram_rd_en && row_ram_wr_en);
@@ -296,23 +165,15 @@ module uod_row_sva (
   // Protected table
   // ==========================================================================
 
-  localparam logic [2:0] RPR_READ = 3'd1;
-
-  // The read port goes to host lookups, then ECS, then the repair, then scrub
+  // The read port goes to host lookups, then the map users, then the repair,
+  // then scrub
   a_host_reads : assert property (row_host_look_p2 |->
       row_ram_rd_en && row_ram_rd_addr == cmd_row_bank_p2)
   else $error("host lookup without its table read");
 
   a_scrub_lowest : assert property (tab_scrub_rd |->
-      !row_host_look_p2 && !row_ecs_gnt_p2 && !rpr_rd_gnt_p2 && rpr_state_q != RPR_READ)
+      !row_host_look_p2 && !row_ecs_gnt_p2 && !row_bist_gnt_p2 && !rpr_rd_gnt_p2 && !rpr_rd_req)
   else $error("table scrub read displaced a higher-priority read");
-
-  a_reload_from_zero : assert property (tab_reload_go |->
-      row_load_bit_q == '0 && row_load_entry_q == '0 && row_load_bank_q == '0)
-  else $error("reload started away from bit 0 of the image");
-
-  a_reload_fuse_req : assert property ($rose(row_rtab_reloading) |=> fuse_load_req)
-  else $error("fuse load request not raised in the cycle after a reload starts");
 
   a_untrust_host : assert property (row_rtab_untrust_valid |-> $past(row_look_host_p3))
   else $error("untrusted pulse without a host ACT lookup");

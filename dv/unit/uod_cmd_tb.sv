@@ -128,6 +128,18 @@ module uod_cmd_tb;
   logic [ 4:0] row_rtab_first_bank = '0;
   logic        row_rtab_wb_pend = 1'b0;
 
+  // Self-test stand-ins
+  logic        bist_end = 1'b0;
+  logic        row_rpr_take = 1'b0;
+  logic [ 7:0] bist_stat = '0;
+  logic [31:0] bist_entry_slot           [16];
+  logic [31:0] bist_entry;
+  logic [15:0] bist_fail_cnt = '0;
+  logic [23:0] bist_skip_cnt = '0;
+  logic [ 4:0] bist_rpr_cnt = '0;
+  logic [ 4:0] bist_unrpr_cnt = '0;
+  logic [ 7:0] bist_spfail_cnt = '0;
+
   // Log stand-in: the entry follows the slot select without a register, as
   // the log drives it
   logic [63:0] log_slot                  [16];
@@ -138,6 +150,11 @@ module uod_cmd_tb;
 
   initial foreach (log_slot[slot]) log_slot[slot] = '0;
   always_comb log_entry = log_slot[reg_log_idx];
+
+  // The fail list follows the index select without a register, as the
+  // self-test unit drives it
+  initial foreach (bist_entry_slot[slot]) bist_entry_slot[slot] = '0;
+  always_comb bist_entry = bist_entry_slot[reg_bist_idx];
 
   // Temperature unit stand-in
   logic [ 2:0] temp_range_acc = '0;
@@ -200,6 +217,14 @@ module uod_cmd_tb;
   logic        reg_rtab_scrub_en;
   logic        reg_rtab_reload;
   logic        reg_rtab_clear;
+  logic        reg_bist_repair;
+  logic        reg_bist_checker;
+  logic        reg_bist_limit;
+  logic [ 4:0] reg_bist_k;
+  logic        reg_bist_start;
+  logic        reg_bist_abort;
+  logic        reg_bist_clear;
+  logic [ 3:0] reg_bist_idx;
 
   // Command outputs
   logic        cmd_row_valid_p2;
@@ -222,6 +247,8 @@ module uod_cmd_tb;
   logic [ 2:0] cmd_viol_first_class;
   logic [ 4:0] cmd_viol_first_bank;
   logic [31:0] cmd_open_banks;
+  logic        cmd_bist_go;
+  logic        cmd_bist_refused;
 
   // ==========================================================================
   // Units under test
@@ -264,6 +291,11 @@ module uod_cmd_tb;
       .row_rtab_refuse       (row_rtab_refuse),
       .row_rtab_untrust_valid(row_rtab_untrust_valid),
       .row_rtab_untrust_bank (row_rtab_untrust_bank),
+      .reg_bist_start        (reg_bist_start),
+      .bist_end              (bist_end),
+      .row_rpr_busy          (row_rpr_busy),
+      .row_rpr_take          (row_rpr_take),
+      .row_rtab_reloading    (row_rtab_reloading),
       .mit_bo_viol_valid   (mit_bo_viol_valid),
       .mit_bo_viol_bank    (mit_bo_viol_bank),
       .ref_ref_viol_valid  (ref_ref_viol_valid),
@@ -287,7 +319,9 @@ module uod_cmd_tb;
       .cmd_viol_first_valid(cmd_viol_first_valid),
       .cmd_viol_first_class(cmd_viol_first_class),
       .cmd_viol_first_bank (cmd_viol_first_bank),
-      .cmd_open_banks      (cmd_open_banks)
+      .cmd_open_banks      (cmd_open_banks),
+      .cmd_bist_go         (cmd_bist_go),
+      .cmd_bist_refused    (cmd_bist_refused)
   );
 
   uod_reg u_reg (
@@ -420,7 +454,22 @@ module uod_cmd_tb;
       .row_rtab_lost       (row_rtab_lost),
       .row_rtab_first_valid(row_rtab_first_valid),
       .row_rtab_first_bank (row_rtab_first_bank),
-      .row_rtab_wb_pend    (row_rtab_wb_pend)
+      .row_rtab_wb_pend    (row_rtab_wb_pend),
+      .reg_bist_repair     (reg_bist_repair),
+      .reg_bist_checker    (reg_bist_checker),
+      .reg_bist_limit      (reg_bist_limit),
+      .reg_bist_k          (reg_bist_k),
+      .reg_bist_start      (reg_bist_start),
+      .reg_bist_abort      (reg_bist_abort),
+      .reg_bist_clear      (reg_bist_clear),
+      .reg_bist_idx        (reg_bist_idx),
+      .bist_stat           (bist_stat),
+      .bist_entry          (bist_entry),
+      .bist_fail_cnt       (bist_fail_cnt),
+      .bist_skip_cnt       (bist_skip_cnt),
+      .bist_rpr_cnt        (bist_rpr_cnt),
+      .bist_unrpr_cnt      (bist_unrpr_cnt),
+      .bist_spfail_cnt     (bist_spfail_cnt)
   );
 
   // ==========================================================================
@@ -494,6 +543,9 @@ module uod_cmd_tb;
   logic        m_log_clr;
   logic        m_rtab_reload;
   logic        m_rtab_clear;
+  logic        m_bist_start;
+  logic        m_bist_abort;
+  logic        m_bist_clear;
 
   // Self-checking tree faults
   bit          m_chk_wr;
@@ -601,6 +653,16 @@ module uod_cmd_tb;
     define_reg('hC3, 1, KIND_RO, 0, 'hFF);
     define_reg('hC4, 1, KIND_RO, 0, 'h9F);
     define_reg('hC8, 4, KIND_RO, 0, 'hFFFF_FFFF);
+    define_reg('hD0, 1, KIND_RW, 0, 'hFF);
+    define_reg('hD1, 1, KIND_WO, 0, 'h07);
+    define_reg('hD2, 1, KIND_RO, 0, 'h7F);
+    define_reg('hD3, 1, KIND_RW, 0, 'h0F);
+    define_reg('hD4, 4, KIND_RO, 0, 'h0FFF_FFFF);
+    define_reg('hD8, 2, KIND_RO, 0, 'hFFFF);
+    define_reg('hDA, 3, KIND_RO, 0, 'hFF_FFFF);
+    define_reg('hDD, 1, KIND_RO, 0, 'h1F);
+    define_reg('hDE, 1, KIND_RO, 0, 'h1F);
+    define_reg('hDF, 1, KIND_RO, 0, 'hFF);
   end
 
   // ==========================================================================
@@ -622,6 +684,13 @@ module uod_cmd_tb;
   logic   [ 4:0] m_first_bank;
   bit            m_org_x4;
   bit            m_org_taken;
+  bit            m_period;
+  bit            m_end_seen;
+  bit            e_bist_go;
+  bit            e_bist_refused;
+  int            n_bist_go;
+  int            n_bist_refused;
+  int            n_floor_drop;
 
   // Arrivals waiting for their check cycle
   bit            p_row_valid;
@@ -719,6 +788,10 @@ module uod_cmd_tb;
     {m_viol_clr, m_mit_ovf_clr, m_mit_nrr_clr, m_mit_cnt_clr, m_trn_clear, m_ecs_preset} = '0;
     {m_sppr_req, m_hppr_req, m_sppr_clr, m_rpr_err_clr, m_log_clr} = '0;
     {m_rtab_reload, m_rtab_clear} = '0;
+    {m_bist_start, m_bist_abort, m_bist_clear} = '0;
+    m_period = 0;
+    m_end_seen = 0;
+    {e_bist_go, e_bist_refused} = '0;
     m_read_due = 0;
   endtask
 
@@ -727,7 +800,8 @@ module uod_cmd_tb;
     longint a = p_arrival;
     bit row_viol = 0, col_viol = 0;
     int row_class = 0, col_class = 0, row_bank = 0;
-    logic [31:0] covered = '0, busy = '0, open = '0, space = '0;
+    logic [31:0] covered = '0, busy = '0, open = '0, space = '0, slot_busy = '0;
+    bit reads, holds = 0, start_ok;
     logic [6:0] set = '0, kept;
     logic [31:0] untrust = '0;
     bit lane_viol, lane_first;
@@ -737,7 +811,8 @@ module uod_cmd_tb;
     bit init_done = p_init_done;
 
     for (int bank = 0; bank < 32; bank++) begin
-      busy[bank] = extra_busy[bank] || (a <= m_slot_to[bank]);
+      slot_busy[bank] = extra_busy[bank] || (a <= m_slot_to[bank]);
+      busy[bank] = slot_busy[bank] || m_period;
       open[bank] = m_open[bank];
       untrust[bank] = m_untrust[bank] ||
           (row_rtab_untrust_valid && row_rtab_untrust_bank == bank);
@@ -748,12 +823,18 @@ module uod_cmd_tb;
     if (p_col_valid && p_col_op != 2'd3) begin
       int bank = p_col_bank;
       group = bank / 4;
+      reads = p_col_op == UOD_COP_RD || p_col_op == UOD_COP_WRM ||
+          (m_org_x4 && p_col_op == UOD_COP_WR);
       if (busy[bank]) begin
         col_viol  = 1;
         col_class = UOD_VIOL_SLOT;
       end else if (!open[bank]) begin
         col_viol  = 1;
         col_class = UOD_VIOL_STATE;
+      end else if (reads && a - m_act_t[bank] < 3) begin
+        col_viol  = 1;
+        col_class = UOD_VIOL_STATE;
+        n_floor_drop++;
       end else if (untrust[bank]) begin
         col_viol  = 1;
         col_class = UOD_VIOL_TABLE;
@@ -853,6 +934,8 @@ module uod_cmd_tb;
           row_bank  = lowest(space, bank);
         end
 
+        holds = p_row_op != UOD_ROP_PRE && p_row_op != UOD_ROP_PREA;
+
         // Execute
         case (p_row_op)
           UOD_ROP_ACT: begin
@@ -905,6 +988,16 @@ module uod_cmd_tb;
         end
       end
     end
+
+    // Self-test start, decided with the row command of the write cycle
+    start_ok = row_init_done && ref_init_done && slot_busy == 0 && !row_rtab_reloading &&
+        !row_rpr_busy && !row_rpr_take && !holds && !m_period;
+    for (int bank = 0; bank < 32; bank++) if (m_open[bank]) start_ok = 0;
+    e_bist_go = m_bist_start && start_ok;
+    e_bist_refused = m_bist_start && !start_ok;
+    if (e_bist_go) m_period = 1;
+    else if (m_end_seen) m_period = 0;
+    m_end_seen = bist_end;
 
     // A mark stays only on a bank that is open after this cycle's row command
     for (int bank = 0; bank < 32; bank++) m_untrust[bank] = untrust[bank] && m_open[bank];
@@ -996,6 +1089,13 @@ module uod_cmd_tb;
       'hC3: return row_rtab_ce_cnt;
       'hC4: return {row_rtab_first_valid, 2'b00, row_rtab_first_bank};
       'hC8: return row_rtab_lost;
+      'hD2: return bist_stat;
+      'hD4: return bist_entry_slot[m_val['hD3][3:0]];
+      'hD8: return bist_fail_cnt;
+      'hDA: return bist_skip_cnt;
+      'hDD: return bist_rpr_cnt;
+      'hDE: return bist_unrpr_cnt;
+      'hDF: return bist_spfail_cnt;
       default: return '0;
     endcase
   endfunction
@@ -1059,6 +1159,9 @@ module uod_cmd_tb;
     m_log_clr = write && addr == 'h91 && reg_wdata[0];
     m_rtab_reload = write && addr == 'hC1 && reg_wdata[0];
     m_rtab_clear = write && addr == 'hC1 && reg_wdata[1];
+    m_bist_start = write && addr == 'hD1 && reg_wdata[0];
+    m_bist_abort = write && addr == 'hD1 && reg_wdata[1] && !reg_wdata[0];
+    m_bist_clear = write && addr == 'hD1 && reg_wdata[2];
 
     if (!(write && addr == 'h30) && enc_inj_done) m_val['h30][2] = 1'b0;
     if (!write) return;
@@ -1195,6 +1298,18 @@ module uod_cmd_tb;
     expect_equal("reg_log_clr", reg_log_clr, m_log_clr);
     expect_equal("reg_rtab_reload", reg_rtab_reload, m_rtab_reload);
     expect_equal("reg_rtab_clear", reg_rtab_clear, m_rtab_clear);
+    expect_equal("reg_bist_start", reg_bist_start, m_bist_start);
+    expect_equal("reg_bist_abort", reg_bist_abort, m_bist_abort);
+    expect_equal("reg_bist_clear", reg_bist_clear, m_bist_clear);
+    expect_equal("reg_bist_repair", reg_bist_repair, m_val['hD0][0]);
+    expect_equal("reg_bist_checker", reg_bist_checker, m_val['hD0][1]);
+    expect_equal("reg_bist_limit", reg_bist_limit, m_val['hD0][2]);
+    expect_equal("reg_bist_k", reg_bist_k, m_val['hD0][7:3]);
+    expect_equal("reg_bist_idx", reg_bist_idx, m_val['hD3][3:0]);
+    expect_equal("cmd_bist_go", cmd_bist_go, e_bist_go);
+    expect_equal("cmd_bist_refused", cmd_bist_refused, e_bist_refused);
+    if (e_bist_go) n_bist_go++;
+    if (e_bist_refused) n_bist_refused++;
   endtask
 
   // One model step per clock edge, on the values of the cycle that ends
@@ -1262,6 +1377,8 @@ module uod_cmd_tb;
       ref_ref_viol_valid = 1'b0;
       row_rtab_untrust_valid = 1'b0;
       enc_inj_done = 1'b0;
+      bist_end = 1'b0;
+      row_rpr_take = 1'b0;
       draw_chk_pulses();
     end
   endtask
@@ -2046,6 +2163,13 @@ module uod_cmd_tb;
     row_rtab_lost = ($urandom_range(0, 1) == 0) ? 32'd0 : $urandom;
     row_rtab_first_valid = $urandom;
     row_rtab_first_bank = $urandom;
+    bist_stat = $urandom;
+    foreach (bist_entry_slot[slot]) bist_entry_slot[slot] = $urandom;
+    bist_fail_cnt = $urandom;
+    bist_skip_cnt = $urandom;
+    bist_rpr_cnt = $urandom;
+    bist_unrpr_cnt = $urandom;
+    bist_spfail_cnt = $urandom;
   endtask
 
   task automatic test_registers();
@@ -2763,15 +2887,20 @@ module uod_cmd_tb;
     expect_no_flags("PRE, PREA and slots in refused banks");
     row_rtab_refuse = '0;
 
-    // Column commands at gaps 1 to 6 after the detecting ACT: gaps 1 and 2
-    // break tRCD and are executed, and from gap 3 on they are dropped
+    // Column commands at gaps 1 to 6 after the detecting ACT: at gaps 1 and 2
+    // an x8 WR breaks tRCD and is executed and the others fall under the tRCD
+    // floor, and from gap 3 on they are dropped with the table flag
     for (int gap = 1; gap <= 6; gap++) begin
       op = 2'(gap % 3);
       quiet();
       col_before = n_col_dispatch;
       act_untrusted(10, gap, op);
       tick(4);
-      if (gap <= 2) begin
+      if (gap <= 2 && (op != UOD_COP_WR || cmd_org_x4)) begin
+        expect_count($sformatf("op %0d at gap %0d", op, gap), n_col_dispatch - col_before, 0);
+        expect_first($sformatf("op %0d at gap %0d", op, gap), UOD_VIOL_STATE, 10);
+        expect_flag($sformatf("op %0d at gap %0d", op, gap), UOD_VIOL_TABLE, 0);
+      end else if (gap <= 2) begin
         expect_count($sformatf("op %0d at gap %0d", op, gap), n_col_dispatch - col_before, 1);
         expect_first($sformatf("op %0d at gap %0d", op, gap), UOD_VIOL_SPACING, 10);
         expect_flag($sformatf("op %0d at gap %0d", op, gap), UOD_VIOL_TABLE, 0);
@@ -2903,7 +3032,7 @@ module uod_cmd_tb;
     set_row(UOD_ROP_ACT, 7, 17'd1);
     set_col(UOD_COP_RD, 21);
     tick();
-    expect_first("refused ACT beside a RD at tRCD", UOD_VIOL_SPACING, 21);
+    expect_first("refused ACT beside a RD under the tRCD floor", UOD_VIOL_STATE, 21);
     row_rtab_refuse[7] = 1'b0;
 
     // The table flag is cleared through VIOL bit 6 alone
@@ -2931,6 +3060,229 @@ module uod_cmd_tb;
   // ==========================================================================
   // Random traffic
   // ==========================================================================
+
+  // ==========================================================================
+  // Column commands under the tRCD floor
+  // ==========================================================================
+
+  // ACT to bank 6 in cycle c, then one column command in c+gap
+  task automatic floor_case(input string what, input logic [1:0] op, input int gap,
+                            input bit executed, input int class_index);
+    int col_before;
+    quiet();
+    col_before = n_col_dispatch;
+    row_cmd(UOD_ROP_ACT, 6, 17'd5);
+    tick(gap - 1);
+    col_cmd(op, 6, 7'd2);
+    tick(4);
+    expect_count(what, n_col_dispatch - col_before, int'(executed));
+    expect_first(what, class_index, 6);
+  endtask
+
+  task automatic test_rcd_floor();
+    int col_before;
+    $display("test: rcd_floor");
+    if (cmd_org_x4) reset_org(1'b0);
+    n_floor_drop = 0;
+
+    // x8: reads and masked writes dropped at gaps 1 and 2, WR executed
+    for (int gap = 1; gap <= 3; gap++) begin
+      floor_case($sformatf("x8 RD at gap %0d", gap), UOD_COP_RD, gap, gap == 3,
+                 gap == 3 ? UOD_VIOL_SPACING : UOD_VIOL_STATE);
+      floor_case($sformatf("x8 WRM at gap %0d", gap), UOD_COP_WRM, gap, gap == 3,
+                 gap == 3 ? UOD_VIOL_SPACING : UOD_VIOL_STATE);
+      floor_case($sformatf("x8 WR at gap %0d", gap), UOD_COP_WR, gap, 1, UOD_VIOL_SPACING);
+    end
+
+    // At the programmed floor a RD at gap 3 is clean
+    set_min(MIN_RCD, 0);
+    quiet();
+    col_before = n_col_dispatch;
+    row_cmd(UOD_ROP_ACT, 6, 17'd5);
+    tick(2);
+    col_cmd(UOD_COP_RD, 6);
+    tick(4);
+    expect_count("RD at gap 3 with tRCD at its floor", n_col_dispatch - col_before, 1);
+    expect_no_flags("RD at gap 3 with tRCD at its floor");
+
+    // A dropped RD is no earlier command for tRTW
+    quiet();
+    col_before = n_col_dispatch;
+    row_cmd(UOD_ROP_ACT, 6, 17'd5);
+    tick(1);
+    col_cmd(UOD_COP_RD, 6);
+    tick(1);
+    col_cmd(UOD_COP_WR, 6);
+    tick(4);
+    expect_count("WR two cycles after a dropped RD", n_col_dispatch - col_before, 1);
+    expect_first("WR two cycles after a dropped RD", UOD_VIOL_STATE, 6);
+    expect_flag("WR two cycles after a dropped RD", UOD_VIOL_SPACING, 0);
+
+    // The slot flag ranks before the floor
+    quiet();
+    row_cmd(UOD_ROP_ACT, 6, 17'd5);
+    extra_busy[6] = 1'b1;
+    col_cmd(UOD_COP_RD, 6);
+    tick(2);
+    extra_busy[6] = 1'b0;
+    expect_first("RD at gap 1 to a bank inside a slot", UOD_VIOL_SLOT, 6);
+    expect_flag("RD at gap 1 to a bank inside a slot", UOD_VIOL_STATE, 0);
+    restore_minima();
+
+    // x4: every write reads the array, so a WR is dropped too
+    reset_org(1'b1);
+    for (int gap = 1; gap <= 3; gap++) begin
+      floor_case($sformatf("x4 WR at gap %0d", gap), UOD_COP_WR, gap, gap == 3,
+                 gap == 3 ? UOD_VIOL_SPACING : UOD_VIOL_STATE);
+      floor_case($sformatf("x4 RD at gap %0d", gap), UOD_COP_RD, gap, gap == 3,
+                 gap == 3 ? UOD_VIOL_SPACING : UOD_VIOL_STATE);
+    end
+    reset_org(1'b0);
+    checks++;
+    if (n_floor_drop != 9) begin
+      errors++;
+      $error("%0d column commands fell under the tRCD floor, test expects 9", n_floor_drop);
+    end
+  endtask
+
+  // ==========================================================================
+  // Self-test start decision and period
+  // ==========================================================================
+
+  // BIST_CMD start written in cycle t with an optional row command in t
+  task automatic start_case(input string what, input bit row_valid, input logic [2:0] op,
+                            input int bank, input bit expect_go);
+    int go_before = n_bist_go;
+    int refused_before = n_bist_refused;
+    if (row_valid) set_row(op, bank, 17'd9);
+    regw(UOD_REG_BIST_CMD, 8'h01);
+    tick(2);
+    checks++;
+    if (n_bist_go - go_before != int'(expect_go) ||
+        n_bist_refused - refused_before != int'(!expect_go)) begin
+      errors++;
+      $error("%s: %0d accepted and %0d refused starts, test expects %s", what,
+             n_bist_go - go_before, n_bist_refused - refused_before,
+             expect_go ? "acceptance" : "refusal");
+    end
+  endtask
+
+  // End the period: bist_end in cycle x
+  task automatic end_period();
+    bist_end = 1'b1;
+    tick();
+    tick(2);
+  endtask
+
+  task automatic test_bist();
+    int row_before, col_before, slot_before;
+    logic [7:0] data;
+    $display("test: bist");
+
+    // Refusals, one condition at a time
+    quiet();
+    row_cmd(UOD_ROP_ACT, 3, 17'd1);
+    tick(30);
+    start_case("start with a bank open", 0, 0, 0, 0);
+    row_cmd(UOD_ROP_PRE, 3);
+    tick(10);
+    start_case("start with the ACT of its own cycle", 1, UOD_ROP_ACT, 12, 0);
+    tick(30);
+    row_cmd(UOD_ROP_PRE, 12);
+    tick(10);
+    start_case("start with the REFAB of its own cycle", 1, UOD_ROP_REFAB, 0, 0);
+    start_case("start inside the REFAB slot", 0, 0, 0, 0);
+    tick(200);
+    start_case("start with the NRR of its own cycle", 1, UOD_ROP_NRR, 4, 0);
+    tick(150);
+    row_rpr_busy = 1'b1;
+    start_case("start while a repair is busy", 0, 0, 0, 0);
+    row_rpr_busy = 1'b0;
+    row_rtab_reloading = 1'b1;
+    start_case("start during a reload", 0, 0, 0, 0);
+    row_rtab_reloading = 1'b0;
+    extra_busy[17] = 1'b1;
+    start_case("start with one bank inside a slot", 0, 0, 0, 0);
+    extra_busy = '0;
+
+    // A repair taken in cycle t+1 refuses the start
+    begin
+      int refused_before = n_bist_refused;
+      regw_now(UOD_REG_BIST_CMD, 8'h01);
+      tick();
+      row_rpr_take = 1'b1;
+      tick(3);
+      expect_count("start with a repair taken in t+1", n_bist_refused - refused_before, 1);
+    end
+
+    // The PRE of cycle t closes the last open bank, so the start is accepted
+    row_cmd(UOD_ROP_ACT, 9, 17'd2);
+    tick(30);
+    clear_flags();
+    start_case("start with the PRE of the last open bank", 1, UOD_ROP_PRE, 9, 1);
+
+    // Inside the period every host command is dropped with the slot flag
+    row_before = n_row_dispatch;
+    col_before = n_col_dispatch;
+    slot_before = n_slot_dispatch;
+    row_cmd(UOD_ROP_ACT, 5, 17'd3);
+    row_cmd(UOD_ROP_REFAB, 0);
+    row_cmd(UOD_ROP_PRE, 20);
+    col_cmd(UOD_COP_RD, 5);
+    tick(4);
+    expect_count("row commands during the period", n_row_dispatch - row_before, 0);
+    expect_count("slot commands during the period", n_slot_dispatch - slot_before, 0);
+    expect_count("column commands during the period", n_col_dispatch - col_before, 0);
+    expect_first("ACT during the period", UOD_VIOL_SLOT, 5);
+    expect_flag("PRE to a closed bank during the period", UOD_VIOL_STATE, 0);
+    start_case("start during the period", 0, 0, 0, 0);
+    regw(UOD_REG_BIST_CMD, 8'h03);
+    tick(2);
+
+    // bist_end in cycle x: the ACT of x is dropped, the one of x+1 executed
+    clear_flags();
+    row_before = n_row_dispatch;
+    bist_end = 1'b1;
+    set_row(UOD_ROP_ACT, 5, 17'd3);
+    tick();
+    set_row(UOD_ROP_ACT, 6, 17'd4);
+    tick();
+    tick(4);
+    expect_count("ACTs in the end cycle and the one after", n_row_dispatch - row_before, 1);
+    expect_open("ACT in the end cycle", 5, 0);
+    expect_open("ACT in the cycle after the end", 6, 1);
+    expect_first("ACT in the end cycle", UOD_VIOL_SLOT, 5);
+
+    // A start right after the period is accepted again once the banks close
+    quiet();
+    start_case("start after the period", 0, 0, 0, 1);
+    end_period();
+    tick(4);
+
+    // Start before init done
+    row_init_done = 1'b0;
+    start_case("start before init done", 0, 0, 0, 0);
+    row_init_done = 1'b1;
+
+    // Register group: the entry follows BIST_IDX from the cycle after its write
+    foreach (bist_entry_slot[slot]) bist_entry_slot[slot] = {$urandom} ^ (32'(slot) << 28);
+    regw(UOD_REG_BIST_IDX, 8'h05);
+    regr(UOD_REG_BIST_ENTRY, data);
+    expect_byte("BIST_ENTRY byte 0 after BIST_IDX", data, bist_entry_slot[5][7:0]);
+    bist_entry_slot[5] = ~bist_entry_slot[5];
+    regr(UOD_REG_BIST_ENTRY + 8'd3, data);
+    expect_byte("BIST_ENTRY byte 3 from the latch", data, {4'h0, ~bist_entry_slot[5][27:24]});
+    regw_now(UOD_REG_BIST_IDX, 8'h0A);
+    tick();
+    regr(UOD_REG_BIST_ENTRY, data);
+    expect_byte("BIST_ENTRY byte 0 in the cycle after BIST_IDX", data,
+                bist_entry_slot[10][7:0]);
+    bist_skip_cnt = 24'hA5_5A_3C;
+    regr(UOD_REG_BIST_SKIP, data);
+    bist_skip_cnt = 24'h00_00_00;
+    regr(UOD_REG_BIST_SKIP + 8'd2, data);
+    expect_byte("BIST_SKIP byte 2 from the latch", data, 8'hA5);
+  endtask
 
   task automatic random_traffic(input int cycles);
     int banks[6] = '{0, 1, 4, 5, 9, 31};
@@ -2960,7 +3312,7 @@ module uod_cmd_tb;
       if (pick < 10) begin
         reg_req  = 1'b1;
         reg_wr   = 1'b0;
-        reg_addr = $urandom_range(0, 'hCF);
+        reg_addr = $urandom_range(0, 'hE3);
       end else if (pick < 13) begin
         regw_now(UOD_REG_VIOL, 8'($urandom));
       end else if (pick < 15) begin
@@ -2973,6 +3325,8 @@ module uod_cmd_tb;
         regw_now(UOD_REG_CHK_CMD, 8'($urandom));
       end else if (pick < 19) begin
         regw_now(UOD_REG_LOG_CTL + $urandom_range(0, 2), 8'($urandom));
+      end else if (pick < 20) begin
+        regw_now(UOD_REG_BIST_CTL + $urandom_range(0, 3), 8'($urandom));
       end
       if ($urandom_range(0, 99) < 2) extra_busy[$urandom_range(0, 31)] = 1'b1;
       if ($urandom_range(0, 99) < 4) extra_busy = '0;
@@ -2993,6 +3347,8 @@ module uod_cmd_tb;
         row_rtab_untrust_bank  = ($urandom_range(0, 3) == 0) ? 5'($urandom) :
             5'(banks[$urandom_range(0, 5)]);
       end
+      if ($urandom_range(0, 299) == 0) bist_end = 1'b1;
+      if ($urandom_range(0, 99) == 0) row_rpr_take = 1'b1;
       if ($urandom_range(0, 999) == 0) row_init_done = ~row_init_done;
       if (!row_init_done && $urandom_range(0, 19) == 0) row_init_done = 1'b1;
       if ($urandom_range(0, 63) == 0) randomize_standins();
@@ -3041,7 +3397,7 @@ module uod_cmd_tb;
     tick(4);
 
     if (!(test inside {"registers", "spacing", "drops", "flags", "nrr", "reset", "strap",
-                       "checks", "log", "rtab", "random"}))
+                       "checks", "log", "rtab", "rcd_floor", "bist", "random"}))
       test = "all";
     if (test == "all" || test == "registers") test_registers();
     if (test == "all" || test == "spacing") test_spacing();
@@ -3053,6 +3409,8 @@ module uod_cmd_tb;
     if (test == "all" || test == "checks") test_checks();
     if (test == "all" || test == "log") test_log();
     if (test == "all" || test == "rtab") test_rtab();
+    if (test == "all" || test == "rcd_floor") test_rcd_floor();
+    if (test == "all" || test == "bist") test_bist();
     if (test == "all" || test == "random") test_random();
     tick(10);
 
@@ -3060,6 +3418,8 @@ module uod_cmd_tb;
              checks, errors, n_row_dispatch, n_slot_dispatch, n_nrr_dispatch, n_col_dispatch);
     $display("uod_cmd_tb: %0d cycles with both faults, %0d clears with a fault, %0d faults at 255",
              n_chk_both, n_chk_clear_pulse, n_chk_saturated);
+    $display("uod_cmd_tb: %0d self-test starts accepted, %0d refused, %0d tRCD floor drops",
+             n_bist_go, n_bist_refused, n_floor_drop);
     if (checks < 1000) $fatal(1, "too few checks ran: %0d", checks);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");

@@ -8,6 +8,7 @@ module uod_datapath_tb;
   `include "uod_ops.vh"
   `include "uod_pipe.vh"
   `include "uod_hmatrix.vh"
+  `include "uod_regmap.vh"
 
   localparam int NUM_SINGLES = UOD_CW_W;
   localparam int NUM_DOUBLES = UOD_CW_W * (UOD_CW_W - 1) / 2;
@@ -56,6 +57,15 @@ module uod_datapath_tb;
   logic  [ UOD_ROW_W-1:0] ecs_col_row = '0;
   logic  [ UOD_COL_W-1:0] ecs_col_col = '0;
   logic                   rmw_ecs_col_gnt;
+
+  logic                   bist_col_req = 1'b0;
+  logic  [UOD_BANK_W-1:0] bist_col_bank = '0;
+  logic  [ UOD_COL_W-1:0] bist_col_col = '0;
+  logic                   bist_col_rd = 1'b0;
+  logic                   bist_col_wr = 1'b0;
+  logic  [UOD_BPAT_W-1:0] bist_col_pat = '0;
+  logic                   rmw_raw_valid;
+  logic  [UOD_BPAT_W-1:0] rmw_raw_pat;
 
   logic                   reg_ecc_bypass = 1'b0;
   logic                   reg_chk_ovr_en = 1'b0;
@@ -116,6 +126,14 @@ module uod_datapath_tb;
   logic                   chk_wr_fail;
   logic                   chk_rd_fail;
 
+  // Errant-address log, with no row lane traffic and no repair
+  logic                   reg_log_clr = 1'b0;
+  logic  [           3:0] reg_log_idx = '0;
+  logic  [          63:0] log_entry;
+  logic  [          15:0] log_events;
+  logic  [          15:0] log_lost;
+  logic  [          15:0] log_missed;
+
   uod_rmw u_rmw (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -139,6 +157,12 @@ module uod_datapath_tb;
       .ecs_col_row     (ecs_col_row),
       .ecs_col_col     (ecs_col_col),
       .rmw_ecs_col_gnt (rmw_ecs_col_gnt),
+      .bist_col_req    (bist_col_req),
+      .bist_col_bank   (bist_col_bank),
+      .bist_col_col    (bist_col_col),
+      .bist_col_rd     (bist_col_rd),
+      .bist_col_wr     (bist_col_wr),
+      .bist_col_pat    (bist_col_pat),
       .reg_ecc_bypass  (reg_ecc_bypass),
       .arr_rd_en       (arr_rd_en),
       .arr_rd_bank     (arr_rd_bank),
@@ -153,6 +177,8 @@ module uod_datapath_tb;
       .rmw_wr_mark     (rmw_wr_mark),
       .rmw_wr_host     (rmw_wr_host),
       .rmw_wr_row      (rmw_wr_row),
+      .rmw_raw_valid   (rmw_raw_valid),
+      .rmw_raw_pat     (rmw_raw_pat),
       .rmw_log_bank    (rmw_log_bank),
       .rmw_log_row     (rmw_log_row),
       .rmw_log_col     (rmw_log_col),
@@ -196,6 +222,8 @@ module uod_datapath_tb;
       .rmw_wr_data    (rmw_wr_data),
       .rmw_wr_mark    (rmw_wr_mark),
       .rmw_wr_host    (rmw_wr_host),
+      .rmw_raw_valid  (rmw_raw_valid),
+      .rmw_raw_pat    (rmw_raw_pat),
       .reg_chk_ovr_en (reg_chk_ovr_en),
       .reg_chk_ovr_val(reg_chk_ovr_val),
       .reg_inj_arm    (reg_inj_arm),
@@ -236,6 +264,48 @@ module uod_datapath_tb;
       .chk_test_en (chk_test_rd),
       .chk_test_pos(chk_tpos),
       .chk_fail    (chk_rd_fail)
+  );
+
+  uod_log u_log (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dec_res_valid    (dec_res_valid),
+      .dec_res_src      (dec_res_src),
+      .dec_res_corr     (dec_res_corr),
+      .dec_res_ue       (dec_res_ue),
+      .dec_res_qmark    (dec_res_qmark),
+      .dec_res_syn      (dec_res_syn),
+      .rmw_log_bank     (rmw_log_bank),
+      .rmw_log_row      (rmw_log_row),
+      .rmw_log_col      (rmw_log_col),
+      .rmw_log_fwd      (rmw_log_fwd),
+      .rmw_wr_valid     (rmw_wr_valid),
+      .rmw_wr_bank      (rmw_wr_bank),
+      .rmw_wr_row       (rmw_wr_row),
+      .rmw_wr_col       (rmw_wr_col),
+      .arr_a_valid      (1'b0),
+      .arr_a_op         (UOD_AOP_ACT),
+      .arr_a_bank       (5'd0),
+      .arr_a_prow       (18'd0),
+      .arr_b_valid      (1'b0),
+      .arr_b_op         (UOD_AOP_ACT),
+      .arr_b_bank       (5'd0),
+      .arr_b_prow       (18'd0),
+      .row_log_ret_valid(1'b0),
+      .row_log_ret_bank (5'd0),
+      .row_log_ret_row  (17'd0),
+      .row_log_ret_tag  (5'd0),
+      .row_log_rel_valid(1'b0),
+      .row_log_rel_bank (5'd0),
+      .row_log_rel_mask (4'd0),
+      .row_log_rel_rows (68'd0),
+      .reg_log_en       (1'b1),
+      .reg_log_clr      (reg_log_clr),
+      .reg_log_idx      (reg_log_idx),
+      .log_entry        (log_entry),
+      .log_events       (log_events),
+      .log_lost         (log_lost),
+      .log_missed       (log_missed)
   );
 
   // ==========================================================================
@@ -375,8 +445,15 @@ module uod_datapath_tb;
     key_t                 key;
     cw_t                  codeword;
     bit                   altered;
+    bit                   raw;
     logic [UOD_ROW_W-1:0] row;
   } write_exp_t;
+
+  // Codeword that the array returns for a march read
+  typedef struct {
+    longint due;
+    cw_t    codeword;
+  } raw_read_t;
 
   // Log address of a decoded read, with the forwarding flag of a write on the
   // masked-write path
@@ -436,6 +513,16 @@ module uod_datapath_tb;
   int                                     rd_fail_seen = 0;
   int                                     ecs_writebacks = 0;
 
+  // March ops and what the host side saw of them
+  read_exp_t                              march_res_q           [    $];
+  raw_read_t                              march_raw_q           [    $];
+  int                                     march_reads = 0;
+  int                                     march_writes = 0;
+  int                                     march_flagged = 0;
+  int                                     march_codes           [4] = '{0, 0, 0, 0};
+  logic       [  2*UOD_CHK_W+1:0]         capture_seen = '0;
+  bit                                     raw_prev = 1'b0;
+
   // Per-phase counts of what the decoder reported on the host port
   string                                  phase = "reset";
   int                                     host_reads = 0;
@@ -464,6 +551,8 @@ module uod_datapath_tb;
       wr_fail_due = 1'b0;
       rd_fail_due = 1'b0;
       ecs_col_req <= 1'b0;
+      capture_seen = '0;
+      raw_prev = 1'b0;
     end else begin
       // Host reads
       if (host_rvalid) begin
@@ -504,6 +593,13 @@ module uod_datapath_tb;
         void'(read_q.pop_front());
       end
 
+      // Capture registers load with host reads only
+      if (host_rvalid) begin
+        capture_seen = {dec_last_syn, dec_last_chk, dec_last_corr, dec_last_ue};
+      end else if ({dec_last_syn, dec_last_chk, dec_last_corr, dec_last_ue} !== capture_seen) begin
+        fail("capture registers changed without a host read");
+      end
+
       // Array writes
       if (arr_wr_en) begin
         if (write_q.size() == 0 || write_q[0].due != cycle) begin
@@ -536,13 +632,60 @@ module uod_datapath_tb;
       if (rmw_wr_valid) begin
         if (write_q.size() == 0 || write_q[0].due != cycle + 1) begin
           fail("merge-stage write without an expected array write");
+        end else if (write_q[0].raw) begin
+          fail("merged write in the slot of a raw march write");
         end else if (rmw_wr_row !== write_q[0].row) begin
           fail($sformatf("write row %0d, expected %0d", rmw_wr_row, write_q[0].row));
         end
       end
 
-      // Log address, forwarding flag and qualified half mark of every result
-      if (dec_res_valid) begin
+      // Raw march writes stay out of the write history and the log
+      if (rmw_raw_valid) begin
+        if (write_q.size() == 0 || write_q[0].due != cycle + 1 || !write_q[0].raw) begin
+          fail("raw write at the merge stage without an expected raw write");
+        end
+      end
+      if (raw_prev && u_rmw.hist_valid[0]) fail("raw write entered the write history");
+      raw_prev = rmw_raw_valid;
+
+      // Array data of march reads
+      if (march_raw_q.size() != 0 && march_raw_q[0].due == cycle) begin
+        raw_read_t raw_read;
+        raw_read = march_raw_q.pop_front();
+        checks++;
+        if (arr_rd_data !== raw_read.codeword) begin
+          fail($sformatf("march read returned %h, expected %h", arr_rd_data, raw_read.codeword));
+        end
+      end
+
+      // Self-test results reach the result bus alone, never the log address
+      // check, and carry no forwarding flag
+      if (dec_res_valid && dec_res_src == UOD_SRC_BIST) begin
+        bit expected_qmark;
+        if (march_res_q.size() == 0 || march_res_q[0].due != cycle ||
+            read_qmark_q.size() == 0) begin
+          fail("unexpected self-test result");
+        end else begin
+          expected = march_res_q.pop_front();
+          expected_qmark = read_qmark_q.pop_front();
+          checks++;
+          if (dec_res_data !== expected.data || dec_res_corr !== expected.corr ||
+              dec_res_ue !== expected.ue || dec_res_qmark !== expected_qmark || rmw_log_fwd) begin
+            fail($sformatf(
+                 "self-test result %h corr %b ue %b qmark %b fwd %b, expected %h %b %b %b 0",
+                 dec_res_data,
+                 dec_res_corr,
+                 dec_res_ue,
+                 dec_res_qmark,
+                 rmw_log_fwd,
+                 expected.data,
+                 expected.corr,
+                 expected.ue,
+                 expected_qmark
+                 ));
+          end
+        end
+      end else if (dec_res_valid) begin
         log_exp_t expected_log;
         bit       expected_qmark;
         if (!log_sched.exists(cycle) || read_qmark_q.size() == 0) begin
@@ -629,8 +772,13 @@ module uod_datapath_tb;
 
       // ECS grants
       if (rmw_ecs_col_gnt && cmd_col_valid_p2) fail("ECS granted in a host slot");
-      if (ecs_col_req && !cmd_col_valid_p2 && !rmw_ecs_col_gnt)
+      if (rmw_ecs_col_gnt && bist_col_req) fail("ECS granted in the cycle of a march op");
+      if (ecs_col_req && !cmd_col_valid_p2 && !bist_col_req && !rmw_ecs_col_gnt)
         fail("free slot not granted to ECS");
+      if (march_res_q.size() != 0 && march_res_q[0].due < cycle) begin
+        fail("self-test result missing");
+        void'(march_res_q.pop_front());
+      end
       if (rmw_ecs_col_gnt) begin
         if (ecs_q.size() == 0) fail("grant without a request");
         else ecs_granted(ecs_q.pop_front());
@@ -710,6 +858,7 @@ module uod_datapath_tb;
     repeat (count) begin
       @(negedge clk);
       cmd_col_valid_p2 = 1'b0;
+      bist_col_req     = 1'b0;
     end
   endtask
 
@@ -777,6 +926,7 @@ module uod_datapath_tb;
     cw_t      codeword;
     decoded_t old;
     key              = key_of(bank, col);
+    bist_col_req     = 1'b0;
     cmd_col_valid_p2 = 1'b1;
     cmd_col_op_p2    = op;
     cmd_col_bank_p2  = bank[UOD_BANK_W-1:0];
@@ -867,7 +1017,8 @@ module uod_datapath_tb;
 
   task automatic drain();
     idle(DRAIN_CYCLES);
-    while (read_q.size() != 0 || write_q.size() != 0 || ecs_q.size() != 0 || ecs_res_q.size() != 0)
+    while (read_q.size() != 0 || write_q.size() != 0 || ecs_q.size() != 0 || ecs_res_q.size() != 0 ||
+           march_res_q.size() != 0)
       idle();
     idle(2);
   endtask
@@ -2162,6 +2313,197 @@ module uod_datapath_tb;
     $display("checkers, all: %0d write and %0d read pulses", wr_fail_seen, rd_fail_seen);
   endtask
 
+  // ==========================================================================
+  // Self-test march ops
+  // ==========================================================================
+
+  localparam int MARCH_BANK = 9;
+  localparam int MARCH_LOG_COL = 5;
+
+  // Background of the march, bit i = inverse ^ (checkerboard & (r[0] ^ c[0] ^ i[0]))
+  function automatic cw_t march_codeword(input int bank, input int col, input bit checkerboard,
+                                         input bit inverse);
+    cw_t result;
+    for (int pos = 0; pos < UOD_CW_W; pos++) begin
+      result[pos] = inverse ^ (checkerboard & (open_row[bank][0] ^ col[0] ^ pos[0]));
+    end
+    return result;
+  endfunction
+
+  // Pattern code on the column port: the alternate bit and the value of bit 0
+  function automatic logic [UOD_BPAT_W-1:0] march_code(input int bank, input int col,
+                                                       input bit checkerboard, input bit inverse);
+    logic [UOD_BPAT_W-1:0] code;
+    code[UOD_BPAT_ALT]   = checkerboard;
+    code[UOD_BPAT_PHASE] = inverse ^ (checkerboard & (open_row[bank][0] ^ col[0]));
+    return code;
+  endfunction
+
+  // One march op in this cycle: a raw read, a raw write four cycles later,
+  // or both
+  task automatic march_op(input int bank, input int col, input bit rd, input bit wr,
+                          input bit checkerboard, input bit inverse);
+    key_t key = key_of(bank, col);
+    @(negedge clk);
+    cmd_col_valid_p2 = 1'b0;
+    bist_col_req     = 1'b1;
+    bist_col_bank    = bank[UOD_BANK_W-1:0];
+    bist_col_col     = col[UOD_COL_W-1:0];
+    bist_col_rd      = rd;
+    bist_col_wr      = wr;
+    bist_col_pat     = march_code(bank, col, checkerboard, inverse);
+    if (rd) begin
+      cw_t       codeword = ref_get(key);
+      decoded_t  decoded = model_decode(codeword);
+      read_exp_t result;
+      if (!can_read(key)) fail("testbench issued a march read inside the write-to-read window");
+      result.due  = cycle + READ_DUE;
+      result.data = decoded.corrected;
+      result.corr = decoded.corr;
+      result.ue   = decoded.ue;
+      result.syn  = decoded.syn;
+      result.chk  = codeword[UOD_CW_W-1:UOD_DATA_W];
+      march_res_q.push_back(result);
+      march_raw_q.push_back('{due: cycle + 1, codeword: codeword});
+      march_reads++;
+      march_flagged += decoded.corr || decoded.ue;
+    end
+    if (wr) begin
+      write_exp_t write;
+      write.due      = cycle + WRITE_DUE;
+      write.key      = key;
+      write.codeword = march_codeword(bank, col, checkerboard, inverse);
+      write.altered  = 1'b1;
+      write.raw      = 1'b1;
+      write.row      = open_row[bank];
+      write_q.push_back(write);
+      ref_cw[key]     = write.codeword;
+      last_write[key] = cycle;
+      march_writes++;
+      march_codes[bist_col_pat]++;
+    end
+  endtask
+
+  // Every background is a codeword, so failing cells are planted between
+  // the elements to give the reads something to correct or flag.
+  function automatic void march_fault(input int bank, input int col, input int flips);
+    cw_t codeword = ref_get(key_of(bank, col));
+    int  first = $urandom_range(UOD_CW_W - 1);
+    codeword[first] = ~codeword[first];
+    if (flips > 1) codeword[(first+1+$urandom_range(UOD_CW_W-2))%UOD_CW_W] ^= 1'b1;
+    plant(bank, col, codeword);
+  endfunction
+
+  // The three elements over every codeword of a row, one op a cycle. With
+  // gaps set, every fourth read of the last element leaves a free cycle.
+  task automatic march_row(input int bank, input bit checkerboard, input bit gaps);
+    for (int col = 0; col < UOD_NUM_COLS; col++) march_op(bank, col, 1'b0, 1'b1, checkerboard, 1'b0);
+    march_fault(bank, 3, 1);
+    march_fault(bank, 8, 2);
+    for (int col = 0; col < UOD_NUM_COLS; col++) march_op(bank, col, 1'b1, 1'b1, checkerboard, 1'b1);
+    march_fault(bank, 12, 1);
+    march_fault(bank, 20, 2);
+    for (int col = 0; col < UOD_NUM_COLS; col++) begin
+      march_op(bank, col, 1'b1, 1'b0, checkerboard, 1'b1);
+      if (gaps && col % 4 == 3) idle();
+    end
+    idle();
+  endtask
+
+  // March rows under every test mode. Their reads reach neither the host
+  // port, the capture registers nor the log, their writes are skipped by the
+  // write check, set no written bit and take no armed injection.
+  task automatic test_march();
+    int   events_before;
+    int   events_after;
+    int   reads_before = march_reads;
+    int   flagged_before = march_flagged;
+    int   grants_before = ecs_grants;
+    logic [UOD_LOG_ENTRY_W-1:0] entry;
+    start_phase(model_x4 ? "x4 march" : "march");
+
+    // Log entry on a codeword that the march overwrites
+    idle();
+    reg_log_clr = 1'b1;
+    idle();
+    reg_log_clr = 1'b0;
+    begin
+      cw_t codeword = model_encode(random_data(), MARK_NONE);
+      codeword[17] = ~codeword[17];
+      plant(MARCH_BANK, MARCH_LOG_COL, codeword);
+      host_cmd(UOD_COP_RD, MARCH_BANK, MARCH_LOG_COL, '0, '0);
+    end
+    drain();
+    reg_log_idx   = '0;
+    events_before = int'(log_events);
+    #1;
+    if (events_before != 1 || !log_entry[UOD_LOG_F_VALID] || log_entry[UOD_LOG_F_WRITTEN] ||
+        int'(log_entry[UOD_LOG_F_COL+:UOD_COL_W]) != MARCH_LOG_COL) begin
+      fail($sformatf("log setup: %0d events, entry %h", events_before, log_entry));
+    end
+
+    // Override set and an injection armed through a whole row
+    arm_injection(7, 0, 1'b0, 1);
+    reg_chk_ovr_val = 8'hC3;
+    reg_chk_ovr_en  = 1'b1;
+    march_row(MARCH_BANK, 1'b0, 1'b0);
+    reg_chk_ovr_en = 1'b0;
+
+    // ECS reads in the free cycles between march ops
+    for (int col = 0; col < 8; col++) begin
+      cw_t codeword = model_encode(random_data(), MARK_NONE);
+      codeword[col*9] = ~codeword[col*9];
+      plant(20, col, codeword);
+      ecs_q.push_back('{bank: 20, col: col, stale: 1'b0, read_cw: '0});
+    end
+    march_row(MARCH_BANK + 1, 1'b1, 1'b1);
+
+    // Checker test of both trees
+    chk_test_wr = 1'b1;
+    chk_test_rd = 1'b1;
+    chk_tpos    = 8'd131;
+    march_row(MARCH_BANK + 2, 1'b1, 1'b0);
+    chk_test_wr = 1'b0;
+    chk_test_rd = 1'b0;
+    drain();
+
+    #1;
+    // The eight ECS reads found one flipped bit each and are the only events
+    if (int'(log_events) != events_before + 8 || log_missed != '0 ||
+        log_entry[UOD_LOG_F_WRITTEN]) begin
+      fail($sformatf("log after the march: %0d events, %0d missed, entry %h", log_events,
+                     log_missed, log_entry));
+    end
+    if (!reg_inj_arm) fail("armed injection taken by the march");
+    if (ecs_grants - grants_before != 8) fail("ECS reads not granted between march ops");
+
+    // The next host write takes the injection and sets the written bit
+    host_cmd(UOD_COP_WR, MARCH_BANK, MARCH_LOG_COL, random_data(), '0);
+    drain();
+    #1;
+    if (reg_inj_arm || !log_entry[UOD_LOG_F_WRITTEN]) begin
+      fail($sformatf("host write after the march: arm %b, entry %h", reg_inj_arm, log_entry));
+    end
+
+    // Host reads of marched codewords, and a logged error after the march
+    for (int col = 0; col < 4; col++) host_cmd(UOD_COP_RD, MARCH_BANK + 1, col, '0, '0);
+    begin
+      cw_t codeword = model_encode(random_data(), MARK_NONE);
+      codeword[40] = ~codeword[40];
+      idle();
+      plant(MARCH_BANK + 3, 7, codeword);
+      host_cmd(UOD_COP_RD, MARCH_BANK + 3, 7, '0, '0);
+    end
+    drain();
+    events_after = int'(log_events);
+    if (events_after <= events_before) fail("host read error after the march not logged");
+
+    $display("%s: %0d reads (%0d flagged), %0d ECS grants, %0d log events", phase,
+             march_reads - reads_before, march_flagged - flagged_before,
+             ecs_grants - grants_before, events_after - events_before);
+    if (march_flagged - flagged_before == 0) fail("no march read decoded as an error");
+  endtask
+
   // Array against the model
   task automatic check_array();
     int compared = 0;
@@ -2216,6 +2558,15 @@ module uod_datapath_tb;
     test_ecs_landing();
     set_org(1'b0);
     test_checkers();
+    test_march();
+    set_org(1'b1);
+    test_march();
+    set_org(1'b0);
+    $display("march: %0d writes, pattern codes %0d %0d %0d %0d", march_writes, march_codes[0],
+             march_codes[1], march_codes[2], march_codes[3]);
+    foreach (march_codes[code]) begin
+      if (march_codes[code] == 0) fail($sformatf("no raw write with pattern code %0d", code));
+    end
     test_reset();
     drain();
     check_array();

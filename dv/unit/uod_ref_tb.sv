@@ -81,6 +81,19 @@ module uod_ref_tb;
   logic [ UOD_PROW_W-1:0] ecs_lb_prow;
   logic                   ref_lb_ecs_gnt;
 
+  logic                   bist_active = 1'b0;
+  logic                   bist_bank_req = 1'b0;
+  logic [ UOD_BANK_W-1:0] bist_bank_sel = '0;
+  logic                   bist_bank_rel = 1'b0;
+  logic                   bist_end_req = 1'b0;
+  logic                   ref_bist_gnt;
+  logic                   ref_bist_idle;
+  logic                   bist_lb_req = 1'b0;
+  logic [            2:0] bist_lb_op = UOD_AOP_ACT;
+  logic [ UOD_BANK_W-1:0] bist_lb_bank = '0;
+  logic [ UOD_PROW_W-1:0] bist_lb_prow = '0;
+  logic                   ref_lb_bist_gnt;
+
   logic                   arr_b_valid;
   logic [            2:0] arr_b_op;
   logic [ UOD_BANK_W-1:0] arr_b_bank;
@@ -136,6 +149,18 @@ module uod_ref_tb;
       .ecs_lb_bank       (ecs_lb_bank),
       .ecs_lb_prow       (ecs_lb_prow),
       .ref_lb_ecs_gnt    (ref_lb_ecs_gnt),
+      .bist_active       (bist_active),
+      .bist_bank_req     (bist_bank_req),
+      .bist_bank_sel     (bist_bank_sel),
+      .bist_bank_rel     (bist_bank_rel),
+      .bist_end_req      (bist_end_req),
+      .ref_bist_gnt      (ref_bist_gnt),
+      .ref_bist_idle     (ref_bist_idle),
+      .bist_lb_req       (bist_lb_req),
+      .bist_lb_op        (bist_lb_op),
+      .bist_lb_bank      (bist_lb_bank),
+      .bist_lb_prow      (bist_lb_prow),
+      .ref_lb_bist_gnt   (ref_lb_bist_gnt),
       .arr_b_valid       (arr_b_valid),
       .arr_b_op          (arr_b_op),
       .arr_b_bank        (arr_b_bank),
@@ -156,6 +181,28 @@ module uod_ref_tb;
   longint cycle = 0;
   int     errors = 0;
   bit     trace = 0;
+
+  // Self-test period: march stand-in and period checks
+  localparam int MARCH_OPEN = 200;
+  bit     period_q;
+  bit     step_in_period     [NB];
+  int     march_state;
+  int     march_rows         [ $];
+  int     march_bank_m;
+  bit     march_held;
+  longint march_next;
+  longint march_req_since;
+  longint march_gnt_wait_max;
+  int     march_rows_done;
+  int     period_rows0;
+  int     period_refs;
+  int     period_credit_max;
+  int     period_credit_min;
+  int     period_steps;
+  int     period_overflows;
+  longint ref_due_since      [NB];
+  longint ref_latency_max;
+  int     priority_checks;
 
   function automatic void fail(input string text);
     errors++;
@@ -272,6 +319,8 @@ module uod_ref_tb;
       step_ready[b]  = 0;
       step_end[b]    = 0;
       step_go[b]     = 0;
+      step_in_period[b] = 0;
+      ref_due_since[b] = -1;
       bank_jobs[b].delete();
       close_due[b].delete();
       sweep_seen[b].delete();
@@ -289,6 +338,10 @@ module uod_ref_tb;
     sweep_order_ok     = 1;
     sweep_expect_group = 0;
     sweep_expect_bank  = 0;
+    period_q           = 0;
+    march_state        = 0;
+    march_held         = 0;
+    march_rows.delete();
   endtask
 
   // ==========================================================================
@@ -321,6 +374,9 @@ module uod_ref_tb;
       ecs_done_q  <= 1'b0;
       mit_lb_req  <= 1'b0;
       ecs_lb_req  <= 1'b0;
+      bist_bank_req <= 1'b0;
+      bist_bank_rel <= 1'b0;
+      bist_lb_req <= 1'b0;
       if (arr_b_valid || ref_mit_go || ref_ecs_go || ref_busy != '0) fail("activity during reset");
     end else begin
       check_busy(t);
@@ -330,6 +386,9 @@ module uod_ref_tb;
       nrr_close_model(t);
       mit_model(t);
       ecs_model(t);
+      march_model(t);
+      period_checks(t);
+      period_q = bist_active;
     end
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
@@ -358,7 +417,7 @@ module uod_ref_tb;
     b = arr_b_bank;
     if (arr_b_op != UOD_AOP_REFCLR) begin
       bit in_win;
-      in_win = (t >= slot_s[b] + 4 && t <= deadline(b)) || (t <= prev_win_hi[b]);
+      in_win = (t >= slot_s[b] + 4 && t <= deadline(b)) || (t <= prev_win_hi[b]) || period_q;
       if (!in_win) fail($sformatf("lane B op %0d to bank %0d outside its window", arr_b_op, b));
     end
     case (arr_b_op)
@@ -412,7 +471,16 @@ module uod_ref_tb;
       int b;
       b = arr_b_bank;
       exec[b] = 1;
-      if (!ref_expect[b]) fail($sformatf("unexpected REF to bank %0d", b));
+      if (period_q) begin
+        if (credit_m[b] <= 0) fail($sformatf("REF to bank %0d in the period at credit %0d", b,
+                                             credit_m[b]));
+        period_refs++;
+        if (ref_due_since[b] >= 0 && t - ref_due_since[b] > ref_latency_max)
+          ref_latency_max = t - ref_due_since[b];
+        ref_due_since[b] = -1;
+      end else if (!ref_expect[b]) begin
+        fail($sformatf("unexpected REF to bank %0d", b));
+      end
       ref_expect[b] = 0;
       if (int'(arr_b_prow) != ptr_m[b])
         fail($sformatf("REF to bank %0d group %0d, model %0d", b, arr_b_prow, ptr_m[b]));
@@ -427,8 +495,14 @@ module uod_ref_tb;
       if (tick && !exec[b]) begin
         if (credit_m[b] == UOD_CREDIT_MAX) viol_expect.push_back(b);
         else credit_m[b]++;
+        if (period_q && credit_m[b] == UOD_CREDIT_MAX) period_overflows++;
       end else if (exec[b] && !tick) begin
         credit_m[b]--;
+      end
+      if (period_q) begin
+        if (credit_m[b] > period_credit_max) period_credit_max = credit_m[b];
+        if (credit_m[b] < period_credit_min) period_credit_min = credit_m[b];
+        if (credit_m[b] > 0 && ref_due_since[b] < 0) ref_due_since[b] = t;
       end
     end
     if (ref_ref_viol_valid) begin
@@ -544,7 +618,13 @@ module uod_ref_tb;
       int b;
       b = ref_mit_go_bank;
       if (step_on[b]) fail("go for a bank with a running step");
-      if (t > slot_s[b] + slot_len_m[b] + 3 || t < slot_s[b] + 2) fail("go outside the slot");
+      if (!period_q && (t > slot_s[b] + slot_len_m[b] + 3 || t < slot_s[b] + 2))
+        fail("go outside the slot");
+      if (period_q && (ref_mit_go_kind != UOD_MJOB_PENDING || pend_steps[b] == 0))
+        fail($sformatf("step of kind %0d in the period in bank %0d", ref_mit_go_kind, b));
+      if (period_q && march_held && march_bank_m == b) fail("step in the bank the march holds");
+      if (period_q) period_steps++;
+      step_in_period[b] = period_q;
       step_on[b]    = 1;
       step_idx[b]   = 0;
       step_go[b]    = t;
@@ -553,7 +633,7 @@ module uod_ref_tb;
       kind_count[ref_mit_go_kind]++;
       if (slot_kind[b] == UOD_SLOT_NRR && bank_jobs[b].size() != 0)
         fail($sformatf("second job in the NRR slot of bank %0d", b));
-      if ((slot_kind[b] == UOD_SLOT_NRR) != (ref_mit_go_kind == UOD_MJOB_NRR))
+      if (!period_q && (slot_kind[b] == UOD_SLOT_NRR) != (ref_mit_go_kind == UOD_MJOB_NRR))
         fail($sformatf("step kind %0d in a slot of kind %0d", ref_mit_go_kind, slot_kind[b]));
       if (ref_mit_go_kind == UOD_MJOB_HELD) begin
         if (!held_m[b] || pend_steps[b] > 0) fail("held step without a held request or with pending work");
@@ -567,14 +647,15 @@ module uod_ref_tb;
       if (trace)
         $display("  [%0d] go bank %0d kind %0d slot %0d", t, b, ref_mit_go_kind, slot_s[b]);
       step_busy_q[b] <= 1'b1;
-      check_step_admission(b, t);
+      if (!period_q) check_step_admission(b, t);
     end
     for (int b = 0; b < NB; b++) begin
       if (step_on[b] && step_idx[b] == STEP_OPS && t + 1 == step_end[b]) begin
         step_on[b] = 0;
         step_busy_q[b] <= 1'b0;
         steps_done++;
-        if (step_end[b] > deadline(b)) fail($sformatf("step of bank %0d overran its slot", b));
+        if (!step_in_period[b] && step_end[b] > deadline(b))
+          fail($sformatf("step of bank %0d overran its slot", b));
         if (step_kind[b] == UOD_MJOB_RFM) any_m[b] = 0;
         if (pend_steps[b] > 0) pend_steps[b]--;
       end
@@ -648,6 +729,89 @@ module uod_ref_tb;
     ecs_lb_op   <= (ecs_state == 1) ? UOD_AOP_ACT : UOD_AOP_PRE;
     ecs_lb_bank <= ecs_job_bank[UOD_BANK_W-1:0];
     ecs_lb_prow <= 18'd77;
+  endfunction
+
+  // March stand-in: bank grant, ACT, the row open for MARCH_OPEN cycles, PRE,
+  // then the release once tRP has passed
+  function automatic void march_model(input longint t);
+    bist_bank_rel <= 1'b0;
+    case (march_state)
+      0: begin
+        if (bist_active && !bist_end_req && march_rows.size() != 0) begin
+          march_bank_m = march_rows.pop_front();
+          march_state = 1;
+          march_req_since = t + 1;
+          bist_bank_req <= 1'b1;
+          bist_bank_sel <= 5'(march_bank_m);
+        end
+      end
+      1: begin
+        if (ref_bist_gnt) begin
+          if (t - march_req_since > march_gnt_wait_max) march_gnt_wait_max = t - march_req_since;
+          march_held = 1;
+          march_state = 2;
+          bist_bank_req <= 1'b0;
+          bist_lb_req <= 1'b1;
+          bist_lb_op <= UOD_AOP_ACT;
+          bist_lb_bank <= 5'(march_bank_m);
+          bist_lb_prow <= 18'(3000 + march_rows_done);
+        end
+      end
+      2: begin
+        if (ref_lb_bist_gnt) begin
+          bist_lb_req <= 1'b0;
+          march_next = t + 1 + MARCH_OPEN;
+          march_state = 3;
+        end
+      end
+      3: begin
+        if (t + 1 >= march_next) begin
+          bist_lb_req <= 1'b1;
+          bist_lb_op <= UOD_AOP_PRE;
+          march_state = 4;
+        end
+      end
+      4: begin
+        if (ref_lb_bist_gnt) begin
+          bist_lb_req <= 1'b0;
+          march_next = t + 1 + UOD_ARR_TRP;
+          march_state = 5;
+        end
+      end
+      default: begin
+        if (t + 1 >= march_next) begin
+          bist_bank_rel <= 1'b1;
+          march_held = 0;
+          march_rows_done++;
+          march_state = 0;
+        end
+      end
+    endcase
+  endfunction
+
+  // Grants, engine priority and the idle level
+  function automatic void period_checks(input longint t);
+    if (ref_bist_gnt) begin
+      int b;
+      b = bist_bank_sel;
+      if (!bist_active || bist_end_req || !bist_bank_req) fail("march grant outside its rules");
+      if (pend_steps[b] > 0 || step_on[b]) fail($sformatf("march grant to bank %0d with work", b));
+      if (credit_m[b] > 0) fail($sformatf("march grant to bank %0d at credit %0d", b, credit_m[b]));
+    end
+    if (bist_active && (mit_lb_req || bist_lb_req) && dut.u_laneb.ref_engine_req) begin
+      priority_checks++;
+      if (ref_lb_mit_gnt || ref_lb_bist_gnt) fail("lane B passed the refresh engine in the period");
+    end
+    if (ref_bist_idle) begin
+      if (!bist_end_req) fail("idle without the end request");
+      if (step_on.or() || march_held) fail("idle with a job running");
+      for (int b = 0; b < NB; b++) begin
+        if (row_open[b]) fail($sformatf("idle with bank %0d open", b));
+        if (t - last_ref[b] < UOD_ARR_TREF - 3) fail($sformatf("idle in the REF hold of bank %0d", b));
+      end
+    end
+    if (!bist_active && (ref_bist_gnt || ref_lb_bist_gnt || ref_bist_idle))
+      fail("self-test output outside the period");
   endfunction
 
   // ==========================================================================
@@ -1411,6 +1575,172 @@ module uod_ref_tb;
   endtask
 
   // ==========================================================================
+  // Self-test period tests
+  // ==========================================================================
+
+  task automatic period_begin();
+    @(negedge clk);
+    bist_active = 1'b1;
+    period_credit_max = -100;
+    period_credit_min = 100;
+    period_refs = 0;
+    period_steps = 0;
+    period_overflows = 0;
+    ref_latency_max = 0;
+    march_gnt_wait_max = 0;
+    period_rows0 = march_rows_done;
+    for (int b = 0; b < NB; b++) ref_due_since[b] = -1;
+  endtask
+
+  // End request, then the idle level, then the period falls. Nothing may
+  // happen on lane B or in the go and grant outputs after that.
+  task automatic period_finish(input int limit, output longint wait_cycles);
+    longint start;
+    int quiet, refs0;
+    @(negedge clk);
+    bist_end_req = 1'b1;
+    start = cycle;
+    refs0 = refs_done;
+    do begin
+      @(posedge clk);
+      #1;
+    end while (!ref_bist_idle && cycle < start + limit);
+    wait_cycles = cycle - start;
+    if (!ref_bist_idle) fail($sformatf("no idle within %0d cycles of the end request", limit));
+
+    // The REFs granted in the cycle before the request and in its first
+    // cycle may still issue, and no later one
+    if (refs_done - refs0 > 2)
+      fail($sformatf("%0d REFs issued after the end request", refs_done - refs0));
+    @(negedge clk);
+    bist_active  = 1'b0;
+    bist_end_req = 1'b0;
+    quiet = 0;
+    repeat (40) begin
+      @(posedge clk);
+      #1;
+      if (arr_b_valid || ref_mit_go || ref_ecs_go || ref_busy != '0 || ref_bist_gnt) quiet++;
+    end
+    if (quiet != 0) fail("activity after the period fell");
+  endtask
+
+  function automatic void period_report(input string label);
+    $display("  %s: %0d REFs, %0d steps, %0d march rows, credit %0d to %0d, REF latency %0d",
+             label, period_refs, period_steps, march_rows_done - period_rows0, period_credit_min,
+             period_credit_max, ref_latency_max);
+    if (period_overflows != 0) fail({label, ": credit overflow in the period"});
+    if (period_credit_max > UOD_CREDIT_MAX || period_credit_min < UOD_CREDIT_MIN)
+      fail({label, ": credit out of range"});
+  endfunction
+
+  // Refresh by credit alone: every tick refreshes every bank once
+  task automatic test_period_refresh();
+    longint wait_cycles;
+    int refs0;
+    $display("test period: refresh by credit");
+    reg_t_refi = 16'd200;
+    do_reset(1, 0);
+    run_sweep(2, "sweep before the period");
+    idle(50);
+    period_begin();
+    refs0 = refs_done;
+    idle(20 * 200);
+    period_finish(200, wait_cycles);
+    period_report("refresh only");
+    if (period_refs < 19 * NB || period_refs > 21 * NB) fail("period REF count");
+    if (period_credit_max > 1) fail("credit above 1 in an idle period");
+    if (ref_latency_max > NB + 8) fail("REF latency in an idle period");
+    $display("  idle %0d cycles after the end request", wait_cycles);
+    check_readback("after the refresh period");
+
+    // A REFab right after the period behaves as ever
+    slot(UOD_SLOT_REFAB, 0, 1);
+    idle(UOD_TRFCAB_MIN + 10);
+    wait_quiet();
+  endtask
+
+  // March rows in a few banks at the floor tREFI, with pending work raised
+  // in the march bank while a row runs
+  task automatic test_period_march();
+    longint wait_cycles;
+    int rows0;
+    $display("test period: march rows, refresh between rows, pending work first");
+    reg_t_refi = 16'd200;
+    period_begin();
+    rows0 = march_rows_done;
+    for (int i = 0; i < 12; i++) march_rows.push_back(i < 8 ? 0 : 1);
+    while (!march_held) @(posedge clk);
+    idle(30);
+    @(negedge clk);
+    pend_steps[0] = 2;
+    while (march_rows.size() != 0 || march_state != 0) @(posedge clk);
+    if (pend_steps[0] != 0) fail("pending work in the march bank not served between rows");
+    idle(20);
+    period_finish(400, wait_cycles);
+    period_report("march");
+    if (march_rows_done - rows0 != 12) fail("march rows not all run");
+    if (period_steps != 2) fail("steps in the march test");
+    $display("  longest bank grant wait %0d cycles", march_gnt_wait_max);
+    wait_quiet();
+  endtask
+
+  // Waves of steps back to back in eight banks beside the march, tREFI 200
+  task automatic test_period_steps();
+    longint wait_cycles;
+    $display("test period: steps back to back beside the march at tREFI 200");
+    reg_t_refi = 16'd200;
+    period_begin();
+    @(negedge clk);
+    for (int b = 0; b < 8; b++) pend_steps[b] = 30;
+    for (int i = 0; i < 16; i++) march_rows.push_back(8 + i % 4);
+    while ((pend_steps[0] + pend_steps[1] + pend_steps[2] + pend_steps[3] + pend_steps[4] +
+            pend_steps[5] + pend_steps[6] + pend_steps[7]) != 0 || march_rows.size() != 0 ||
+           march_state != 0)
+    @(posedge clk);
+    period_finish(400, wait_cycles);
+    period_report("steps");
+    if (period_steps != 240) fail($sformatf("%0d steps in the period, expected 240", period_steps));
+    if (priority_checks == 0) fail("engine priority never exercised");
+    wait_quiet();
+  endtask
+
+  // End request with a step running, a march row open and REFs just due
+  task automatic test_period_end();
+    longint wait_cycles, tick;
+    int due, granted;
+    $display("test period: end with a step, a march row and REFs in flight");
+    reg_t_refi = 16'd200;
+    period_begin();
+    @(negedge clk);
+    pend_steps[3] = 1;
+    march_rows.push_back(5);
+    while (!step_on[3] || !march_held) @(posedge clk);
+    tick = next_tick_after(cycle);
+    while (cycle < tick + 3) @(posedge clk);
+    period_finish(400, wait_cycles);
+    due = 0;
+    for (int b = 0; b < NB; b++) if (credit_m[b] > 0) due++;
+    $display("  idle %0d cycles after the end request, %0d banks left with credit above 0",
+             wait_cycles, due);
+    period_report("end");
+    if (due == 0) fail("no REF was withdrawn by the end request");
+    if (step_on[3] || march_held) fail("job left running at the end");
+    check_readback("after the end");
+    slot(UOD_SLOT_REFAB, 0, 1);
+    idle(UOD_TRFCAB_MIN + 10);
+    wait_quiet();
+    reg_t_refi = UOD_TREFI_RST;
+  endtask
+
+  task automatic test_period();
+    test_period_refresh();
+    test_period_march();
+    test_period_steps();
+    test_period_end();
+    $display("period: engine priority checked in %0d cycles", priority_checks);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -1424,6 +1754,15 @@ module uod_ref_tb;
     for (int k = 0; k < 8; k++) begin
       kind_count[k] = 0;
       held_runs[k]  = 0;
+    end
+
+    if (only == "ref_test") begin
+      do_reset(1, 0);
+      run_sweep(2, "short sweep k=0");
+      test_period();
+      if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
     end
 
     if (only == "ref_nrr") begin
@@ -1461,6 +1800,7 @@ module uod_ref_tb;
     test_reset_mid_traffic();
     do_reset(1, 1);
     run_sweep(3, "short sweep after a mid-traffic reset");
+    test_period();
 
     $display("refreshes %0d, skipped %0d, steps %0d, ECS chunks %0d, violations %0d", refs_done,
              refs_skipped, steps_done, ecs_started, viols_seen);

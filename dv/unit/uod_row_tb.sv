@@ -132,6 +132,25 @@ module uod_row_tb;
   logic  [   UOD_NUM_SOFT-1:0] row_log_rel_mask;
   logic  [     RET_ROWS_W-1:0] row_log_rel_rows;
 
+  logic                        cmd_bist_go = 1'b0;
+  logic                        bist_active = 1'b0;
+  logic                        row_rpr_take;
+  logic                        bist_map_req = 1'b0;
+  logic  [     UOD_BANK_W-1:0] bist_map_bank = '0;
+  row_t                        bist_map_row = '0;
+  logic                        row_bist_map_valid;
+  prow_t                       row_bist_map_prow;
+  logic                        row_bist_map_served;
+  logic  [     UOD_BANK_W-1:0] bist_free_bank = '0;
+  logic  [   UOD_NUM_HARD-1:0] row_bist_free;
+  logic                        bist_rpr_req = 1'b0;
+  logic  [     UOD_BANK_W-1:0] bist_rpr_bank = '0;
+  row_t                        bist_rpr_row = '0;
+  logic  [   UOD_NUM_HARD-1:0] bist_rpr_good = '0;
+  logic                        row_bist_rpr_done;
+  logic  [                1:0] row_bist_rpr_result;
+  logic  [     UOD_HARD_W-1:0] row_bist_rpr_entry;
+
   logic                        mit_a_track_hit = 1'b0;
   logic  [      UOD_CNT_W-1:0] mit_a_track_cnt = '0;
   logic                        mit_b_track_hit = 1'b0;
@@ -249,7 +268,25 @@ module uod_row_tb;
       .row_log_rel_valid(row_log_rel_valid),
       .row_log_rel_bank (row_log_rel_bank),
       .row_log_rel_mask (row_log_rel_mask),
-      .row_log_rel_rows (row_log_rel_rows)
+      .row_log_rel_rows (row_log_rel_rows),
+      .cmd_bist_go        (cmd_bist_go),
+      .bist_active        (bist_active),
+      .row_rpr_take       (row_rpr_take),
+      .bist_map_req       (bist_map_req),
+      .bist_map_bank      (bist_map_bank),
+      .bist_map_row       (bist_map_row),
+      .row_bist_map_valid (row_bist_map_valid),
+      .row_bist_map_prow  (row_bist_map_prow),
+      .row_bist_map_served(row_bist_map_served),
+      .bist_free_bank     (bist_free_bank),
+      .row_bist_free      (row_bist_free),
+      .bist_rpr_req       (bist_rpr_req),
+      .bist_rpr_bank      (bist_rpr_bank),
+      .bist_rpr_row       (bist_rpr_row),
+      .bist_rpr_good      (bist_rpr_good),
+      .row_bist_rpr_done  (row_bist_rpr_done),
+      .row_bist_rpr_result(row_bist_rpr_result),
+      .row_bist_rpr_entry (row_bist_rpr_entry)
   );
 
   uod_act u_act (
@@ -344,6 +381,14 @@ module uod_row_tb;
   int n_untrust = 0;
   int n_nrr_lost = 0;
   int n_tab_checks = 0;
+  int n_bist_answers = 0;
+  int n_bist_unserved = 0;
+  int n_bist_spare = 0;
+  int n_bist_waits = 0;
+  int n_bist_results[4] = '{default: 0};
+  int n_bist_refused = 0;
+  int n_takes = 0;
+  int n_free_checks = 0;
 
   // ==========================================================================
   // Reference model of the repair tables
@@ -396,6 +441,21 @@ module uod_row_tb;
   int rel_last = NEVER;
 
   logic model_err = 1'b0;
+
+  // Self-test repair expected by the model
+  typedef struct {
+    logic [1:0]            result;
+    logic [UOD_HARD_W-1:0] entry;
+  } bist_done_t;
+
+  bist_done_t bist_done_due[int];
+  logic bist_read_due = 1'b0;
+  logic bist_prog = 1'b0;
+  int bist_check_at = NEVER;
+  int bist_bank = 0;
+  row_t bist_row = '0;
+  logic [UOD_NUM_HARD-1:0] bist_good = '0;
+  logic [UOD_NUM_BANKS-1:0] refuse_hist[int];
   int release_cycle = NEVER;
   int load_last_cycle = NEVER;
   int load_from = NEVER;
@@ -588,6 +648,11 @@ module uod_row_tb;
     reload_from = NEVER;
     busy_from = NEVER;
     busy_until = NEVER;
+    bist_done_due.delete();
+    bist_read_due = 1'b0;
+    bist_prog = 1'b0;
+    bist_check_at = NEVER;
+    refuse_hist.delete();
     tab_reset();
   endfunction
 
@@ -738,25 +803,37 @@ module uod_row_tb;
   // tables in force in that cycle. Table changes take effect one cycle later.
   function automatic void model_requests(input int at, input logic soft_req, input logic hard_req,
                                          input logic clear, input logic err_clear, input int bank,
-                                         input row_t soft_row, input row_t hard_row);
+                                         input row_t soft_row, input row_t hard_row,
+                                         input logic hold);
     logic [UOD_NUM_SOFT-1:0] soft_now;
     logic blocked;
     logic set_err = 1'b0;
-    soft_now = clear ? '0 : soft_bits(bank);
-    blocked  = !model_init(at) || model_busy(at) || model_reloading(at);
-    if (clear) events.push_back(model_event_t'{at + 1, EV_SOFT_CLR, bank, 0, '0});
+    logic take = 1'b0;
+    soft_now = (clear && !hold) ? '0 : soft_bits(bank);
+    blocked  = !model_init(at) || model_busy(at) || model_reloading(at) || hold;
+    if (clear) begin
+      if (hold) begin
+        set_err = 1'b1;
+      end else begin
+        events.push_back(model_event_t'{at + 1, EV_SOFT_CLR, bank, 0, '0});
+        take = 1'b1;
+      end
+    end
     if (soft_req) begin
       if (blocked || soft_now[UOD_NUM_SOFT-1]) begin
         set_err = 1'b1;
       end else begin
         events.push_back(model_event_t
 '{at + 1, EV_SOFT_SET, bank, next_entry(8'(soft_now), UOD_NUM_SOFT), soft_row});
+        take = 1'b1;
       end
     end
+    if (hold && (soft_req || hard_req || clear)) n_bist_refused++;
     if (hard_req) begin
       if (blocked || model_hard_v[bank][UOD_NUM_HARD-1] || m_lost[bank]) begin
         set_err = 1'b1;
       end else begin
+        take = 1'b1;
         busy_from  = at + 1;
         busy_until = NEVER;
         prog_bank  = bank;
@@ -767,6 +844,72 @@ module uod_row_tb;
     end
     if (set_err) n_rpr_errors++;
     model_err = set_err | (model_err & ~err_clear);
+    if (row_rpr_take !== take) fail($sformatf("repair take %b, expected %b", row_rpr_take, take));
+    if (take) n_takes++;
+  endfunction
+
+  // Self-test repair rule on the model tables: a lost bank, then a soft entry
+  // of the row, end it before the word read.
+  function automatic void bist_check(input int now);
+    logic soft_hit = 1'b0;
+    for (int entry = 0; entry < UOD_NUM_SOFT; entry++) begin
+      if (model_soft_v[bist_bank][entry] && model_soft_r[bist_bank][entry] == bist_row)
+        soft_hit = 1'b1;
+    end
+    if (m_lost[bist_bank] || model_reloading(now)) begin
+      bist_done_due[now+1] = '{UOD_BRPR_LOST, '0};
+      busy_until = now;
+    end else if (soft_hit) begin
+      bist_done_due[now+1] = '{UOD_BRPR_SOFT, '0};
+      busy_until = now;
+    end else begin
+      bist_read_due = 1'b1;
+    end
+  endfunction
+
+  // The word read of a self-test repair, decoded in cycle now-1
+  function automatic void bist_word(input int now, input logic ue, input logic lost_before);
+    int high = -1;
+    int chosen = -1;
+    if (ue || lost_before) begin
+      bist_done_due[now] = '{UOD_BRPR_LOST, '0};
+      busy_until = now - 1;
+      return;
+    end
+    for (int entry = 0; entry < UOD_NUM_HARD; entry++) begin
+      if (model_hard_v[bist_bank][entry] && model_hard_r[bist_bank][entry] == bist_row) high = entry;
+    end
+    for (int entry = UOD_NUM_HARD - 1; entry > high; entry--) begin
+      if (!model_hard_v[bist_bank][entry] && bist_good[entry]) chosen = entry;
+    end
+    if (chosen < 0) begin
+      bist_done_due[now] = '{UOD_BRPR_NONE, '0};
+      busy_until = now - 1;
+      return;
+    end
+    prog_bank  = bist_bank;
+    prog_entry = chosen;
+    prog_row   = bist_row;
+    bist_prog  = 1'b1;
+  endfunction
+
+  function automatic void bist_done_check(input int now);
+    bist_done_t expected;
+    foreach (bist_done_due[due]) if (due < now) fail("self-test repair answer left behind");
+    if (!bist_done_due.exists(now)) begin
+      if (row_bist_rpr_done !== 1'b0) fail("self-test repair answer not expected");
+      return;
+    end
+    expected = bist_done_due[now];
+    bist_done_due.delete(now);
+    if (row_bist_rpr_done !== 1'b1 || row_bist_rpr_result !== expected.result ||
+        row_bist_rpr_entry !== expected.entry) begin
+      fail($sformatf("self-test repair answer %b result %0d entry %0d, expected result %0d entry %0d",
+                     row_bist_rpr_done, row_bist_rpr_result, row_bist_rpr_entry, expected.result,
+                     expected.entry));
+    end else begin
+      n_bist_results[expected.result]++;
+    end
   endfunction
 
   // The status of cycle now, from the reads decoded in cycle now-1 and the
@@ -774,7 +917,10 @@ module uod_row_tb;
   function automatic void tab_update(input int now);
     read_rec_t rec;
     logic accept;
+    logic [UOD_NUM_BANKS-1:0] lost_before;
     int pulse = now - 1;
+
+    lost_before = m_lost;
 
     if (reg_rtab_clear) begin
       m_cnt  = 0;
@@ -797,7 +943,10 @@ module uod_row_tb;
           n_tab_ce++;
         end
       end
-      if (rec.rpr) begin
+      if (rec.rpr && bist_read_due) begin
+        bist_read_due = 1'b0;
+        bist_word(now, rec.ue, lost_before[bist_bank]);
+      end else if (rec.rpr) begin
         if (!prog_read_due) fail("repair word read without a repair");
         prog_read_due = 1'b0;
         if (rec.ue) begin
@@ -815,7 +964,7 @@ module uod_row_tb;
     // A reload is refused while a load runs or a hard repair is busy or taken
     if (reg_rtab_reload) begin
       accept = model_init(pulse) && !model_reloading(pulse) && !model_busy(pulse) &&
-          busy_from != pulse + 1;
+          busy_from != pulse + 1 && !cmd_bist_go && !bist_active;
       if (accept) begin
         reload_from = pulse + 1;
         load_from = pulse + 2;
@@ -827,6 +976,11 @@ module uod_row_tb;
       end
     end
     block_hist[now] = (m_lost != '0) || model_reloading(now);
+    refuse_hist[now] = m_lost | {UOD_NUM_BANKS{model_reloading(now)}};
+  endfunction
+
+  function automatic logic refused_at(input int at, input int bank);
+    return refuse_hist.exists(at) ? refuse_hist[at][bank] : 1'b0;
   endfunction
 
   function automatic logic blocked_at(input int at);
@@ -1019,7 +1173,8 @@ module uod_row_tb;
       release_cycle = NEVER;
       arr_b_valid = 1'b0;
       ref_lb_reset = 1'b0;
-      if (arr_a_valid || row_nrr_valid_p4 || arr_a_cnt_wvalid || arr_b_cnt_wvalid || fuse_load_req ||
+      if (row_bist_map_valid || row_bist_rpr_done || row_rpr_take ||
+          arr_a_valid || row_nrr_valid_p4 || arr_a_cnt_wvalid || arr_b_cnt_wvalid || fuse_load_req ||
           fuse_prog_req ||
           row_ecs_map_valid || row_init_done || row_rpr_busy || row_rpr_err || act_perr_cnt != 0 ||
           row_log_ret_valid || row_log_rel_valid) begin
@@ -1032,6 +1187,15 @@ module uod_row_tb;
       end
       tab_update(now);
       tab_check(now);
+      if (prev_sync_n && bist_rpr_req) begin
+        busy_from = now;
+        busy_until = NEVER;
+        bist_check_at = now;
+        bist_bank = int'(bist_rpr_bank);
+        bist_row = bist_rpr_row;
+        bist_good = bist_rpr_good;
+      end
+      bist_done_check(now);
 
       if (row_rpr_err !== model_err)
         fail($sformatf("repair error %b, expected %b", row_rpr_err, model_err));
@@ -1130,6 +1294,32 @@ module uod_row_tb;
         ecs_answered = 1'b1;
       end
 
+      // Self-test map answers
+      bist_answered = 1'b0;
+      if (row_bist_map_valid) begin
+        logic served;
+        served = !(refused_at(now - 2, bist_look_bank) || refused_at(now - 1, bist_look_bank) ||
+                   refused_at(now, bist_look_bank));
+        if (row_bist_map_served !== served) begin
+          fail($sformatf("self-test answer of bank %0d served %b, expected %b", bist_look_bank,
+                         row_bist_map_served, served));
+        end
+        if (!bist_exp.exists(now - 2)) begin
+          fail("self-test answer without a request two cycles before");
+        end else if (served && row_bist_map_prow !== bist_exp[now-2]) begin
+          fail($sformatf("self-test bank %0d row %0d mapped to %h, expected %h", bist_look_bank,
+                         bist_map_row, row_bist_map_prow, bist_exp[now-2]));
+        end
+        if (!host_act_at.exists(bist_start) && now != bist_start + 2) begin
+          fail($sformatf("self-test lookup answered %0d cycles after its request", now - bist_start));
+        end
+        if (!served) n_bist_unserved++;
+        if (served && row_bist_map_prow[UOD_PROW_SPARE]) n_bist_spare++;
+        if (now - 2 > bist_start) n_bist_waits++;
+        n_bist_answers++;
+        bist_answered = 1'b1;
+      end
+
       // Counter writes and parity errors
       check_write("A", resp_a, arr_a_cnt_wvalid, arr_a_cnt_wbank, arr_a_cnt_wdata, act_a_upd_valid,
                   act_a_upd_bank, act_a_upd_prow, act_a_upd_cnt, temp_t_eff);
@@ -1175,9 +1365,17 @@ module uod_row_tb;
              )
              ));
       end
+      if (model_init(now - 1)) begin
+        if (row_bist_free !== ~hard_bits(int'(bist_free_bank))) begin
+          fail($sformatf("free spares of bank %0d read %b, expected %b", bist_free_bank,
+                         row_bist_free, ~hard_bits(int'(bist_free_bank))));
+        end
+        n_free_checks++;
+      end
+      if (bist_check_at == now) bist_check(now);
       if (prev_sync_n) begin
         model_requests(now, reg_sppr_req, reg_hppr_req, reg_sppr_clr, reg_rpr_err_clr,
-                       int'(reg_rpr_bank), reg_sppr_row, reg_hppr_row);
+                       int'(reg_rpr_bank), reg_sppr_row, reg_hppr_row, cmd_bist_go | bist_active);
       end
 
       // Fuse load, pausing at random
@@ -1226,6 +1424,8 @@ module uod_row_tb;
           image_r[prog_bank][prog_entry] = prog_row;
           events.push_back(model_event_t'{now + 2, EV_HARD_SET, prog_bank, prog_entry, prog_row});
           busy_until = now + 1;
+          if (bist_prog) bist_done_due[now+2] = '{UOD_BRPR_DONE, UOD_HARD_W'(prog_entry)};
+          bist_prog = 1'b0;
           n_programs++;
         end else begin
           prog_wait--;
@@ -1346,6 +1546,37 @@ module uod_row_tb;
     end
   end
 
+  // ==========================================================================
+  // Self-test map requester
+  // ==========================================================================
+
+  prow_t bist_exp[int];
+  logic bist_map_on = 1'b0;
+  logic bist_answered = 1'b0;
+  int bist_start = 0;
+  int bist_look_bank = 0;
+  int bist_bias_bank = -1;
+
+  always @(negedge clk) begin
+    #0.3;
+    if (!rst_sync_n) begin
+      bist_map_req = 1'b0;
+    end else begin
+      if (bist_map_req && bist_answered) begin
+        bist_map_req = 1'b0;
+      end else if (!bist_map_req && bist_map_on && $urandom_range(2) == 0) begin
+        bist_map_req = 1'b1;
+        bist_map_bank = UOD_BANK_W'($urandom_range(UOD_NUM_BANKS - 1));
+        if (bist_bias_bank >= 0 && $urandom_range(3) == 0) bist_map_bank = UOD_BANK_W'(bist_bias_bank);
+        bist_map_row = pick_row(int'(bist_map_bank));
+        bist_start = cycle;
+        bist_look_bank = int'(bist_map_bank);
+      end
+      if (bist_map_req) bist_exp[cycle] = model_map(int'(bist_map_bank), bist_map_row);
+      bist_free_bank = UOD_BANK_W'($urandom_range(UOD_NUM_BANKS - 1));
+    end
+  end
+
   // Mostly rows that are repaired somewhere
   function automatic row_t pick_row(input int bank);
     int entry = $urandom_range(UOD_NUM_HARD - 1);
@@ -1374,6 +1605,8 @@ module uod_row_tb;
     reg_mit_cnt_clr = 1'b0;
     reg_rtab_reload = 1'b0;
     reg_rtab_clear = 1'b0;
+    cmd_bist_go = 1'b0;
+    bist_rpr_req = 1'b0;
   end
 
   task automatic tick();
@@ -1944,6 +2177,180 @@ module uod_row_tb;
   endtask
 
   // ==========================================================================
+  // Self-test tests
+  // ==========================================================================
+
+  task automatic bist_repair(input int bank, input row_t row, input logic [UOD_NUM_HARD-1:0] good,
+                             input logic [1:0] result, input int entry);
+    int start;
+    int limit = 300;
+    tick();
+    bist_rpr_req  = 1'b1;
+    bist_rpr_bank = UOD_BANK_W'(bank);
+    bist_rpr_row  = row;
+    bist_rpr_good = good;
+    start = cycle;
+    tick();
+    while (!row_bist_rpr_done && limit > 0) begin
+      tick();
+      limit--;
+    end
+    if (!row_bist_rpr_done) begin
+      fail($sformatf("self-test repair of bank %0d row %0d not answered", bank, row));
+    end else if (row_bist_rpr_result !== result ||
+                 (result == UOD_BRPR_DONE && row_bist_rpr_entry !== UOD_HARD_W'(entry))) begin
+      fail($sformatf("self-test repair of bank %0d row %0d: result %0d entry %0d, planned %0d %0d",
+                     bank, row, row_bist_rpr_result, row_bist_rpr_entry, result, entry));
+    end
+    idle(2);
+  endtask
+
+  task automatic bist_sequence();
+    int start;
+    int programs;
+
+    $display("phase at cycle %0d: Load and free spares", cycle);
+    idle(3);
+    rst_n = 1'b1;
+    @(posedge rst_sync_n);
+    wait_init();
+    idle(4);
+
+    // A soft repair of bank 4 row 700, for the soft result later
+    soft_repair(4, 17'd700);
+    idle(4);
+
+    // Register requests and reloads from the start pulse on are refused
+    $display("phase at cycle %0d: Register requests refused during the self-test", cycle);
+    tick();
+    cmd_bist_go = 1'b1;
+    reg_rpr_bank = 5'd5;
+    reg_sppr_row = 17'd10;
+    reg_sppr_req = 1'b1;
+    expect_err(1'b1, "soft repair with the start pulse");
+    err_clear();
+    tick();
+    cmd_bist_go = 1'b1;
+    reg_rtab_reload = 1'b1;
+    expect_err(1'b1, "reload with the start pulse");
+    err_clear();
+    bist_active = 1'b1;
+    hard_repair(6, 17'd11);
+    expect_err(1'b1, "hard repair during the self-test");
+    err_clear();
+    soft_clear(4);
+    expect_err(1'b1, "release during the self-test");
+    err_clear();
+    reload_cmd();
+    expect_err(1'b1, "reload during the self-test");
+    err_clear();
+    soft_repair(5, 17'd12);
+    expect_err(1'b1, "soft repair during the self-test");
+    err_clear();
+    idle(4);
+
+    // Lookups of every bank, against host ACTs now and then
+    $display("phase at cycle %0d: Self-test lookups", cycle);
+    bist_map_on = 1'b1;
+    for (int step = 0; step < 600; step++) begin
+      if ($urandom_range(9) == 0) act($urandom_range(UOD_NUM_BANKS - 1), pick_row(3));
+      else tick();
+      if (step % 100 == 99) row_cmd(UOD_AOP_PREA, 0, '0);
+    end
+
+    // A lost bank serves no lookup, and the other banks go on
+    $display("phase at cycle %0d: Self-test lookups with a lost bank", cycle);
+    flip(11, 2 * CODE_W + 3);
+    flip(11, 2 * CODE_W + 9);
+    flip(22, 5 * CODE_W + 1);
+    bist_bias_bank = 11;
+    tick();
+    for (int step = 0; step < 600; step++) begin
+      if (step == 300) act(22, 17'd3);
+      tick();
+    end
+    bist_map_on = 1'b0;
+    bist_bias_bank = -1;
+    while (bist_map_req) tick();
+    idle(4);
+    if (row_rtab_lost[11] !== 1'b1) fail("bank 11 not lost by its self-test lookup");
+
+    // Repairs: lost bank, soft entry, full bank
+    $display("phase at cycle %0d: Self-test repairs", cycle);
+    programs = n_programs;
+    bist_repair(11, 17'd40, 8'hff, UOD_BRPR_LOST, 0);
+    bist_repair(4, 17'd700, 8'hff, UOD_BRPR_SOFT, 0);
+    bist_repair(7, 17'd41, 8'hff, UOD_BRPR_NONE, 0);
+    if (n_programs != programs) fail("fuse programmed for a repair without a free spare");
+
+    // Bank 3 maps row 100 in entries 1 and 5 and row 200 in entry 2. A row
+    // already repaired takes an entry above its own, and a failing spare is
+    // never taken.
+    bist_repair(3, 17'd100, 8'hff, UOD_BRPR_DONE, 6);
+    bist_repair(3, 17'd100, 8'h7f, UOD_BRPR_NONE, 0);
+    bist_repair(3, 17'd200, 8'hf7, UOD_BRPR_DONE, 4);
+    bist_repair(3, 17'd999, 8'h8f, UOD_BRPR_DONE, 3);
+    bist_repair(0, 17'd5, 8'h04, UOD_BRPR_DONE, 2);
+    bist_repair(0, 17'd6, 8'h04, UOD_BRPR_NONE, 0);
+    bist_repair(0, 17'd5, 8'hfc, UOD_BRPR_DONE, 3);
+
+    // A repair read against host ACTs holding the port
+    prog_hold = 8;
+    tick();
+    bist_rpr_req  = 1'b1;
+    bist_rpr_bank = 5'd1;
+    bist_rpr_row  = 17'd321;
+    bist_rpr_good = 8'hff;
+    start = cycle;
+    for (int step = 0; step < 6; step++) act(step + 20, 17'd321);
+    while (!row_bist_rpr_done && cycle < start + 200) tick();
+    prog_hold = 0;
+    idle(4);
+
+    // An uncorrectable entry in the repair's own read
+    flip(17, 6 * CODE_W + 2);
+    flip(17, 6 * CODE_W + 12);
+    tick();
+    programs = n_programs;
+    bist_repair(17, 17'd77, 8'hff, UOD_BRPR_LOST, 0);
+    if (n_programs != programs) fail("fuse programmed after an uncorrectable word read");
+    if (row_rtab_lost[17] !== 1'b1) fail("bank 17 not lost by the repair read");
+    if (row_rpr_err !== 1'b0) fail("repair error set by a self-test repair");
+
+    // The mapping after the repairs, and the end of the period
+    bist_active = 1'b0;
+    idle(2);
+    act(3, 17'd100);
+    act(3, 17'd200);
+    act(3, 17'd999);
+    act(0, 17'd5);
+    act(1, 17'd321);
+    row_cmd(UOD_AOP_PREA, 0, '0);
+    soft_repair(5, 17'd13);
+    expect_err(1'b0, "soft repair after the self-test");
+    hard_repair(2, 17'd14);
+    wait_idle_repair();
+    expect_err(1'b0, "hard repair after the self-test");
+    idle(10);
+
+    if (lane_q.size() != 0) fail("lane A operations still expected at the end");
+    $display("self-test lookups %0d (not served %0d, spare %0d, waited %0d), free checks %0d",
+             n_bist_answers, n_bist_unserved, n_bist_spare, n_bist_waits, n_free_checks);
+    $display("self-test repairs done %0d, none %0d, lost %0d, soft %0d; refused requests %0d, takes %0d",
+             n_bist_results[UOD_BRPR_DONE], n_bist_results[UOD_BRPR_NONE],
+             n_bist_results[UOD_BRPR_LOST], n_bist_results[UOD_BRPR_SOFT], n_bist_refused,
+             n_takes);
+    if (n_bist_answers < 200 || n_bist_unserved < 10 || n_bist_spare < 10 || n_bist_waits < 5 ||
+        n_bist_results[UOD_BRPR_DONE] < 6 || n_bist_results[UOD_BRPR_NONE] < 3 ||
+        n_bist_results[UOD_BRPR_LOST] < 2 || n_bist_results[UOD_BRPR_SOFT] < 1 ||
+        n_bist_refused < 4 || n_takes < 3 || n_free_checks < 1000) begin
+      fail("a self-test phase ran fewer checks than planned");
+    end
+    if (failures == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d checks failed", failures);
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
 
@@ -1959,6 +2366,10 @@ module uod_row_tb;
     model_reset();
     if ($test$plusargs("UOD_TEST=row_tab")) begin
       tab_sequence();
+      $finish;
+    end
+    if ($test$plusargs("UOD_TEST=row_bist")) begin
+      bist_sequence();
       $finish;
     end
 
