@@ -598,3 +598,75 @@ budgets. The table below lists the findings. No finding eased a requirement.
        waiting write-back (section 13.4).
      - top ``rtab_wb_commit_race`` (the read one cycle before, in and two
        cycles after the commit), unit ``uod_row_tb``
+
+10 Self-Test and Self-Repair
+============================
+
+The plan of the self-test and self-repair was reviewed in the same way
+before its design work. The table below lists the findings of the review
+that concern the test period, with the tests that cover them. No finding
+eased a requirement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run that covers it
+   * - ST-1
+     - The start is accepted in the cycle in which an ACT to bank 1 is
+       still in decode. The ACT opens the bank, its PRE is dropped in the
+       period, and the march waits for a precharge that never comes. A
+       REFAB accepted in that cycle runs an ECS chunk beside the march on
+       the one column path, which gives false fails and burned fuses.
+     - high
+     - The start is decided in the command decode stage and refused when
+       an ACT, NRR or slot command is accepted or a repair is taken in the
+       same cycle. Commands are dropped from the cycle of acceptance, and
+       the march starts after the pipeline has drained (interface
+       specification, section 18.1).
+     - top ``bist_start_sweep`` (ACT, REFAB and NRR at offsets -3 to +3,
+       a hard repair at -3 to -1 and +1 to +3)
+   * - ST-2
+     - A mitigation step has a victim open on lane B when the march closes
+       its last row. The period ends, and the host's ACT to that bank meets
+       the open victim or, with the busy bits held, is dropped although the
+       status showed the end.
+     - high
+     - At the end no new refresh job or step starts, running lane B jobs
+       finish, and only then are the banks released and the end shown.
+       Pending work stays in MIT_PEND for the host (section 18.5).
+     - top ``bist_end_inflight``, ``bist_abort_inflight`` (a host ACT in
+       every cycle around the end)
+   * - ST-3
+     - The host gets its lanes back while repairs run. It writes listed row
+       7000, the repair goes live, the next ACT opens an unwritten spare,
+       and about half of its codewords read back wrong with no flag.
+     - high
+     - The repairs run inside the test period, which ends only when every
+       listed repair is live or refused (sections 18.4 and 18.5).
+     - top ``bist_repair_period`` (host commands throughout, reset in the
+       fuse program and in the march)
+   * - ST-4
+     - A repair takes the next free entry, whose spare was never tested and
+       has a stuck cell, so the row stays faulty and the next test burns
+       another fuse. A row failing in its soft spare gets a hard entry that
+       the soft match still overrides.
+     - medium
+     - The march tests each bank's free hard spares by physical row. A
+       repair takes a free entry whose spare passed, above every entry that
+       maps the row already. A soft-mapped failing row is reported as a
+       failing soft spare and gets no hard entry (sections 18.2 and 18.4).
+     - top ``bist_repair``
+   * - ST-5
+     - Rows just below the hot threshold in one bank start a wave that runs
+       as one long job. With no slot end to hand the bank back, its
+       refresh credit passes +5 after 5 tREFI.
+     - medium
+     - During the period a bank whose credit is above zero is refreshed
+       before the march's next row in it and before its next mitigation
+       step, and refresh goes ahead of everything on lane B (section 18.6).
+     - top ``bist_waves`` (waves in all 32 banks, T_REFI 200)

@@ -1409,3 +1409,231 @@ rtab_cecnt_saturated        RTAB_CECNT read at 255
 rtab_clear_cecnt            a RTAB_CMD clear
 violation_class_6           a table violation predicted
 ==========================  ======================================================
+
+14 Self-Test Period and tRCD Floor
+==================================
+
+14.1 Method
+-----------
+
+The tests of this section check the edges of the self-test period from the
+outside: the start against same-cycle commands, the end with maintenance in
+flight, the repairs inside the period, mitigation and refresh during the
+march, lost banks and the register window. A monitor in the test file
+records every lane A ACT, every array column operation and every lane B row
+that takes column operations (a march row), with its read and write counts.
+Counter fields are preset only in groups that the short counter sweep
+clears, because a field with bad parity raises a row to the threshold.
+
+The start of the sweep test is driven on the register pins just after the
+row lane, so that the reference model sees the row command of the start's
+own cycle first, as the block decides them together. The end window drives
+an ACT and a BIST_STAT read on the pins in every cycle until a read returns
+bit 0 clear, and then tells the model of the end and of the last two ACTs.
+The dropped column commands of the tRCD floor test are driven on the pins as
+well, and the model is given their state flag.
+
+14.2 Tests
+----------
+
+The tests are listed below with what each checks.
+
+====================  ========================================================
+Test                  Checks
+====================  ========================================================
+bist_start_sweep      a start written in cycle t against an ACT, a REFAB and
+                      an NRR of bank 1 at t-3 to t+3, and a hard repair
+                      written at t-3 to t-1 and t+1 to t+3: the start runs
+                      exactly for an offset of 1 or more (BIST_STAT bit 0 read
+                      in t+3), and then the command sets the slot flag (the
+                      ACT leaves the bank closed) or the repair sets RPR_STAT
+                      bit 1 and programs no fuse; for an offset of 0 or less
+                      the command is executed or the fuse is programmed and
+                      the start is refused (bit 5); refusal before init done,
+                      with a bank open and during a reload; a second start
+                      during a period sets bit 5 and the test runs on to test
+                      as many rows as the model predicts
+bist_end_inflight     long mitigation waves in banks 24 to 30 and a hot spare
+                      in bank 31 at the end, T_REFI at 200: every march row
+                      takes 128 reads and 128 writes, the last is spare 7 of
+                      bank 31, every bank is closed in the array when BIST_STAT
+                      first reads bit 0 clear, the host ACT of that cycle is
+                      served and every earlier one is not, no lane B operation
+                      follows, the refresh flag is clear and MIT_PEND holds
+                      the work left
+bist_abort_inflight   as bist_end_inflight with an abort in the march's row of
+                      bank 27: that row completes, no march row opens after
+                      the abort, no column operation reaches banks 28 to 31,
+                      and BIST_STAT reads done and aborted
+bist_repair_period    stuck cells in row 0 of banks 3 and 7 with spares 6 and
+                      7 free: host ACT, WR, RD and RFM every 37 cycles reach
+                      neither array lane until the end, both repairs are
+                      programmed before it, the counts and entries read
+                      repaired with entry 6, and each row opens spare 6 and
+                      reads back a write made there; a reset while the fuse
+                      program handshake runs leaves the entry unprogrammed and
+                      the row unrepaired, and a reset in the march; after each
+                      reset a register write in the first cycle is kept, an
+                      ACT in that cycle sets the init flag and BIST_STAT reads
+                      0
+bist_waves            every bank with a wave of seven rows from row 0 and a
+                      hot spare 6, T_REFI at 200, threshold 40 with radius 2:
+                      every credit read through REF_SEL lies in -5 to +5 during
+                      and after the period, the refresh flag stays clear, the
+                      T+8 bound holds in the array model, every wave reaches
+                      its last row, and at the first write of each of the 96
+                      march rows no watched row of its bank is hot
+bist_lost_bank        bank 5 lost by a double flip found by an ACT: BIST_SKIP
+                      reads 9, no column operation and no lane B ACT reaches
+                      bank 5, and row 0 of the 31 other banks is tested
+bist_regs             stuck cells in banks 2, 4 and 6: BIST_STAT 09 and
+                      BIST_FAIL 2 live in bank 5, a BIST_IDX write applies to
+                      the next BIST_ENTRY read and the upper bytes come from
+                      the latch, a clear and a BIST_CTL write in the period
+                      leave the test as started (one row a bank, zero
+                      background, so bank 9 row 0 holds all ones), the counts
+                      and entries at the end, and the clear after it
+trcd_floor            RD, WR and WRM at gaps 0 to 3 after an ACT with T_RCD 3:
+                      gap 0 sets the state flag, gaps 1 and 2 set it for RD,
+                      WRM and an x4 WR with no array operation and no rvalid,
+                      an x8 WR there is executed with the spacing flag, gap 3
+                      is executed with no flag, and a RD at gap 3 after a
+                      dropped RD at gap 1 sets no spacing flag with T_CCD_L 4;
+                      x8 and x4 lines
+====================  ========================================================
+
+14.3 Limits
+-----------
+
+The single register port cannot carry a BIST_IDX write and a BIST_ENTRY read
+in one cycle, so bist_regs checks the read in the next cycle only. The end
+tests read VIOL about ten cycles after the end with T_REFI at 200, so a
+credit at +5 that ticks in those cycles would set the refresh flag through
+no fault of the period. The waves check looks only at the rows that the test
+preset and their neighbours, not at rows that a step could make hot
+elsewhere. The reset in the march checks the first cycles after reset and
+the closed banks, not which codewords the march had written.
+
+15 Self-Test March and Repair
+=============================
+
+15.1 Model
+----------
+
+The array model holds stuck cells beside its flips. A stuck cell is given by
+bank, physical row, codeword and bit (0 to 135) with its value. A write
+stores every bit, and every read, the backdoor included, returns the stuck
+value in that bit, so the last write shows again when the fault is taken
+away.
+
+The reference model predicts a whole self-test when its start is taken,
+from the hard table, the soft entries, the lost banks and the stuck cells as
+they are then. It walks banks 0 to 31, maps each logical row as an ACT of
+that cycle maps it, and then takes the free hard spares in index order. The
+march writes every cell with both values and reads it back after each
+write, so a row fails exactly when its physical row holds a stuck cell. The
+model builds the fail list, the overflow bit, the counts and BIST_STAT bit
+3 from this walk, and then makes the repair choice of the specification in
+list order. Each repair that programs a fuse is queued, and the fuse
+acknowledges must come in that order with the predicted bank, entry and row.
+When the testbench sees the period end, every codeword of every tested row
+is set in the model to the inverse of its background, with the stuck bits
+applied, and the final array compare checks it.
+
+The march's array reads and writes are kept out of the log and ECS
+predictions, the period counts as a slot on every bank for the host lanes,
+and register repairs from the cycle after the start are refused. The
+self-test registers are compared only by the self-test tasks, after the end.
+
+The readings below settle points that the specification leaves open.
+
+* A lost bank's skipped spares are counted with an uncorrectable hard entry
+  taken either as free or as in use, and BIST_SKIP may read either total.
+* A start is predicted as taken from the model's bank, slot, reload and
+  repair state at the register write. The same-cycle cases are left to
+  bist_start_sweep.
+
+15.2 Tests
+----------
+
+Every test below runs with MIT_THR and MIT_PTHR at 2,047 and the counter
+field of every row that a run can test preset to zero, so that no march ACT
+makes a row hot. Each run is row-limited (BIST_CTL bit 2) and its results
+are read after the end: BIST_STAT, the five counts and all 16 entries, each
+against the model.
+
+=====================  =======================================================
+Test                   Checks
+=====================  =======================================================
+bist_stuck_table       the 272 single stuck faults (136 bits, stuck at 0 and
+                       at 1) of one codeword, each with the zero and the
+                       checkerboard background, 544 cases in 34 runs of 16:
+                       every hard entry is valid on a row outside the tested
+                       range, so a run tests row 0 of each bank and no spare,
+                       and each faulty row holds exactly one fault; each run
+                       lists exactly its 16 faulty rows in bank order and
+                       nothing else, and the array holds the inverse
+                       background with the stuck bit; x8 and x4 lines
+bist_random_stuck      random fuse images (some entries on tested rows), four
+                       soft repairs and random stuck cells on mapped rows,
+                       normal rows hidden by a mapping and spares, four rows
+                       a bank; a sparse pass lists every faulty row in walk
+                       order, a dense pass fails 20 banks or more and must
+                       set the overflow bit; failing free spares are counted,
+                       every tested row is opened exactly once and no other
+                       row is opened, the alert stays low and every tested
+                       codeword holds its inverse background; seeds 1 and 2
+                       in x8 and 1 in x4
+bist_repair            repair bit set, eight rows a bank: a failing row takes
+                       entry 0; a stuck free spare 0 moves the repair to
+                       entry 1 and is counted; a row on hard entry 2 that
+                       fails in spare 2 takes entry 3; a row on entries 1 and
+                       4 that fails in spare 4 takes entry 5; a soft-mapped
+                       row that fails in its soft spare reads soft with no
+                       fuse program; a full bank and a bank whose free spares
+                       fail read no spare; two failing rows of one bank take
+                       entries 0 and 1 in list order; a bank lost before the
+                       start is skipped (BIST_SKIP 16 or 15) and not listed;
+                       the fuse image holds every program, and each repaired
+                       row opens its spare on the next ACT and reads back a
+                       write made there
+bist_throughput        a fault-free run over all 32 banks, eight rows and
+                       eight free spares a bank, T_REFI at its reset value:
+                       cycles from the start write to the read that saw the
+                       end, per tested row, scaled to the full die
+=====================  =======================================================
+
+15.3 Throughput
+---------------
+
+The specification's limit is 2^30 cycles for a full-die test, 256 cycles a
+row on average. The bist_throughput line of make test measured the figures
+below in the simulator. The Verilator runs of the lines of this section have
+not completed, because the Verilator model of the top bench stops at time
+zero.
+
+===================  ================  ==============================
+Quantity             Value             Limit
+===================  ================  ==============================
+Rows tested          512
+Cycles               108,181
+Cycles a row         211.29            256
+Full die (32 x       886,272,842       1,073,741,824 (2^30)
+131,080 rows)        (2.22 s)
+===================  ================  ==============================
+
+The full-die figure is the measured rate times the row count. It assumes
+that the rate of 512 rows holds for 131,080 rows a bank, and the poll of
+BIST_STAT can add a few cycles to the measured count.
+
+15.4 Limits
+-----------
+
+The model does not predict a bank that becomes lost during the march or the
+repairs, an abort, or the state lost of a listed row, and these tests do not
+cover them. A repair whose own word read finds an uncorrectable entry is not
+tested. The tests place stuck cells only, so coupling and transition faults
+that a real march also finds are not modelled. The stuck table uses one
+random codeword a run, not every codeword of a row. The throughput run has
+the alert quiet and no faults, so it does not measure the cost of
+mitigation steps or repairs inside the period.

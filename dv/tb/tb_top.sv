@@ -521,6 +521,11 @@ module tb_top;
 `include "uod_tb_rtab.svh"
 
   // ==========================================================================
+  // Self-test tasks
+  // ==========================================================================
+`include "uod_tb_bist.svh"
+
+  // ==========================================================================
   // Tests
   // ==========================================================================
 `include "uod_tests_basic.sv"
@@ -545,6 +550,8 @@ module tb_top;
 `include "uod_tests_temp_rise.sv"
 `include "uod_tests_rtab.sv"
 `include "uod_tests_rtab_race.sv"
+`include "uod_tests_bist.sv"
+`include "uod_tests_bist_period.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -687,6 +694,18 @@ module tb_top;
   `UOD_TEST(rtab_reset_reload)
   `UOD_TEST(rtab_reset_scrub)
   `UOD_TEST(rtab_scrub_sweep)
+  `UOD_TEST(bist_stuck_table)
+  `UOD_TEST(bist_random_stuck)
+  `UOD_TEST(bist_repair)
+  `UOD_TEST(bist_throughput)
+  `UOD_TEST(bist_start_sweep)
+  `UOD_TEST(bist_end_inflight)
+  `UOD_TEST(bist_abort_inflight)
+  `UOD_TEST(bist_repair_period)
+  `UOD_TEST(bist_waves)
+  `UOD_TEST(bist_lost_bank)
+  `UOD_TEST(bist_regs)
+  `UOD_TEST(trcd_floor)
 `ifndef UOD_GLS
   `UOD_TEST(chk_forced_faults)
   `UOD_TEST(chk_sc1)

@@ -51,6 +51,11 @@ module uod_array_model (
   int unsigned act_total [bit [22:0]];
   bit [ 17:0] remap     [bit [21:0]];
 
+  // Stuck cells by codeword, and their number by row
+  bit [135:0] stuck_mask  [bit [28:0]];
+  bit [135:0] stuck_value [bit [28:0]];
+  int         stuck_rows  [bit [22:0]];
+
   bit         bank_open   [32];
   bit [ 17:0] bank_row    [32];
   bit         bank_lane_b [32];
@@ -173,10 +178,52 @@ module uod_array_model (
   // --------------------------------------------------------------------------
   // Backdoor access for the tests
   // --------------------------------------------------------------------------
+  // A stuck cell reads its own value whatever the codeword was written
+  // with, and a write still stores every bit, so peek and the read lane see
+  // the stuck value and a cleared fault shows the last write again.
+  function automatic bit [135:0] stuck_apply(bit [4:0] bank, bit [17:0] prow, bit [5:0] col, bit [135:0] word);
+    bit [28:0] key;
+    key = cell_key(bank, prow, col);
+    if (!stuck_mask.exists(key)) return word;
+    return (word & ~stuck_mask[key]) | (stuck_value[key] & stuck_mask[key]);
+  endfunction
+
   function automatic bit [135:0] peek(bit [4:0] bank, bit [17:0] prow, bit [5:0] col);
     bit [28:0] key;
     key = cell_key(bank, prow, col);
-    return cells.exists(key) ? cells[key] : '0;
+    return stuck_apply(bank, prow, col, cells.exists(key) ? cells[key] : '0);
+  endfunction
+
+  function automatic void stuck_add(bit [4:0] bank, bit [17:0] prow, bit [5:0] col, int position, bit value);
+    bit [28:0] key;
+    key = cell_key(bank, prow, col);
+    if (!stuck_mask.exists(key)) begin
+      stuck_mask[key]  = '0;
+      stuck_value[key] = '0;
+    end
+    if (!stuck_mask[key][position]) begin
+      if (!stuck_rows.exists(row_key(bank, prow))) stuck_rows[row_key(bank, prow)] = 0;
+      stuck_rows[row_key(bank, prow)]++;
+    end
+    stuck_mask[key][position]  = 1'b1;
+    stuck_value[key][position] = value;
+  endfunction
+
+  function automatic void stuck_clear();
+    stuck_mask.delete();
+    stuck_value.delete();
+    stuck_rows.delete();
+  endfunction
+
+  function automatic bit row_has_stuck(bit [4:0] bank, bit [17:0] prow);
+    return stuck_rows.exists(row_key(bank, prow));
+  endfunction
+
+  function automatic int stuck_count();
+    int total;
+    total = 0;
+    foreach (stuck_rows[key]) total += stuck_rows[key];
+    return total;
   endfunction
 
   function automatic void poke(bit [4:0] bank, bit [17:0] prow, bit [5:0] col, bit [135:0] value);

@@ -692,6 +692,7 @@ module uod_ref_model;
     define_reg(UOD_REG_RTAB_CECNT,  1, KIND_RO,    0,                32'hFF,       1);
     define_reg(UOD_REG_RTAB_FLOST,  1, KIND_RO,    0,                32'h9F,       1);
     define_reg(UOD_REG_RTAB_LOST,   4, KIND_RO,    0,                32'hFFFFFFFF, 1);
+    bist_define_map();
   endfunction
 
   function automatic bit [31:0] reg_value(int base);
@@ -972,6 +973,7 @@ module uod_ref_model;
     log_reset();
     temp_reset();
     rtab_reset();
+    bist_reset();
     temp_latch      = '0;
     temp_latch_care = '1;
   endfunction
@@ -1876,6 +1878,7 @@ module uod_ref_model;
       host_reads.delete(c);
       return;
     end
+    if (bist_owns_array(c)) return;
     used    = syndrome(word);
     unknown = unknown_of_syndrome(word, used);
     if (unknown == 2'b01 || unknown == 2'b10) cover_hit("log_qmark_no_event");
@@ -1898,6 +1901,7 @@ module uod_ref_model;
       host_writes.delete(c);
       return;
     end
+    if (bist_owns_array(c)) return;
     ecs_write_cycle.push_back(c);
     ecs_write_place.push_back({bank, prow, col});
     while (ecs_write_cycle.size() > 16) begin
@@ -2091,6 +2095,7 @@ module uod_ref_model;
   // Protected hard table
   // ==========================================================================
 `include "uod_ref_rtab.svh"
+`include "uod_ref_bist.svh"
 
   // ==========================================================================
   // Register port
@@ -2131,6 +2136,7 @@ module uod_ref_model;
         // The specification does not say whether bit 2 drops during a reload
         if (rtab_reload_w >= 0 && t >= rtab_reload_w + 1 && (rtab_reload_end < 0 || t <= rtab_reload_end))
           care[UOD_RPR_STAT_LOADED] = 1'b0;
+        if (bist_running) care[UOD_RPR_STAT_BUSY] = 1'b0;
       end
       UOD_REG_RPR_SOFT: v = {28'd0, soft_map(5'(value[UOD_REG_RPR_BANK]))};
       // Entries in use of a bank with an uncorrectable entry are not given
@@ -2319,7 +2325,11 @@ module uod_ref_model;
           chk_events[t][2] = 1'b1;
         end
       UOD_REG_RPR_CMD:
-        if (data[UOD_RPR_CMD_SOFT_CLR]) release_soft(value[UOD_REG_RPR_BANK][4:0], t);
+        if (data[UOD_RPR_CMD_SOFT_CLR]) begin
+          if (bist_refuses_repair(t)) value[UOD_REG_RPR_STAT][UOD_RPR_STAT_ERR] = 1'b1;
+          else release_soft(value[UOD_REG_RPR_BANK][4:0], t);
+        end
+      UOD_REG_BIST_CMD: bist_command(data, t);
       UOD_REG_RTAB_CMD: begin
         if (data[UOD_RTAB_CMD_CLEAR]) begin
           // No read in cycle t or later can need a count the clear removes
@@ -2346,7 +2356,7 @@ module uod_ref_model;
     bit [17:0] old_prow;
     entry = 0;
     for (int j = 0; j < UOD_NUM_SOFT; j++) if (soft_valid[bank][j]) entry = j + 1;
-    if (entry >= UOD_NUM_SOFT || hard_busy || !init_done) begin
+    if (entry >= UOD_NUM_SOFT || hard_busy || !init_done || bist_refuses_repair(t)) begin
       value[UOD_REG_RPR_STAT][UOD_RPR_STAT_ERR] = 1'b1;
       return;
     end
@@ -2374,7 +2384,7 @@ module uod_ref_model;
     bit known;
     entry = 0;
     for (int e = 0; e < UOD_NUM_HARD; e++) if (hard_valid[bank][e]) entry = e + 1;
-    if (entry >= UOD_NUM_HARD || hard_busy || !init_done) begin
+    if (entry >= UOD_NUM_HARD || hard_busy || !init_done || bist_refuses_repair(t)) begin
       value[UOD_REG_RPR_STAT][UOD_RPR_STAT_ERR] = 1'b1;
       return;
     end
@@ -2406,6 +2416,7 @@ module uod_ref_model;
 
   function automatic void hard_acknowledged(bit [4:0] bank, bit [2:0] entry, bit [16:0] row);
     bit [17:0] old_prow;
+    if (!hard_busy) bist_program_taken(bank, entry, row);
     if (!hard_busy) fail("fuse program acknowledged with no hard repair pending");
     else if (bank != hard_bank || entry != hard_entry || row != hard_rrow)
       fail($sformatf("fuse program of bank %0d entry %0d row %h, expected bank %0d entry %0d row %h",

@@ -92,7 +92,7 @@
       ecs_rd_pending = 0;
 
       // ECS read
-      if (arr_rd_en === 1'b1 && ecs_lb_open[arr_rd_bank]) begin
+      if (arr_rd_en === 1'b1 && ecs_lb_open[arr_rd_bank] && !u_ref.bist_owns_array(cycle)) begin
         bank = arr_rd_bank;
         prow = ecs_lb_row[bank];
         row  = ecs_logical_row(bank, prow);
@@ -111,7 +111,7 @@
       end
 
       // ECS write-back: only of a corrected codeword, with its corrected value
-      if (arr_wr_en === 1'b1 && ecs_lb_open[arr_wr_bank]) begin
+      if (arr_wr_en === 1'b1 && ecs_lb_open[arr_wr_bank] && !u_ref.bist_owns_array(cycle)) begin
         bank  = arr_wr_bank;
         place = {bank, ecs_lb_row[bank], arr_wr_col};
         ecs_writes++;
@@ -139,8 +139,9 @@
         $display("tb: cycle %0d array read bank %0d col %0d", cycle, arr_rd_bank, arr_rd_col);
       if (ecs_trace && arr_wr_en === 1'b1)
         $display("tb: cycle %0d array write bank %0d col %0d", cycle, arr_wr_bank, arr_wr_col);
+      // The self-test march also opens its rows on lane B
       if (arr_b_valid === 1'b1) begin
-        if (arr_b_op == UOD_AOP_ACT) begin
+        if (arr_b_op == UOD_AOP_ACT && !u_ref.bist_owns_array(cycle)) begin
           ecs_lb_open[arr_b_bank] = 1;
           ecs_lb_row[arr_b_bank]  = arr_b_prow;
         end else if (arr_b_op == UOD_AOP_PRE) ecs_lb_open[arr_b_bank] = 0;
