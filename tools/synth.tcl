@@ -52,6 +52,9 @@ set_keep_hierarchy -in_place uod_eccchk
 # can be counted on the netlist.
 set_keep_hierarchy -in_place uod_rtab_dec
 
+# The self-test unit stays whole as well, so that its cells can be counted.
+set_keep_hierarchy -in_place uod_bist
+
 set read_options [list -top $top]
 foreach dir $includes {
     lappend read_options -include $dir
@@ -90,6 +93,8 @@ foreach instance {u_chk_wr u_chk_rd} {
 }
 puts "#### report log"
 report_checks -path_count 1 -to [get_pins -hierarchical u_log.*/D]
+puts "#### report bist"
+report_checks -path_count 3 -to [get_pins -hierarchical u_bist/*/D]
 puts "#### report lookup"
 report_checks -path_count 3 -to [get_pins -hierarchical {u_row.arr_a_prow*/D u_row.row_nrr_prow_p4*/D u_row.row_ecs_map_prow*/D}]
 puts "#### report end"
