@@ -245,7 +245,7 @@ SYN_LIBS      := $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.
                  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
                  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
                  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-SYN_REPORTS   := results cells area memories timing checkers log lookup
+SYN_REPORTS   := results cells area memories timing checkers log bist lookup
 SYN_LATCHES   := D[HL]Lx[0-9]
 
 # Tree checkers, kept as modules of their own. Each reduces 136 codeword bits
@@ -266,6 +266,10 @@ SYN_CHK_MIN_XOR := 128
 # 23 two-input reductions, which is the floor checked here.
 SYN_DECODERS  := $(foreach entry,0 1 2 3 4 5 6 7,u_row.u_tab.g_dec[$(entry)].u_dec)
 SYN_DEC_MIN_XOR := 23
+
+# The self-test unit is kept as a module so that its cells are counted. Its
+# compares need no XOR cell of their own, so no floor is set.
+SYN_UNITS     := u_bist
 
 synth:
 	@$(call need_command,$(firstword $(SYNTH)))
@@ -292,6 +296,9 @@ synth:
 	python3 scripts/synth_checkers.py --netlist $(SYN_NETLIST) --top $(TOP) --label decoder \
 	  --instances $(foreach name,$(SYN_DECODERS),'$(name)') --weights $(foreach cell,$(SYN_XOR_CELLS),'$(cell)') \
 	  --min-xor $(SYN_DEC_MIN_XOR) | tee $(SYN_DIR)/decoders.txt
+	python3 scripts/synth_checkers.py --netlist $(SYN_NETLIST) --top $(TOP) --label unit \
+	  --instances $(SYN_UNITS) --weights $(foreach cell,$(SYN_XOR_CELLS),'$(cell)') \
+	  --min-xor 0 | tee $(SYN_DIR)/units.txt
 
 # ----------------------------------------------------------------------------
 # Equivalence check (outside CI)
