@@ -53,7 +53,9 @@ module uod_bist_sva (
     input logic        march_start,
     input logic        march_busy,
     input logic        march_rel,
+    input logic        march_fail,
     input logic [17:0] march_prow,
+    input logic [135:0] arr_rd_data,
     input logic [ 4:0] list_count,
     input logic        list_rpr_busy
 );
@@ -129,6 +131,50 @@ module uod_bist_sva (
       else if (row_bist_rpr_done) repair_wait <= 1'b0;
     end
   end
+
+  // ==========================================================================
+  // Row result from a compare of the checker's own
+  // ==========================================================================
+
+  // Element 2 reads expect the background and element 3 its inverse
+  logic [UOD_CW_W-1:0] model_expect;
+  logic [UOD_CW_W-1:0] model_expect_q;
+  bit                  model_read_q;
+  bit                  model_fail;
+  bit                  model_row_seen;
+
+  always_comb begin
+    for (int i = 0; i < UOD_CW_W; i++) begin
+      model_expect[i] = (bist_checker_q & (march_prow[0] ^ bist_col_col[0] ^ i[0])) ^
+          (row_ops >= 2 * UOD_NUM_COLS);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_read_q   <= 1'b0;
+      model_expect_q <= '0;
+      model_fail     <= 1'b0;
+      model_row_seen <= 1'b0;
+    end else begin
+      model_read_q   <= bist_col_req && bist_col_rd;
+      model_expect_q <= model_expect;
+      if (march_start) begin
+        model_fail     <= 1'b0;
+        model_row_seen <= 1'b1;
+      end else if (model_read_q && arr_rd_data !== model_expect_q) begin
+        model_fail <= 1'b1;
+      end
+    end
+  end
+
+  a_row_result :
+  assert property (march_rel |-> march_fail == model_fail)
+  else $error("row result %0d, the checker's compare gives %0d", march_fail, model_fail);
+
+  a_no_fail_before_rows :
+  assert property (!model_row_seen |-> !march_fail)
+  else $error("row failure flagged before any row was tested");
 
   // ==========================================================================
   // Handshakes
