@@ -259,10 +259,14 @@ def rtl_files(folder, bench):
 
 
 def prove_equivalent(row, folder, baseline, timeout):
-    """Prove the mutated module equal to the original, register for register."""
+    """Prove the mutated module equal to the original, register for register.
+
+    A status of the form 'equivalent in MODULE: reason' proves it inside the
+    named enclosing module instead, for a fault whose inputs are held in range
+    by the module around it."""
     if shutil.which("yosys") is None:
         return False, "yosys is not on PATH"
-    top = module_of(baseline, row)
+    top = enclosing_module(row) or module_of(baseline, row)
     if not top:
         return False, f"no module in {row['file']}"
     files = rtl_files(folder, parse_test(row["test"])[0])
@@ -393,7 +397,12 @@ def run_baseline(test, args, settings, plusargs):
 # Main
 # ----------------------------------------------------------------------------
 def status_word(row):
-    return row["status"].split(":", 1)[0].strip()
+    return row["status"].split(":", 1)[0].strip().split(" in ", 1)[0]
+
+
+def enclosing_module(row):
+    words = row["status"].split(":", 1)[0].strip().split(" in ", 1)
+    return words[1].strip() if len(words) == 2 else None
 
 
 def accepted(row):
