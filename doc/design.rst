@@ -358,6 +358,8 @@ Module              Registers                                            Lines
 ``uod_reg_temp``    TEMP_CTL, TEMP_STAT, TEMP_SCALE0 to TEMP_SCALE7      101
 ``uod_reg_rtab``    RTAB_CTL to RTAB_LOST, table reload and clear        70
                     pulses
+``uod_reg_bist``    BIST_CTL to BIST_SPFAIL, self-test start, abort      121
+                    and clear pulses
 ==================  ===================================================  =====
 
 ``log_entry`` is combinational in ``uod_log`` from ``reg_log_idx``, so a
@@ -399,6 +401,53 @@ log_entry                   out   entry of slot ``reg_log_idx`` in the
                                   LOG_ENTRY layout, combinational
 log_events/lost/missed      out   LOG_EVENTS, LOG_LOST and LOG_MISSED
 ==========================  ====  ===========================================
+
+3.10 Self-test (uod_bist)
+-------------------------
+
+``uod_bist`` runs the self-test period of the Ulysses-ODECC Interface
+Specification, section 18. Its nets to the other units are listed below. The
+unit's own document gives their timing within a row.
+
+==========================  =====  ==========================================
+Net                         From   Meaning
+==========================  =====  ==========================================
+reg_bist_start              reg    start pulse, cycle t+1 of a BIST_CMD write
+                                   in cycle t, to ``uod_cmd``
+reg_bist_abort/clear        reg    abort and clear pulses, cycle t+1
+reg_bist_repair/checker/    reg    BIST_CTL fields (levels), taken at the
+limit/k                            start
+cmd_bist_go/refused         cmd    start accepted or refused, cycle t+2
+row_rpr_take                row    a register repair or soft release is
+                                   taken in this cycle (combinational)
+bist_active                 bist   period level, from t+3 to one cycle after
+                                   ``bist_end``
+bist_end                    bist   end pulse in cycle x: BIST_STAT shows done
+                                   from x+1, and ``uod_cmd`` accepts commands
+                                   arriving from x+1
+bist_bank_req/sel           bist   the march wants this bank for its next row
+ref_bist_gnt                ref    the bank is the march's until
+                                   ``bist_bank_rel`` (combinational)
+bist_bank_rel               bist   the row is closed and tRP has passed
+bist_end_req                bist   no new refresh job, step or grant
+ref_bist_idle               ref    no job, refresh or REF hold in any bank
+bist_lb_req/op/bank/prow    bist   ACT and PRE of the march on lane B, held
+                                   until ``ref_lb_bist_gnt``
+bist_map_req/bank/row       bist   lookup of a logical row, held until
+                                   ``row_bist_map_valid``
+row_bist_map_prow/served    row    physical row, and 0 when the bank is lost
+bist_free_bank,             bist,  free hard entries of a bank, from the
+row_bist_free               row    valid flops (combinational)
+bist_col_req/bank/col/      bist   march operation on the column lanes
+rd/wr/pat                          (from flops): read now, raw write at Dw
+rmw_raw_valid/pat           rmw    raw write to ``uod_enc`` in cycle 5
+bist_rpr_req/bank/row/good  bist   repair of one listed row, with the spares
+                                   that passed
+row_bist_rpr_done/result/   row    result of that repair (``UOD_BRPR_*``)
+entry                              and the entry taken
+bist_stat, bist_entry,      bist   status and counts for ``uod_reg_bist``
+bist_*_cnt
+==========================  =====  ==========================================
 
 4 x4 Organization
 =================
@@ -469,7 +518,40 @@ RAM wrapper model          testbench hooks ``flip_bit``, ``write_word`` and
 register header
 =========================  =========================================================
 
-6 Unit Documents
+6 Self-Test and Self-Repair
+===========================
+
+Release 1.9 adds the self-test and self-repair of the array. It changed the
+units and files below.
+
+=========================  =========================================================
+Unit or file               Change
+=========================  =========================================================
+uod_bist                   new unit with the sub-modules ``uod_bist_walk``
+                           (walker), ``uod_bist_march`` (row sequence, codeword
+                           stream and raw compare) and ``uod_bist_list`` (fail
+                           list, counts, repair queue and status)
+uod_cmd                    the start decision, the period's drops and the tRCD
+                           floor; the violation flags moved into the new
+                           sub-module ``uod_cmd_viol``
+uod_ref                    the period as a slot of kind ``UOD_SLOT_TEST`` in every
+                           bank, refresh by credit, the march's bank grant, the
+                           end handshake, refresh first on lane B in the period
+uod_row                    the march's lookups and free spares, the repair
+                           choice; the fuse load and the repair sequencer moved
+                           into the new sub-module ``uod_row_rpr``, and the
+                           entry decoder takes its syndrome from the encoder
+uod_rmw, uod_enc           march reads with the source ``UOD_SRC_BIST`` and raw
+                           writes on the ECS codeword path
+uod_log                    march results are not events
+uod_reg                    new group ``uod_reg_bist``
+``uod_ops.vh``,            the source, slot kind, repair results and pattern
+``uod_regmap.vh``,         fields, the BIST registers and ``UOD_BIST_DRAIN``
+``uod_timing.vh``,
+register header
+=========================  =========================================================
+
+7 Unit Documents
 ================
 
 Each unit's behaviour is described in a document of its own, listed below
@@ -487,6 +569,7 @@ Ulysses-ODECC Mitigation Unit                                    uod_mit
 Ulysses-ODECC ECS and Transparency                               uod_ecs, uod_trn
 Ulysses-ODECC Errant-Address Log                                 uod_log
 Ulysses-ODECC Temperature Scaling                                uod_temp, uod_sync
+Ulysses-ODECC Self-Test and Self-Repair                          uod_bist
 ===============================================================  =====================
 
 Verification is described in the Ulysses-ODECC Top-Level Test Plan and the

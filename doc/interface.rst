@@ -2056,7 +2056,9 @@ The march walks the banks from 0 to 31. In each bank it tests the logical
 rows from 0 upwards, all 131,072 of them, or the first 2^k when BIST_CTL bit
 2 is set and k (BIST_CTL bits 7:3) is below 17. It then tests the bank's free
 hard spares, the spares i (physical row 0x20000 + i) whose hard entry i is
-not valid, from i = 0 upwards. A logical row is mapped exactly as an ACT maps
+not valid, from i = 0 upwards. An entry is valid when the fuse load or a
+hard repair made it so, whatever a flip in its stored copy in the table
+does (section 13.1). A logical row is mapped exactly as an ACT maps
 it (section 13), so a repaired row is tested in its spare.
 
 Each row is opened on lane B and closed there with the array's own row

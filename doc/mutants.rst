@@ -147,6 +147,11 @@ without enumerating cycles or partitions. A fault that changes the reset value
 or the encoding of a register cannot be proved this way, even where no port
 ever shows the difference (row M14 is such a case).
 
+A fault whose module is held in range by the module around it, as when the
+inputs of a sub-module are formed by its parent, is proved in that enclosing
+module. Its status then reads ``equivalent in MODULE``, and the miter is built
+around the named module with the faulted sub-module inside it.
+
 The proof passes only when Yosys exits with zero and its log holds the
 solver's success line. A counterexample, a crash, a missing Yosys or a run
 past the wall-clock limit of ``make mutants`` (``TEST_TIMEOUT``, 900 s) ends
@@ -341,6 +346,24 @@ the hard table gained the scrub as a fourth requester, which rewrote the
 line of M30 in ``uod_row``, so M30 left the table as well (its line is
 gone), after the whole table had been run on the release 1.8 tree.
 
+For the self-test of release 1.9, a draw limited to the lines changed since
+the release 1.8 commit added M86 to M97, six of each class, committed before
+they were run. The split of the row unit moved the line of M05 into
+``uod_row_rpr.v`` and the split of the command unit moved the line of M16 into
+``uod_cmd_viol.v``, each with its text unchanged, so only their file and line
+columns changed. M16's proof in the new sub-module alone failed, because the
+masks that keep its default unread come from the decode of ``uod_cmd``, and
+the row is now proved in ``uod_cmd`` (section 3.1). Ten new rows were killed
+at their first run with ``--ids``. M96 (the free term of the self-test repair
+choice made an ``|``) survived ``row_unit``, which sends no self-test repair,
+and its test column now names ``uod_row_tb row_bist``, which kills it. M91
+set the reset value of the march's row-failure flag to 1. Every row start
+clears the flag before its result is read, so no port shows the fault, and
+the proof of section 3.1 cannot show a change of a reset value. The bound
+checker of ``uod_bist`` now compares each row's result with a compare of its
+own and asserts that no row has failed before the first is tested, which
+kills M91 in the same test.
+
 The figures come from ``scripts/mutants_run.py`` on the whole table, which
 is what ``make mutants`` runs. They are summarized by class in the following
 table.
@@ -348,9 +371,9 @@ table.
 =========  ====  ======  ==========  ======  ========
 Class      Rows  Killed  Equivalent  Waived  Survived
 =========  ====  ======  ==========  ======  ========
-control    40    37      2           1       0
-data       38    33      5           0       0
-all        78    70      7           1       0
+control    46    43      2           1       0
+data       44    39      5           0       0
+all        90    82      7           1       0
 =========  ====  ======  ==========  ======  ========
 
 The rows fell on the units as in the following table.
@@ -361,17 +384,19 @@ Unit        Test                      Rows  Killed  Not killed
 uod_mit     uod_mit_tb all            17    14      M14 (waived), M74, M77
                                                     (equivalent)
 uod_cmd     uod_cmd_tb cmd_unit       6     5       M16 (equivalent)
-uod_ref     uod_ref_tb ref_unit       7     5       M21, M33 (equivalent)
+uod_ref     uod_ref_tb ref_unit       8     6       M21, M33 (equivalent)
 uod_ref     uod_ref_tb ref_nrr        3     3
 uod_ecs     uod_ecs_tb ecs_unit       5     4       M20
 uod_act     uod_row_tb row_unit       3     3
-uod_row     uod_row_tb row_unit       3     3
+uod_row     uod_row_tb row_unit       8     8
 uod_row     uod_row_tb row_tab        1     1
+uod_row     uod_row_tb row_bist       1     1
+uod_bist    uod_bist_tb bist_unit     3     3
 uod_trn     uod_ecs_tb ecs_unit       1     1
-uod_rmw     uod_datapath_tb datapath  7     7
+uod_rmw     uod_datapath_tb datapath  8     8
 uod_dec     uod_datapath_tb datapath  2     2
 uod_enc     uod_datapath_tb datapath  1     1
-uod_reg     uod_cmd_tb cmd_unit       7     7
+uod_reg     uod_cmd_tb cmd_unit       8     8
 uod_eccchk  uod_datapath_tb datapath  1     1
 uod_log     top log_full_rate,        5     5
             top log_ecs_spare
@@ -388,7 +413,7 @@ failed to build or ran out of time.
 
 The rows that the first runs did not kill are listed in the following table.
 Rows M16, M20, M21, M33 and M80 are proved equal to the original module on
-every run, by the proof of section 3.1, and rows M74 and M77 by the sequential
+every run, by the proof of section 3.1 (M16 inside ``uod_cmd``), and rows M74 and M77 by the sequential
 proof of section 3.2. Row M14 is the one waiver, and it is equal to the
 original by the reasoning given. Row M07 was a gap in the tests and is now
 killed.
@@ -408,13 +433,15 @@ M14   waived             ``mit_step_timer`` in ``uod_mit_bank`` is read only in
                          3.2. A sequential miter proof that compared the ports
                          only (SymbiYosys, abc pdr) did not finish in 20
                          minutes.
-M16   equivalent         ``lowest_bank`` in ``uod_cmd`` returns its default only for
-                         an empty mask. A violation is raised only for a known
-                         command, which covers at least one bank, so the default
-                         never reaches a port. A partitioned eqy proof cut the
-                         logic at the named bank masks and could not show this,
-                         and the row was waived until the proof of section 3.1
-                         showed it.
+M16   equivalent in      ``lowest_bank`` in ``uod_cmd_viol`` returns its default
+      uod_cmd            only for an empty mask. A violation is raised only for a
+                         known command, which covers at least one bank, so the
+                         default never reaches a port. A partitioned eqy proof
+                         cut the logic at the named bank masks and could not show
+                         this, and the row was waived until the proof of section
+                         3.1 showed it. Since the violation flags moved into
+                         ``uod_cmd_viol``, whose masks are inputs, the proof runs
+                         in ``uod_cmd``.
 M33   equivalent         ``lowest_bank`` in ``uod_ref_laneb`` returns all ones
                          instead of zero for an empty vector. An empty candidate
                          vector loads neither the refresh request nor its bank
@@ -463,23 +490,22 @@ all`` with seed 2, and M74 passed the top-level tests ``nrr_bound``,
 row's copy outside ``make mutants``.
 
 The proofs of the equivalent rows took the times in the following table in
-one run of ``make mutants`` with ``JOBS=2``, pinned to 6 of the 8 cores of a
-shared machine whose load average was about 8. Each time is the wall time of
-the proof, from the row's line in the report. The two jobs of section 3.2 on
-the original ``uod_mit_bank`` took 16.5 s (lemmas) and 5.5 s (cover) in the
-same run, once for both rows. The whole run of 72 rows took 1 min 53 s.
-The time of M80 comes from its first run with ``--ids`` on a loaded machine.
+one run of ``make mutants`` of the whole table with ``JOBS=3``, on a machine
+that was running the regression and the layout at the same time. Each time is
+the wall time of the proof, from the row's line in the report. The two jobs
+of section 3.2 on the original ``uod_mit_bank`` took 23.1 s (lemmas) and 7.3 s
+(cover) in the same run, once for both rows.
 
 ===  ===============================================  ========  ======
 Row  Method                                           Run time  Result
 ===  ===============================================  ========  ======
-M16  combinational miter, registers cut (3.1)         2.7 s     proved
+M16  combinational miter in ``uod_cmd`` (3.1)         5.9 s     proved
 M20  combinational miter, registers cut (3.1)         0.3 s     proved
-M21  combinational miter, registers cut (3.1)         12.5 s    proved
-M33  combinational miter, registers cut (3.1)         1.2 s     proved
-M74  miter from reset, k-induction of depth 1 (3.2)   14.9 s    proved
-M77  miter from reset, k-induction of depth 1 (3.2)   16.9 s    proved
-M80  combinational miter, registers cut (3.1)         2.3 s     proved
+M21  combinational miter, registers cut (3.1)         33.2 s    proved
+M33  combinational miter, registers cut (3.1)         1.7 s     proved
+M74  miter from reset, k-induction of depth 1 (3.2)   19.5 s    proved
+M77  miter from reset, k-induction of depth 1 (3.2)   27.9 s    proved
+M80  combinational miter, registers cut (3.1)         1.2 s     proved
 ===  ===============================================  ========  ======
 
 ``make mutants`` runs in ``make ci``. Every row is killed, proved or waived,
