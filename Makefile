@@ -326,7 +326,7 @@ GLS_TOP       := tb_top
 # Top-level tests of the test list, each with any plusargs of its own written
 # after its name (x4_rw_stream+org_x4=1 runs x4_rw_stream with +org_x4=1)
 GLS_TESTS     ?= wrm_flip_example rw_stream x4_rw_stream+org_x4=1 chk_selftest log_full_rate \
-                 temp_change_rule temp_sensor nrr_idle rtab_reload_map
+                 temp_change_rule temp_sensor nrr_idle rtab_reload_map bist_regs
 GLS_SEED      ?= 1
 GLS_MODELS    := $(addprefix $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_, \
                  AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
