@@ -257,12 +257,37 @@ which keeps it from failing ``make test``.
        derived from the specification. The top-level tests
        ``rtab_act_double`` and ``rtab_random_flips`` check the outcome
        against the reference model.
-   * - Column commands under the tRCD floor
-     - A RD or WRM one cycle after its ACT breaks the tRCD floor of 3, sets
-       the spacing flag and is executed, and reaches the array before the row
-       is open, so the data it returns is not defined. The specification
-       does not give this outcome. The table test of a detecting ACT uses WR
-       at gaps 1 and 2.
+   * - Self-test finds stuck cells, not every coupling fault
+     - The march of the specification (section 18.2) writes every cell with 0
+       and 1 and reads it back after each write, so it finds every stuck cell
+       at either value. It is a three-element march with one read of each
+       value, so a cell that a write to another cell disturbs is found only
+       when the order of the elements happens to expose it. The tests plant
+       stuck cells only.
+   * - Self-test end after an abort proved under assumed answer times
+     - The proof that the period ends within 217 cycles of an abort assumes
+       bounds on the answer times of the refresh scheduler and the row unit
+       (Ulysses-ODECC Formal Proofs, section 8), which the specification does
+       not give. The general form, 209 cycles plus the cycles spent waiting
+       for answers, holds with no such bound and runs in simulation as a
+       concurrent assertion. That the answers come at all is not proved.
+   * - Self-test reference model covers no abort or lost bank
+     - The reference model predicts the fail list, the counts, the repairs
+       and the array contents of a test that runs to its end with every bank
+       in service. The tests of an abort, a lost bank and a reset in the
+       period check their outcomes against expectations written in the tests
+       from the specification instead.
+   * - Credit at +5 when a self-test starts
+     - The period refreshes a bank whose credit is above zero from the end of
+       its 16-cycle drain on, one REF a cycle on lane B. A host that starts a
+       test with a bank at +5 and a timer tick due within about 50 cycles can
+       see the refresh flag set, as it would if it issued no REF. No test
+       starts a period with a credit at +5.
+   * - Throughput of the full die by arithmetic
+     - The self-test's cycles a row are measured on 512 rows of a row-limited
+       run over all 32 banks, with the refresh timer at its reset value and
+       the alert quiet (``bist_throughput``). The figure for the full die is
+       that rate times 4,194,560 rows, not a run.
    * - CI time on two cores not measured for release 1.8
      - Release 1.7 measured 44.8 minutes on two cores. The lines that release
        1.8 added took 2,443 s of Verilator runs and 489 s of simulator runs in

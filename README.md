@@ -43,6 +43,14 @@ rows to spares.
                       +----------+
                       | uod_temp |<-- temp_code (sensor range)
                       +----------+
+
+        rows on lane B (uod_ref), codewords (uod_rmw), lookups and repairs (uod_row)
+                           ^
+                      +----------+
+                      | uod_bist |<-- array read data (raw compare)
+                      | march,   |
+                      | fail list|
+                      +----------+
 ```
 
 ## Features
@@ -95,6 +103,12 @@ rows to spares.
   the block refreshes that row's physical neighbours in an NRR slot and
   resets its counter, or holds the request in the bank's one holder while
   the bank has pending mitigation work and runs it in a later refresh slot.
+- Self-test and self-repair of the array: a register command starts a test
+  period in which the block serves no host command, marches every row and
+  free hard spare of every bank (or the first 2^k rows) with raw patterns at
+  one codeword per cycle, lists the failing rows and repairs them with free
+  hard entries whose spares passed, while it refreshes and mitigates by
+  itself.
 
 ## Repository
 
@@ -121,7 +135,7 @@ the following targets in order:
 | `make coverage-report` | line, branch and checker cover-point coverage of the Verilator runs of `make test`, and the testbench cover points of its runs in both simulators |
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `formal/` |
-| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, 78 rows |
+| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, 90 rows |
 
 `make regress`, `make synth`, `make pnr`, `make eqcheck`, `make gls`,
 `make coverage` and `make ecs-full` run outside CI. `make regress` runs every
@@ -134,7 +148,8 @@ piece, not unit by unit, and fails unless every pass criterion of the layout
 is met at both corners. `make synth` fails when either tree checker is
 missing from the netlist or has lost its syndrome trees, or when an entry
 decoder of the hard table is missing or has fewer XOR cells than an entry's
-parity needs. `make pnr-report`
+parity needs, and it reports the cells and the worst paths of the self-test
+unit, which it keeps as a module. `make pnr-report`
 prints the figures of the last run again. The tools behind each target are listed in `tools/README.rst`.
 
 ## Measured results
