@@ -12,19 +12,27 @@ against a 2,500 ps clock (400 MHz). The table below gives the figures that
 =================================  ========================
 Figure                             Value
 =================================  ========================
-Cells                              225,170
-Registers                          36,470
-Area                               33,594.1 um\ :sup:`2`
-Worst setup slack, clock ``clk``   +111.3 ps
+Cells                              234,146
+Registers                          37,625
+Area                               34,744.8 um\ :sup:`2`
+Worst setup slack, clock ``clk``   +30.8 ps
 Total negative setup slack         0 ps
 =================================  ========================
 
 The constraints (``syn/uod_top.sdc``) define one clock, so every timed path
 falls in the single path group of ``clk``. This covers register to register
 paths as well as paths from the inputs and to the outputs, whose external
-delays are 30 % of the period. The worst path of release 1.8 runs from the
-step state of a mitigation bank (``mit_step_state`` of bank 4) through the
-lane B pick of the mitigation unit into its row register (``mit_lb_prow``).
+delays are 30 % of the period. The worst path of release 1.9 runs from the
+step state of a mitigation bank (``mit_step_state`` of bank 8) through the
+lane B pick of the mitigation unit into its row register (``mit_lb_prow``),
+as in release 1.8, whose slack there was +111.3 ps. The net names of the
+flat netlist do not show which term of the path took the difference. The
+lane B arbiter, whose grant feeds the pick, now also ranks the march and puts
+refresh first in the test period. The self-test unit is
+kept as a module of its own and holds 4,601 cells. Its worst path, +338.7 ps,
+runs from the job slack of a bank of the slot scheduler through the march's
+bank grant, which answers in the cycle of the request, into the walker's
+bank register (``bist.rpt``).
 Release 1.7's worst path, from the counter field input of lane A
 (``arr_a_cnt_rdata``) into the parity error counter, now has more slack, and
 such paths have traded places before when the RTL changed (see below). The
@@ -33,8 +41,9 @@ entry decoders, the row compares and the spare priority into the mapped-row
 registers, has a slack of +661.3 ps (section 7). The worst path into the log
 runs from its cycle-6 event key through the 16 address compares and the rank
 of the hit into ``log_rank``, which ``make synth`` reports on its own
-(``log.rpt``). Release 1.8 adds 403 registers and 2,003 cells to release
-1.7, most of them the entry decoders and encoders of the hard table, its
+(``log.rpt``). Release 1.9 adds 1,155 registers and 8,976 cells to release
+1.8, most of them the self-test unit and its register group. Release 1.8
+added 403 registers and 2,003 cells to release 1.7, most of them the entry decoders and encoders of the hard table, its
 write-back slot, the lost vector and the untrusted marks. Release 1.7 added
 193 registers and 1,530 cells to release 1.6, and release 1.6 added 1,463
 registers and 6,576 cells to release 1.5 (215,061 cells and 34,411
@@ -44,7 +53,7 @@ The first synthesis of the release 1.6 RTL missed the clock by 19.7 ps on
 the lane B pick path of the mitigation unit, whose enables of the lane B
 request register and the round-robin start took the neighbour region
 compare. The request fields now load on every pick and the request bit alone
-takes the compare. The release 1.7 and 1.8 RTL met the clock at their
+takes the compare. The release 1.7, 1.8 and 1.9 RTL met the clock at their
 first synthesis.
 
 2 Conditions
@@ -83,14 +92,14 @@ parasitics extracted from the routing. The table below gives the figures that
 =============================  ==============  ==============
 Figure                         WC              BC
 =============================  ==============  ==============
-Cells, without fillers         258,634         258,634
-Area                           36,068.2 um2    36,068.2 um2
-Setup WNS                      +418.8 ps       +1,150.6 ps
+Cells, without fillers         270,268         270,268
+Area                           37,377.4 um2    37,377.4 um2
+Setup WNS                      +554.3 ps       +1,207.4 ps
 Setup TNS                      0 ps            0 ps
-Hold WNS                       +38.6 ps        +20.1 ps
+Hold WNS                       +45.5 ps        +16.4 ps
 Hold TNS                       0 ps            0 ps
-Recovery WNS                   +1,311.7 ps     +1,881.2 ps
-Removal WNS                    +211.2 ps       +102.4 ps
+Recovery WNS                   +1,213.6 ps     +1,869.0 ps
+Removal WNS                    +278.2 ps       +133.2 ps
 Unrouted nets                  0               0
 Router DRC violations          0               0
 =============================  ==============  ==============
@@ -134,11 +143,10 @@ and XNOR2 cells carry an extra timing arc that the slow corner's cells lack,
 and the flow skips it with a warning. The conditional arcs of both corners
 are timed as usual.
 
-The layout of release 1.8 passed at the first attempt on the final RTL, on
-four threads of a loaded machine, in 19 min 46 s for ``make pnr`` with its
-synthesis. A layout of an earlier state of the same release (before the
-rise rule fix, with the same table RTL) had passed as well, with WC setup
-+506.9 ps and hold +52.7 ps. The kept checker modules are placed and routed with the rest of the
+The layout of release 1.9 passed at the first attempt on the final RTL, on
+four threads of a machine that was running the regression and the mutants,
+with 363 s in the flow's own stages after synthesis. Release 1.8's layout
+had given WC setup +418.8 ps and hold +38.6 ps on 258,634 cells. The kept checker modules are placed and routed with the rest of the
 block. The netlist is the one of section 1,
 which synthesis wrote in the same ``make pnr`` call.
 
@@ -162,16 +170,16 @@ removed are allowed for. The results are given in the table below.
 ==============================  =======  =============  ==========  ==========
 Netlist                         Cells    Register bits  Result      Proof time
 ==============================  =======  =============  ==========  ==========
-Synthesized                     225,170  36,470         equivalent  953 s
-Routed                          258,634  see below      equivalent  320 s
+Synthesized                     234,146  37,625         equivalent  238 s
+Routed                          270,268  see below      equivalent  192 s
 ==============================  =======  =============  ==========  ==========
 
-Both proofs ran on the release 1.8 RTL in the build folder of the layout of
-section 3, on a loaded machine, with the job of ``make eqcheck`` (the proof
-script of ``tools/`` called on each netlist in turn) and its budget of
-3,600 s. The cells of the routed netlist are those of section 3.1. A second
-run of the routed proof with a budget of 10,800 s, started by hand with the
-same script, also answered equivalent, in 346 s.
+Both proofs ran on the release 1.9 RTL in the build folder of the layout of
+section 3, on a machine that was running the regression at the same time,
+with the job of ``make eqcheck`` (the proof script of ``tools/`` called on
+each netlist in turn) and its budget of 3,600 s. The cells of the routed
+netlist are those of section 3.1. The self-test unit is a kept module, like
+the tree checkers and the entry decoders.
 
 Registers that synthesis merged into equal ones or removed make the
 reference hold more register bits than the netlists. Each proof compared
@@ -200,7 +208,9 @@ strap plusarg, the checker test ``chk_selftest``, the log test
 ``log_full_rate``, the temperature tests ``temp_change_rule`` and
 ``temp_sensor``, the neighbor refresh test ``nrr_idle`` and the table test
 ``rtab_reload_map``, which reloads the hard table from the fuses and reaches
-into no RAM of the block. Every run is judged by
+into no RAM of the block, and the self-test test ``bist_regs``, which runs
+self-tests with stuck cells in the array model and reads the self-test
+registers during and after them. Every run is judged by
 the test runner's judge and must also print the count of cycles in which the
 control outputs were checked. The target fails if any run fails, and
 ``build/gls/summary.txt`` gives the result of each. The netlist is compiled
@@ -231,17 +241,20 @@ Test                        Seed  Result  Cycles
 ``wrm_flip_example``        1     pass    9,202
 ``rw_stream``               1     pass    12,002
 ``x4_rw_stream`` (x4)       1     pass    10,251
-``chk_selftest``            1     pass    9,870
+``chk_selftest``            1     pass    9,883
 ``log_full_rate``           1     pass    6,321
 ``temp_change_rule``        1     pass    10,035
 ``temp_sensor``             1     pass    10,394
 ``nrr_idle``                1     pass    8,754
 ``rtab_reload_map``         1     pass    11,944
+``bist_regs``               1     pass    12,699
 ==========================  ====  ======  ======
 
-The table gives the runs on the netlist of the release 1.8 RTL, all in one
+The table gives the runs on the netlist of the release 1.9 RTL, all in one
 ``make gls`` call. The control outputs were known in all 9,193, 11,993,
-10,242, 9,861, 6,312, 10,026, 10,385, 8,745 and 11,935 cycles after reset.
+10,242, 9,874, 6,312, 10,026, 10,385, 8,745, 11,935 and 12,690 cycles after
+reset. ``bist_regs`` checked 3,159 register reads against the reference
+model and the specification on the netlist.
 ``rtab_reload_map`` checked the mappings of hard repairs programmed since
 reset across a reload at the normal fuse rate on the netlist.
 ``nrr_idle`` checked the lane B activations of two directed steps, radius 1
