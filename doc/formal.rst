@@ -875,18 +875,16 @@ are listed with their simulation checkers in section 8.4.
 --------
 
 The jobs and their tasks are listed below. The times come from runs of each
-job alone with ``sby -f -j 2`` on a machine shared with other simulation
-work. In a run of ``make formal`` in which every job passed, made before the
-last edits of comments and constant names in the two harnesses, the four
-tasks took 118 s, 11 s, 1 s and 18 s.
+job alone with ``sby -f -j 2`` on two cores of a machine shared with other
+simulation work.
 
 =================  ========  ===================  ==========================  ======  ======
 Job                Task      Engine               Depth                       Result  Time
 =================  ========  ===================  ==========================  ======  ======
-``uod_bist_walk``  prove     smtbmc bitwuzla      k-induction, 4 cycles       PASS    139 s
-``uod_bist_walk``  cover     smtbmc bitwuzla      40 cycles                   PASS    9 s
-``uod_bist``       prove     smtbmc bitwuzla      k-induction, 4 cycles       PASS    1 s
-``uod_bist``       cover     smtbmc bitwuzla      40 cycles                   PASS    19 s
+``uod_bist_walk``  prove     smtbmc bitwuzla      k-induction, 4 cycles       PASS    148 s
+``uod_bist_walk``  cover     smtbmc bitwuzla      40 cycles                   PASS    10 s
+``uod_bist``       prove     smtbmc bitwuzla      k-induction, 4 cycles       PASS    3 s
+``uod_bist``       cover     smtbmc bitwuzla      40 cycles                   PASS    30 s
 =================  ========  ===================  ==========================  ======  ======
 
 Both prove tasks are unbounded. Each closes by induction because its harness
@@ -911,8 +909,8 @@ index are free inputs held constant over the trace. It counts how often the
 witness is visited (``walk_next`` at the witness) or skipped (``walk_skip``
 at or before the witness in its bank, with the witness in range). A move in
 a cycle of ``walk_stop`` is not a visit, because the walker keeps its
-position then. A walk that ``walk_stop`` ends is not checked for
-completeness. The properties are listed below.
+position then. A walk that ``walk_stop`` ends, also in the cycle of its
+start, is not checked for completeness. The properties are listed below.
 
 ===================  ==========  ===================================================
 Property             Kind        Statement
@@ -955,19 +953,19 @@ a later spare and the end of a walk with a skip.
 8.3 End after an abort
 ----------------------
 
-The abort counts from the cycle in which the unit takes it, the cycle in
-which ``reg_bist_abort`` is high while the unit drains, marches or runs a
-repair. That is one cycle after the BIST_CMD write (section 18.5 of the
-interface specification). The properties are listed below.
+The abort counts from the cycle in which the unit takes it, the cycle in which
+``reg_bist_abort`` is high with ``cmd_bist_go`` or while the unit drains,
+marches or runs a repair. That is one cycle after the BIST_CMD write (section
+18.5 of the interface specification). The properties are listed below.
 
 ========================  ==========  ==============================================
 Property                  Kind        Statement
 ========================  ==========  ==============================================
 ``bist_abort_end``        unbounded   With the answer bounds below, ``bist_end``
-                                      comes no later than 217 cycles after the
+                                      comes no later than 218 cycles after the
                                       abort is taken.
 ``bist_abort_end_own``    unbounded   With no bound on the answers, ``bist_end``
-                                      comes no later than 209 cycles after the abort
+                                      comes no later than 210 cycles after the abort
                                       is taken plus the cycles after it in which the
                                       unit waited for an answer.
 ``bist_end_in_period``    unbounded   ``bist_end`` is high only while
@@ -975,11 +973,14 @@ Property                  Kind        Statement
 ========================  ==========  ==============================================
 
 The bound allows for a row whose bank is granted in the cycle of the abort,
-which completes with its ACT, tRCD (7 cycles), three elements of 64 codewords and
-its PRE with tRP (7 cycles), and the end then waits for the refresh side to go
-idle. A waiting cycle is one in which a bank request, a lane B request or a
-lookup is held without its answer, a repair runs without its done pulse, or
-``bist_end_req`` is high without ``ref_bist_idle``.
+which completes with its ACT, tRCD (7 cycles), three elements of 64 codewords
+and its PRE with tRP (7 cycles). The march is over in the cycle after the
+release, and the end then waits for the refresh side to go idle. A waiting
+cycle is one in which a lane B request or a lookup is held without its
+answer, a repair runs without its done pulse, or ``bist_end_req`` is high
+without ``ref_bist_idle``. A bank request is not counted, because the unit
+withdraws a request without a grant in the cycle after the abort is taken,
+and the bounds hold with no bank grant at all after the abort.
 
 The answer bounds of ``bist_abort_end`` are given below. They are the
 harness's choice, and the specification gives no such bound.
@@ -988,7 +989,7 @@ harness's choice, and the specification gives no such bound.
 Answer                  Request                              Most cycles
                                                              without it
 ======================  ===================================  ===========
-``ref_bist_gnt``        ``bist_bank_req``                    4
+``ref_bist_gnt``        ``bist_bank_req``, before the abort  4
 ``ref_lb_bist_gnt``     ``bist_lb_req``                      2
 ``row_bist_map_valid``  ``bist_map_req``                     4
 ``row_bist_rpr_done``   ``bist_rpr_req`` (repair running)    8
@@ -1004,7 +1005,8 @@ and the BIST_CTL fields are free, so any mix of tested, failing and skipped
 rows can precede the abort.
 
 The cover task reaches an abort in the drain, an abort while a row waits for
-lane B and an end after an abort. An abort during a repair is not reached,
+lane B, a bank request withdrawn after an abort (``cover_abort_withdraw``) and
+an end after an abort. An abort during a repair is not reached,
 because a repair needs a tested failing row, more than 200 cycles into the
 period. The proof covers that case, but no trace shows it reachable.
 
@@ -1018,7 +1020,8 @@ start, a logical row up to one past the last row so that a row out of range
 is also drawn. It asserts the three assumptions of section 8.2 as
 ``walk_in_one_move``, ``walk_in_clear_idle`` and ``walk_in_free_steady``.
 ``uod_bist_end_fv_sva`` is bound into ``uod_bist`` and asserts
-``bist_abort_end_own`` and ``bist_end_in_period``. ``bist_abort_end`` has no
+``bist_abort_end_own``, with the waiting cycles of section 8.3, and
+``bist_end_in_period``. ``bist_abort_end`` has no
 simulation twin, because the block's own answers can take longer than the
 harness's bounds. ``bist_abort_end_own`` holds it without them. Both
 checkers are listed in ``dv/sva.f``.
@@ -1052,9 +1055,9 @@ merge is checked by the harness and not by the checker.
 
 The checkers ran without a failure in the top-level tests ``rw_single``,
 ``bist_random_stuck``, ``bist_repair`` and ``bist_abort_inflight`` with seed
-1 in the simulator. The unit testbench ``uod_bist_tb`` does not list
-``dv/sva/uod_bist_fv_sva.sv`` in its file list. Its test ``bist_unit`` passed
-with seeds 1 to 3 when run with the checker file added to the list. The
+1 in the simulator. The unit testbench ``uod_bist_tb`` lists
+``dv/sva/uod_bist_fv_sva.sv``, and its test ``bist_unit`` passed with seeds 1
+to 3 in the simulator and in Verilator with the withdrawal of section 8.3. The
 assertions ``walk_order``, ``walk_skip_total``, ``cmd_bist_go_idle``,
 ``reg_bist_entry_latched`` and ``bist_abort_end_own`` were also altered in
 copies of their files so that they must fail, and each altered copy failed in
@@ -1073,14 +1076,18 @@ Unit               Fault                                                   Faile
 ``uod_bist_walk``  next spare searched from the current one, not above it  ``walk_order`` (step 5)
 ``uod_bist_walk``  skip amount without the free spares                     ``walk_skip_total`` (step 36)
 ``uod_bist``       row started at a grant in spite of an earlier abort     none (induction fails)
+``uod_bist``       bank request kept after an abort until its grant        none (induction fails)
 =================  ======================================================  ===========================
 
 Each walker fault failed a helper in the induction of the prove task and in
 a bounded run of 40 cycles with the row limit at k up to 2. With the helpers
 removed, that bounded run failed the property in the table at the step
-given. The ``uod_bist`` fault fails ``helper_left`` in the induction step
+given. Each ``uod_bist`` fault fails ``helper_left`` in the induction step
 only, so ``make formal`` fails on it, but with no trace from reset. A trace
-would need the abort after a first row, more than 200 cycles into the period.
+of the first would need the abort after a first row, more than 200 cycles
+into the period, and one of the second a grant held past the depth of 4
+cycles. In simulation the second fault fails ``a_bank_withdrawn`` of
+``uod_bist_sva`` and the check of ``test_abort_grant`` in ``bist_unit``.
 
 8.6 Limits
 ----------
@@ -1093,8 +1100,9 @@ would need the abort after a first row, more than 200 cycles into the period.
   BIST_SKIP. The walk is then stopped, so the proof does not check it.
 * The answer bounds of ``bist_abort_end`` are not those of ``uod_ref`` and
   ``uod_row``, which can make the march wait longer (a bank grant waits for
-  the bank's refresh and mitigation steps). ``bist_abort_end_own`` holds for
-  any waits, and neither property shows that the answers come at all.
+  the bank's refresh and mitigation steps). After the abort the bank grant is
+  not needed. ``bist_abort_end_own`` holds for any waits, and neither
+  property shows that the answers come at all.
 * An abort that the unit ignores (after the march with no repair running)
   starts no count, and the end of a period without an abort is not proved.
 * The end harness reads the unit's phase, row step, drain count, march state,

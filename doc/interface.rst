@@ -1999,9 +1999,21 @@ reload                                           cycle t+1 refuses the start;
                                                  refused (18.1, 18.6)
 Self-test start and abort in one BIST_CMD write  the test starts, the abort is
                                                  ignored (18.1)
-Abort and the end of the march's last row        ignored once the last row is
-                                                 tested and no repair remains
-                                                 (18.5)
+Self-test start written in cycle t and an abort  the test starts and is aborted
+written in cycle t+1                             before its first row (18.1)
+Self-test start written in cycle t and a         the test runs with the value
+BIST_CTL write in cycle t+1                      before the write, which applies
+                                                 to the next test (18.1)
+Abort and the end of the march's last row        taken up to 7 cycles after the
+                                                 row's PRE reaches the array,
+                                                 ignored later if no repair
+                                                 follows (18.5)
+Abort and the end of the last repair in one      taken, BIST_STAT bit 4 is set
+cycle                                            with no repair left (18.5)
+Abort and a lost bank of the next row            the untested rows are not
+                                                 counted in BIST_SKIP, except a
+                                                 skip in the cycle in which the
+                                                 abort reaches the test (18.5)
 End of a self-test period in cycle e and a host  executed from cycle e+1, exactly
 command                                          when BIST_STAT read in its cycle
                                                  shows bit 0 clear (18.5)
@@ -2042,12 +2054,14 @@ flag, REF commands included, until the period ends. The row command of cycle
 t and every column command of cycle t or earlier are executed as usual. From
 a read in cycle t+3 BIST_STAT shows bit 0 set, and bits 1 to 6 and every
 count and fail-list entry are cleared. BIST_CTL is taken as it stands in
-cycle t+1, and a later write to it applies to the next test. The march
-issues its first array operation only after every command executed before
-the period has left the pipeline, at most 16 cycles after cycle t+1.
+cycle t+1, so a BIST_CTL write in cycle t or earlier applies to this test and
+one in cycle t+1 or later applies to the next test. The march issues its
+first array operation only after every command executed before the period
+has left the pipeline, at most 16 cycles after cycle t+1.
 
 A write of BIST_CMD with both bit 0 and bit 1 set starts a test and ignores
-the abort.
+the abort. The period runs from cycle t+1, so an abort written in cycle t+1
+is taken (18.5) and stops the test before it tests any row.
 
 18.2 March
 ----------
@@ -2128,10 +2142,10 @@ Code   State       Meaning
 18.4 Repair
 -----------
 
-When the march has tested its last row without an abort and BIST_CTL bit 0
-was set at the start, the listed rows are repaired one after another in list
-order, inside the period, with BIST_STAT bit 1 set. For an entry with bank b
-and logical row L:
+When the march has tested its last row (18.5) without an abort and BIST_CTL
+bit 0 was set at the start, the listed rows are repaired one after another in
+list order, inside the period, with BIST_STAT bit 1 set. For an entry with
+bank b and logical row L:
 
 * If bank b is lost, the state becomes lost.
 * Otherwise, if a soft entry of bank b maps L, the state becomes soft.
@@ -2144,7 +2158,9 @@ and logical row L:
   acknowledge. The state becomes repaired with index i.
 
 A repair whose word read finds an uncorrectable entry marks the bank lost
-(section 13.3) and ends with the state lost, with no fuse programmed. BIST_RPR
+(section 13.3) and ends with the state lost, with no fuse programmed. A
+repair that ends as lost does not set RPR_STAT bit 1, unlike a refused
+register repair, and shows only in its entry and in BIST_UNRPR. BIST_RPR
 counts the repaired entries and BIST_UNRPR those that end as no spare, lost
 or soft. A repair's entry is in force from its commit as for a register hard
 repair, and the errant-address log sees it as one (section 14.5). While a
@@ -2153,24 +2169,40 @@ repair runs, RPR_STAT bit 0 and STATUS bit 3 are set.
 18.5 End and abort
 ------------------
 
-The period ends when the march has tested its last row, or an abort has
-stopped it, and every repair of 18.4 has ended. From then on no refresh job
-and no mitigation step starts, and the jobs already running on lane B, with
-the refresh hold after a REF, finish. Then, in cycle e, the period ends: a
-read of BIST_STAT in cycle e+1 or later shows bit 0 and bit 1 clear and bit
+The march has tested its last row in the cycle after it releases the bank of
+the last row that it tests, which is 7 cycles after that row's PRE reaches
+the array, or in the cycle after the skip of the rows that follow it in lost
+banks. The period ends when the march has tested its last row, or an abort
+has stopped it, and every repair of 18.4 has ended. From then on no refresh
+job and no mitigation step starts, and the jobs already running on lane B,
+with the refresh hold after a REF, finish. Then, in cycle e, the period ends:
+a read of BIST_STAT in cycle e+1 or later shows bit 0 and bit 1 clear and bit
 2 set, and a host command is executed from cycle e+1 on, exactly when a read
 of BIST_STAT in the command's own cycle shows bit 0 clear. Every bank is
-precharged and free then. Pending mitigation work left over stays in
-MIT_PEND with the alert, for the host's RFM and REF as usual.
+precharged and free then. Pending mitigation work left over stays in MIT_PEND
+with the alert, for the host's RFM and REF as usual.
 
 Writing BIST_CMD bit 1 while the period runs requests an abort, which
 reaches the test one cycle after the write. During the march the row in
 progress, whose bank has been taken for it, completes all three elements and
-closes, no further row is tested and no repair is made. During the repairs
-the repair in progress ends as usual and no other starts, so the remaining
-entries stay failing. BIST_STAT bit 4 is set in both cases. An abort that
-arrives after the march has tested its last row and no repair remains, or
-while no period runs, is ignored.
+closes, no further row is tested and no repair is made. A bank that the
+march has asked for and not yet been given, because of its refresh or its
+pending mitigation work, is given up within one cycle of the abort, so the
+period does not wait for that work. A bank given in the cycle after the abort
+reaches the test is released at once with no row tested. An abort that
+reaches the test after the last row's three elements, up to and including
+the cycle in which the march has tested its last row, is taken in the same
+way and cancels every repair. During the repairs the repair in progress ends
+as usual and no other starts, so the remaining entries stay failing. BIST_STAT
+bit 4 is set in each case. An abort that reaches the test in the cycle in
+which the last repair ends (its count in BIST_RPR or BIST_UNRPR reads from
+the next cycle) is also taken and sets bit 4, although no repair remains. An
+abort that reaches the test later, after the march has tested its last row
+when no repair follows, or while no period runs, is ignored.
+
+Rows that the march does not test because of an abort are not counted in
+BIST_SKIP. The one exception is a lost bank whose rows are skipped in the
+cycle in which the abort reaches the test, and those rows are counted.
 
 Writing BIST_CMD bit 2 outside the period clears BIST_STAT bits 2 to 6, every
 count and every fail-list entry. A clear during the period is ignored.

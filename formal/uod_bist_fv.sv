@@ -45,9 +45,10 @@ module uod_bist_fv (
   localparam integer IDLE_WAIT = 4;
 
   // A row that starts in the cycle of the abort still runs its ACT, tRCD, three
-  // elements and its PRE with tRP, and the end then waits for the refresh side
-  // to go idle. The ACT, the PRE and the idle wait for their answers.
-  localparam integer OWN_BOUND = 3 + UOD_ARR_TRCD + 3 * UOD_NUM_COLS + UOD_ARR_TRP;
+  // elements and its PRE with tRP. The march is over in the cycle after the
+  // release, and the end then waits for the refresh side to go idle. The ACT,
+  // the PRE and the idle wait for their answers.
+  localparam integer OWN_BOUND = 4 + UOD_ARR_TRCD + 3 * UOD_NUM_COLS + UOD_ARR_TRP;
   localparam integer END_BOUND = OWN_BOUND + 2 * LANE_WAIT + IDLE_WAIT;
   localparam integer WAIT_W = 4;
   localparam integer AGE_W = 9;
@@ -167,7 +168,8 @@ module uod_bist_fv (
       idle_wait <= {WAIT_W{1'b0}};
       rpr_out   <= 1'b0;
     end else begin
-      bank_wait <= (bist_bank_req && !ref_bist_gnt) ? bank_wait + 1'b1 : {WAIT_W{1'b0}};
+      bank_wait <= (bist_bank_req && !ref_bist_gnt && !dut.bist_abort_q) ?
+          bank_wait + 1'b1 : {WAIT_W{1'b0}};
       lane_wait <= (bist_lb_req && !ref_lb_bist_gnt) ? lane_wait + 1'b1 : {WAIT_W{1'b0}};
       map_wait  <= (bist_map_req && !row_bist_map_valid) ? map_wait + 1'b1 : {WAIT_W{1'b0}};
       rpr_wait  <= (rpr_out && !row_bist_rpr_done) ? rpr_wait + 1'b1 : {WAIT_W{1'b0}};
@@ -178,7 +180,9 @@ module uod_bist_fv (
   end
 
   // A start comes only outside the period and is never also refused. Every
-  // answer follows its request and comes within its bound.
+  // answer follows its request and comes within its bound. The bank grant
+  // is free once the abort is taken, because the march then gives up a
+  // waiting request.
   always @(*) begin
     if (rst_n) begin
       assume (!cmd_bist_go || (!bist_active && !cmd_bist_refused));
@@ -187,7 +191,7 @@ module uod_bist_fv (
       assume (!row_bist_map_valid || bist_map_req);
       assume (!row_bist_rpr_done || rpr_out);
       assume (!ref_bist_idle || bist_end_req);
-      assume (!bist_bank_req || ref_bist_gnt || bank_wait < BANK_WAIT);
+      assume (!bist_bank_req || ref_bist_gnt || bank_wait < BANK_WAIT || dut.bist_abort_q);
       assume (!bist_lb_req || ref_lb_bist_gnt || lane_wait < LANE_WAIT);
       assume (!bist_map_req || row_bist_map_valid || map_wait < MAP_WAIT);
       assume (!rpr_out || row_bist_rpr_done || rpr_wait < RPR_WAIT);
@@ -269,7 +273,7 @@ module uod_bist_fv (
     endcase
     case (step)
       STEP_BANK: march_left = BANK_WAIT - bank_wait + 1;
-      STEP_TEST: march_left = row_left;
+      STEP_TEST: march_left = row_left + 1;
       default:   march_left = 0;
     endcase
     if (march_left < map_left) march_left = map_left;
@@ -285,8 +289,8 @@ module uod_bist_fv (
 
   // Cycles left without the answer waits. A cycle in which the unit waits
   // for an answer is a stall, and every stall after the abort extends the
-  // bound by one.
-  wire stalled = (bist_bank_req && !ref_bist_gnt) || (bist_lb_req && !ref_lb_bist_gnt) ||
+  // bound by one. A bank request left after the abort is not a stall.
+  wire stalled = (bist_lb_req && !ref_lb_bist_gnt) ||
       (bist_map_req && !row_bist_map_valid) || (dut.list_rpr_busy && !row_bist_rpr_done) ||
       (bist_end_req && !ref_bist_idle);
 
@@ -312,7 +316,7 @@ module uod_bist_fv (
     endcase
     case (step)
       STEP_BANK: own_march_left = 1;
-      STEP_TEST: own_march_left = own_row_left;
+      STEP_TEST: own_march_left = own_row_left + 1;
       default:   own_march_left = 0;
     endcase
     if (bist_map_req && own_march_left == 0) own_march_left = 1;
@@ -394,6 +398,7 @@ module uod_bist_fv (
       cover_abort_in_row : cover property (dut.bist_abort_take && bist_lb_req);
       cover_abort_drain : cover property (dut.bist_abort_take && dut.bist_phase == PHASE_DRAIN);
       cover_abort_end : cover property (abort_open && bist_end);
+      cover_abort_withdraw : cover property (dut.bist_abort_q && bist_bank_req && !ref_bist_gnt);
     end
   end
 

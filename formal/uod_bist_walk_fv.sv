@@ -130,7 +130,8 @@ module uod_bist_walk_fv (
   wire move = walk_valid && (walk_next || walk_skip) && !walk_start && !walk_stop;
   wire visit = move && walk_next;
 
-  // A stopped walk is not checked for completeness
+  // A stopped walk, also one stopped at its start, is not checked for
+  // completeness
   reg stopped;
   reg ended;
   always @(posedge clk or negedge rst_n) begin
@@ -138,7 +139,7 @@ module uod_bist_walk_fv (
       stopped <= 1'b0;
       ended   <= 1'b0;
     end else if (walk_start) begin
-      stopped <= 1'b0;
+      stopped <= walk_stop;
       ended   <= 1'b0;
     end else begin
       if (walk_valid && walk_stop) stopped <= 1'b1;

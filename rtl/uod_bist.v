@@ -102,6 +102,8 @@ module uod_bist (
   localparam [STEP_W-1:0] STEP_BANK = 2'd1;
   localparam [STEP_W-1:0] STEP_TEST = 2'd2;
 
+  localparam integer K_W = 5;
+
   localparam integer DRAIN_W = 5;
   localparam [DRAIN_W-1:0] DRAIN_LEN = UOD_BIST_DRAIN[DRAIN_W-1:0];
 
@@ -113,6 +115,10 @@ module uod_bist (
   reg                   bist_checker_q;
   reg                   bist_abort_q;
   reg                   bist_rel_q;
+  reg                   bist_ctl_repair_q;
+  reg                   bist_ctl_checker_q;
+  reg                   bist_ctl_limit_q;
+  reg  [       K_W-1:0] bist_ctl_k_q;
 
   wire                  bist_abort_take;
   wire                  bist_aborted;
@@ -149,9 +155,10 @@ module uod_bist (
   wire                  list_rpr_busy;
   wire [           4:0] list_count;
 
-  // An abort counts from the drain until the march has released its last
-  // row, and during the repairs while one is still running or due.
-  assign bist_abort_take = reg_bist_abort & ((bist_phase == PHASE_DRAIN) |
+  // An abort counts from the go until the march is over, and during the
+  // repairs while one is still running or due. An abort in the go cycle was
+  // written in the cycle after the start and belongs to the new period.
+  assign bist_abort_take = reg_bist_abort & (cmd_bist_go | (bist_phase == PHASE_DRAIN) |
       (bist_phase == PHASE_MARCH) | ((bist_phase == PHASE_REPAIR) & list_rpr_busy));
   assign bist_aborted = bist_abort_q | bist_abort_take;
 
@@ -161,7 +168,9 @@ module uod_bist (
 
   assign walk_lost = row_rtab_lost[walk_bank];
   assign bist_ready = (bist_step == STEP_DUE) | ((bist_step == STEP_TEST) & march_rel);
-  assign bist_march_over = (bist_phase == PHASE_MARCH) & bist_ready &
+  // The march is over one cycle after the last row's release, once the list
+  // and the good spares hold that row's result.
+  assign bist_march_over = (bist_phase == PHASE_MARCH) & (bist_step == STEP_DUE) &
       (~walk_valid | bist_abort_q) & ~bist_map_req;
   assign bist_repair_start = bist_march_over & bist_repair_q & ~bist_aborted & (list_count != 5'd0);
   assign bist_end_next = (bist_phase == PHASE_FINISH) & bist_end_req & ref_bist_idle & ~bist_end;
@@ -171,6 +180,27 @@ module uod_bist (
   assign bist_map_row = walk_row;
   assign bist_free_bank = walk_bank;
   assign bist_bank_rel = bist_rel_q | march_rel;
+
+  // ==========================================================================
+  // Test control
+  // ==========================================================================
+
+  // BIST_CTL is delayed one cycle, so the go takes the value of the cycle in
+  // which the start was decided and a write in that cycle waits for the next
+  // test.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bist_ctl_repair_q  <= 1'b0;
+      bist_ctl_checker_q <= 1'b0;
+      bist_ctl_limit_q   <= 1'b0;
+      bist_ctl_k_q       <= {K_W{1'b0}};
+    end else begin
+      bist_ctl_repair_q  <= reg_bist_repair;
+      bist_ctl_checker_q <= reg_bist_checker;
+      bist_ctl_limit_q   <= reg_bist_limit;
+      bist_ctl_k_q       <= reg_bist_k;
+    end
+  end
 
   // ==========================================================================
   // Period and phase
@@ -200,7 +230,7 @@ module uod_bist (
           ((bist_phase == PHASE_REPAIR) & ~list_rpr_busy);
 
       if (cmd_bist_go) begin
-        bist_abort_q <= 1'b0;
+        bist_abort_q <= reg_bist_abort;
       end else if (bist_abort_take) begin
         bist_abort_q <= 1'b1;
       end
@@ -210,8 +240,8 @@ module uod_bist (
           if (cmd_bist_go) begin
             bist_phase     <= PHASE_DRAIN;
             bist_drain     <= DRAIN_LEN - 1'b1;
-            bist_repair_q  <= reg_bist_repair;
-            bist_checker_q <= reg_bist_checker;
+            bist_repair_q  <= bist_ctl_repair_q;
+            bist_checker_q <= bist_ctl_checker_q;
           end
         end
 
@@ -312,11 +342,16 @@ module uod_bist (
     end else begin
       bist_rel_q <= 1'b0;
       case (bist_step)
+        // An abort withdraws a request that has not been granted, so that
+        // the period ends without waiting for the bank's pending steps.
         STEP_BANK: begin
           if (ref_bist_gnt) begin
             bist_bank_req <= 1'b0;
             bist_step     <= march_start ? STEP_TEST : STEP_DUE;
             bist_rel_q    <= ~march_start;
+          end else if (bist_abort_q) begin
+            bist_bank_req <= 1'b0;
+            bist_step     <= STEP_DUE;
           end
         end
 
@@ -343,8 +378,8 @@ module uod_bist (
       .rst_n        (rst_n),
       .walk_start   (cmd_bist_go),
       .walk_clear   (bist_clear_take),
-      .walk_limit   (reg_bist_limit),
-      .walk_k       (reg_bist_k),
+      .walk_limit   (bist_ctl_limit_q),
+      .walk_k       (bist_ctl_k_q),
       .walk_stop    (bist_abort_take),
       .walk_next    (walk_next),
       .walk_skip    (walk_skip),

@@ -277,7 +277,7 @@ module uod_bist_list (
       list_repairing <= 1'b0;
       list_done      <= 1'b0;
       list_failed    <= 1'b0;
-      list_aborted   <= 1'b0;
+      list_aborted   <= list_abort;
       list_refusal   <= 1'b0;
       list_overflow  <= 1'b0;
     end else begin

@@ -99,7 +99,7 @@ module uod_bist_walk (
       walk_index    <= {UOD_HARD_W{1'b0}};
       walk_last_row <= LAST_ROW;
     end else if (walk_start) begin
-      walk_valid <= 1'b1;
+      walk_valid <= ~walk_stop;
       walk_bank <= {UOD_BANK_W{1'b0}};
       walk_spare <= 1'b0;
       walk_row <= {UOD_ROW_W{1'b0}};

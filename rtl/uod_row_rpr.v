@@ -103,18 +103,20 @@ module uod_row_rpr (
   localparam integer RESULT_W = 2;
 
   // Fuse load states
-  localparam [1:0] LOAD_START = 2'd0;
-  localparam [1:0] LOAD_SHIFT = 2'd1;
-  localparam [1:0] LOAD_FLUSH = 2'd2;
-  localparam [1:0] LOAD_DONE = 2'd3;
+  localparam integer LOAD_STATE_W = 2;
+  localparam [LOAD_STATE_W-1:0] LOAD_START = 2'd0;
+  localparam [LOAD_STATE_W-1:0] LOAD_SHIFT = 2'd1;
+  localparam [LOAD_STATE_W-1:0] LOAD_FLUSH = 2'd2;
+  localparam [LOAD_STATE_W-1:0] LOAD_DONE = 2'd3;
 
   // Repair states
-  localparam [2:0] RPR_IDLE = 3'd0;
-  localparam [2:0] RPR_READ = 3'd1;
-  localparam [2:0] RPR_WAIT = 3'd2;
-  localparam [2:0] RPR_PROG = 3'd3;
-  localparam [2:0] RPR_COMMIT = 3'd4;
-  localparam [2:0] RPR_CHECK = 3'd5;
+  localparam integer RPR_STATE_W = 3;
+  localparam [RPR_STATE_W-1:0] RPR_IDLE = 3'd0;
+  localparam [RPR_STATE_W-1:0] RPR_READ = 3'd1;
+  localparam [RPR_STATE_W-1:0] RPR_WAIT = 3'd2;
+  localparam [RPR_STATE_W-1:0] RPR_PROG = 3'd3;
+  localparam [RPR_STATE_W-1:0] RPR_COMMIT = 3'd4;
+  localparam [RPR_STATE_W-1:0] RPR_CHECK = 3'd5;
 
   function automatic [UOD_HARD_W-1:0] next_hard;
     input [UOD_NUM_HARD-1:0] used;
@@ -157,7 +159,7 @@ module uod_row_rpr (
   // Fuse load
   // ==========================================================================
 
-  reg  [             1:0] row_load_state_q;
+  reg  [LOAD_STATE_W-1:0] row_load_state_q;
   reg  [  LOAD_BIT_W-1:0] row_load_bit_q;
   reg  [  UOD_HARD_W-1:0] row_load_entry_q;
   reg  [  UOD_BANK_W-1:0] row_load_bank_q;
@@ -250,7 +252,7 @@ module uod_row_rpr (
   reg  [   UOD_ROW_W-1:0] rpr_soft_row_r1;
   reg  [   UOD_ROW_W-1:0] rpr_hard_row_r1;
 
-  reg  [             2:0] rpr_state_q;
+  reg  [ RPR_STATE_W-1:0] rpr_state_q;
   reg                     rpr_bist_q;
   reg  [  UOD_BANK_W-1:0] rpr_bank_q;
   reg  [  UOD_HARD_W-1:0] rpr_entry_q;

@@ -250,8 +250,6 @@ module uod_bist_end_fv_sva (
     input logic bist_abort_take,
     input logic bist_active,
     input logic bist_end,
-    input logic bist_bank_req,
-    input logic ref_bist_gnt,
     input logic bist_lb_req,
     input logic ref_lb_bist_gnt,
     input logic bist_map_req,
@@ -265,15 +263,17 @@ module uod_bist_end_fv_sva (
   localparam int AGE_W = 9;
 
   // A row started in the cycle of the abort, with tRCD, its three elements
-  // and tRP, and no wait for any answer
-  localparam int OWN_BOUND = 17 + 192;
+  // and tRP, the cycle after its release, and no wait for any answer
+  localparam int OWN_BOUND = 18 + 192;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
+  // The march gives up a waiting bank request after the abort, so a wait
+  // for the bank is not a stall
   logic stalled;
-  assign stalled = (bist_bank_req && !ref_bist_gnt) || (bist_lb_req && !ref_lb_bist_gnt) ||
+  assign stalled = (bist_lb_req && !ref_lb_bist_gnt) ||
       (bist_map_req && !row_bist_map_valid) || (list_rpr_busy && !row_bist_rpr_done) ||
       (bist_end_req && !ref_bist_idle);
 

@@ -7,6 +7,8 @@ module uod_bist_sva (
     input logic        rst_n,
     input logic        cmd_bist_go,
     input logic        cmd_bist_refused,
+    input logic        reg_bist_repair,
+    input logic        reg_bist_checker,
     input logic        reg_bist_abort,
     input logic        reg_bist_clear,
     input logic        bist_active,
@@ -42,7 +44,9 @@ module uod_bist_sva (
     input logic [ 7:0] bist_spfail_cnt,
     input logic [ 2:0] bist_phase,
     input logic        bist_abort_q,
+    input logic        bist_repair_q,
     input logic        bist_checker_q,
+    input logic        bist_repair_start,
     input logic        walk_valid,
     input logic [ 4:0] walk_bank,
     input logic        walk_spare,
@@ -181,8 +185,13 @@ module uod_bist_sva (
   // ==========================================================================
 
   a_bank_held :
-  assert property (bist_bank_req && !ref_bist_gnt |=> bist_bank_req && $stable(bist_bank_sel))
+  assert property (bist_bank_req && !ref_bist_gnt && !bist_abort_q |=> bist_bank_req &&
+      $stable(bist_bank_sel))
   else $error("bank request dropped or changed before its grant");
+
+  a_bank_withdrawn :
+  assert property (bist_bank_req && !ref_bist_gnt && bist_abort_q |=> !bist_bank_req)
+  else $error("bank request kept after an abort");
 
   a_bank_gnt_req :
   assert property (ref_bist_gnt |-> bist_bank_req && !bank_owned)
@@ -359,8 +368,16 @@ module uod_bist_sva (
   else $error("go while a period runs");
 
   a_go_status :
-  assert property (cmd_bist_go |=> bist_active && bist_stat == 8'h01)
+  assert property (cmd_bist_go |=> bist_active &&
+      bist_stat == {3'b000, $past(reg_bist_abort), 4'b0001})
   else $error("go not visible in the next cycle");
+
+  // BIST_CTL as it stood in the cycle before the go, when the start was
+  // decided
+  a_go_ctl :
+  assert property (cmd_bist_go |=> bist_repair_q == $past(reg_bist_repair, 2) &&
+      bist_checker_q == $past(reg_bist_checker, 2))
+  else $error("test control not taken from the cycle of the start decision");
 
   a_refused_status :
   assert property (cmd_bist_refused |=> bist_stat[UOD_BIST_STAT_REFUSE])
@@ -386,6 +403,17 @@ module uod_bist_sva (
   assert property (bist_abort_q && bist_phase == PHASE_MARCH |-> !bist_rpr_req)
   else $error("repair after an abort in the march");
 
+  a_abort_taken :
+  assert property (reg_bist_abort && (cmd_bist_go || bist_phase == PHASE_DRAIN ||
+      bist_phase == PHASE_MARCH) |=> bist_abort_q && bist_stat[UOD_BIST_STAT_ABORT])
+  else $error("abort between the go and the end of the march not taken");
+
+  // The last row's result must be in the list and the good spares before
+  // the first repair reads them
+  a_repair_after_rows :
+  assert property (bist_repair_start |-> !march_rel && !march_busy && !bank_owned)
+  else $error("repairs started while a row result is still being written");
+
   a_phase_legal :
   assert property (bist_phase inside {PHASE_IDLE, PHASE_DRAIN, PHASE_MARCH, PHASE_REPAIR,
                                       PHASE_FINISH})
@@ -401,6 +429,8 @@ module uod_bist_sva (
   cover property (walk_skip);
   c_spare_row :
   cover property (march_start && walk_spare);
+  c_abort_go :
+  cover property (cmd_bist_go && reg_bist_abort);
   c_abort_march :
   cover property (reg_bist_abort && bist_phase == PHASE_MARCH && march_busy);
   c_abort_repair :
@@ -409,6 +439,8 @@ module uod_bist_sva (
   cover property (int'(list_count) == LIST_SIZE);
   c_release_untested :
   cover property (bist_bank_rel && !march_rel);
+  c_request_withdrawn :
+  cover property (bist_bank_req && !ref_bist_gnt && bist_abort_q ##1 !bist_bank_req);
   c_end :
   cover property (bist_end);
 

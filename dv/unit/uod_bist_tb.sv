@@ -339,8 +339,9 @@ module uod_bist_tb;
   int idle_wait = 0;
   bit end_req_seen = 0;
   int refresh_odds = 0;
+  bit gnt_hold = 0;
 
-  assign ref_bist_gnt = bist_bank_req && !owned && bank_wait == 0;
+  assign ref_bist_gnt = bist_bank_req && !owned && bank_wait == 0 && !gnt_hold;
   assign ref_lb_bist_gnt = bist_lb_req && lb_wait == 0;
   assign ref_bist_idle = bist_end_req ? (idle_wait == 0 && end_req_seen) : cycle[0];
 
@@ -688,6 +689,7 @@ module uod_bist_tb;
   // ==========================================================================
 
   bit go_d1 = 0;
+  bit abort_go_d1 = 0;
   bit end_d1 = 0;
   bit end_d2 = 0;
   bit refused_d1 = 0;
@@ -704,6 +706,7 @@ module uod_bist_tb;
       refused_d1 <= 0;
     end else begin
       go_d1 <= cmd_bist_go;
+      abort_go_d1 <= cmd_bist_go && reg_bist_abort;
       end_d1 <= bist_end;
       end_d2 <= end_d1;
       refused_d1 <= cmd_bist_refused;
@@ -712,7 +715,8 @@ module uod_bist_tb;
       if (cmd_bist_refused) stat_before <= bist_stat;
       if (go_d1) begin
         if (!bist_active) fail("not active the cycle after go");
-        if (bist_stat != 8'h01) fail($sformatf("status %h the cycle after go", bist_stat));
+        if (bist_stat != {3'b000, abort_go_d1, 4'b0001})
+          fail($sformatf("status %h the cycle after go", bist_stat));
         if (bist_fail_cnt != 0 || bist_skip_cnt != 0 || bist_rpr_cnt != 0 || bist_unrpr_cnt != 0 ||
             bist_spfail_cnt != 0 || bist_entry != 0)
           fail("counts or entry not cleared by go");
@@ -733,7 +737,7 @@ module uod_bist_tb;
       end
       if (end_d2 && (bist_active || bist_end_req))
         fail("period still active two cycles after the end");
-      if (reg_bist_abort && !abort_seen && bist_active) begin
+      if (reg_bist_abort && !abort_seen && (bist_active || cmd_bist_go)) begin
         abort_seen  <= 1;
         abort_cycle <= cycle;
       end
@@ -809,20 +813,32 @@ module uod_bist_tb;
     end
   endtask
 
-  task automatic start_test(input bit repair, input bit board, input int k);
-    @(negedge clk);
+  // Expected walk and bookkeeping of a test with the given BIST_CTL
+  task automatic expect_test(input bit board, input int k);
+    rows_per_bank  = 1 << k;
+    checker_test   = board;
+    abort_seen     = 0;
+    abort_cycle    = -1;
+    first_lb_cycle = -1;
+    repairs.delete();
+    tested.delete();
+    build_expected();
+  endtask
+
+  task automatic set_ctl(input bit repair, input bit board, input int k);
     reg_bist_repair  = repair;
     reg_bist_checker = board;
     reg_bist_limit   = 1'b1;
     reg_bist_k       = 5'(k);
-    rows_per_bank    = 1 << k;
-    checker_test     = board;
-    abort_seen       = 0;
-    abort_cycle      = -1;
-    repairs.delete();
-    tested.delete();
-    first_lb_cycle = -1;
-    build_expected();
+  endtask
+
+  // BIST_CTL written in the cycle of the start write, which shows at the
+  // unit in the cycle before the go
+  task automatic start_test(input bit repair, input bit board, input int k);
+    @(negedge clk);
+    set_ctl(repair, board, k);
+    expect_test(board, k);
+    @(negedge clk);
     go_cycle = cycle;
     cmd_bist_go = 1'b1;
     @(negedge clk);
@@ -1064,6 +1080,237 @@ module uod_bist_tb;
     return tested.size();
   endfunction
 
+  // ==========================================================================
+  // Abort or lost bank while a bank request waits for its grant
+  // ==========================================================================
+
+  // Position in expect_items of the tested row with the given rank
+  function automatic int tested_item(input int rank);
+    int seen = 0;
+    foreach (expect_items[i]) begin
+      if (expect_items[i].test) begin
+        if (seen == rank) return i;
+        seen++;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A rank above 0 whose row is a logical row or a free spare, as asked
+  function automatic int pick_rank(input bit spare, input int most);
+    for (int tries = 0; tries < 200; tries++) begin
+      int rank;
+      int i;
+      rank = $urandom_range(1, most);
+      i = tested_item(rank);
+      if (i >= 0 && expect_items[i].spare == spare) return rank;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit walker_at(input item_t it);
+    if (dut.walk_bank != UOD_BANK_W'(it.bank) || dut.walk_spare != it.spare) return 0;
+    return it.spare ? dut.walk_prow == it.prow : dut.walk_row == UOD_ROW_W'(it.row);
+  endfunction
+
+  // The rows of a bank lost at the grant of one of them become one skip
+  // of the rest of the bank. The setup has no lost bank, so every later
+  // item of the bank is a tested row.
+  task automatic lose_from(input int first);
+    item_t it;
+    int n = 0;
+    it = expect_items[first];
+    while (first < expect_items.size() && expect_items[first].bank == it.bank) begin
+      expect_items.delete(first);
+      n++;
+    end
+    it.test    = 0;
+    it.skipped = n;
+    expect_items.insert(first, it);
+  endtask
+
+  // The grant of the row with the given rank is held off. event_delay
+  // cycles after the request the abort is written, or the bank becomes lost,
+  // and grant_delay cycles after that the grant is given. A grant in the
+  // abort's own cycle still takes the bank for the row, so the row is tested,
+  // and one in the next cycle is released untested. From the second cycle
+  // after the abort the request must be gone, so a later grant is never
+  // given. A negative rank picks a logical row or a spare, by spare_row, once
+  // the walk of the new setup is known.
+  task automatic test_held_grant(input int rank, input bit spare_row, input int event_delay,
+                                 input int grant_delay, input bit lose);
+    item_t held;
+    int index;
+    int waited;
+    int released;
+    longint request_cycle;
+    longint grant_cycle;
+    longint event_cycle;
+    bit untested;
+    bit withdrawn;
+    bit busy_seen;
+
+    bank_max = 0;
+    lb_max = $urandom_range(0, 2);
+    map_max = 3;
+    refresh_odds = 0;
+    setup_banks(0, 6);
+    add_faults(4, 2);
+    gnt_hold = (rank == 0);
+    start_test(1, 1, 1);
+
+    if (rank < 0) rank = pick_rank(spare_row, 24);
+    index = tested_item(rank);
+    if (index < 0) begin
+      fail($sformatf("no tested row of rank %0d", rank));
+      gnt_hold = 0;
+      wait_end();
+      return;
+    end
+    held = expect_items[index];
+    add_stuck(held.bank, held.prow);
+    untested = lose || grant_delay > 0;
+    withdrawn = !lose && grant_delay > 1;
+
+    // Request of the held row
+    waited = 0;
+    while (tested.size() < rank) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TEST_LIMIT) $fatal(1, "row %0d never opened", rank - 1);
+    end
+    gnt_hold = 1;
+    while (!(bist_bank_req && !owned)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TEST_LIMIT) $fatal(1, "no bank request for row %0d", rank);
+    end
+    request_cycle = cycle;
+    if (bist_bank_sel != UOD_BANK_W'(held.bank) || !walker_at(held))
+      fail($sformatf(
+           "request for bank %0d at walker bank %0d, expected bank %0d prow %h",
+           bist_bank_sel,
+           dut.walk_bank,
+           held.bank,
+           held.prow
+           ));
+
+    tick(event_delay);
+    event_cycle = cycle;
+    if (lose) begin
+      lost[held.bank] = 1;
+      table_version++;
+      lose_from(index);
+    end else begin
+      reg_bist_abort = 1'b1;
+    end
+
+    // Abort with the grant held to the end: the request goes within one
+    // cycle, and nothing reaches the array
+    if (withdrawn) begin
+      @(negedge clk);
+      reg_bist_abort = 1'b0;
+      @(negedge clk);
+      waited = 0;
+      busy_seen = 0;
+      while (!bist_end) begin
+        if (!busy_seen && (bist_bank_req || bist_bank_rel || bist_lb_req || bist_col_req)) begin
+          busy_seen = 1;
+          fail($sformatf(
+               "request %0b, release %0b, lane B %0b or column %0b %0d cycles after the abort",
+               bist_bank_req,
+               bist_bank_rel,
+               bist_lb_req,
+               bist_col_req,
+               cycle - event_cycle
+               ));
+        end
+        @(negedge clk);
+        waited++;
+        if (waited > TEST_LIMIT) $fatal(1, "no end after the withdrawn request");
+      end
+      gnt_hold = 0;
+      wait_end();
+      if (owned) fail("bank held after the end");
+      if (tested.size() != rank)
+        fail($sformatf("%0d rows tested, expected %0d", tested.size(), rank));
+      if (dut.walk_valid) fail("walker still valid after the abort");
+      if (!walker_at(held)) fail("walker moved past the withdrawn row");
+      if (end_cycle - abort_cycle > 2 * 256 + 100) fail("end too long after the abort");
+      check_results(0, 1);
+      check_array();
+      $display(
+          "held grant: rank %0d bank %0d %s %h, abort %0d cycles on, withdrawn, %0d to the end",
+          rank, held.bank, held.spare ? "spare" : "row", held.spare ? held.prow : 18'(held.row),
+          event_delay, end_cycle - abort_cycle);
+      return;
+    end
+
+    if (grant_delay > 0) begin
+      @(negedge clk);
+      reg_bist_abort = 1'b0;
+      tick(grant_delay - 1);
+    end
+    gnt_hold = 0;
+    #1;
+    if (!ref_bist_gnt) fail("bank not granted once the hold ends");
+    grant_cycle = cycle;
+
+    // From the grant to the end or the next grant
+    released = 0;
+    waited = 0;
+    busy_seen = 0;
+    while (!bist_end && !(released > 0 && ref_bist_gnt)) begin
+      if (untested && !busy_seen && (bist_lb_req || bist_col_req)) begin
+        busy_seen = 1;
+        fail($sformatf(
+             "lane B or column operation %0d cycles after an untested grant", cycle - grant_cycle));
+      end
+      if (bist_bank_rel) released++;
+      @(negedge clk);
+      reg_bist_abort = 1'b0;
+      waited++;
+      if (waited > TEST_LIMIT) $fatal(1, "no end after the held grant");
+    end
+    if (released != 1) fail($sformatf("%0d bank releases after the held grant", released));
+    if (lose && !bist_end && bist_bank_sel == UOD_BANK_W'(held.bank))
+      fail($sformatf("lost bank %0d requested again", held.bank));
+    wait_end();
+    if (owned) fail("bank still held after the end");
+
+    if (lose) begin
+      if (tested.size() <= rank ||
+          tested[rank].bank == held.bank && tested[rank].prow == held.prow &&
+          tested[rank].spare == held.spare)
+        fail("row of the lost bank tested, or the march stopped at it");
+      check_results(1, 0);
+    end else begin
+      if (tested.size() != rank + !untested)
+        fail($sformatf("%0d rows tested, expected %0d", tested.size(), rank + !untested));
+      if (dut.walk_valid) fail("walker still valid after the abort");
+      if (untested && !walker_at(held)) fail("walker moved past the untested row");
+      if (end_cycle - abort_cycle > 2 * 256 + 100) fail("end too long after the abort");
+      check_results(0, 1);
+    end
+    check_array();
+    $display("held grant: rank %0d bank %0d %s %h, %s %0d and grant %0d cycles on, %0d to the end",
+             rank, held.bank, held.spare ? "spare" : "row", held.spare ? held.prow : 18'(held.row),
+             lose ? "lost" : "abort", event_delay, grant_delay, end_cycle - request_cycle);
+  endtask
+
+  task automatic test_abort_grant();
+    for (int a = 0; a < 4; a++) begin
+      for (int g = 0; g < 5; g++) begin
+        test_held_grant((a == 0 && g == 1 || a == 1 && g == 3) ? 0 : $urandom_range(1, 24), 0, a, g,
+                        0);
+      end
+    end
+    test_held_grant(-1, 0, 0, 1, 1);
+    test_held_grant(-1, 1, 2, 0, 1);
+    test_held_grant(-1, 0, 1, 3, 1);
+    test_held_grant(-1, 1, 3, 2, 1);
+  endtask
+
   // Abort during the repairs
   task automatic test_abort_repair();
     bank_max = 2;
@@ -1162,6 +1409,174 @@ module uod_bist_tb;
     tick(2);
   endtask
 
+  // ==========================================================================
+  // Last tested row and the start of the repairs
+  // ==========================================================================
+
+  // Every hard entry in use on rows outside the test, except the last bank's
+  // entries from first_free up, so the walk is short and ends in bank 31
+  task automatic fill_spares(input int first_free);
+    setup_banks(0, 0);
+    for (int b = 0; b < UOD_NUM_BANKS; b++) begin
+      for (int i = 0; i < UOD_NUM_HARD; i++) begin
+        if (b != UOD_NUM_BANKS - 1 || i < first_free) begin
+          hard_valid[b][i] = 1;
+          hard_row[b][i]   = 100 + i;
+        end
+      end
+    end
+    table_version++;
+  endtask
+
+  task automatic check_entry(input int index, input int bank, input int row,
+                             input logic [2:0] state, input logic [2:0] hard);
+    logic [31:0] want;
+    want                               = '0;
+    want[UOD_BIST_F_ROW+:UOD_ROW_W]    = UOD_ROW_W'(row);
+    want[UOD_BIST_F_BANK+:UOD_BANK_W]  = UOD_BANK_W'(bank);
+    want[UOD_BIST_F_STATE+:3]          = state;
+    want[UOD_BIST_F_ENTRY+:UOD_HARD_W] = hard;
+    reg_bist_idx                       = 4'(index);
+    #1;
+    if (bist_entry !== want)
+      fail($sformatf("entry %0d reads %h, expected %h", index, bist_entry, want));
+    reg_bist_idx = '0;
+  endtask
+
+  task automatic check_repair_counts(input int rpr, input int unrpr, input int spare_fails);
+    if (bist_rpr_cnt != 5'(rpr) || bist_unrpr_cnt != 5'(unrpr) || bist_spfail_cnt != 8'(spare_fails))
+      fail($sformatf(
+           "BIST_RPR %0d, BIST_UNRPR %0d and BIST_SPFAIL %0d, expected %0d, %0d and %0d",
+           bist_rpr_cnt,
+           bist_unrpr_cnt,
+           bist_spfail_cnt,
+           rpr,
+           unrpr,
+           spare_fails
+           ));
+  endtask
+
+  // The result of the walk's last row must reach the list and the good
+  // spares before the first repair reads them
+  task automatic test_last_row();
+    int last;
+    last = UOD_NUM_BANKS - 1;
+    bank_max = 0;
+    lb_max = 0;
+    map_max = 2;
+    refresh_odds = 0;
+
+    // Last logical row of a bank with no free spare, the only failing row
+    fill_spares(UOD_NUM_HARD);
+    add_stuck(last, map_row(last, 1));
+    start_test(1, 0, 1);
+    wait_end();
+    check_results(1, 0);
+    check_entry(0, last, 1, UOD_BIST_E_NOSPARE, 3'd0);
+    check_repair_counts(0, 1, 0);
+
+    // Passing free spare 7 last, needed by the repair of row 0
+    fill_spares(UOD_NUM_HARD - 1);
+    add_stuck(last, map_row(last, 0));
+    start_test(1, 0, 1);
+    wait_end();
+    check_results(1, 0);
+    check_entry(0, last, 0, UOD_BIST_E_REPAIRED, 3'(UOD_NUM_HARD - 1));
+    check_repair_counts(1, 0, 0);
+
+    // Failing free spare 7 last
+    fill_spares(UOD_NUM_HARD - 1);
+    add_stuck(last, map_row(last, 0));
+    add_stuck(last, SPARE_BASE | 18'(UOD_NUM_HARD - 1));
+    start_test(1, 0, 1);
+    wait_end();
+    check_results(1, 0);
+    check_entry(0, last, 0, UOD_BIST_E_NOSPARE, 3'd0);
+    check_repair_counts(0, 1, 1);
+    check_array();
+  endtask
+
+  // ==========================================================================
+  // Writes around the start
+  // ==========================================================================
+
+  // BIST_CMD start written in cycle t, which reaches the unit as the go in
+  // t+2. A BIST_CTL write in cycle w shows at the unit in w+1, and so does an
+  // abort written in w. The register block drops the abort of a write that
+  // also starts (0x03), so an abort at offset 0 makes no pulse. An offset
+  // below -1 means no such write.
+  task automatic start_around(input bit repair, input bit board, input int k, input int ctl_at,
+                              input int abort_at);
+    for (int c = 0; c <= 4; c++) begin
+      @(negedge clk);
+      if (c == ctl_at + 1) set_ctl(repair, board, k);
+      cmd_bist_go = (c == 2);
+      if (c == 2) go_cycle = cycle;
+      reg_bist_abort = (abort_at != 0) && (c == abort_at + 1);
+    end
+    @(negedge clk);
+    cmd_bist_go = 1'b0;
+    reg_bist_abort = 1'b0;
+  endtask
+
+  // Abort written 1 to 3 cycles after the start stops the test before its
+  // first row. One written before the start, or with it, is ignored.
+  task automatic test_abort_start();
+    bank_max = 0;
+    lb_max = 0;
+    map_max = 2;
+    refresh_odds = 0;
+    for (int d = -1; d <= 3; d++) begin
+      fill_spares(UOD_NUM_HARD);
+      add_stuck(3, map_row(3, 0));
+      add_stuck(20, map_row(20, 1));
+      @(negedge clk);
+      set_ctl(1, 0, 1);
+      expect_test(0, 1);
+      start_around(1, 0, 1, -9, d);
+      wait_end();
+      if (d <= 0) begin
+        check_results(1, 0);
+        check_array();
+      end else begin
+        if (tested.size() != 0)
+          fail($sformatf(
+               "%0d rows tested after an abort written %0d cycles after the start", tested.size(), d
+               ));
+        if (end_cycle - go_cycle > UOD_BIST_DRAIN + idle_max + 8)
+          fail($sformatf("end %0d cycles after the go", end_cycle - go_cycle));
+        check_results(0, 1);
+      end
+      $display("abort written at start offset %0d: %0d rows tested, status %h", d, tested.size(),
+               bist_stat);
+    end
+  endtask
+
+  // BIST_CTL written 1 cycle before the start to 2 cycles after it. Writes
+  // up to the start's own cycle apply to this test, later ones to the next.
+  task automatic test_ctl_start();
+    bank_max = 0;
+    lb_max = 0;
+    map_max = 2;
+    refresh_odds = 0;
+    for (int w = -1; w <= 2; w++) begin
+      bit late;
+      late = (w > 0);
+      fill_spares(UOD_NUM_HARD);
+      add_stuck(5, map_row(5, 0));
+      @(negedge clk);
+      set_ctl(0, 0, 0);
+      if (late) expect_test(0, 0);
+      else expect_test(1, 1);
+      start_around(1, 1, 1, w, -9);
+      wait_end();
+      check_results(!late, 0);
+      check_array();
+      $display("BIST_CTL written at start offset %0d: %0d rows tested, %0d repairs", w,
+               tested.size(), repairs.size());
+    end
+  endtask
+
   initial begin
     string test_name;
     if (!$value$plusargs("UOD_TEST=%s", test_name)) test_name = "bist_unit";
@@ -1171,7 +1586,11 @@ module uod_bist_tb;
     test_plain();
     test_repair();
     test_abort_march();
+    test_abort_grant();
     test_abort_repair();
+    test_last_row();
+    test_abort_start();
+    test_ctl_start();
     test_clear();
     test_reset();
     test_plain();
