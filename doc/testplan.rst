@@ -1500,6 +1500,45 @@ trcd_floor            RD, WR and WRM at gaps 0 to 3 after an ACT with T_RCD 3:
                       is executed with no flag, and a RD at gap 3 after a
                       dropped RD at gap 1 sets no spacing flag with T_CCD_L 4;
                       x8 and x4 lines
+bist_abort_repair     one row a bank, repair bit set, five banks failing row 0
+                      with one to three good free spares: an abort 0 to 230
+                      cycles after BIST_STAT first shows bit 1, in 18 periods
+                      from a reset each, ends with BIST_STAT 1C, the entries
+                      before the repair in progress final, at most one repair
+                      started after the abort, the rest failing, the counts
+                      and fuse programs matching the entries and each
+                      repaired row opening its spare; an abort 3 cycles after
+                      the last repair ends is ignored (0C), one in that
+                      repair's last cycle is taken (1C); x8 and x4 lines
+bist_abort_grant      two rows a bank, no free spare, rows of banks 0 to 3 one
+                      activation below hot so that march ACTs start waves,
+                      T_REFI at 200: an abort at 535 offsets from 1 to 1,100
+                      cycles after the start, every cycle over the first row
+                      and around bank 0's second grant, and at offsets 1 and
+                      2 with pending work at the start: BIST_STAT 1C, the
+                      rows tested in walk order with all three elements and
+                      the inverse background, at most the row in progress
+                      after the abort, untested rows unchanged, every credit
+                      in range with no refresh flag, the end within 256
+                      cycles of the abort with no row in progress and 512
+                      with one, and a host ACT executed after the end
+bist_start_abort      one row a bank, a stuck cell in bank 6 row 0: a BIST_CMD
+                      write of 0x03 starts a test that runs to its end with
+                      BIST_STAT 0C, with and without the repair bit (the
+                      repair takes entry 6 and the next ACT opens its spare);
+                      an abort written in the next cycle stops the test
+                      before any row (BIST_STAT 14), and one written while
+                      bank 12's row is open lets that row complete and tests
+                      no later row; x8 and x4 lines
+bist_lost_listed      rows 0 of banks 1 and 9 stuck and listed, repair bit
+                      set; after the march has left bank 1 a double flip in
+                      its stored hard entry, found by the repair's own read
+                      with the table scrub off and by the scrub before the
+                      repairs with it on: the entry reads lost with hard
+                      entry 0, no fuse is programmed for bank 1, BIST_UNRPR
+                      1, RTAB_LOST shows bank 1, bank 9's row is repaired and
+                      opens its spare, and a later ACT to bank 1 is refused
+                      with the table flag
 ====================  ========================================================
 
 14.3 Limits
@@ -1603,14 +1642,20 @@ bist_throughput        a fault-free run over all 32 banks, eight rows and
                        end, per tested row, scaled to the full die
 =====================  =======================================================
 
+The unit bench of the self-test unit, ``uod_bist_tb`` (test ``bist_unit``,
+seeds 1 to 3), is described in the Ulysses-ODECC Self-Test and Self-Repair,
+section 7. It checks the walk, the fail list, the counts, the good masks
+and the status with random grant delays, lost banks, list overflow, aborts,
+a clear and a reset.
+
 15.3 Throughput
 ---------------
 
-The specification's limit is 2^30 cycles for a full-die test, 256 cycles a
-row on average. The bist_throughput line of make test measured the figures
-below in the simulator. The Verilator runs of the lines of this section have
-not completed, because the Verilator model of the top bench stops at time
-zero.
+The limit given in the Ulysses-ODECC Interface Specification, section 18.8,
+is 2^30 cycles for a full-die test, 256 cycles a row on average. The
+bist_throughput line of make test measured the figures below in the
+simulator. The Verilator runs of the lines of this section have not
+completed, because the Verilator model of the top bench stops at time zero.
 
 ===================  ================  ==============================
 Quantity             Value             Limit
@@ -1631,8 +1676,9 @@ BIST_STAT can add a few cycles to the measured count.
 
 The model does not predict a bank that becomes lost during the march or the
 repairs, an abort, or the state lost of a listed row, and these tests do not
-cover them. A repair whose own word read finds an uncorrectable entry is not
-tested. The tests place stuck cells only, so coupling and transition faults
+cover them. The tests of section 14.2 that do (bist_abort_inflight,
+bist_start_abort, bist_lost_listed and the abort tests) adjust the
+prediction or check the outcome against expectations of their own. The tests place stuck cells only, so coupling and transition faults
 that a real march also finds are not modelled. The stuck table uses one
 random codeword a run, not every codeword of a row. The throughput run has
 the alert quiet and no faults, so it does not measure the cost of

@@ -552,6 +552,8 @@ module tb_top;
 `include "uod_tests_rtab_race.sv"
 `include "uod_tests_bist.sv"
 `include "uod_tests_bist_period.sv"
+`include "uod_tests_bist_abort.sv"
+`include "uod_tests_bist_lost.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -706,6 +708,10 @@ module tb_top;
   `UOD_TEST(bist_lost_bank)
   `UOD_TEST(bist_regs)
   `UOD_TEST(trcd_floor)
+  `UOD_TEST(bist_abort_repair)
+  `UOD_TEST(bist_abort_grant)
+  `UOD_TEST(bist_start_abort)
+  `UOD_TEST(bist_lost_listed)
 `ifndef UOD_GLS
   `UOD_TEST(chk_forced_faults)
   `UOD_TEST(chk_sc1)
