@@ -406,8 +406,9 @@ log_events/lost/missed      out   LOG_EVENTS, LOG_LOST and LOG_MISSED
 -------------------------
 
 ``uod_bist`` runs the self-test period of the Ulysses-ODECC Interface
-Specification, section 18. Its nets to the other units are listed below. The
-unit's own document gives their timing within a row.
+Specification, section 18. Its nets to the other units are listed below.
+Their timing within a row is given in the Ulysses-ODECC Self-Test and
+Self-Repair, section 4.2.
 
 ==========================  =====  ==========================================
 Net                         From   Meaning

@@ -638,7 +638,8 @@ eased a requirement.
      - high
      - At the end no new refresh job or step starts, running lane B jobs
        finish, and only then are the banks released and the end shown.
-       Pending work stays in MIT_PEND for the host (section 18.5).
+       Pending work stays in MIT_PEND for the host (interface
+       specification, section 18.5).
      - top ``bist_end_inflight``, ``bist_abort_inflight`` (a host ACT in
        every cycle around the end)
    * - ST-3
@@ -647,7 +648,8 @@ eased a requirement.
        and about half of its codewords read back wrong with no flag.
      - high
      - The repairs run inside the test period, which ends only when every
-       listed repair is live or refused (sections 18.4 and 18.5).
+       listed repair is live or refused (interface specification,
+       sections 18.4 and 18.5).
      - top ``bist_repair_period`` (host commands throughout, reset in the
        fuse program and in the march)
    * - ST-4
@@ -659,7 +661,8 @@ eased a requirement.
      - The march tests each bank's free hard spares by physical row. A
        repair takes a free entry whose spare passed, above every entry that
        maps the row already. A soft-mapped failing row is reported as a
-       failing soft spare and gets no hard entry (sections 18.2 and 18.4).
+       failing soft spare and gets no hard entry (interface specification,
+       sections 18.2 and 18.4).
      - top ``bist_repair``
    * - ST-5
      - Rows just below the hot threshold in one bank start a wave that runs
@@ -668,5 +671,6 @@ eased a requirement.
      - medium
      - During the period a bank whose credit is above zero is refreshed
        before the march's next row in it and before its next mitigation
-       step, and refresh goes ahead of everything on lane B (section 18.6).
+       step, and refresh goes ahead of everything on lane B (interface
+       specification, section 18.6).
      - top ``bist_waves`` (waves in all 32 banks, T_REFI 200)

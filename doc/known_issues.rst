@@ -105,8 +105,8 @@ which keeps it from failing ``make test``.
      - ``make gls`` runs the tests listed in ``GLS_TESTS`` on the synthesized
        netlist, without timing. Only ``wrm_flip_example``, ``rw_stream``,
        ``x4_rw_stream``, ``chk_selftest``, ``log_full_rate``,
-       ``temp_change_rule``, ``temp_sensor`` and ``nrr_idle`` have been run on
-       a netlist. The
+       ``temp_change_rule``, ``temp_sensor``, ``nrr_idle``,
+       ``rtab_reload_map`` and ``bist_regs`` have been run on a netlist. The
        forced-fault tests and the fault pulse monitor name nets inside the
        block and cannot run there.
    * - ECS counts predicted by the ECS tests
@@ -258,12 +258,12 @@ which keeps it from failing ``make test``.
        ``rtab_act_double`` and ``rtab_random_flips`` check the outcome
        against the reference model.
    * - Self-test finds stuck cells, not every coupling fault
-     - The march of the specification (section 18.2) writes every cell with 0
-       and 1 and reads it back after each write, so it finds every stuck cell
-       at either value. It is a three-element march with one read of each
-       value, so a cell that a write to another cell disturbs is found only
-       when the order of the elements happens to expose it. The tests plant
-       stuck cells only.
+     - The march of the Ulysses-ODECC Interface Specification (section 18.2)
+       writes every cell with 0 and 1 and reads it back after each write, so
+       it finds every stuck cell at either value. It is a three-element march
+       with one read of each value, so a cell that a write to another cell
+       disturbs is found only when the order of the elements happens to
+       expose it. The tests plant stuck cells only.
    * - Self-test end after an abort proved under assumed answer times
      - The proof that the period ends within 217 cycles of an abort assumes
        bounds on the answer times of the refresh scheduler and the row unit

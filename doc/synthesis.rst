@@ -144,11 +144,12 @@ and the flow skips it with a warning. The conditional arcs of both corners
 are timed as usual.
 
 The layout of release 1.9 passed at the first attempt on the final RTL, on
-four threads of a machine that was running the regression and the mutants,
-with 363 s in the flow's own stages after synthesis. Release 1.8's layout
-had given WC setup +418.8 ps and hold +38.6 ps on 258,634 cells. The kept checker modules are placed and routed with the rest of the
-block. The netlist is the one of section 1,
-which synthesis wrote in the same ``make pnr`` call.
+four threads of a machine that was running the regression and the mutants.
+``make pnr`` measured 363 s in the flow's own stages after synthesis.
+Release 1.8's layout had given WC setup +418.8 ps and hold +38.6 ps on
+258,634 cells. The kept checker modules are placed and routed with the rest
+of the block. The netlist is the one of section 1, which synthesis wrote in
+the same ``make pnr`` call.
 
 4 Equivalence
 =============

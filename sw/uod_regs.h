@@ -378,6 +378,7 @@
 #define UOD_BIST_CTL_CHECKER      1
 #define UOD_BIST_CTL_LIMIT        2
 #define UOD_BIST_CTL_K            3
+#define UOD_BIST_CTL_K_MASK       0x1Fu
 #define UOD_BIST_CMD_START        0
 #define UOD_BIST_CMD_ABORT        1
 #define UOD_BIST_CMD_CLEAR        2
@@ -388,9 +389,12 @@
 #define UOD_BIST_STAT_ABORT       4
 #define UOD_BIST_STAT_REFUSE      5
 #define UOD_BIST_STAT_OVF         6
+#define UOD_BIST_IDX_MASK         0x0Fu
 #define UOD_BIST_ENTRY_BYTES      4u
 #define UOD_BIST_FAIL_BYTES       2u
 #define UOD_BIST_SKIP_BYTES       3u
+#define UOD_BIST_RPR_MASK         0x1Fu
+#define UOD_BIST_UNRPR_MASK       0x1Fu
 
 /* BIST_ENTRY fields, bit positions in the 32-bit value */
 #define UOD_BIST_F_ROW            0

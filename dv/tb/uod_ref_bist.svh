@@ -2,16 +2,6 @@
 // uod_ref_bist.svh : reference model of the array self-test
 // ============================================================================
 
-  // Model API used by the tests and the testbench tasks
-  //   bist_command(data, t)        a BIST_CMD write in register cycle t
-  //   bist_seen_end(r, stat)       the period seen ended by a read in cycle r
-  //   bist_expected_entry(i)       fail-list entry i as BIST_ENTRY packs it
-  //   bist_expected_stat()         BIST_STAT bits 1 to 6 after the end
-  //   bist_pattern(r, c, board)    background of codeword c of physical row r
-  //   bist_stuck_released()        model side of taking every stuck cell away
-  //   bist_tested_bank/prow[$]     rows of the last start in walk order
-  //   bist_program_*[$]            fuse programs the repairs must make
-
   localparam int     BIST_LIST_SIZE   = 16;
   localparam int     BIST_FAIL_MAX    = 65535;
   localparam int     BIST_SPFAIL_MAX  = 255;
@@ -130,6 +120,7 @@
     return 1;
   endfunction
 
+  // BIST_CMD write
   function automatic void bist_command(bit [7:0] data, longint t);
     if (data[UOD_BIST_CMD_START]) begin
       if (!bist_start_allowed(t)) begin
@@ -172,6 +163,7 @@
     return tb_top.u_array.row_has_stuck(bank, prow);
   endfunction
 
+  // Walk order of tested rows
   function automatic void bist_tested(bit [4:0] bank, bit [17:0] prow);
     bist_tested_bank.push_back(bank);
     bist_tested_prow.push_back(prow);
@@ -359,6 +351,7 @@
   // --------------------------------------------------------------------------
   // Expected registers after a predicted run
   // --------------------------------------------------------------------------
+  // BIST_ENTRY of list slot
   function automatic bit [31:0] bist_expected_entry(int i);
     bit [31:0] v;
     v = '0;
@@ -369,6 +362,7 @@
     return v;
   endfunction
 
+  // BIST_STAT after the end
   function automatic bit [7:0] bist_expected_stat();
     bit [7:0] v;
     v = '0;
