@@ -80,7 +80,10 @@ ECC_TABLES    := +ecc_double_table=$(BUILD)/ecc_double_table.hex \
 # levels can differ by class and no compiler needs more than about 3 GB. The
 # default groups one file for each build job, which took up to 7 GB a
 # compiler at -j 2.
-VERILATOR_SIM := verilator --binary --timing --assert \
+# Loops of more than 4 passes are kept as loops. With Verilator's default of
+# 64, its unrolling of the testbench's loops took the top-level model to 15 GB
+# and 746 MB of C++ (8 GB and 173 MB with 4), for about a fifth more run time.
+VERILATOR_SIM := verilator --binary --timing --assert --unroll-count 4 \
                  --coverage-line --coverage-user \
                  --x-assign unique --x-initial unique \
                  --output-groups 0 \
