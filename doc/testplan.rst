@@ -1089,19 +1089,17 @@ keeps a compiler under 3 GB. With everything at ``-O0``, as in release 1.6,
 the four longest top-level lines took 1,089 CPU seconds in Verilator, and
 this model takes 256, with identical logs and coverage data. The whole list
 then fits the CI time on two cores (section 12.4), so no line is left to the
-simulator alone.
+simulator alone. Release 1.9 marks 32 lines so (section 12.5).
 
-The runner still knows the word ``ci=simulator``, which would keep a line
-out of the Verilator half of ``make test``. ``make regress`` runs every line
-in both simulators whatever its marks, and then the coverage report. No line
-carries the mark, so ``make regress`` and ``make test`` followed by ``make
-coverage-report`` run the same.
+The word ``ci=simulator`` keeps a line out of the Verilator half of ``make
+test``. ``make regress`` runs every line in both simulators whatever its
+marks, and then the coverage report.
 
 ==================  ==================  ==================================  ====================
 Target              Simulator           Verilator                           Report
 ==================  ==================  ==================================  ====================
 ``make test``       every line          every line not marked               none
-                                        ``ci=simulator`` (all of them)
+                                        ``ci=simulator``
 ``make regress``    every line          every line                          coverage report
 ``make coverage``   none                every line                          coverage report
 ==================  ==================  ==================================  ====================
