@@ -288,10 +288,14 @@ which keeps it from failing ``make test``.
        run over all 32 banks, with the refresh timer at its reset value and
        the alert quiet (``bist_throughput``). The figure for the full die is
        that rate times 4,194,560 rows, not a run.
-   * - CI time on two cores not measured for release 1.8
-     - Release 1.7 measured 44.8 minutes on two cores. The lines that release
-       1.8 added took 2,443 s of Verilator runs and 489 s of simulator runs in
-       an eight-core CI run on a loaded machine, on which the longest line of
-       release 1.7 ran about twice as long as when it was measured. From
-       these figures the two-core time is estimated at about 65 minutes,
-       within the limit of 120, but it was not measured.
+   * - Lines run in the simulator alone in CI
+     - To fit CI on two cores, ``make test`` runs 32 long lines in the
+       simulator only (Ulysses-ODECC Top-Level Test Plan, section 12.5).
+       Their Verilator runs, and the coverage data that only they give (1
+       line point and 5 branch points of the merged data), come from ``make
+       regress`` alone, which CI does not run.
+   * - Structural top above the line guide
+     - ``rtl/uod_top.v`` holds about 1,250 lines that are neither blank nor
+       comments, above the guide of about 600 lines of logic. It holds no
+       process and no assignment, and 775 of those lines are port
+       connections of the unit instances, so it was not split.

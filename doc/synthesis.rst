@@ -12,36 +12,39 @@ against a 2,500 ps clock (400 MHz). The table below gives the figures that
 =================================  ========================
 Figure                             Value
 =================================  ========================
-Cells                              234,146
-Registers                          37,625
-Area                               34,744.8 um\ :sup:`2`
-Worst setup slack, clock ``clk``   +30.8 ps
+Cells                              233,758
+Registers                          37,633
+Area                               34,736.0 um\ :sup:`2`
+Worst setup slack, clock ``clk``   +82.0 ps
 Total negative setup slack         0 ps
 =================================  ========================
 
 The constraints (``syn/uod_top.sdc``) define one clock, so every timed path
 falls in the single path group of ``clk``. This covers register to register
 paths as well as paths from the inputs and to the outputs, whose external
-delays are 30 % of the period. The worst path of release 1.9 runs from the
-step state of a mitigation bank (``mit_step_state`` of bank 8) through the
-lane B pick of the mitigation unit into its row register (``mit_lb_prow``),
-as in release 1.8, whose slack there was +111.3 ps. The net names of the
-flat netlist do not show which term of the path took the difference. The
-lane B arbiter, whose grant feeds the pick, now also ranks the march and puts
-refresh first in the test period. The self-test unit is
-kept as a module of its own and holds 4,601 cells. Its worst path, +338.7 ps,
-runs from the job slack of a bank of the slot scheduler through the march's
-bank grant, which answers in the cycle of the request, into the walker's
-bank register (``bist.rpt``).
+delays are 30 % of the period. The worst path of release 1.9 starts at the
+lane B update valid of the activation counter unit (``act_b_upd_valid``,
+which also drives ``arr_b_cnt_wvalid``), runs through the forwarding of that
+update into the lookup of a mitigation bank and ends at the lane A hit
+register of the mitigation unit (``mit_a_track_hit``). The worst path of
+release 1.8, from the step state of a mitigation bank through the lane B pick
+of the mitigation unit into its row register (``mit_lb_prow``), had +111.3 ps
+and comes second here with +89.3 ps (from ``mit_step_state`` of bank 31).
+The lane B arbiter, whose grant feeds that pick, now also ranks the march and
+puts refresh first in the test period. The self-test unit is kept as a module
+of its own and holds 4,600 cells. Its worst path, +285.2 ps, runs from the
+ECS bank register of the slot scheduler (``ref_ecs_bank_q``) through the
+admission of a job and the march's bank grant, which answers in the cycle of
+the request, into the walker's bank register (``bist.rpt``).
 Release 1.7's worst path, from the counter field input of lane A
 (``arr_a_cnt_rdata``) into the parity error counter, now has more slack, and
 such paths have traded places before when the RTL changed (see below). The
 lookup stage of the hard table, from the RAM's read data through the eight
 entry decoders, the row compares and the spare priority into the mapped-row
-registers, has a slack of +661.3 ps (section 7). The worst path into the log
+registers, has a slack of +626.7 ps (section 7). The worst path into the log
 runs from its cycle-6 event key through the 16 address compares and the rank
 of the hit into ``log_rank``, which ``make synth`` reports on its own
-(``log.rpt``). Release 1.9 adds 1,155 registers and 8,976 cells to release
+(``log.rpt``). Release 1.9 adds 1,163 registers and 8,588 cells to release
 1.8, most of them the self-test unit and its register group. Release 1.8
 added 403 registers and 2,003 cells to release 1.7, most of them the entry decoders and encoders of the hard table, its
 write-back slot, the lost vector and the untrusted marks. Release 1.7 added
@@ -61,9 +64,10 @@ first synthesis.
 
 Slacks are setup slacks with ideal clocks and with wire loads estimated from
 fan-out, before placement. Synthesis also estimates the slack after layout,
-which was met by 44 ps in the same run, on a path from the lane B request
-of the mitigation unit (``mit_lb_req``) into the step operation of a bank. The routed slack of section 3 is far
-larger, so this estimate is pessimistic for this block.
+which ``make synth`` gave as met by 8 ps, on a path from the stage-5 bank of
+the column lane unit (``rmw_bank_p5``) into the array write data of the
+encoder (``arr_wr_data``). The routed slack of section 3 is far larger, so
+this estimate is pessimistic for this block.
 
 The libraries are the ASAP7 RVT standard cells at the SS corner (NLDM
 Liberty of the AO, INVBUF, OA, SEQ and SIMPLE groups) and the platform's
@@ -92,14 +96,14 @@ parasitics extracted from the routing. The table below gives the figures that
 =============================  ==============  ==============
 Figure                         WC              BC
 =============================  ==============  ==============
-Cells, without fillers         270,268         270,268
-Area                           37,377.4 um2    37,377.4 um2
-Setup WNS                      +554.3 ps       +1,207.4 ps
+Cells, without fillers         269,913         269,913
+Area                           37,391.6 um2    37,391.6 um2
+Setup WNS                      +571.8 ps       +1,204.2 ps
 Setup TNS                      0 ps            0 ps
-Hold WNS                       +45.5 ps        +16.4 ps
+Hold WNS                       +50.6 ps        +19.2 ps
 Hold TNS                       0 ps            0 ps
-Recovery WNS                   +1,213.6 ps     +1,869.0 ps
-Removal WNS                    +278.2 ps       +133.2 ps
+Recovery WNS                   +1,130.4 ps     +1,828.9 ps
+Removal WNS                    +245.7 ps       +116.8 ps
 Unrouted nets                  0               0
 Router DRC violations          0               0
 =============================  ==============  ==============
@@ -143,9 +147,9 @@ and XNOR2 cells carry an extra timing arc that the slow corner's cells lack,
 and the flow skips it with a warning. The conditional arcs of both corners
 are timed as usual.
 
-The layout of release 1.9 passed at the first attempt on the final RTL, on
-four threads of a machine that was running the regression and the mutants.
-``make pnr`` measured 363 s in the flow's own stages after synthesis.
+The layout of release 1.9 passed at the first attempt on the current RTL,
+on six threads of a machine that was also running simulations. ``make pnr``
+measured 473.5 s in the flow's own stages after synthesis.
 Release 1.8's layout had given WC setup +418.8 ps and hold +38.6 ps on
 258,634 cells. The kept checker modules are placed and routed with the rest
 of the block. The netlist is the one of section 1, which synthesis wrote in
@@ -171,8 +175,8 @@ removed are allowed for. The results are given in the table below.
 ==============================  =======  =============  ==========  ==========
 Netlist                         Cells    Register bits  Result      Proof time
 ==============================  =======  =============  ==========  ==========
-Synthesized                     234,146  37,625         equivalent  238 s
-Routed                          270,268  see below      equivalent  192 s
+Synthesized                     233,758  37,633         equivalent  107 s
+Routed                          269,913  see below      equivalent  191 s
 ==============================  =======  =============  ==========  ==========
 
 Both proofs ran on the release 1.9 RTL in the build folder of the layout of
@@ -248,20 +252,20 @@ Test                        Seed  Result  Cycles
 ``temp_sensor``             1     pass    10,394
 ``nrr_idle``                1     pass    8,754
 ``rtab_reload_map``         1     pass    11,944
-``bist_regs``               1     pass    12,699
+``bist_regs``               1     pass    12,701
 ==========================  ====  ======  ======
 
 The table gives the runs on the netlist of the release 1.9 RTL, all in one
 ``make gls`` call. The control outputs were known in all 9,193, 11,993,
-10,242, 9,874, 6,312, 10,026, 10,385, 8,745, 11,935 and 12,690 cycles after
-reset. ``bist_regs`` checked 3,159 register reads against the reference
+10,242, 9,874, 6,312, 10,026, 10,385, 8,745, 11,935 and 12,692 cycles after
+reset. ``bist_regs`` checked 3,160 register reads against the reference
 model and the specification on the netlist.
 ``rtab_reload_map`` checked the mappings of hard repairs programmed since
 reset across a reload at the normal fuse rate on the netlist.
 ``nrr_idle`` checked the lane B activations of two directed steps, radius 1
 and 2, against the model on the netlist. ``rw_stream`` measured 1.000 codewords per cycle and
 ``x4_rw_stream`` 1.000 bursts per cycle on the netlist, and ``chk_selftest``
-checked 451 register reads and 168 host reads. ``log_full_rate`` logged
+checked 451 register reads and 194 host reads. ``log_full_rate`` logged
 52 errant reads issued in 52 cycles and checked 465 register reads, the
 scan of the log among them, against the model. ``temp_change_rule`` and
 ``temp_sensor`` checked 748 and 1,264 register reads, TEMP_STAT among them,
@@ -304,18 +308,18 @@ The figures that ``make synth`` measured are given in the table below.
 ============  =========  =====  =====  =====  ==========  ============
 Instance      Module     Cells  XOR2   XNOR2  Full adder  Weighted XOR
 ============  =========  =====  =====  =====  ==========  ============
-``u_chk_wr``  variant    507    75     69     143         430
-``u_chk_rd``  base       501    82     69     144         439
+``u_chk_wr``  base       497    79     76     142         439
+``u_chk_rd``  variant    504    82     76     141         440
 ============  =========  =====  =====  =====  ==========  ============
 
 The two instances came out unlike, so the netlist holds the module
-``uod_eccchk`` for the read checker and a variant of it for the write
-checker. Together they hold 1,008 cells. They held 1,031 cells in release
+``uod_eccchk`` for the write checker and a variant of it for the read
+checker. Together they hold 1,001 cells. They held 1,031 cells in release
 1.3, when the block had 203,636 cells.
 
-The paths into the checkers are met with over 1 ns to spare. The worst ends
-at the fault register of ``u_chk_wr`` with a slack of +1,029.7 ps and the
-worst of ``u_chk_rd`` with +1,073.4 ps. Both start at ``CHK_TPOS`` in the
+The paths into the checkers are met with about 1 ns to spare. The worst
+ends at the fault register of ``u_chk_rd`` with a slack of +997.2 ps and the
+worst of ``u_chk_wr`` with +1,075.5 ps. Both start at ``CHK_TPOS`` in the
 register unit and pass through the decode of the test position.
 
 Sections 4 and 5 were run on the kept hierarchy: ``make eqcheck`` proved
@@ -337,24 +341,24 @@ table below gives what ``make synth`` measured.
 ==========  =====  ============
 Decoder     Cells  Weighted XOR
 ==========  =====  ============
-entry 0     87     63
-entry 1     90     63
-entry 2     87     61
-entry 3     88     61
-entry 4     88     61
-entry 5     88     64
-entry 6     84     63
-entry 7     83     62
-all eight   695
+entry 0     87     61
+entry 1     90     64
+entry 2     85     64
+entry 3     88     64
+entry 4     90     63
+entry 5     86     63
+entry 6     91     62
+entry 7     84     64
+all eight   701
 ==========  =====  ============
 
 The report ``lookup.rpt`` gives the three worst paths into the mapped-row
 registers of the lookup (``arr_a_prow``, ``row_nrr_prow_p4`` and
-``row_ecs_map_prow``). The worst has a slack of +661.3 ps. It starts at the
-read-enable register of the RAM wrapper, whose hold mux selects the macro's
-read data, and runs through the decoder of entry 6 (the parity and the
-syndrome in full adders, the position decode and the correcting XOR), the
-17-bit compare with the looked-up row, the priority of the spares and the
-output mux. The same report on the release 1.7 RTL, which compared the raw
-word, gave +1,512.9 ps, so the decode costs about 850 ps of the stage and
-the word is still read in cycle 2.
+``row_ecs_map_prow``). The worst ends at ``row_nrr_prow_p4`` with a slack
+of +626.7 ps. It starts at the read-enable register of the RAM wrapper, whose
+hold mux selects the macro's read data, and runs through the decoder of
+entry 4 (the parity and the syndrome in full adders, the position decode and
+the correcting XOR), the 17-bit compare with the looked-up row, the priority
+of the spares and the output mux. The same report on the release 1.7 RTL,
+which compared the raw word, gave +1,512.9 ps, so the decode costs about
+890 ps of the stage and the word is still read in cycle 2.

@@ -1184,6 +1184,74 @@ simulator, far below the 900 s limit of a run. ``make formal`` runs its jobs
 one after another with two engines each, so it takes as long on eight cores
 as on two.
 
+12.5 Lines left to the simulator in CI
+-------------------------------------
+
+Release 1.9 added 25 top-level lines, among them the self-test's long
+runs, and its CI on two cores took 103 minutes for ``make lint``, ``make
+test`` and ``make coverage-report`` alone, on the tree before the changes
+below (a clean clone pinned to two cores, as in section 12.4). Two changes
+bring it back within the limit of 120 minutes with margin.
+
+The Verilator models are built with ``--unroll-count 4``, so that loops of
+more than four passes stay loops. With the default of 64, the unrolling of
+the testbench's loops took the top-level model to 15 GB, its conversion to
+810 s and its C++ to 746 MB, compiled in 1,323 s on two cores. With 4 the
+model needs 9.4 GB, its conversion 255 s and its C++ 173 MB, compiled in
+426 s, on a machine that was running other simulations at the same time.
+The top-level runs take about a fifth longer (``hammer_t8`` 173 s instead
+of 139 s, ``temp_bound_scales`` 130 s instead of 106 s), and
+``bist_stuck_table`` took 322 s with both.
+
+The 32 lines below are marked ``ci=simulator``. They are the longest
+Verilator runs of the list whose checker cover points the other lines'
+Verilator runs also reach: with the coverage data of a full run, every
+checker cover point hit by the whole list is still hit without them, and
+they alone reach 1 of 1,430 line points and 5 of 2,478 branch points. CI
+still runs each of them in the simulator, and ``make regress`` runs them in
+both. The times are those of their Verilator runs in ``make test``, on the
+two-core run above for the lines of earlier releases and on a four-job run
+of the self-test lines.
+
+=========================  =====  ====  ===================================  =======
+Test                       Seed   Org   Plusargs                             Seconds
+=========================  =====  ====  ===================================  =======
+bist_abort_repair          1      x4                                           360.6
+bist_stuck_table           1      x8                                           322.2
+bist_stuck_table           1      x4                                           320.8
+bist_random_stuck          2      x8                                           172.3
+bist_random_stuck          1      x8                                           170.9
+hammer_t8                  1      x8                                           139.3
+hammer_t8                  2      x8                                           138.4
+bist_throughput            1      x8                                           124.7
+rtab_ecs_lost              2      x8    +ecs_part=scrub                        112.8
+temp_bound_scales          2      x8    +radius=2 +scale_phase=0               106.0
+temp_bound_scales          4      x8    +radius=2 +scale_phase=1               105.9
+temp_bound_scales          3      x8    +radius=1 +scale_phase=1               105.9
+rtab_ecs_lost              1      x8    +ecs_part=reload                       101.6
+rtab_ecs_lost              3      x8    +ecs_part=refsb                         93.6
+temp_bound_scales          1      x8    +radius=1 +scale_phase=0                87.4
+rtab_random_flips          1      x8                                            71.3
+chk_forced_faults          1      x4    +UOD_CHK_FORCED                         71.2
+rtab_random_flips          2      x8                                            70.7
+refresh_phases             1      x8    +refresh_phase=after                    70.1
+refresh_phases             2      x8    +refresh_phase=before                   67.9
+rtab_random_flips          3      x4                                            67.8
+bist_repair_period         1      x8                                            63.4
+rtab_code_table            1      x8    +code_first=0 +code_count=1             58.4
+bist_waves                 1      x8                                            55.3
+rtab_code_table            7      x8    +code_first=6 +code_count=1             54.8
+rtab_code_table            3      x8    +code_first=2 +code_count=1             54.6
+rtab_code_table            2      x8    +code_first=1 +code_count=1             53.9
+rtab_code_table            4      x8    +code_first=3 +code_count=1             53.3
+rtab_code_table            8      x8    +code_first=7 +code_count=1             53.1
+rtab_scrub_sweep           1      x8                                            52.9
+rtab_code_table            5      x8    +code_first=4 +code_count=1             52.7
+rtab_code_table            6      x8    +code_first=5 +code_count=1             51.1
+=========================  =====  ====  ===================================  =======
+
+The marked lines took 3,485 s of Verilator runs in all.
+
 13 Protected Hard Table
 =======================
 
