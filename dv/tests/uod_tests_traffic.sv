@@ -67,14 +67,16 @@
       traffic_closing = '0;
       row_ops++;
       // Flip one or two bits of a recently written codeword in a closed
-      // bank, where no write is in flight. A write lands in the array six
-      // cycles after its command, so a bank whose last write is more
-      // recent than that may still take one after its PRE.
+      // bank, where no access is in flight. A write lands in the array six
+      // cycles after its command and a RD reads it two cycles after, so a
+      // bank whose last write or RD is more recent than that may still take
+      // one after its PRE.
       if (row_ops % plant_every == 0 && u_ref.recent.size() != 0) begin
         bit [28:0] key;
         key = u_ref.recent[$urandom % u_ref.recent.size()].key;
         if (!u_ref.bank_open[key[28:24]] && !u_ref.in_slot(key[28:24], cycle) &&
-            cycle - u_ref.last_wr[key[28:24]] > UOD_COL_WR_OFS + 2) begin
+            cycle - u_ref.last_wr[key[28:24]] > UOD_COL_WR_OFS + 2 &&
+            cycle - u_ref.last_rd[key[28:24]] > UOD_COL_RD_OFS + 2) begin
           if (mark_in != 0 && $urandom % mark_in == 0)
             plant_check_xor(key[28:24], key[23:6], key[5:0], u_ref.mark_syndrome(2'(1 + $urandom % 3)));
           else begin
