@@ -674,3 +674,51 @@ eased a requirement.
        step, and refresh goes ahead of everything on lane B (interface
        specification, section 18.6).
      - top ``bist_waves`` (waves in all 32 banks, T_REFI 200)
+
+A reading of the first self-test RTL against the specification, and the
+top-level tests written from the specification, found the faults below in
+the implementation. Each is fixed, and its outcome is now stated in the
+interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run that covers it
+   * - ST-6
+     - The repairs start in the cycle of the last row's release and read
+       the fail list and the good spares before that row's result is
+       written. A failing last row of bank 31 with a full bank gets no
+       repair phase, and a passing free spare 7 tested last is not taken.
+     - high
+     - The march counts as over one cycle after the last release
+       (interface specification, section 18.5).
+     - unit ``uod_bist_tb bist_unit`` (``test_last_row``), checker
+       assertion ``a_repair_after_rows``
+   * - ST-7
+     - An abort written in the cycle after an accepted start reaches the
+       unit with the go and is dropped, so the test runs to its end.
+     - medium
+     - An abort is taken in the go cycle (interface specification,
+       sections 18.1 and 18.5).
+     - top ``bist_start_abort``, unit ``test_abort_start``
+   * - ST-8
+     - A BIST_CTL write in the cycle after the start write changes the
+       repair bit, the background and the row limit of the starting test.
+     - medium
+     - The unit takes BIST_CTL as it stood in the decision cycle
+       (interface specification, section 18.1).
+     - unit ``test_ctl_start``, checker assertion ``a_go_ctl``
+   * - ST-9
+     - An abort while the march waits for a bank with pending work keeps
+       the request up, so the period runs on through the bank's steps, up
+       to 627 cycles and 22 step ACTs after the abort.
+     - medium
+     - An ungranted request is withdrawn in the cycle after the abort
+       (interface specification, section 18.5).
+     - top ``bist_abort_grant``, unit ``test_abort_grant``, checker
+       assertion ``a_bank_withdrawn``

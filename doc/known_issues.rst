@@ -227,7 +227,9 @@ which keeps it from failing ``make test``.
        of the temperature unit's change rule and of the table insertion
        changed only control lines, so a draw limited to them cannot give a
        data row, and the table script refused it (``--per-class 1``). No row
-       was drawn on those lines.
+       was drawn on those lines. The fixes of the self-test unit in release 1.9
+       changed two control lines and no data line, and that draw was refused
+       in the same way (Mutation Tests, section 4).
    * - A rise of the hot threshold can wait under continuous count updates
      - A cycle with a count update on either lane is not quiet (interface
        specification, section 15.3), also when the update leaves its row

@@ -362,7 +362,15 @@ clears the flag before its result is read, so no port shows the fault, and
 the proof of section 3.1 cannot show a change of a reset value. The bound
 checker of ``uod_bist`` now compares each row's result with a compare of its
 own and asserts that no row has failed before the first is tested, which
-kills M91 in the same test.
+kills M91 in the same test. The later fixes of the self-test unit (the
+repair start, the abort in the go cycle, the control capture and the
+withdrawn bank request) changed ten lines, of which two are control lines
+and none a data line to which an operator of section 2 applies, so a draw
+limited to them (``--changed-since`` the commit before the fixes,
+``--per-class 1``) was refused by the table script, as for release 1.7, and
+no row was drawn on them. Rows M05, M86, M87, M88 and M93 of
+``uod_row_rpr.v`` moved two lines down with the named state widths, with
+their text unchanged, and only their line columns changed.
 
 The figures come from ``scripts/mutants_run.py`` on the whole table, which
 is what ``make mutants`` runs. They are summarized by class in the following

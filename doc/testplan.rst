@@ -1720,16 +1720,17 @@ a clear and a reset.
 The limit given in the Ulysses-ODECC Interface Specification, section 18.8,
 is 2^30 cycles for a full-die test, 256 cycles a row on average. The
 bist_throughput line of make test measured the figures below in the
-simulator. The Verilator runs of the lines of this section have not
-completed, because the Verilator model of the top bench stops at time zero.
+simulator. Its Verilator run, which ``make regress`` makes, counted 108,181
+cycles, 2 fewer, because the poll of BIST_STAT that sees the end fell
+differently.
 
 ===================  ================  ==============================
 Quantity             Value             Limit
 ===================  ================  ==============================
 Rows tested          512
-Cycles               108,181
+Cycles               108,183
 Cycles a row         211.29            256
-Full die (32 x       886,272,842       1,073,741,824 (2^30)
+Full die (32 x       886,289,228       1,073,741,824 (2^30)
 131,080 rows)        (2.22 s)
 ===================  ================  ==============================
 
