@@ -290,6 +290,16 @@ which keeps it from failing ``make test``.
        run over all 32 banks, with the refresh timer at its reset value and
        the alert quiet (``bist_throughput``). The figure for the full die is
        that rate times 4,194,560 rows, not a run.
+   * - Reference model reads at the command
+     - The reference model predicts a RD's data from the array as it stands
+       in the RD's own cycle, not at its array read two cycles later. A test
+       that plants a flip through the backdoor must therefore keep clear of
+       a RD in flight. The random traffic tests did not, and a PRE one cycle
+       after a RD at the floor of tRTP let a flip reach a read that the
+       model had predicted clean, which a change of the random sequence
+       showed in ``x4_random_traffic`` seed 4. Their guard now waits for
+       the RD as well. The other tests that plant flips were not checked
+       against this rule one by one.
    * - Lines run in the simulator alone in CI
      - To fit CI on two cores, ``make test`` runs 32 long lines in the
        simulator only (Ulysses-ODECC Top-Level Test Plan, section 12.5).
