@@ -267,10 +267,10 @@ which keeps it from failing ``make test``.
        disturbs is found only when the order of the elements happens to
        expose it. The tests plant stuck cells only.
    * - Self-test end after an abort proved under assumed answer times
-     - The proof that the period ends within 217 cycles of an abort assumes
+     - The proof that the period ends within 218 cycles of an abort assumes
        bounds on the answer times of the refresh scheduler and the row unit
        (Ulysses-ODECC Formal Proofs, section 8), which the specification does
-       not give. The general form, 209 cycles plus the cycles spent waiting
+       not give. The general form, 210 cycles plus the cycles spent waiting
        for answers, holds with no such bound and runs in simulation as a
        concurrent assertion. That the answers come at all is not proved.
    * - Self-test reference model covers no abort or lost bank
