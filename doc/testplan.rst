@@ -1252,6 +1252,14 @@ rtab_code_table            6      x8    +code_first=5 +code_count=1             
 
 The marked lines took 3,485 s of Verilator runs in all.
 
+With both changes, ``bash .ci/run`` on a clean clone with an empty HOME
+passed in 70.4 minutes (4,221 s) pinned to two cores of an eight-core
+machine, and in 27.4 minutes (1,643 s) on all eight, with 472 runs (252
+lines in the simulator, 220 in Verilator). The top-level Verilator build
+took 705 s of the two-core run. The 32 marked lines then passed in
+Verilator as well, in a ``make test`` of their own list on the eight-core
+run's build.
+
 13 Protected Hard Table
 =======================
 

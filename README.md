@@ -131,7 +131,7 @@ the following targets in order:
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall`, slang and the formal proofs' reader (Yosys `read_slang`, then `proc` and `check`) on the shipped file list, each failing on any warning |
-| `make test` | every line of `dv/tests/tests.list` in the simulator and in Verilator |
+| `make test` | every line of `dv/tests/tests.list` in the simulator, and every line not marked `ci=simulator` in Verilator |
 | `make coverage-report` | line, branch and checker cover-point coverage of the Verilator runs of `make test`, and the testbench cover points of its runs in both simulators |
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `formal/` |
@@ -141,8 +141,11 @@ the following targets in order:
 `make coverage` and `make ecs-full` run outside CI. `make regress` runs every
 line of the test list in both simulators and then the coverage report of
 those runs, and `make coverage` does the same with Verilator alone. A test
-list line marked `ci=simulator` would run in the simulator alone under
-`make test`. No line is marked, so `make test` runs as `make regress` does.
+list line marked `ci=simulator` runs in the simulator alone under
+`make test`. The 32 marked lines are the longest Verilator runs whose
+checker cover points other lines also reach, so that CI fits its time on
+two cores. They are listed in the Ulysses-ODECC Top-Level Test Plan,
+section 12.5, and `make regress` runs them in Verilator as well.
 `make pnr` lays out the whole block in one
 piece, not unit by unit, and fails unless every pass criterion of the layout
 is met at both corners. `make synth` fails when either tree checker is
@@ -178,22 +181,184 @@ simulator and in Verilator.
 | Proactive window after scaling | never empty while MIT_PTHR is below the hot threshold | a row at P gets a proactive step at scales 7 and 3 of MIT_THR 64, MIT_PTHR 56, radius 2 (`temp_proactive`); P against the formula for every MIT_THR, MIT_PTHR, scale and radius (temperature proof) | `make test`, `make formal` |
 | Alert after the host ACT that makes a row hot | within 10 cycles | at most 7 cycles (`uod_mit_tb`) | `make test` |
 | Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 11 minutes of simulation | `make ecs-full` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.6 % lines, 97.5 % branches, 296 cover points: 284 hit, 12 excluded with reasons, 0 missed | `make coverage-report` after `make test` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.1 % lines, 97.4 % branches, 370 cover points: 354 hit, 16 excluded with reasons, 0 missed | `make coverage-report` after `make test` |
 | Stuck-at faults on the encoder's check bits, the decoder's syndrome bits, the array write register and the result bus | reported by a check on the first access that each alters | 576 of 576 in x8 and 576 of 576 in x4, each on its first altering access (`chk_forced_faults`) | `make test` |
-| Cells of the two tree checkers | about 1,500 | 1,031 (518 write check, 513 read check), kept as modules with 403 and 409 weighted XOR cells | `make synth` |
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +111.3 ps, 225,170 cells, 36,470 flops, area 33,594 um2 | `make synth` |
+| Cells of the two tree checkers | about 1,500 | 1,001 (497 write check, 504 read check), kept as modules with 439 and 440 weighted XOR cells | `make synth` |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +82.0 ps into `mit_a_track_hit` of the mitigation unit (release 1.8 +111.3 ps into `mit_lb_prow`), 233,758 cells, 37,633 flops, area 34,736.0 um2 | `make synth` |
 | Layout of the whole block at 2.5 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | all met, see the release table below | `make pnr` |
 | Errant-address log at full read rate across bank groups | one event per cycle, none lost, x8 and x4 | 52 errant reads issued in 52 cycles, all 52 logged, the 24 oldest of 40 addresses evicted and the 16 newest in rank order, in x8 and x4 (`log_full_rate`) | `make test` |
 | Log and its counters against the reference model | equal after every test that reads them | equal in every read of the 11 log tests, x8 and x4 lines | `make test` |
 | Flops of the errant-address log | about 1,000 (estimate) | 1,230 in the netlist (of 34,257), listed in the known issues | `make synth` |
-| Formal proofs | pass | 10 jobs, all pass on the release 1.8 tree, the two tree checks, the temperature unit's filter, change rule and arithmetic, the NRR request holder and the hard table's entry code among them (66 properties, 58 unbounded, 6 over every input of the entry encoder and decoder, 2 to a depth of 40 cycles) | `make formal` |
-| One-line RTL mutants | at most 2 waived | 78 rows: 70 killed, 7 proved equivalent (M74 and M77 from reset, under the contract of the bank's inputs given in the mutation test document), 1 waived with its reason | `make mutants` |
+| Formal proofs | pass | 12 jobs with 26 tasks, all pass on the release 1.9 tree, the two tree checks, the temperature unit's filter, change rule and arithmetic, the NRR request holder, the hard table's entry code, the self-test walker's order and the end of the test period after an abort among them | `make formal` |
+| One-line RTL mutants | at most 2 waived | 90 rows: 82 killed, 7 proved equivalent (M74 and M77 from reset, under the contract of the bank's inputs given in the mutation test document), 1 waived with its reason | `make mutants` |
 | Single flips in any of the 24 bits of a hard entry | every one corrected on the lookup path, mapping and lookup timing unchanged | 192 of 192 (24 bits in each of the 8 entry positions) corrected through the lookup, lane A row, RD data and count checked (`rtab_code_table`); every single flip of every entry value proved corrected (entry-code proof) | `make test`, `make formal` |
 | Double flips within one entry | every one detected, the bank lost before any column command reaches the row opened by the detecting ACT | 2,208 of 2,208 (276 in each of the 8 positions) detected, each bank lost and brought back by a reload (`rtab_code_table`); column commands 3 or more cycles after the detecting ACT dropped, 1 and 2 executed with the spacing flag at the tRCD floor (`rtab_act_double`); every double flip of every entry value proved detected | `make test`, `make formal` |
 | Refresh, RFM and PRE in lost banks and during a reload, and the ECS pass | go on, every codeword visited once | every REF executed with no refresh flag through a reload at one fuse bit every 4 cycles (416 refreshes for 7 REFAB and 24 REFSB, `rtab_reload_traffic`); PRE, REFAB, REFSB and RFM served in a lost bank (`rtab_act_double`); 2,048 codewords of a row-limited pass read once each across a reload and a lost bank (`rtab_ecs_lost`) | `make test` |
 | Single flip in a word that no command touches | written back within one scrub sweep | written back within 8,192 cycles, words 256 cycles apart (`rtab_scrub_sweep`) | `make test` |
 | Reload | every lost bank back with the fuse image's mapping, soft entries kept | mappings as the fuse image gives them after every reload, soft entries kept (`rtab_reload_traffic`, `rtab_reload_map`, `rtab_code_table`) | `make test` |
-| Lookup stage with the entry decoders, slow corner | met at 2.5 ns with the word read in cycle 2 | +661.3 ps into the mapped-row registers; the eight decoders hold 695 cells | `make synth` |
+| Lookup stage with the entry decoders, slow corner | met at 2.5 ns with the word read in cycle 2 | +626.7 ps into the mapped-row registers; the eight decoders hold 701 cells | `make synth` |
+| Self-test of the full die without repairs, alert quiet | at most 2^30 cycles, 256 cycles a row on average (interface specification, section 18.8) | 211.29 cycles a row, 512 rows in 108,183 cycles of a row-limited run over all 32 banks (`bist_throughput`, in the simulator, 108,181 in Verilator); full die by arithmetic 131,080 rows x 32 banks at that rate, 886,289,228 cycles (2.216 s at 400 MHz) against 1,073,741,824; the unit bench 208.1 cycles a row with immediate grants | `make test` |
+| Single stuck cells in a codeword of a tested row | every one detected, exactly that row listed | all 544 cases (136 bits stuck at 0 and at 1, each with the zero and the checkerboard background) in 34 test periods of 16 faults, x8 and x4: exactly the faulty row listed, nothing else, counts as the reference model predicts (`bist_stuck_table`, in both simulators) | `make test`, `make regress` |
+
+## Release 1.9
+
+Release 1.9 adds the self-test and self-repair of the array (interface
+specification, section 18) and sets the outcome of column commands under the
+tRCD floor (section 9.4). No latency, rate or earlier register address
+changed.
+
+A write of BIST_CMD bit 0 in cycle t requests a test, which the block starts
+or refuses in cycle t+1 together with the row command of cycle t. The start
+is refused, with BIST_STAT bit 5 and no other change, before init done, with
+a bank or a slot open, during a reload or a repair, beside an executed ACT,
+NRR or slot command of cycle t, and while a test runs. An accepted start
+begins the test period, in which every host command from cycle t+1 on, REF
+included, is dropped with the slot flag, and reloads and register repairs
+are refused. In the period the block refreshes every bank whose credit is
+above zero ahead of other lane B work and runs pending mitigation steps as
+in a REFab slot. Proactive steps, held NRR requests and ECS chunks wait for
+the end.
+
+The march tests banks 0 to 31, in each the logical rows from 0 upwards (all
+131,072, or the first 2^k with the row limit set) and then the free hard
+spares. Each row is opened and closed on lane B and its ACT is counted.
+Three elements over its 64 codewords, at one codeword a cycle, write the
+background, read it and write the inverse, and read the inverse. Writes and
+compares are raw, all 136 bits without check-bit generation, so a cell stuck
+at either value always fails its row. The background is all zeros or, with
+BIST_CTL bit 1, a checkerboard. A bank that is lost when one of its rows is
+due is not tested, and its remaining rows are counted in BIST_SKIP.
+
+A failing logical row goes once into a fail list of 16 entries, and one that
+finds the list full sets the overflow bit. BIST_FAIL counts every failing
+logical row and BIST_SPFAIL every failing free spare, which is not listed.
+With BIST_CTL bit 0 set and no abort, the listed rows are then repaired in
+list order inside the period. A row takes the lowest free hard entry above
+every entry that maps it whose spare passed in this test, programmed through
+the fuse port. A row mapped by a soft entry ends as soft with no fuse
+programmed, a row with no such hard entry as no spare, and a row of a lost
+bank as lost.
+
+When the march and the repairs are done, no new refresh job or mitigation
+step starts, the running lane B jobs finish, and the period ends in cycle e
+with every bank precharged. A host command is executed from cycle e+1,
+exactly when a BIST_STAT read in its own cycle shows bit 0 clear, and
+pending work stays in MIT_PEND for the host. An abort (BIST_CMD bit 1) lets
+the row or the repair in progress complete and starts no other. Reset ends
+the period at once and clears every self-test register, count and entry,
+and a repair whose fuse program was acknowledged before it stays in the
+fuses.
+
+A RD, a WRM or an x4 WR 1 or 2 cycles after the ACT of its bank would read
+the array before the row has opened, so it is now dropped with the state
+flag and no `host_rvalid`. An x8 WR there is executed with the spacing flag
+as before. Release 1.8 executed all of them with the spacing flag.
+
+The fuse load and the repair sequencer of the row unit moved into the new
+sub-module `uod_row_rpr`, and each entry decoder of the hard table now forms
+its syndrome with an instance of the entry encoder, so the check-bit
+equations exist once. The violation flags of the command unit moved into
+`uod_cmd_viol` (Ulysses-ODECC Microarchitecture, section 6).
+
+A reading of the self-test RTL against the specification, and the tests
+written from it, found four faults in the first RTL of this release, which
+are fixed. The repairs started in the cycle of the last row's release,
+before that row's result was in the list, so a failing last row or a
+passing last spare was missed. An abort written in the cycle after the
+start was ignored, and a BIST_CTL write in that cycle changed the test that
+was starting. An abort while the march waited for a bank let the period run
+on through that bank's mitigation steps, where the march now gives up the
+bank. The specification states each outcome (sections 18.1, 18.4 and 18.5),
+and the unit testbench and the top-level tests check it.
+
+CI now builds the Verilator models with `--unroll-count 4`, which took the
+top-level model from 15 GB and 746 MB of C++ to 9.4 GB and 173 MB, and runs
+the 32 longest Verilator lines in the simulator alone (Ulysses-ODECC
+Top-Level Test Plan, section 12.5).
+
+The new registers are listed in the table below. BIST_ENTRY, BIST_FAIL and
+BIST_SKIP are latched on their low-byte read, and the state field of an
+entry reads 0 empty, 1 failing, 2 repaired, 3 no spare, 4 lost or 5 soft.
+
+| Address | Register | Content |
+|---|---|---|
+| 0xD0 | BIST_CTL | bit 0 repair, 1 checkerboard background, 2 row limit, 7:3 k (2^k rows a bank) |
+| 0xD1 | BIST_CMD | bit 0 start, 1 abort, 2 clear (write only) |
+| 0xD2 | BIST_STAT | bit 0 running, 1 repairing, 2 done, 3 failed, 4 aborted, 5 refused, 6 overflow |
+| 0xD3 | BIST_IDX | 3:0 fail-list entry shown in BIST_ENTRY |
+| 0xD4 | BIST_ENTRY | 32 bits: 16:0 logical row, 21:17 bank, 24:22 state, 27:25 hard entry of a repaired row |
+| 0xD8 | BIST_FAIL | 16 bits, failing logical rows, saturating at 65,535 |
+| 0xDA | BIST_SKIP | 24 bits, rows skipped in lost banks |
+| 0xDD | BIST_RPR | 4:0 listed rows repaired |
+| 0xDE | BIST_UNRPR | 4:0 listed rows left unrepaired |
+| 0xDF | BIST_SPFAIL | failing free spares, saturating at 255 |
+
+The review of the self-test plan found ST-1 to ST-5, which the Ulysses-ODECC
+Design Review lists with their tests in section 10: the start beside a
+command still in decode (ST-1), the end with lane B jobs running (ST-2),
+repairs inside the period (ST-3), the choice of a tested spare (ST-4) and
+refresh under long mitigation waves (ST-5). The four faults of the first RTL are listed there as ST-6 to ST-9.
+
+The tests added for this release are listed below, with what each showed.
+The figures are those of the simulator's runs of `make test`. The test plan
+gives the top-level tests in full (Ulysses-ODECC Top-Level Test Plan,
+sections 14 and 15).
+
+| Test | What it showed |
+|---|---|
+| `bist_stuck_table` (x8 and x4) | all 544 cases, the 272 single stuck faults (136 bits at either value) of one codeword of a row-limited run, each with the zero and the checkerboard background, in 34 test periods of 16 faults: exactly the faulty row listed and nothing else, counts as the reference model predicts |
+| `bist_random_stuck` (x8 seeds 1 and 2, x4 seed 1) | listed rows exactly the faulty ones, no fault-free row listed, the overflow bit set beyond 16, every tested codeword holding the inverse of its background, and one ACT on each tested row in the array's activation counts |
+| `bist_repair` (ST-4) | 479 rows tested, 9 failing, 16 skipped, 6 repaired, 3 unrepaired, 3 failing spares: a stuck free spare passed over for the next entry, rows failing in their hard spares given an entry above, a soft-mapped row read as soft with no fuse program, a full bank and a bank whose free spares fail read as no spare |
+| `bist_throughput` | 512 rows in 108,183 cycles, 211.29 cycles a row, in a row-limited run over all 32 banks with the alert quiet |
+| `bist_start_sweep` (ST-1) | a start swept against an ACT, a REFAB and an NRR at offsets -3 to +3 and a hard repair at -3 to -1 and +1 to +3: the start taken exactly for an offset of 1 or more, with the command dropped or the repair refused, and refused otherwise |
+| `bist_end_inflight` (ST-2, x8 and x4), `bist_abort_inflight` (ST-2, x8) | the end and an abort with mitigation steps and REFs in flight: every bank closed when BIST_STAT first reads bit 0 clear, the host ACT of the first cycle after served and every earlier one dropped, MIT_PEND holding the work left |
+| `bist_repair_period` (ST-3) | host commands dropped until the last repair had been programmed, and resets in the march and in a repair, each with an access in the first cycle after reset as specified |
+| `bist_waves` (ST-5) | waves in all 32 banks at T_REFI 200: every credit in range, no refresh flag, the T+8 bound held in the array model |
+| `bist_lost_bank` | a bank lost by a double flip skipped and counted, 9 rows in BIST_SKIP, the 31 other banks tested |
+| `bist_regs` (x8 and x4) | the self-test registers read during and after the period as specified, also on the synthesized netlist (`make gls`) |
+| `trcd_floor` (3 lines, x8 and x4) | RD and WRM 1 and 2 cycles after an ACT dropped with the state flag and no `host_rvalid` |
+| `bist_abort_repair` (x8 and x4) | an abort 0 to 230 cycles after the repairing bit is seen, in 18 periods: BIST_STAT 1C, the repair in progress finished, no other started, the rest failing, counts and fuse programs matching the entries; an abort 3 cycles after the last repair ignored |
+| `bist_abort_grant` | an abort at 535 offsets over a march that waits for banks with mitigation waves: every tested row complete, at most the row in progress after the abort, the end at most 229 cycles after the abort; on the first RTL of this release the period waited up to 627 cycles for the bank's steps |
+| `bist_start_abort` (x8 and x4) | a BIST_CMD write of 0x03 runs a full test and ignores its abort; an abort in the next cycle stops the test before any row, which the first RTL of this release ignored |
+| `bist_lost_listed` | a listed row whose bank is lost before its repair, by the repair's own table read or by the scrub: state lost, no fuse program, BIST_UNRPR 1, the other bank's row repaired |
+| unit `uod_bist_tb bist_unit` (3 lines) | 208.1 cycles a row over 378 rows with immediate grants; the bench checks the walk, the fail list, the counts and the status against its own model, with aborts, a clear and a reset (Ulysses-ODECC Self-Test and Self-Repair, section 7) |
+| unit `uod_row_tb row_bist`, `uod_cmd_tb bist`, `uod_cmd_tb rcd_floor` | these check the self-test lookups, free spares and repair results of the row unit (Ulysses-ODECC Row Mapping, Repair and Activation Counting, section 8), and the start decision, the drops of the period and the tRCD floor of the command unit (Ulysses-ODECC Command Front End and Registers, section 3) |
+
+The CI figures of this release are given below.
+
+| Check | Requirement | Result | Target that measured it |
+|---|---|---|---|
+| Every line of the test list in both simulators | every run passes | 472 runs passed in the eight-core run: the 252 lines in the simulator and the 220 not marked `ci=simulator` in Verilator; the 32 marked lines then passed in Verilator on the same build, from their own list | `.ci/run` (`make test`), then `make test` on the marked lines |
+| CI wall time on eight cores | within 120 minutes | 27.4 min (1,643 s), every step passed, on a clean clone with an empty HOME; the first run of the tree before the traffic guard's fix stopped after 21.8 min in `make test` on `x4_random_traffic` seed 4 | `.ci/run` |
+| CI wall time on two cores | within 120 minutes | 70.4 min (4,221 s), every step passed, 472 runs, on a clean clone pinned to two cores of an eight-core machine with an empty HOME; the tree before the changes of the test plan's section 12.5 took 103.0 min for `make lint`, `make test` and `make coverage-report` alone | `.ci/run` |
+| Line and branch coverage of the RTL, and the cover points | 90 %, every new cover point hit or excluded | 98.1 % lines, 97.4 % branches; 370 cover points, 354 hit, the 16 earlier exclusions, 0 missed, so every point added by this release is hit | `make coverage-report` |
+| Formal proofs | pass | all 12 jobs pass in the eight-core CI run, 26 tasks whose times add up to 373 s; the walker proof, in which every logical row and free spare of every bank is visited or skipped exactly once in a walk that is not stopped, in 85 s; the period ends at most 218 cycles after an abort is taken, under answer bounds of the refresh scheduler and the row unit that the harness assumes before the abort and the specification does not give (Ulysses-ODECC Formal Proofs, sections 8.2 and 8.3) | `make formal` |
+| One-line RTL mutants | every row killed, proved or waived | 90 rows: 82 killed, 7 proved equivalent, 1 waived (M14, an earlier row), in the eight-core CI run; M86 to M97 were drawn on the changed lines and committed before any run, and all are killed, M96 after its test became `uod_row_tb row_bist` and M91 after the self-test checker gained a row compare of its own (Mutation Tests, section 4) | `make mutants` |
+
+The sign-off ran outside CI on the RTL of this release. Synthesis met the
+clock at its first run, and the layout of the whole block passed at its
+first attempt, in 473.5 s of the flow's stages after synthesis on six
+threads of a machine that was also running simulations.
+
+| Check | Requirement | WC (slow) | BC (fast) | Target that measured it |
+|---|---|---|---|---|
+| Setup slack at 2.5 ns after layout | not negative | +571.8 ps, TNS 0 | +1,204.2 ps, TNS 0 | `make pnr` |
+| Hold slack after layout | not negative | +50.6 ps, TNS 0 | +19.2 ps, TNS 0 | `make pnr` |
+| Recovery and removal of the synchronized reset | not negative | +1,130.4 ps and +245.7 ps | +1,828.9 ps and +116.8 ps | `make pnr` |
+| Unrouted nets and router DRC violations | none | 0 and 0 | 0 and 0 | `make pnr` |
+| Cells without fillers, and area with the five macros | | 269,913 cells, 37,391.6 um2 | same layout | `make pnr` |
+
+Synthesis, the equivalence proofs and the gate-level runs gave the figures
+below.
+
+| Check | Requirement | Result | Target that measured it |
+|---|---|---|---|
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +82.0 ps into `mit_a_track_hit` of the mitigation unit (release 1.8 +111.3 ps into `mit_lb_prow`), 233,758 cells, 37,633 flops, 34,736.0 um2 | `make synth` |
+| Self-test unit, kept as a module | | 4,600 cells, worst path into the unit +285.2 ps | `make synth` |
+| Synthesized netlist against the RTL | proved equal | equivalent, 107 s | `make eqcheck` |
+| Routed netlist against the RTL | proved equal | equivalent, 191 s | `make eqcheck` |
+| Synthesized netlist under top-level tests | passes its checks | the nine tests of release 1.8 and `bist_regs` pass | `make gls` |
+| Control outputs of the netlist started from unknown values | known from the first cycle after reset | known in every cycle of the ten runs | `make gls` |
 
 ## Release 1.8
 
@@ -254,7 +419,7 @@ Design Review lists with their tests in section 9.
 
 The tests added for this release are listed below, with what each showed.
 Every line passes in both simulators (`make test`). The test plan gives them
-in full (Ulysses-ODECC Test Plan, section 13).
+in full (Ulysses-ODECC Top-Level Test Plan, section 13).
 
 | Test | What it showed |
 |---|---|
@@ -321,7 +486,7 @@ data, and no compiler needs more than 3 GB. The test runner starts the
 builds first and then the lines marked `long`, and the simulator keeps its
 compiled benches in the build folder. The coverage report counts the
 testbench cover points of both simulators. The wall times are given in the
-test plan (Ulysses-ODECC Test Plan, section 12.4) and in the table below.
+test plan (Ulysses-ODECC Top-Level Test Plan, section 12.4) and in the table below.
 
 The RTL changes are these:
 - An NRR or held step whose bank turns hot between its go and its choice
