@@ -48,8 +48,9 @@ exists only while its bank is open.
 
 When both lanes carry a command in one cycle, the column command is ordered
 first. It is checked against the bank state from before the row command,
-and the row command sees the column command as an earlier command with a gap
-of 0 in its spacing checks.
+and the row command sees a RD as an earlier command with a gap of 0 in its
+spacing checks. An executed WR or WRM beside a PRE of its bank, or beside a
+PREA, drops the row command (section 1.11).
 
 1.3 Spacing
 -----------
@@ -104,12 +105,14 @@ Order  Condition                                             Flag      Lane
        period running (section 1.9)
 3      ACT, RFM or NRR to an open bank, REFAB or ECSM with   state     row
        any bank open, REFSB with a covered bank open
-4      PRE to a closed bank                                  none      row
-5      RD, WR or WRM to a closed bank, or a column command   state     column
+4      PRE or PREA under the write floor, or slot command    state     row
+       under the PRE floor (section 1.11)
+5      PRE to a closed bank                                  none      row
+6      RD, WR or WRM to a closed bank, or a column command   state     column
        under the tRCD floor (section 1.10)
-6      ACT or NRR to a bank whose ``row_rtab_refuse`` bit    table     row
+7      ACT or NRR to a bank whose ``row_rtab_refuse`` bit    table     row
        is set in the command's cycle 1
-7      RD, WR or WRM to a bank with an untrusted open row    table     column
+8      RD, WR or WRM to a bank with an untrusted open row    table     column
        (section 1.8)
 =====  ====================================================  ========  ==============
 
@@ -164,8 +167,9 @@ Violation                   Bank
 column command              its bank
 ACT, PRE, RFM, NRR          its bank
 PREA, REFAB, REFSB, ECSM    lowest busy bank (slot), lowest open covered bank
-                            (state), lowest covered bank with a spacing fault,
-                            or lowest covered bank (init)
+                            or else lowest covered bank under a floor (state),
+                            lowest covered bank with a spacing fault, or
+                            lowest covered bank (init)
 back-off, refresh event     bank of the event
 ==========================  ====================================================
 
@@ -309,6 +313,50 @@ slot check and before the untrusted-row check, because its array read in
 cycle 2 would reach lane A no later than the ACT. An x8 WR is executed and
 sets the spacing flag through tRCD, whose floor is 3. A dropped command does
 not update the spacing counters.
+
+1.11 PRE and slot floors
+------------------------
+
+A PRE or PREA reaches lane A in its cycle 4. The counter write-back of a
+host ACT and the codeword write of a WR or WRM reach the array in their own
+cycle 6, and the array takes writes before the row operation of the same
+cycle. A PRE whose cycle 0 is 1 cycle after the ACT of its bank, or 0 or 1
+cycles after an executed WR or WRM to it (x8 and x4 alike), would close the
+row before that write, so it is dropped with the state flag and the bank
+stays open. A PREA is dropped when any bank is in such a window. At a gap of
+2 the PRE meets the write in the array's cycle and is executed.
+
+A slot command is dropped with the state flag when its cycle 0 is 1 cycle
+after an executed PRE to a bank that it covers, or after an executed PREA.
+The first lane B ACT of a slot that arrives in cycle s is in cycle s+9 at the
+earliest (the go in s+4, then 3 cycles of step setup or the ECS map lookup,
+and the registered grant), and a REF is in s+5 at the earliest. A PRE at a
+gap of 2 is on lane A in s+2, 7 cycles ahead of that ACT, which is the
+array's PRE-to-ACT time, and never in the cycle of a REF. A PRE to a closed
+bank is not executed and opens no window.
+
+``uod_cmd_spacing`` keeps the two registers below, written at the end of
+every check cycle from the executed commands of that cycle. The decision in
+cycle 1 uses them, the row command's covered banks and the column command
+of the same cycle, whose acceptance it waits for.
+
+=================  ==========================================================
+Register           Bank b set when
+=================  ==========================================================
+``cmd_due_banks``  an ACT to b or a WR or WRM to b was executed in the last
+                   check cycle
+``cmd_pre_banks``  a PRE to b or any PREA was executed in the last check
+                   cycle
+=================  ==========================================================
+
+A PRE is dropped when its bank is set in ``cmd_due_banks`` or the column
+command of its cycle is an executed write to it, and a PREA when any bank
+is. A slot command is dropped when a covered bank is set in
+``cmd_pre_banks``. The first-violation bank is the lowest such bank, except
+that a slot command that also covers an open bank names the lowest open
+covered bank. A dropped command updates neither register, sets no spacing
+flag and opens no slot, so the self-test start decision, the NRR lookup,
+the untrusted-row mark and the dispatch buses see it as never sent.
 
 2 Register File
 ===============
@@ -491,6 +539,13 @@ point ``c_org_pin_moved`` counts cycles in which the pin differs from the
 captured value. ``uod_reg_sva`` asserts that STATUS bit 4 returns the
 captured organization of the read cycle.
 
+From the dispatch buses, which keep the order of the array lanes,
+``uod_cmd_sva`` also asserts that no PRE or PREA is dispatched beside a WR or
+WRM to a bank it closes or one cycle after an ACT, WR or WRM to such a bank,
+and that no slot command is dispatched one cycle after a PRE or PREA of a
+bank it covers. Its cover points ``c_pre_write_gap2`` and ``c_slot_pre_gap2``
+count the executed cases at a gap of 2.
+
 The hard-table inputs are stand-ins too. The random traffic sets refuse bits
 of single banks and of all banks, and sends untrust pulses, three in four to
 banks that the traffic opens and closes, and the model predicts every drop
@@ -548,6 +603,13 @@ rtab           ACT and NRR to a refused bank (no dispatch, no open bank, no
 rcd_floor      RD, WR and WRM at gaps 1 to 3 after an ACT in x8, WR and RD
                in x4, a clean RD at gap 3 with tRCD at its floor, a dropped
                RD not counted for tRTW, the slot flag ahead of the floor
+pre_floor      PRE and PREA at gaps 1 and 2 after an ACT, and at gaps 0 to 2
+               after a WR, a WRM and an x4 WR, a PREA owed by two banks with
+               a lower open bank, a PRE beside a WRM dropped under the tRCD
+               floor, RFM, NRR, REFSB, REFAB and ECSM at gaps 1 and 2 after
+               a PRE and a PREA, a REFSB that misses the bank, a PRE to a
+               closed bank, the open-bank check and the state flag ahead of
+               the table
 bist           start refused with a bank open, with an ACT, REFAB or NRR in
                its own cycle, inside a slot, with a repair busy or taken in
                t+1, during a reload, during the period and before init done,

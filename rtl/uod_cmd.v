@@ -256,6 +256,9 @@ module uod_cmd (
   wire [UOD_NUM_BANKS-1:0] cmd_row_busy_mask_p1;
   wire [UOD_NUM_BANKS-1:0] cmd_row_open_mask_p1;
   wire [UOD_NUM_BANKS-1:0] cmd_row_space_mask_p1;
+  wire [UOD_NUM_BANKS-1:0] cmd_row_floor_mask_p1;
+  wire [UOD_NUM_BANKS-1:0] cmd_row_state_mask_p1;
+  wire                     cmd_row_floor_viol_p1;
   wire                     cmd_row_space_viol_p1;
   wire                     cmd_row_init_viol_p1;
   wire                     cmd_row_slot_viol_p1;
@@ -269,12 +272,12 @@ module uod_cmd (
 
   assign cmd_row_init_viol_p1 = cmd_row_known_p1 & ~cmd_init_done_p1;
   assign cmd_row_slot_viol_p1 = cmd_row_known_p1 & cmd_init_done_p1 & (|cmd_row_busy_mask_p1);
-  assign cmd_row_state_viol_p1 = (cmd_row_act_p1 | cmd_row_slot_p1) & cmd_init_done_p1 &
-      ~(|cmd_row_busy_mask_p1) & (|cmd_row_open_mask_p1);
+  assign cmd_row_state_viol_p1 = cmd_init_done_p1 & ~(|cmd_row_busy_mask_p1) &
+      (((cmd_row_act_p1 | cmd_row_slot_p1) & (|cmd_row_open_mask_p1)) | cmd_row_floor_viol_p1);
 
   // Only ACT and NRR need the bank's mapping, so only they are refused.
   assign cmd_row_table_viol_p1 = (cmd_row_act_p1 | cmd_row_nrr_p1) & cmd_init_done_p1 &
-      ~(|cmd_row_busy_mask_p1) & ~(|cmd_row_open_mask_p1) &
+      ~(|cmd_row_busy_mask_p1) & ~(|cmd_row_open_mask_p1) & ~cmd_row_floor_viol_p1 &
       (|(cmd_row_cover_p1 & row_rtab_refuse));
 
   // PRE to a closed bank is legal and does nothing
@@ -319,6 +322,40 @@ module uod_cmd (
       ~cmd_col_table_viol_p1;
 
   // ==========================================================================
+  // Array floors of PRE and slot commands
+  // ==========================================================================
+
+  // Lane A takes a PRE in its cycle 4, but the write-back of an ACT and the
+  // codeword write of a WR or WRM land in their cycle 6. A PRE within one
+  // cycle of the ACT, or within one cycle of the write or beside it, would
+  // close the row first, so it is dropped. A slot command one cycle after a
+  // PRE would let lane B open the bank 6 cycles after lane A closed it.
+  wire                     cmd_col_write_take_p1;
+  wire                     cmd_col_write_here_p1;
+  wire [UOD_NUM_BANKS-1:0] cmd_col_write_mask_p1;
+  wire [UOD_NUM_BANKS-1:0] cmd_due_banks;
+  wire [UOD_NUM_BANKS-1:0] cmd_pre_banks;
+  wire                     cmd_row_owed_p1;
+  wire                     cmd_row_after_pre_p1;
+
+  assign cmd_col_write_take_p1 = cmd_col_accept_p1 & (cmd_col_op_p1 != UOD_COP_RD);
+  assign cmd_col_write_here_p1 = cmd_col_write_take_p1 &
+      (cmd_row_prea_p1 | (cmd_col_bank_p1 == cmd_row_bank_p1));
+  assign cmd_col_write_mask_p1 = cmd_col_write_take_p1 ?
+      ({{(UOD_NUM_BANKS - 1) {1'b0}}, 1'b1} << cmd_col_bank_p1) : NO_BANKS;
+
+  assign cmd_row_owed_p1 = cmd_row_close_p1 &
+      ((|(cmd_row_cover_p1 & cmd_due_banks)) | cmd_col_write_here_p1);
+  assign cmd_row_after_pre_p1 = cmd_row_slot_p1 & (|(cmd_row_cover_p1 & cmd_pre_banks));
+  assign cmd_row_floor_viol_p1 = cmd_row_owed_p1 | cmd_row_after_pre_p1;
+
+  // First-violation bank of a state drop
+  assign cmd_row_floor_mask_p1 = cmd_row_cover_p1 &
+      (cmd_row_close_p1 ? (cmd_due_banks | cmd_col_write_mask_p1) : cmd_pre_banks);
+  assign cmd_row_state_mask_p1 = (cmd_row_close_p1 | ~(|cmd_row_open_mask_p1)) ?
+      cmd_row_floor_mask_p1 : cmd_row_open_mask_p1;
+
+  // ==========================================================================
   // Spacing
   // ==========================================================================
 
@@ -354,7 +391,9 @@ module uod_cmd (
       .cmd_row_space_mask_p1(cmd_row_space_mask_p1),
       .cmd_row_space_viol_p1(cmd_row_space_viol_p1),
       .cmd_col_space_viol_p1(cmd_col_space_viol_p1),
-      .cmd_col_rcd_floor_p1 (cmd_col_rcd_floor_p1)
+      .cmd_col_rcd_floor_p1 (cmd_col_rcd_floor_p1),
+      .cmd_due_banks        (cmd_due_banks),
+      .cmd_pre_banks        (cmd_pre_banks)
   );
 
   // ==========================================================================
@@ -519,7 +558,7 @@ module uod_cmd (
       .rst_n                (rst_n),
       .cmd_row_cover_p1     (cmd_row_cover_p1),
       .cmd_row_busy_mask_p1 (cmd_row_busy_mask_p1),
-      .cmd_row_open_mask_p1 (cmd_row_open_mask_p1),
+      .cmd_row_state_mask_p1(cmd_row_state_mask_p1),
       .cmd_row_space_mask_p1(cmd_row_space_mask_p1),
       .cmd_row_init_viol_p1 (cmd_row_init_viol_p1),
       .cmd_row_slot_viol_p1 (cmd_row_slot_viol_p1),

@@ -43,7 +43,11 @@ module uod_cmd_spacing (
     output wire [31:0] cmd_row_space_mask_p1,
     output wire        cmd_row_space_viol_p1,
     output wire        cmd_col_space_viol_p1,
-    output wire        cmd_col_rcd_floor_p1
+    output wire        cmd_col_rcd_floor_p1,
+
+    // Executed commands of the previous check cycle
+    output reg [31:0] cmd_due_banks,
+    output reg [31:0] cmd_pre_banks
 );
 
   // The include files hold more constants than this unit uses.
@@ -93,6 +97,8 @@ module uod_cmd_spacing (
   wire [       31:0] cmd_open_mask_p1;
   wire [       31:0] cmd_rcd_mask_p1;
   wire [       31:0] cmd_rrd_l_mask_p1;
+  wire [       31:0] cmd_due_next_p1;
+  wire [       31:0] cmd_pre_next_p1;
 
   genvar bank;
   generate
@@ -110,13 +116,17 @@ module uod_cmd_spacing (
       assign cmd_rd_here_p1 = cmd_rd_take_p1 & (cmd_col_bank_p1 == bank);
       assign cmd_write_here_p1 = cmd_write_take_p1 & (cmd_col_bank_p1 == bank);
 
-      // A column command in the same cycle counts as gap 0 for the close checks,
-      // because the column lane is ordered ahead of the row lane.
+      assign cmd_due_next_p1[bank] = cmd_act_here_p1 | cmd_write_here_p1;
+      assign cmd_pre_next_p1[bank] = cmd_pre_here_p1;
+
+      // A RD in the same cycle counts as gap 0 for the close checks, because
+      // the column lane is ordered ahead of the row lane. An executed write in
+      // the same cycle drops the PRE, so it needs no term here.
       assign cmd_close_mask_p1[bank] = cmd_open_banks[bank] &
           ((cmd_act_since_q[bank] < reg_t_ras) |
            (cmd_wr_since_q[bank] < reg_t_wr) |
            (cmd_rd_since_q[bank] < reg_t_rtp) |
-           cmd_rd_here_p1 | cmd_write_here_p1);
+           cmd_rd_here_p1);
 
       assign cmd_open_mask_p1[bank] = (cmd_pre_since_q[bank] < reg_t_rp) |
           (cmd_row_act_p1 & (cmd_act_since_q[bank] < reg_t_rc));
@@ -146,6 +156,17 @@ module uod_cmd_spacing (
       end
     end
   endgenerate
+
+  // Banks of the last cycle's ACT, WR, WRM, PRE and PREA
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_due_banks <= {UOD_NUM_BANKS{1'b0}};
+      cmd_pre_banks <= {UOD_NUM_BANKS{1'b0}};
+    end else begin
+      cmd_due_banks <= cmd_due_next_p1;
+      cmd_pre_banks <= cmd_pre_next_p1;
+    end
+  end
 
   // ==========================================================================
   // Per-bank-group counters and checks

@@ -9,7 +9,7 @@ module uod_cmd_viol (
     // Row lane results of the check cycle
     input wire [31:0] cmd_row_cover_p1,
     input wire [31:0] cmd_row_busy_mask_p1,
-    input wire [31:0] cmd_row_open_mask_p1,
+    input wire [31:0] cmd_row_state_mask_p1,
     input wire [31:0] cmd_row_space_mask_p1,
     input wire        cmd_row_init_viol_p1,
     input wire        cmd_row_slot_viol_p1,
@@ -84,7 +84,7 @@ module uod_cmd_viol (
       cmd_row_viol_bank_p1 = lowest_bank(cmd_row_busy_mask_p1);
     end else if (cmd_row_state_viol_p1) begin
       cmd_row_class_p1     = UOD_VIOL_STATE;
-      cmd_row_viol_bank_p1 = lowest_bank(cmd_row_open_mask_p1);
+      cmd_row_viol_bank_p1 = lowest_bank(cmd_row_state_mask_p1);
     end else if (cmd_row_table_viol_p1) begin
       cmd_row_class_p1 = UOD_VIOL_TABLE;
     end else if (cmd_row_accept_p1 & cmd_row_space_viol_p1) begin

@@ -29,6 +29,7 @@ module uod_cmd_sva (
     input logic [ 4:0] cmd_slot_bank_p2,
     input logic        cmd_nrr_valid_p2,
     input logic        cmd_col_valid_p2,
+    input logic [ 1:0] cmd_col_op_p2,
     input logic [ 4:0] cmd_col_bank_p2,
     input logic [16:0] cmd_col_row_p2,
     input logic [ 5:0] cmd_col_col_p2,
@@ -161,6 +162,61 @@ module uod_cmd_sva (
   a_slot_closed :
   assert property ((slot_cover & open_shadow) == '0)
   else $error("slot command dispatched over an open bank");
+
+  // ==========================================================================
+  // Array floors of PRE and slot commands
+  // ==========================================================================
+
+  // Lane A and the write lanes keep the dispatch order, so the buses of cycle
+  // 2 stand for the array. A bank owes a write for one cycle after its ACT or
+  // write is dispatched, and in the cycle of the write itself.
+  logic [UOD_NUM_BANKS-1:0] act_cover;
+  logic [UOD_NUM_BANKS-1:0] close_cover;
+  logic [UOD_NUM_BANKS-1:0] write_cover;
+  logic [UOD_NUM_BANKS-1:0] owed_prev;
+  logic [UOD_NUM_BANKS-1:0] closed_prev;
+  logic [UOD_NUM_BANKS-1:0] written_prev;
+  logic [UOD_NUM_BANKS-1:0] written_prev2;
+  logic [UOD_NUM_BANKS-1:0] closed_prev2;
+
+  always_comb begin
+    act_cover   = '0;
+    close_cover = '0;
+    write_cover = '0;
+    if (cmd_row_valid_p2 && cmd_row_op_p2 == UOD_AOP_ACT) act_cover[cmd_row_bank_p2] = 1'b1;
+    if (cmd_row_valid_p2 && cmd_row_op_p2 != UOD_AOP_ACT) close_cover = row_cover;
+    if (cmd_col_valid_p2 && cmd_col_op_p2 != UOD_COP_RD) write_cover[cmd_col_bank_p2] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_prev     <= '0;
+      closed_prev   <= '0;
+      written_prev  <= '0;
+      written_prev2 <= '0;
+      closed_prev2  <= '0;
+    end else begin
+      owed_prev     <= act_cover | write_cover;
+      closed_prev   <= close_cover;
+      written_prev  <= write_cover;
+      written_prev2 <= written_prev;
+      closed_prev2  <= closed_prev;
+    end
+  end
+
+  a_pre_owed_write :
+  assert property ((close_cover & (owed_prev | write_cover)) == '0)
+  else $error("PRE or PREA dispatched before a write its bank owes the array");
+
+  a_slot_after_pre :
+  assert property ((slot_cover & closed_prev) == '0)
+  else $error("slot command dispatched one cycle after a PRE or PREA of a covered bank");
+
+  c_pre_write_gap2 :
+  cover property ((close_cover & written_prev2) != '0);
+
+  c_slot_pre_gap2 :
+  cover property ((slot_cover & closed_prev2) != '0);
 
   // ==========================================================================
   // Hard-table refusal and untrusted rows

@@ -691,6 +691,7 @@ module uod_cmd_tb;
   int            n_bist_go;
   int            n_bist_refused;
   int            n_floor_drop;
+  int            n_array_floor_drop;
 
   // Arrivals waiting for their check cycle
   bit            p_row_valid;
@@ -800,7 +801,7 @@ module uod_cmd_tb;
     longint a = p_arrival;
     bit row_viol = 0, col_viol = 0;
     int row_class = 0, col_class = 0, row_bank = 0;
-    logic [31:0] covered = '0, busy = '0, open = '0, space = '0, slot_busy = '0;
+    logic [31:0] covered = '0, busy = '0, open = '0, space = '0, slot_busy = '0, floor = '0;
     bit reads, holds = 0, start_ok;
     logic [6:0] set = '0, kept;
     logic [31:0] untrust = '0;
@@ -878,6 +879,17 @@ module uod_cmd_tb;
         UOD_ROP_REFSB: for (int g = 0; g < 8; g++) covered[g*4+bank%4] = 1'b1;
         default: covered[bank] = 1'b1;
       endcase
+
+      // A PRE or PREA closing a row that still owes a write, and a slot
+      // command one cycle after a PRE of a covered bank
+      for (int other = 0; other < 32; other++) begin
+        if (!covered[other]) continue;
+        if (p_row_op == UOD_ROP_PRE || p_row_op == UOD_ROP_PREA)
+          floor[other] = open[other] && (a - m_act_t[other] == 1 || a - m_wr_t[other] <= 1);
+        else if (p_row_op != UOD_ROP_ACT)
+          floor[other] = (a - m_pre_t[other] == 1);
+      end
+
       if (!init_done) begin
         row_viol  = 1;
         row_class = UOD_VIOL_INIT;
@@ -890,6 +902,11 @@ module uod_cmd_tb;
         row_viol  = 1;
         row_class = UOD_VIOL_STATE;
         row_bank  = lowest(covered & open, 0);
+      end else if (floor != 0) begin
+        row_viol  = 1;
+        row_class = UOD_VIOL_STATE;
+        row_bank  = lowest(floor, 0);
+        n_array_floor_drop++;
       end else if ((p_row_op == UOD_ROP_ACT || p_row_op == UOD_ROP_NRR) &&
                    row_rtab_refuse[bank]) begin
         row_viol  = 1;
@@ -3146,6 +3163,188 @@ module uod_cmd_tb;
   endtask
 
   // ==========================================================================
+  // PRE and slot commands under the array floors
+  // ==========================================================================
+
+  // Dispatches since the given counts, then the first violation (-1: none)
+  task automatic expect_floor(input string what, input int row_before, input int slot_before,
+                              input int rows, input int slots, input int class_index,
+                              input int bank);
+    tick(4);
+    expect_count({what, " row"}, n_row_dispatch - row_before, rows);
+    expect_count({what, " slot"}, n_slot_dispatch - slot_before, slots);
+    if (class_index < 0) expect_no_flags(what);
+    else expect_first(what, class_index, bank);
+  endtask
+
+  // ACT to bank 21 in cycle c, then a PRE or PREA in c+gap
+  task automatic pre_after_act(input logic [2:0] op, input int gap);
+    int row_before, slot_before;
+    bit executed = gap >= 2;
+    string what = $sformatf("%s at gap %0d after the ACT", op == UOD_ROP_PRE ? "PRE" : "PREA",
+                            gap);
+    quiet();
+    {row_before, slot_before} = {n_row_dispatch, n_slot_dispatch};
+    row_cmd(UOD_ROP_ACT, 21, 17'd9);
+    tick(gap - 1);
+    row_cmd(op, 21);
+    expect_floor(what, row_before, slot_before, 1 + int'(executed), 0,
+                 executed ? UOD_VIOL_SPACING : UOD_VIOL_STATE, 21);
+    expect_open(what, 21, !executed);
+    expect_flag(what, UOD_VIOL_SPACING, executed);
+  endtask
+
+  // WR or WRM to open bank 21 in cycle w, then a PRE or PREA in w+gap
+  task automatic pre_after_write(input logic [1:0] col_op, input logic [2:0] op, input int gap);
+    int row_before, slot_before, col_before;
+    bit executed = gap >= 2;
+    string what = $sformatf("%s%s at gap %0d after %s", cmd_org_x4 ? "x4 " : "",
+                            op == UOD_ROP_PRE ? "PRE" : "PREA", gap,
+                            col_op == UOD_COP_WR ? "WR" : "WRM");
+    quiet();
+    row_cmd(UOD_ROP_ACT, 21, 17'd9);
+    tick(30);
+    {row_before, slot_before, col_before} = {n_row_dispatch, n_slot_dispatch, n_col_dispatch};
+    set_col(col_op, 21, 7'd3);
+    if (gap == 0) begin
+      set_row(op, 21);
+      tick();
+    end else begin
+      tick(gap);
+      row_cmd(op, 21);
+    end
+    expect_floor(what, row_before, slot_before, int'(executed), 0,
+                 executed ? UOD_VIOL_SPACING : UOD_VIOL_STATE, 21);
+    expect_count({what, " column"}, n_col_dispatch - col_before, 1);
+    expect_open(what, 21, !executed);
+  endtask
+
+  // PRE or PREA to bank 8 in cycle t, then a slot command in t+gap
+  task automatic slot_after_pre(input logic [2:0] close_op, input logic [2:0] slot_op,
+                                input int slot_bank, input int gap, input bit executed,
+                                input int class_index, input int first_bank);
+    int row_before, slot_before, nrr_before;
+    string what = $sformatf("slot op %0d at gap %0d after %s", slot_op, gap,
+                            close_op == UOD_ROP_PRE ? "PRE" : "PREA");
+    quiet();
+    row_cmd(UOD_ROP_ACT, 8, 17'd50);
+    tick(30);
+    {row_before, slot_before, nrr_before} = {n_row_dispatch, n_slot_dispatch, n_nrr_dispatch};
+    row_cmd(close_op, 8);
+    tick(gap - 1);
+    row_cmd(slot_op, slot_bank, 17'd50);
+    expect_floor(what, row_before, slot_before, 1, int'(executed), class_index, first_bank);
+    if (slot_op == UOD_ROP_NRR)
+      expect_count({what, " lookup"}, n_nrr_dispatch - nrr_before, int'(executed));
+    tick(200);
+  endtask
+
+  task automatic test_pre_floor();
+    int row_before, slot_before, col_before;
+    logic [2:0] slots[5] = '{UOD_ROP_RFM, UOD_ROP_NRR, UOD_ROP_REFSB, UOD_ROP_REFAB, UOD_ROP_ECSM};
+    $display("test: pre_floor");
+    n_array_floor_drop = 0;
+    if (cmd_org_x4) reset_org(1'b0);
+    restore_minima();
+
+    // PRE and PREA after the ACT of their bank
+    for (int gap = 1; gap <= 2; gap++) begin
+      pre_after_act(UOD_ROP_PRE, gap);
+      pre_after_act(UOD_ROP_PREA, gap);
+    end
+
+    // PRE and PREA beside or after a write of their bank
+    for (int gap = 0; gap <= 2; gap++) begin
+      pre_after_write(UOD_COP_WR, UOD_ROP_PRE, gap);
+      pre_after_write(UOD_COP_WRM, UOD_ROP_PRE, gap);
+      pre_after_write(UOD_COP_WR, UOD_ROP_PREA, gap);
+    end
+
+    // PREA owed by two banks, with a lower open bank that owes nothing
+    quiet();
+    row_cmd(UOD_ROP_ACT, 2, 17'd1);
+    tick(30);
+    row_cmd(UOD_ROP_ACT, 21, 17'd9);
+    tick(30);
+    {row_before, slot_before} = {n_row_dispatch, n_slot_dispatch};
+    set_row(UOD_ROP_ACT, 14, 17'd37);
+    set_col(UOD_COP_WR, 21, 7'd3);
+    tick();
+    row_cmd(UOD_ROP_PREA, 0);
+    expect_floor("PREA after an ACT and a WR", row_before, slot_before, 1, 0, UOD_VIOL_STATE, 14);
+    expect_open("PREA after an ACT and a WR, bank 2", 2, 1);
+    expect_open("PREA after an ACT and a WR, bank 14", 14, 1);
+    expect_open("PREA after an ACT and a WR, bank 21", 21, 1);
+
+    // A write dropped under the tRCD floor leaves its bank nothing to owe
+    quiet();
+    {row_before, slot_before, col_before} = {n_row_dispatch, n_slot_dispatch, n_col_dispatch};
+    row_cmd(UOD_ROP_ACT, 6, 17'd5);
+    tick(1);
+    set_col(UOD_COP_WRM, 6, 7'd2);
+    set_row(UOD_ROP_PRE, 6);
+    tick();
+    expect_floor("PRE beside a dropped WRM", row_before, slot_before, 2, 0, UOD_VIOL_SPACING, 6);
+    expect_count("PRE beside a dropped WRM, column", n_col_dispatch - col_before, 0);
+    expect_open("PRE beside a dropped WRM", 6, 0);
+
+    // x4 WR
+    reset_org(1'b1);
+    for (int gap = 0; gap <= 2; gap++) pre_after_write(UOD_COP_WR, UOD_ROP_PRE, gap);
+    reset_org(1'b0);
+
+    // Every slot kind one and two cycles after a PRE or PREA of a covered bank
+    for (int index = 0; index < 5; index++) begin
+      int bank = (slots[index] == UOD_ROP_REFSB) ? 0 : 8;
+      bit one_bank = slots[index] == UOD_ROP_RFM || slots[index] == UOD_ROP_NRR;
+      for (int gap = 1; gap <= 2; gap++) begin
+        slot_after_pre(UOD_ROP_PRE, slots[index], bank, gap, gap == 2,
+                       gap == 2 ? UOD_VIOL_SPACING : UOD_VIOL_STATE, 8);
+        slot_after_pre(UOD_ROP_PREA, slots[index], bank, gap, gap == 2,
+                       gap == 2 ? UOD_VIOL_SPACING : UOD_VIOL_STATE, one_bank ? 8 : 0);
+      end
+    end
+
+    // No window for a REFSB that misses the bank, or after a PRE to a closed bank
+    slot_after_pre(UOD_ROP_PRE, UOD_ROP_REFSB, 1, 1, 1, -1, 0);
+    quiet();
+    {row_before, slot_before} = {n_row_dispatch, n_slot_dispatch};
+    row_cmd(UOD_ROP_PRE, 8);
+    row_cmd(UOD_ROP_RFM, 8);
+    expect_floor("RFM after a PRE to a closed bank", row_before, slot_before, 0, 1, -1, 0);
+    tick(200);
+
+    // The open-bank check names its bank first, and the state flag ranks
+    // before the table
+    quiet();
+    row_cmd(UOD_ROP_ACT, 3, 17'd1);
+    row_cmd(UOD_ROP_ACT, 8, 17'd50);
+    tick(30);
+    {row_before, slot_before} = {n_row_dispatch, n_slot_dispatch};
+    row_cmd(UOD_ROP_PRE, 8);
+    row_cmd(UOD_ROP_REFAB, 0);
+    expect_floor("REFAB after a PRE with bank 3 open", row_before, slot_before, 1, 0,
+                 UOD_VIOL_STATE, 3);
+    quiet();
+    row_cmd(UOD_ROP_ACT, 8, 17'd50);
+    tick(30);
+    {row_before, slot_before, col_before} = {n_row_dispatch, n_slot_dispatch, n_nrr_dispatch};
+    row_cmd(UOD_ROP_PRE, 8);
+    row_rtab_refuse[8] = 1'b1;
+    row_cmd(UOD_ROP_NRR, 8, 17'd77);
+    expect_floor("NRR to a refused bank after a PRE", row_before, slot_before, 1, 0,
+                 UOD_VIOL_STATE, 8);
+    expect_count("NRR to a refused bank after a PRE, lookup", n_nrr_dispatch - col_before, 0);
+    expect_flag("NRR to a refused bank after a PRE", UOD_VIOL_TABLE, 0);
+    row_rtab_refuse[8] = 1'b0;
+    checks++;
+    if (n_array_floor_drop != 22) begin
+      errors++;
+      $error("%0d commands fell under the array floors, test expects 22", n_array_floor_drop);
+    end
+  endtask
+
+  // ==========================================================================
   // Self-test start decision and period
   // ==========================================================================
 
@@ -3397,7 +3596,7 @@ module uod_cmd_tb;
     tick(4);
 
     if (!(test inside {"registers", "spacing", "drops", "flags", "nrr", "reset", "strap",
-                       "checks", "log", "rtab", "rcd_floor", "bist", "random"}))
+                       "checks", "log", "rtab", "rcd_floor", "pre_floor", "bist", "random"}))
       test = "all";
     if (test == "all" || test == "registers") test_registers();
     if (test == "all" || test == "spacing") test_spacing();
@@ -3410,6 +3609,7 @@ module uod_cmd_tb;
     if (test == "all" || test == "log") test_log();
     if (test == "all" || test == "rtab") test_rtab();
     if (test == "all" || test == "rcd_floor") test_rcd_floor();
+    if (test == "all" || test == "pre_floor") test_pre_floor();
     if (test == "all" || test == "bist") test_bist();
     if (test == "all" || test == "random") test_random();
     tick(10);
@@ -3420,6 +3620,8 @@ module uod_cmd_tb;
              n_chk_both, n_chk_clear_pulse, n_chk_saturated);
     $display("uod_cmd_tb: %0d self-test starts accepted, %0d refused, %0d tRCD floor drops",
              n_bist_go, n_bist_refused, n_floor_drop);
+    $display("uod_cmd_tb: %0d PRE, PREA and slot commands dropped under the array floors",
+             n_array_floor_drop);
     if (checks < 1000) $fatal(1, "too few checks ran: %0d", checks);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
