@@ -130,8 +130,9 @@ The step then issues, on lane B, ACT and PRE of each victim (distance 1, or 1
 and 2 with radius 2, in the order -2, -1, +1, +2), and last the counter-reset
 ACT of A and its PRE. The neighbours and their valid bits come from
 ``uod_row``, so a victim outside A's region (normal or spare rows, no wrap)
-is skipped. The radius is latched when the step starts. A's entry is removed
-by the update of the reset ACT.
+is skipped. The radius comes with the go from the slot scheduler, which
+sized the step for it, and is latched with the go. A's entry is removed by
+the update of the reset ACT.
 
 The row timing of each bank is counted from the grants, as below.
 

@@ -10,6 +10,8 @@ module uod_ref_laneb_fv (
     input logic [  3:0] reg_ref_init_k,
     input logic [ 31:0] ref_refresh_need,
     input logic [ 31:0] mit_pending,
+    input logic [ 31:0] mit_holder_full,
+    input logic [ 31:0] mit_proact,
     input logic [447:0] ref_group_pointer_flat,
     input logic         mit_lb_req,
     input logic [  2:0] mit_lb_op,
@@ -48,6 +50,8 @@ module uod_ref_laneb_fv (
       .ref_init_done          (ref_init_done),
       .ref_refresh_need       (ref_refresh_need),
       .mit_pending            (mit_pending),
+      .mit_held               (mit_holder_full),
+      .mit_proact             (mit_proact),
       .ref_group_pointer_flat (ref_group_pointer_flat),
       .ref_lb_refresh_gnt     (ref_lb_refresh_gnt),
       .ref_lb_refresh_gnt_bank(ref_lb_refresh_gnt_bank),
@@ -159,6 +163,40 @@ module uod_ref_laneb_fv (
   end
 
   // ==========================================================================
+  // Refresh order
+  // ==========================================================================
+
+  // A loaded request names the lowest bank of the first group that has a
+  // candidate: pending work, a held request, a proactive candidate, the rest
+  reg         order_check;
+  reg         order_held;
+  reg  [31:0] order_group;
+  wire [31:0] order_below;
+
+  assign order_below = (32'd1 << dut.ref_refresh_bank) - 32'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_check <= 1'b0;
+      order_held  <= 1'b0;
+      order_group <= 32'd0;
+    end else begin
+      order_check <= dut.ref_refresh_load && (dut.ref_refresh_candidate != 32'd0);
+      order_held  <= (dut.ref_refresh_candidate & mit_pending) == 32'd0
+          && (dut.ref_refresh_candidate & mit_holder_full) != 32'd0;
+      if ((dut.ref_refresh_candidate & mit_pending) != 32'd0) begin
+        order_group <= dut.ref_refresh_candidate & mit_pending;
+      end else if ((dut.ref_refresh_candidate & mit_holder_full) != 32'd0) begin
+        order_group <= dut.ref_refresh_candidate & mit_holder_full;
+      end else if ((dut.ref_refresh_candidate & mit_proact) != 32'd0) begin
+        order_group <= dut.ref_refresh_candidate & mit_proact;
+      end else begin
+        order_group <= dut.ref_refresh_candidate;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
@@ -179,6 +217,9 @@ module uod_ref_laneb_fv (
       laneb_engine_first :
       assert property (!(bist_active && dut.ref_engine_req && !dut.ref_engine_gnt));
       laneb_share : assert property (mit_lost <= 2'd1 && bist_lost <= 2'd1);
+      laneb_refresh_order :
+      assert property (!order_check ||
+          (order_group[dut.ref_refresh_bank] && (order_group & order_below) == 32'd0));
     end
   end
 
@@ -189,6 +230,8 @@ module uod_ref_laneb_fv (
       cover_ecs_waits_two : cover property (ecs_lb_req && ref_lb_ecs_gnt && ecs_wait == 2'd2);
       cover_bist_after_mit : cover property (bist_active && ref_lb_bist_gnt && mit_lb_req);
       cover_mit_after_bist : cover property (bist_active && ref_lb_mit_gnt && bist_lb_req);
+      cover_held_first :
+      cover property (order_check && order_held && dut.ref_refresh_bank == 5'd31);
     end
   end
 

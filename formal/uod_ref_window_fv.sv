@@ -20,6 +20,7 @@ module uod_ref_window_fv (
     input logic [ 31:0] mit_proact,
     input logic [ 31:0] mit_any,
     input logic [ 31:0] mit_holder_full,
+    input logic         reg_mit_radius2,
     input logic         ecs_want,
     input logic [  4:0] ecs_bank,
     // Requester choices
@@ -41,12 +42,17 @@ module uod_ref_window_fv (
   `include "uod_timing.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Requester contract of the refresh scheduler
-  localparam integer STEP_LEN = 2 + 5 * (UOD_ARR_TRAS + UOD_ARR_TRP);
-  localparam integer STEP_OPS = 10;
+  // Requester contract of the refresh scheduler, a step of 3 rows at radius
+  // 1 and 5 at radius 2
+  localparam integer STEP_LEN_R1 = 2 + 3 * (UOD_ARR_TRAS + UOD_ARR_TRP);
+  localparam integer STEP_LEN_R2 = 2 + 5 * (UOD_ARR_TRAS + UOD_ARR_TRP);
+  localparam integer STEP_OPS_R1 = 6;
+  localparam integer STEP_OPS_R2 = 10;
   localparam integer ECS_OPS = 2;
-  localparam [6:0] STEP_END = STEP_LEN[6:0];
-  localparam [6:0] STEP_LAST_OP = STEP_END - UOD_ARR_TRP[6:0];
+  localparam [6:0] STEP_END_R1 = STEP_LEN_R1[6:0];
+  localparam [6:0] STEP_END_R2 = STEP_LEN_R2[6:0];
+  localparam [6:0] STEP_LAST_OP_R1 = STEP_END_R1 - UOD_ARR_TRP[6:0];
+  localparam [6:0] STEP_LAST_OP_R2 = STEP_END_R2 - UOD_ARR_TRP[6:0];
 
   wire        ref_init_done;
   wire [31:0] ref_refresh_need;
@@ -56,6 +62,7 @@ module uod_ref_window_fv (
   wire        ref_mit_go;
   wire [ 4:0] ref_mit_go_bank;
   wire [ 2:0] ref_mit_go_kind;
+  wire        ref_mit_go_radius2;
   wire [31:0] ref_nrr_close;
   wire        ecs_busy;
   wire        ecs_done;
@@ -96,9 +103,11 @@ module uod_ref_window_fv (
       .mit_any                (mit_any),
       .mit_step_busy          (mit_step_busy),
       .mit_held               (mit_holder_full),
+      .reg_mit_radius2        (reg_mit_radius2),
       .ref_mit_go             (ref_mit_go),
       .ref_mit_go_bank        (ref_mit_go_bank),
       .ref_mit_go_kind        (ref_mit_go_kind),
+      .ref_mit_go_radius2     (ref_mit_go_radius2),
       .ref_nrr_close          (ref_nrr_close),
       .ecs_want               (ecs_want),
       .ecs_bank               (ecs_bank),
@@ -126,6 +135,8 @@ module uod_ref_window_fv (
       .ref_init_done          (ref_init_done),
       .ref_refresh_need       (ref_refresh_need),
       .mit_pending            (mit_pending),
+      .mit_held               (mit_holder_full),
+      .mit_proact             (mit_proact),
       .ref_group_pointer_flat (ref_group_pointer_flat),
       .ref_lb_refresh_gnt     (ref_lb_refresh_gnt),
       .ref_lb_refresh_gnt_bank(ref_lb_refresh_gnt_bank),
@@ -250,7 +261,8 @@ module uod_ref_window_fv (
   // Each bank's step starts at its go and ends on its own. It may present at
   // most STEP_OPS operations, and it must end STEP_LEN cycles after the go,
   // not counting the cycles in which it has an operation ready and not
-  // granted. Its last operation leaves room for tRP before that end.
+  // granted, both for the radius that the go carries. Its last operation
+  // leaves room for tRP before that end. MIT_CTL may change in any cycle.
   reg  [31:0] step_busy;
   reg  [31:0] step_ready;
   reg         mit_held;
@@ -273,18 +285,24 @@ module uod_ref_window_fv (
       assign step_granted[step_bank] = ref_lb_mit_gnt && (mit_lb_bank == step_bank);
       assign step_waiting[step_bank] = step_ready[step_bank] && !step_granted[step_bank];
 
+      reg       step_radius2;
       reg [6:0] step_age;
       reg [3:0] step_ops;
+      wire [6:0] step_end_age = step_radius2 ? STEP_END_R2 : STEP_END_R1;
+      wire [6:0] step_last_op = step_radius2 ? STEP_LAST_OP_R2 : STEP_LAST_OP_R1;
+      wire [3:0] step_op_limit = step_radius2 ? STEP_OPS_R2[3:0] : STEP_OPS_R1[3:0];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           step_busy[step_bank] <= 1'b0;
           step_ready[step_bank] <= 1'b0;
+          step_radius2 <= 1'b1;
           step_age <= 7'd0;
           step_ops <= 4'd0;
         end else if (step_go[step_bank]) begin
           step_busy[step_bank] <= 1'b1;
           step_ready[step_bank] <= 1'b0;
+          step_radius2 <= ref_mit_go_radius2;
           step_age <= 7'd0;
           step_ops <= 4'd0;
         end else begin
@@ -300,11 +318,11 @@ module uod_ref_window_fv (
       always @(*) begin
         if (rst_n) begin
           assume (!step_end[step_bank] || !step_ready[step_bank]);
-          assume (!(step_busy[step_bank] && step_age >= STEP_END) || step_end[step_bank]);
+          assume (!(step_busy[step_bank] && step_age >= step_end_age) || step_end[step_bank]);
           assume (!step_ready_next[step_bank] ||
                   (step_busy[step_bank] && !step_end[step_bank] && !step_waiting[step_bank] &&
-                   step_age < STEP_LAST_OP &&
-                   step_ops + {3'd0, step_granted[step_bank]} < STEP_OPS));
+                   step_age < step_last_op &&
+                   step_ops + {3'd0, step_granted[step_bank]} < step_op_limit));
         end
       end
     end

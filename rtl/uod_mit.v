@@ -37,6 +37,7 @@ module uod_mit (
     input  wire        ref_mit_go,
     input  wire [ 4:0] ref_mit_go_bank,
     input  wire [ 2:0] ref_mit_go_kind,
+    input  wire        ref_mit_go_radius2,
     input  wire [31:0] ref_nrr_close,
     output wire [31:0] mit_step_busy,
     output reg         mit_lb_req,
@@ -66,7 +67,6 @@ module uod_mit (
     input wire [10:0] temp_pro_thr,
 
     // Registers
-    input wire        reg_mit_radius2,
     input wire [ 7:0] reg_mit_bolim,
     input wire [15:0] reg_mit_hold,
     input wire        reg_mit_ovf_clr,
@@ -250,7 +250,6 @@ module uod_mit (
           .mit_threshold     (temp_hot_thr),
           .mit_threshold_next(temp_hot_thr_next),
           .mit_pro_threshold (temp_pro_thr),
-          .reg_mit_radius2   (reg_mit_radius2),
           .mit_valid_s0      (mit_a_select_s0[g] | mit_b_select_s0[g]),
           .mit_prow_s0       (mit_b_select_s0[g] ? arr_b_prow : arr_a_prow),
           .mit_hit_s0        (mit_hit_s0[g]),
@@ -269,6 +268,7 @@ module uod_mit (
           .mit_overflow_s2   (mit_overflow_s2[g]),
           .mit_go            (ref_mit_go & (ref_mit_go_bank == g)),
           .mit_go_kind       (mit_lost_go ? UOD_MJOB_PENDING : ref_mit_go_kind),
+          .mit_go_radius2    (ref_mit_go_radius2),
           .mit_nrr_load      (row_nrr_valid_p4 & ~row_nrr_lost_p4 & (row_nrr_bank_p4 == g)),
           .mit_nrr_load_prow (row_nrr_prow_p4),
           .mit_nrr_close     (ref_nrr_close[g]),

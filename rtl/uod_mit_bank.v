@@ -10,7 +10,6 @@ module uod_mit_bank (
     input wire [10:0] mit_threshold,
     input wire [10:0] mit_threshold_next,
     input wire [10:0] mit_pro_threshold,
-    input wire        reg_mit_radius2,
 
     // Lookup of an ACT on either lane (cycle a)
     input  wire        mit_valid_s0,
@@ -35,6 +34,7 @@ module uod_mit_bank (
     // Step start
     input wire       mit_go,
     input wire [2:0] mit_go_kind,
+    input wire       mit_go_radius2,
 
     // Neighbor refresh request and holder
     input  wire        mit_nrr_load,
@@ -401,7 +401,7 @@ module uod_mit_bank (
   reg                mit_step_hot;
 
   wire               mit_step_take;
-  wire [        2:0] mit_step_first_op = reg_mit_radius2 ? OP_VICTIM_M2 : OP_VICTIM_M1;
+  wire [        2:0] mit_step_first_op = mit_step_radius2 ? OP_VICTIM_M2 : OP_VICTIM_M1;
   reg  [        2:0] mit_step_next_op;
 
   // ==========================================================================
@@ -514,9 +514,12 @@ module uod_mit_bank (
 
       case (mit_step_state)
         STEP_IDLE: begin
+          // The radius is sampled with the go, which carries the radius
+          // that the scheduler sized the step for
           if (mit_go) begin
-            mit_step_state <= STEP_SELECT1;
-            mit_step_kind  <= mit_go_kind;
+            mit_step_state   <= STEP_SELECT1;
+            mit_step_kind    <= mit_go_kind;
+            mit_step_radius2 <= mit_go_radius2;
           end
         end
 
@@ -525,13 +528,12 @@ module uod_mit_bank (
 
         STEP_SELECT2: begin
           if (mit_step_directed || mit_step_take) begin
-            mit_step_state   <= STEP_RUN;
-            mit_step_op      <= mit_step_first_op;
-            mit_step_pre     <= 1'b0;
-            mit_step_timer   <= {TIMER_W{1'b0}};
-            mit_step_radius2 <= reg_mit_radius2;
-            mit_step_hot     <= mit_choice_hot & ~mit_step_directed;
-            mit_step_prow    <= mit_step_directed ? mit_request_prow : mit_choice_prow;
+            mit_step_state <= STEP_RUN;
+            mit_step_op    <= mit_step_first_op;
+            mit_step_pre   <= 1'b0;
+            mit_step_timer <= {TIMER_W{1'b0}};
+            mit_step_hot   <= mit_choice_hot & ~mit_step_directed;
+            mit_step_prow  <= mit_step_directed ? mit_request_prow : mit_choice_prow;
             if (mit_best_wave_hot && !mit_late_take && !mit_step_directed) begin
               mit_serve_layer <= mit_best_layer;
               mit_step_layer  <= ~mit_best_layer;

@@ -15,6 +15,8 @@ module uod_ref_laneb (
     // Refresh jobs
     input  wire [ 31:0] ref_refresh_need,
     input  wire [ 31:0] mit_pending,
+    input  wire [ 31:0] mit_held,
+    input  wire [ 31:0] mit_proact,
     input  wire [447:0] ref_group_pointer_flat,
     output wire         ref_lb_refresh_gnt,
     output wire [  4:0] ref_lb_refresh_gnt_bank,
@@ -158,19 +160,37 @@ module uod_ref_laneb (
   // ==========================================================================
 
   // The engine holds one registered refresh request. Banks with pending
-  // mitigation work go first so their steps can start early in the slot. A
-  // request whose bank no longer needs its REF is dropped, which happens
-  // only when the end of a self-test period withdraws it.
+  // mitigation work go first, then banks with a held neighbor refresh
+  // request, then banks with a proactive candidate, each group lowest bank
+  // first, so that the steps can start early in the slot. A request whose
+  // bank no longer needs its REF is dropped, which happens only when the end
+  // of a self-test period withdraws it.
   reg                      ref_refresh_req;
   reg  [   UOD_BANK_W-1:0] ref_refresh_bank;
   wire [UOD_NUM_BANKS-1:0] ref_refresh_candidate;
   wire [UOD_NUM_BANKS-1:0] ref_refresh_first;
+  wire [UOD_NUM_BANKS-1:0] ref_refresh_held;
+  wire [UOD_NUM_BANKS-1:0] ref_refresh_proact;
+  wire [   UOD_BANK_W-1:0] ref_first_bank;
+  wire [   UOD_BANK_W-1:0] ref_held_bank;
+  wire [   UOD_BANK_W-1:0] ref_proact_bank;
+  wire [   UOD_BANK_W-1:0] ref_other_bank;
+  wire [   UOD_BANK_W-1:0] ref_refresh_pick;
   wire                     ref_refresh_load;
   wire                     ref_refresh_live;
 
   assign ref_refresh_candidate = ref_refresh_need
       & ~(({{(UOD_NUM_BANKS-1){1'b0}}, ref_refresh_req}) << ref_refresh_bank);
   assign ref_refresh_first = ref_refresh_candidate & mit_pending;
+  assign ref_refresh_held = ref_refresh_candidate & mit_held;
+  assign ref_refresh_proact = ref_refresh_candidate & mit_proact;
+  assign ref_first_bank = lowest_bank(ref_refresh_first);
+  assign ref_held_bank = lowest_bank(ref_refresh_held);
+  assign ref_proact_bank = lowest_bank(ref_refresh_proact);
+  assign ref_other_bank = lowest_bank(ref_refresh_candidate);
+  assign ref_refresh_pick = (|ref_refresh_first) ? ref_first_bank
+      : (|ref_refresh_held) ? ref_held_bank
+      : (|ref_refresh_proact) ? ref_proact_bank : ref_other_bank;
   assign ref_refresh_live = ref_refresh_req & ref_refresh_need[ref_refresh_bank];
   assign ref_refresh_load = ~ref_refresh_live | (ref_engine_gnt & ~ref_sweeping);
 
@@ -180,10 +200,7 @@ module uod_ref_laneb (
       ref_refresh_bank <= {UOD_BANK_W{1'b0}};
     end else if (ref_refresh_load) begin
       ref_refresh_req <= (ref_init_state == INIT_DONE) & (|ref_refresh_candidate);
-      if (|ref_refresh_candidate) begin
-        ref_refresh_bank <= (|ref_refresh_first) ? lowest_bank(ref_refresh_first) :
-            lowest_bank(ref_refresh_candidate);
-      end
+      if (|ref_refresh_candidate) ref_refresh_bank <= ref_refresh_pick;
     end
   end
 

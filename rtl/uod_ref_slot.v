@@ -31,9 +31,11 @@ module uod_ref_slot (
     input  wire [31:0] mit_any,
     input  wire [31:0] mit_step_busy,
     input  wire [31:0] mit_held,
+    input  wire        reg_mit_radius2,
     output reg         ref_mit_go,
     output reg  [ 4:0] ref_mit_go_bank,
     output reg  [ 2:0] ref_mit_go_kind,
+    output reg         ref_mit_go_radius2,
     output reg  [31:0] ref_nrr_close,
 
     // ECS chunks
@@ -72,22 +74,37 @@ module uod_ref_slot (
 
   // A step of uod_mit raises its first request within STEP_SETUP cycles of
   // the go and every later one as soon as its row timing allows, so without
-  // lane B waits it ends STEP_LEN cycles after the go.
+  // lane B waits it ends STEP_LEN cycles after the go. A step has 3 rows at
+  // radius 1 and 5 at radius 2.
   localparam integer STEP_SETUP = 2;
-  localparam integer STEP_ROWS = 5;
-  localparam integer STEP_OPS = 2 * STEP_ROWS;
-  localparam integer STEP_LEN = STEP_SETUP + STEP_ROWS * (UOD_ARR_TRAS + UOD_ARR_TRP);
+  localparam integer ROW_CYCLE = UOD_ARR_TRAS + UOD_ARR_TRP;
+  localparam integer STEP_ROWS_R1 = 3;
+  localparam integer STEP_ROWS_R2 = 5;
+  localparam integer STEP_OPS_R1 = 2 * STEP_ROWS_R1;
+  localparam integer STEP_OPS_R2 = 2 * STEP_ROWS_R2;
+  localparam integer STEP_LEN_R1 = STEP_SETUP + STEP_ROWS_R1 * ROW_CYCLE;
+  localparam integer STEP_LEN_R2 = STEP_SETUP + STEP_ROWS_R2 * ROW_CYCLE;
   localparam integer ECS_OPS = 2;
 
   // Every lane B op of another job can delay a job by one cycle and let one
   // refresh op pass it under the round robin, hence the factor of two. The
-  // job's own ops can each let one refresh op pass as well.
-  localparam integer STEP_DELAY = 2 * STEP_OPS;
+  // job's own ops can each let one refresh op pass as well. The chunk keeps
+  // room for a later radius-2 step whatever the radius in force.
+  localparam integer STEP_DELAY_R1 = 2 * STEP_OPS_R1;
+  localparam integer STEP_DELAY_R2 = 2 * STEP_OPS_R2;
+  localparam integer STEP_DELAY_WIDE = STEP_DELAY_R2 - STEP_DELAY_R1;
   localparam integer ECS_DELAY = 2 * ECS_OPS;
-  localparam integer STEP_BASE = 1 + STEP_LEN + STEP_OPS;
-  localparam integer ECS_RESERVE = STEP_DELAY;
+  localparam integer STEP_BASE_R1 = 1 + STEP_LEN_R1 + STEP_OPS_R1;
+  localparam integer STEP_BASE_R2 = 1 + STEP_LEN_R2 + STEP_OPS_R2;
+  localparam integer ECS_RESERVE = STEP_DELAY_R2;
   localparam integer ECS_BASE = 1 + ECS_OPS + ECS_RESERVE;
   localparam integer ECS_MIN_BUDGET = 24;
+
+  localparam [LEFT_W-1:0] DELAY_R1 = STEP_DELAY_R1[LEFT_W-1:0];
+  localparam [LEFT_W-1:0] DELAY_R2 = STEP_DELAY_R2[LEFT_W-1:0];
+  localparam [LEFT_W-1:0] DELAY_WIDE = STEP_DELAY_WIDE[LEFT_W-1:0];
+  localparam [LEFT_W-1:0] BASE_R1 = STEP_BASE_R1[LEFT_W-1:0];
+  localparam [LEFT_W-1:0] BASE_R2 = STEP_BASE_R2[LEFT_W-1:0];
 
   // A maintenance job may start HOLD_LEN + 3 cycles after the bank's REF
   // grant, so its first ACT reaches the array UOD_ARR_TREF cycles after REF.
@@ -196,36 +213,52 @@ module uod_ref_slot (
   // Admission thresholds
   // ==========================================================================
 
-  // The thresholds are registered from the current job count plus the job
-  // admitted in this cycle. A job that ends still counts for one cycle, which
-  // only makes the next decision more cautious.
+  // The thresholds are registered from the running steps plus the job
+  // admitted in this cycle, each step charged by its own radius. A job that
+  // ends still counts for one cycle, which only makes the next decision more
+  // cautious. The step threshold is formed for the radius in force, which
+  // ref_step_radius2 registers beside it, and the go carries that radius so
+  // that a MIT_CTL write never lengthens an admitted step.
   wire [UOD_NUM_BANKS-1:0] ref_step_active;
+  wire [UOD_NUM_BANKS-1:0] ref_step_wide;
   wire [UOD_NUM_BANKS-1:0] ref_job_active;
   reg                      ref_ecs_job;
+  reg                      ref_step_radius2;
   wire                     ref_admit_step;
   wire                     ref_admit_ecs;
   reg  [       LEFT_W-1:0] ref_step_threshold;
   reg  [       LEFT_W-1:0] ref_ecs_threshold;
   reg  [       LEFT_W-1:0] ref_ecs_offset;
-  wire [      COUNT_W-1:0] ref_step_count;
-  wire [       LEFT_W-1:0] ref_step_count_wide;
+  wire [       LEFT_W-1:0] ref_step_count;
+  wire [       LEFT_W-1:0] ref_wide_count;
+  wire [       LEFT_W-1:0] ref_admit_delay;
+  wire [       LEFT_W-1:0] ref_run_delay;
+  wire [       LEFT_W-1:0] ref_run_delay_more;
+  wire [       LEFT_W-1:0] ref_step_delay;
+  wire [       LEFT_W-1:0] ref_step_base;
   wire                     ref_ecs_count;
 
-  assign ref_step_count = popcount(ref_step_active) + {{(COUNT_W - 1) {1'b0}}, ref_admit_step};
-  assign ref_step_count_wide = {{(LEFT_W - COUNT_W) {1'b0}}, ref_step_count};
+  assign ref_step_count = {{(LEFT_W - COUNT_W) {1'b0}}, popcount(ref_step_active)};
+  assign ref_wide_count = {{(LEFT_W - COUNT_W) {1'b0}}, popcount(ref_step_wide)};
+  assign ref_admit_delay = ref_step_radius2 ? DELAY_R2 : DELAY_R1;
+  assign ref_run_delay = ref_step_count * DELAY_R1 + ref_wide_count * DELAY_WIDE;
+  assign ref_run_delay_more = ref_run_delay + ref_admit_delay;
+  assign ref_step_delay = ref_admit_step ? ref_run_delay_more : ref_run_delay;
+  assign ref_step_base = reg_mit_radius2 ? BASE_R2 : BASE_R1;
   assign ref_ecs_count = ref_ecs_job | ref_admit_ecs;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_step_threshold <= STEP_BASE[LEFT_W-1:0];
+      ref_step_radius2   <= 1'b1;
+      ref_step_threshold <= BASE_R2;
       ref_ecs_threshold  <= ECS_BASE[LEFT_W-1:0] + ECS_MIN_BUDGET[LEFT_W-1:0];
       ref_ecs_offset     <= ECS_BASE[LEFT_W-1:0];
     end else begin
-      ref_step_threshold <= STEP_BASE[LEFT_W-1:0] + ref_step_count_wide * STEP_DELAY[LEFT_W-1:0]
+      ref_step_radius2 <= reg_mit_radius2;
+      ref_step_threshold <= ref_step_base + ref_step_delay
           + (ref_ecs_count ? ECS_DELAY[LEFT_W-1:0] : {LEFT_W{1'b0}});
-      ref_ecs_threshold  <= ECS_BASE[LEFT_W-1:0] + ECS_MIN_BUDGET[LEFT_W-1:0]
-          + ref_step_count_wide * STEP_DELAY[LEFT_W-1:0];
-      ref_ecs_offset <= ECS_BASE[LEFT_W-1:0] + ref_step_count_wide * STEP_DELAY[LEFT_W-1:0];
+      ref_ecs_threshold <= ECS_BASE[LEFT_W-1:0] + ECS_MIN_BUDGET[LEFT_W-1:0] + ref_step_delay;
+      ref_ecs_offset <= ECS_BASE[LEFT_W-1:0] + ref_step_delay;
     end
   end
 
@@ -303,6 +336,7 @@ module uod_ref_slot (
       reg                ref_step_used;
       reg                ref_hold_over;
       reg  [ LEFT_W-1:0] ref_job_slack;
+      reg                ref_job_radius2;
       wire               ref_slot_start;
       wire               ref_admit_here;
       wire               ref_is_ecs_bank;
@@ -348,8 +382,9 @@ module uod_ref_slot (
       assign ref_refresh_need[b] = (ref_slot_phase == PHASE_REF);
       assign ref_job_active[b] = (ref_slot_phase == PHASE_GO) | (ref_slot_phase == PHASE_RUN);
       assign ref_step_active[b] = ref_job_active[b] & ~ref_job_is_ecs;
+      assign ref_step_wide[b] = ref_step_active[b] & ref_job_radius2;
       assign ref_step_slack_ok[b] = ~ref_job_active[b] | ref_test_kind
-          | (ref_job_slack >= STEP_DELAY[LEFT_W-1:0]);
+          | (ref_step_radius2 ? (ref_job_slack >= DELAY_R2) : (ref_job_slack >= DELAY_R1));
       assign ref_ecs_slack_ok[b] = ~ref_job_active[b] | ref_test_kind
           | (ref_job_slack >= ECS_DELAY[LEFT_W-1:0]);
       assign ref_slot_left_flat[b*LEFT_W+:LEFT_W] = ref_slot_left;
@@ -472,7 +507,7 @@ module uod_ref_slot (
       wire [LEFT_W-1:0] ref_slack_after_step;
       wire [LEFT_W-1:0] ref_slack_after_ecs;
 
-      assign ref_slack_after_step = ref_step_slack_ok[b] ? ref_job_slack - STEP_DELAY[LEFT_W-1:0]
+      assign ref_slack_after_step = ref_step_slack_ok[b] ? ref_job_slack - ref_admit_delay
           : {LEFT_W{1'b0}};
       assign ref_slack_after_ecs = ref_ecs_slack_ok[b] ? ref_job_slack - ECS_DELAY[LEFT_W-1:0]
           : {LEFT_W{1'b0}};
@@ -485,6 +520,14 @@ module uod_ref_slot (
               : ref_slot_left - ref_step_threshold;
         end else if ((ref_admit_step || ref_admit_ecs) && ref_job_active[b]) begin
           ref_job_slack <= ref_admit_ecs ? ref_slack_after_ecs : ref_slack_after_step;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ref_job_radius2 <= 1'b1;
+        end else if (ref_admit_here && !ref_admit_ecs) begin
+          ref_job_radius2 <= ref_step_radius2;
         end
       end
     end
@@ -514,19 +557,21 @@ module uod_ref_slot (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_mit_go        <= 1'b0;
-      ref_mit_go_bank   <= {UOD_BANK_W{1'b0}};
-      ref_mit_go_kind   <= UOD_MJOB_RFM;
-      ref_ecs_go        <= 1'b0;
-      ref_ecs_go_manual <= 1'b0;
-      ref_ecs_go_budget <= {LEFT_W{1'b0}};
+      ref_mit_go         <= 1'b0;
+      ref_mit_go_bank    <= {UOD_BANK_W{1'b0}};
+      ref_mit_go_kind    <= UOD_MJOB_RFM;
+      ref_mit_go_radius2 <= 1'b1;
+      ref_ecs_go         <= 1'b0;
+      ref_ecs_go_manual  <= 1'b0;
+      ref_ecs_go_budget  <= {LEFT_W{1'b0}};
     end else begin
-      ref_mit_go        <= ref_admit_step;
-      ref_mit_go_bank   <= ref_step_bank;
-      ref_mit_go_kind   <= ref_step_kind_flat[ref_step_bank*3+:3];
-      ref_ecs_go        <= ref_admit_ecs;
-      ref_ecs_go_manual <= (ref_slot_kind_flat[ref_ecs_bank_q*3+:3] == UOD_SLOT_ECSM);
-      ref_ecs_go_budget <= ref_ecs_budget;
+      ref_mit_go         <= ref_admit_step;
+      ref_mit_go_bank    <= ref_step_bank;
+      ref_mit_go_kind    <= ref_step_kind_flat[ref_step_bank*3+:3];
+      ref_mit_go_radius2 <= ref_step_radius2;
+      ref_ecs_go         <= ref_admit_ecs;
+      ref_ecs_go_manual  <= (ref_slot_kind_flat[ref_ecs_bank_q*3+:3] == UOD_SLOT_ECSM);
+      ref_ecs_go_budget  <= ref_ecs_budget;
     end
   end
 

@@ -383,6 +383,7 @@ module uod_top (
   wire         ref_mit_go;
   wire [  4:0] ref_mit_go_bank;
   wire [  2:0] ref_mit_go_kind;
+  wire         ref_mit_go_radius2;
   wire [ 31:0] ref_nrr_close;
   wire         ref_lb_mit_gnt;
   wire         ref_ecs_go;
@@ -1122,9 +1123,11 @@ module uod_top (
       .mit_any           (mit_any),
       .mit_step_busy     (mit_step_busy),
       .mit_held          (mit_held),
+      .reg_mit_radius2   (reg_mit_radius2),
       .ref_mit_go        (ref_mit_go),
       .ref_mit_go_bank   (ref_mit_go_bank),
       .ref_mit_go_kind   (ref_mit_go_kind),
+      .ref_mit_go_radius2(ref_mit_go_radius2),
       .ref_nrr_close     (ref_nrr_close),
       .mit_lb_req        (mit_lb_req),
       .mit_lb_op         (mit_lb_op),
@@ -1264,6 +1267,7 @@ module uod_top (
       .ref_mit_go       (ref_mit_go),
       .ref_mit_go_bank  (ref_mit_go_bank),
       .ref_mit_go_kind  (ref_mit_go_kind),
+      .ref_mit_go_radius2(ref_mit_go_radius2),
       .ref_nrr_close    (ref_nrr_close),
       .row_nrr_valid_p4 (row_nrr_valid_p4),
       .row_nrr_bank_p4  (row_nrr_bank_p4),
@@ -1285,7 +1289,6 @@ module uod_top (
       .temp_hot_thr     (temp_hot_thr),
       .temp_hot_thr_next(temp_hot_thr_next),
       .temp_pro_thr     (temp_pro_thr),
-      .reg_mit_radius2  (reg_mit_radius2),
       .reg_mit_bolim    (reg_mit_bolim),
       .reg_mit_hold     (reg_mit_hold),
       .reg_mit_ovf_clr  (reg_mit_ovf_clr),

@@ -16,9 +16,11 @@ module uod_ref_sva (
     input logic [31:0] mit_pending,
     input logic [31:0] mit_step_busy,
     input logic [31:0] mit_held,
+    input logic        reg_mit_radius2,
     input logic        ref_mit_go,
     input logic [ 4:0] ref_mit_go_bank,
     input logic [ 2:0] ref_mit_go_kind,
+    input logic        ref_mit_go_radius2,
     input logic [31:0] ref_nrr_close,
     input logic        mit_lb_req,
     input logic [ 2:0] mit_lb_op,
@@ -233,6 +235,11 @@ module uod_ref_sva (
   a_mit_go_idle :
   assert property (ref_mit_go |-> !mit_step_busy[ref_mit_go_bank])
   else $error("mitigation go for a bank with a running step");
+
+  // The admission is sized for the radius of the cycle before the decision
+  a_mit_go_radius :
+  assert property (ref_mit_go |-> ref_mit_go_radius2 == $past(reg_mit_radius2, 2))
+  else $error("mitigation go with a radius other than the one admitted");
 
   a_mit_go_not_ecs :
   assert property (ref_mit_go && ecs_job |-> ref_mit_go_bank != ecs_job_bank)
