@@ -103,17 +103,21 @@ credit does not change, and no overflow is reported.
 
 Whether a bank refreshes in a REFAB or REFSB slot is decided from its credit
 in cycle s+2. A bank at -5 skips the refresh job and goes straight to
-maintenance. A tick that would take a credit above +5 leaves it at +5 and
-queues an overflow event for that bank. The queued events leave on
-``ref_ref_viol_valid`` and ``ref_ref_viol_bank`` one per cycle, lowest bank
-first, so a tick that overflows all 32 banks gives 32 events in 32 cycles.
+maintenance. A tick that would take a credit above +5 leaves it at +5. A tick
+that does so for any bank gives one overflow event, on ``ref_ref_viol_valid``
+in the cycle after the tick, and ``ref_ref_viol_bank`` names the lowest bank
+that overflowed. A tick that overflows all 32 banks therefore sets the refresh
+flag once, and a clear of VIOL after the event is not undone until the next
+overflowing tick.
 
 The group pointer runs 0 to 8,191 over the normal groups of 16 rows, then
 8,192 for the spare group, then back to 0. A REF carries the pointer in
 ``arr_b_prow[13:0]`` with bits 17:14 zero, and the pointer advances at the
 end of the grant cycle. ``ref_sel_credit`` (two's complement) and
-``ref_sel_ptr`` are registered, so they show bank ``reg_ref_sel`` one cycle
-late.
+``ref_sel_ptr`` are multiplexed from the credit and pointer flops by
+``reg_ref_sel`` without a register. A read of REF_CREDIT or REF_PTR therefore
+returns the bank written to REF_SEL in an earlier cycle, with its state at the
+start of the read cycle.
 
 4 Maintenance Jobs
 ==================
@@ -151,8 +155,17 @@ claim on the ECS share for the slot, and the chunk is not repeated.
 -----------------
 
 The refresh engine holds one registered REF request. It picks the next bank
-in REF phase, taking banks with pending mitigation work first and then the
-lowest index, so that a pending bank reaches maintenance early in the slot.
+in REF phase from the first nonempty group of the list below, lowest bank
+first, so that a bank with a step to run reaches maintenance early in the
+slot.
+
+1. Banks with pending mitigation work (``mit_pending``).
+2. Banks with a held neighbor refresh request (``mit_held``).
+3. Banks with a proactive candidate (``mit_proact``).
+4. Every other bank in REF phase.
+
+With nothing else on lane B the k-th REF of a slot is granted in s+3+k and
+that bank decides its first job in s+21+k with left = L-18-k.
 
 5 Admission
 ===========
@@ -165,8 +178,10 @@ requesters, which the bound checker asserts where it can see it.
 
 * A mitigation step raises its first lane B request no later than two cycles
   after ``ref_mit_go``, raises every later request in the first cycle that
-  its row timing allows (counted from grants), and issues at most 5 ACT and
-  5 PRE. A radius of 2 is assumed for every step.
+  its row timing allows (counted from grants), and issues at most 2r+1 ACT
+  and 2r+1 PRE, where r is the radius that ``ref_mit_go_radius2`` carries
+  with the go. ``uod_mit`` samples that radius with the go, so a MIT_CTL
+  write after the decision never lengthens an admitted step.
 * ``uod_mit`` presents a request whenever one of its steps has one ready.
 * An ECS chunk issues one ACT and one PRE. It ends within
   ``ref_ecs_go_budget`` cycles of its go, not counting the cycles in which it
@@ -191,50 +206,72 @@ whatever order ``uod_mit`` gives its own steps.
 5.3 Rule
 --------
 
-With the requester contract a radius-2 step ends at most 2 + 5*(UOD_ARR_TRAS
-+ UOD_ARR_TRP) = 102 cycles after its go, plus its waits. Let n be the number
-of running steps and e be 1 while an ECS chunk runs. A job decided in cycle
-d, with its go in d+1, sees left = deadline - d in its bank's
-``ref_slot_left``. The table below gives the admission rule, in which every
-count is from the registered job state and may count a job that ended in the
-previous cycle.
+With the requester contract a step of radius r has 2r+1 rows and ends at
+most 2 + (2r+1)*(UOD_ARR_TRAS + UOD_ARR_TRP) cycles after its go (62 at
+radius 1, 102 at radius 2), plus its waits. A running step of radius r_i can
+delay another job by D_i = 2*2*(2r_i+1) cycles (12 or 20), and a running ECS
+chunk by 4. Let D be the sum of D_i over the running steps and e be 1 while
+an ECS chunk runs. A job decided in cycle d, with its go in d+1, sees left =
+deadline - d in its bank's ``ref_slot_left``. The table below gives the
+admission rule for a step of radius r, in which B(r) = 25 + 44*r (69 or 113)
+and every term is from the registered job state and may count a job that
+ended in the previous cycle.
 
 ===========  =================================  ==============================
 Job          Admitted when                      Slack kept for the job
 ===========  =================================  ==============================
-step         left >= 113 + 20*n + 4*e, and      left - (113 + 20*n + 4*e)
-             every running job has slack >= 20
-ECS chunk    left >= 47 + 20*n, and every       20
+step         left >= B(r) + D + 4*e, and        left - (B(r) + D + 4*e)
+             every running job has slack
+             >= 4 + 8*r
+ECS chunk    left >= 47 + D, and every          20
              running job has slack >= 4
 ===========  =================================  ==============================
 
-The step's 113 cycles are the decision cycle, its 102 cycles and its own 10
-operations. An ECS chunk gets the budget left - 23 - 20*n, which is its
-decision cycle, 2 cycles for its own operations, the 20 cycles of slack and
-the waits that running steps can cause, and the budget is never below 24.
-Each admission takes 20 cycles (a step) or 4 cycles (a chunk) from the slack
-of every running job. One job is admitted per cycle, the ECS chunk first and
-otherwise the lowest bank.
+B(r) is the decision cycle, the step's own length and one cycle for each of
+its own 4r+2 operations. An ECS chunk gets the budget left - 23 - D, which
+is its decision cycle, 2 cycles for its own operations, the 20 cycles of
+slack and the waits that running steps can cause, and the budget is never
+below 24. The chunk's slack of 20 leaves room for one later step of either
+radius. Each admission takes 4 + 8*r cycles (a step) or 4 cycles (a chunk)
+from the slack of every running job. One job is admitted per cycle, the ECS
+chunk first and otherwise the lowest bank.
+
+The radius r is ``reg_mit_radius2`` registered in ``ref_step_radius2``
+beside the thresholds, which are formed one cycle ahead for that radius. The
+go carries ``ref_step_radius2`` of the decision cycle. Each bank keeps the
+radius of its running step in ``ref_job_radius2`` for D, formed as
+12*n + 8*n2 from the counts n of running steps and n2 of running radius-2
+steps. The thresholds are registered, so no adder lies between
+``ref_slot_left`` and the admission compare.
 
 5.4 Capacity
 ------------
 
 A job that cannot be admitted is not started, and its bank keeps its pending
 work for a later slot. The unit testbench ``uod_ref_tb`` measured the
-admissions below against its own model of section 5.3.
+admissions below against its own model of section 5.3 (tests ``ref_unit``
+and ``ref_nrr``, seeds 1, 2, 3 and 7 in the simulator).
 
-====================================================  ===============  =========
-Case                                                  Steps admitted   Model
-====================================================  ===============  =========
-RFM to 32 pending banks in consecutive cycles, 120    1                1
-same, T_RFM 160                                       3                3
-same, T_RFM 400                                       22               15 at once
-REFAB with 32 pending banks, T_RFCAB 136              1
-REFAB with 32 pending banks, T_RFCAB 400              19
-====================================================  ===============  =========
+=========================================================  ======  =========  =========
+Case                                                       Radius  Admitted   Model
+=========================================================  ======  =========  =========
+RFM to 32 pending banks in consecutive cycles, 120         2       1          1
+same, T_RFM 160                                            2       3          3
+same, T_RFM 400                                            2       22         15 at once
+RFM to 32 pending banks in consecutive cycles, 120         1       6          5 at once
+same, T_RFM 160                                            1       9          8 at once
+REFAB with 32 pending banks, T_RFCAB 136                   2       1
+REFAB with 32 pending banks, T_RFCAB 400                   2       19
+REFSB 136, held request of bank 28 or 31 only              1, 2    1          1
+REFAB 136 and 164, held request of bank 31 only            1, 2    1          1
+REFAB 136, held requests of banks 16 and 21                2       1          1
+REFAB 136, held requests of banks 3 and 31                 1       2          2
+REFAB 136, pending work in banks 7, 15, 23 and 31          1       4          4
+same and bank 3                                            1       4          4
+=========================================================  ======  =========  =========
 
-At T_RFM 400 the model counts the first wave only, and banks whose steps
-start after the first steps end are admitted as well.
+Where the model counts the first wave only, banks whose steps start after
+the first steps end are admitted as well.
 
 6 Floors
 ========
@@ -243,21 +280,28 @@ The floors of the timing include file were checked against the rule of
 section 5.3.
 
 * RFM and ECSM, 120. The bank is in PHASE_MAINTENANCE in s+3 with left = L,
-  and a lone step needs 113. The floor leaves 7 cycles of slack, so
-  consecutive RFMs run one step at a time. Two steps in RFMs one cycle apart
-  need L >= 133, because the first step must keep 20 cycles of slack. A
-  manual ECS codeword needs 47.
-* REFAB, 136. The first REF is granted in s+4 and that bank is in
-  PHASE_MAINTENANCE in s+22 with left = L - 19, so one step fits from
-  L = 132, and at 136 it keeps 4 cycles of slack, just enough for the ECS
-  chunk beside it. The last of 32 REFs is granted by s+4+3*31 = s+97 even
-  when a step and a chunk contend for lane B, and ends by s+117, inside the
-  deadline from L = 114.
-* REFSB, 136. The same as REFAB. When REFSBs on all four ba values overlap,
-  the engine holds at most 32 REFs, so the bound above still applies.
+  and a lone step needs 113 at radius 2, which leaves 7 cycles of slack, so
+  consecutive RFMs run one radius-2 step at a time. Two radius-2 steps in
+  RFMs one cycle apart need L >= 133, because the first step must keep 20
+  cycles of slack. At radius 1 the thresholds are 69, 81, 93, 105 and 117
+  for the first five steps, so RFMs in consecutive cycles start five steps
+  at once at the floor. A manual ECS codeword needs 47.
+* REFAB, 136. The bank of the k-th REF decides in s+21+k with left =
+  L-18-k (section 4.2). A lone radius-1 step fits for k <= L-87, which is
+  every bank at the floor. A lone radius-2 step fits for k <= L-131, the
+  first 5 banks at 136 and all 32 at the reset value 164. The refresh order
+  puts a bank with a step to run among the first, so a lone step of any bank
+  fits at 136 at both radii, and at k = 1 a radius-2 step keeps 4 cycles of
+  slack, just enough for the ECS chunk beside it. The last of 32 REFs is
+  granted by s+4+3*31 = s+97 even when a step and a chunk contend for lane
+  B, and ends by s+117, inside the deadline from L = 114.
+* REFSB, 136. The same as REFAB with 8 banks. When REFSBs on all four ba
+  values overlap, the engine holds at most 32 REFs, so the bound above still
+  applies.
 
-No floor needs to change for the work that the scheduler admits. A floor of
-136 for T_RFM would let two consecutive RFMs both run a step.
+No floor needs to change: a lone step of any bank, at either radius, fits in
+every slot kind at every length at or above the floors. A floor of 136 for
+T_RFM would let two consecutive RFMs both run a radius-2 step.
 
 7 Lane B
 ========
@@ -439,9 +483,10 @@ state and asserts the busy vector, that no lane B operation leaves its slot
 window, that every slot ends with its banks closed and out of row timing, the
 array row timing on lane B, the go conditions, the requester contract, the
 arbiter's three-cycle service and the sweep rules. The unit testbench
-``uod_ref_tb`` drives the slot bus and stands in for ``uod_mit`` (radius-2
-steps with the latest setup the contract allows) and ``uod_ecs`` (manual
-codewords, and automatic chunks that spend their whole budget). Its model
+``uod_ref_tb`` drives the slot bus and stands in for ``uod_mit`` (steps of
+the radius that the go carries, with the latest setup the contract allows)
+and ``uod_ecs`` (manual codewords, and automatic chunks that spend their
+whole budget). Its model
 predicts busy windows, refresh execution and groups, credits, overflow events
 and the sweep, and it checks every admission against section 5.3.
 
@@ -462,8 +507,10 @@ REFs at both phases                          phases, flag for 5 postponed, skip
                                              for 5 pulled in
 RFM and ECSM at their floor spacing          every step ends inside its slot,
                                              host ACT at once after the last
-32 RFMs in consecutive cycles                admissions against the model, no
-                                             overrun
+32 RFMs in consecutive cycles, radius 1      admissions against the model, no
+and 2                                        overrun
+RFM burst with MIT_CTL bit 0 flipping in     go radius as admitted, steps of
+every cycle                                  both radii, no overrun
 REFAB with 32 pending banks                  no overrun
 REFSB beside running RFM steps               no overrun
 ECS and proactive share                      3 of 12, no run of 4 proactive
@@ -481,13 +528,15 @@ end request with jobs and REFs in flight     idle only after every job and
                                              credit, quiet after the fall
 ===========================================  ====================================
 
-The period cases ran in the simulator with seeds 1, 2 and 3 (test
-``ref_test``, and at the end of ``ref_unit``). The bound checker adds the
+The radius-1 bursts and the flipping radius ran in the simulator only. The
+refresh order cases of section 5.4 run at the end of ``ref_nrr``. The period
+cases ran in the simulator with seeds 1, 2 and 3 (test ``ref_test``, and at
+the end of ``ref_unit``). The bound checker adds the
 period rules: the grant conditions, one march bank at a time, the march's
 lane B requests only to its bank, steps of kind PENDING only when no REF is
 due, no ECS, the end request, and the idle level with every bank closed and
 out of its REF hold. The lane B proof (``make formal``) covers the engine's
-priority and the share between mitigation and the march.
+priority, the refresh order and the share between mitigation and the march.
 
 Sixteen single-line faults, each planted in a copy of the unit and never in
 the product, were all caught by the testbench or the checker.
@@ -498,8 +547,9 @@ the product, were all caught by the testbench or the checker.
 * The admission bound is conservative. The testbench's stand-ins never came
   close to it, so a fault that only loosens the bound is caught by the
   admission model of the testbench and not by an overrun.
-* Admission assumes radius 2 for every step, so a radius-1 step reserves
-  more lane B time than it uses.
+* The admission bound is a worst case for lane B and does not look at the
+  operations that the running jobs have left, so a REF slot at 136 starts
+  one radius-2 step even when two banks have work (section 5.4).
 * A bank that enters a self-test period at a credit of +5 within about 40
   cycles of a tick can overflow before the engine reaches it, because all 32
   banks ask for their REF at once. The host allowance of section 3 keeps the

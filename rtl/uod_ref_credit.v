@@ -25,8 +25,8 @@ module uod_ref_credit (
 
     // Readback
     input  wire [ 4:0] reg_ref_sel,
-    output reg  [ 3:0] ref_sel_credit,
-    output reg  [13:0] ref_sel_ptr
+    output wire [ 3:0] ref_sel_credit,
+    output wire [13:0] ref_sel_ptr
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -116,27 +116,18 @@ module uod_ref_credit (
   endgenerate
 
   // ==========================================================================
-  // Overflow events, lowest bank first
+  // Overflow event, one per tick
   // ==========================================================================
 
-  // All banks usually overflow on the same tick, so the events queue here and
-  // leave one per cycle. Ticks are at least 200 cycles apart, so the queue
-  // drains long before the next one.
-  reg  [UOD_NUM_BANKS-1:0] ref_viol_pending;
-  wire [   UOD_BANK_W-1:0] ref_viol_next_bank;
-
-  assign ref_viol_next_bank = lowest_bank(ref_viol_pending);
-
+  // A tick that overflows several banks gives a single event, which names
+  // the lowest of them.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_viol_pending   <= {UOD_NUM_BANKS{1'b0}};
       ref_ref_viol_valid <= 1'b0;
       ref_ref_viol_bank  <= {UOD_BANK_W{1'b0}};
     end else begin
-      ref_viol_pending   <= (ref_viol_pending
-          & ~({{(UOD_NUM_BANKS-1){1'b0}}, 1'b1} << ref_viol_next_bank)) | ref_credit_over;
-      ref_ref_viol_valid <= |ref_viol_pending;
-      ref_ref_viol_bank <= ref_viol_next_bank;
+      ref_ref_viol_valid <= |ref_credit_over;
+      ref_ref_viol_bank  <= lowest_bank(ref_credit_over);
     end
   end
 
@@ -144,14 +135,9 @@ module uod_ref_credit (
   // Readback
   // ==========================================================================
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_sel_credit <= {CREDIT_W{1'b0}};
-      ref_sel_ptr    <= {UOD_GROUP_W{1'b0}};
-    end else begin
-      ref_sel_credit <= ref_credit_count_flat[reg_ref_sel*CREDIT_W+:CREDIT_W];
-      ref_sel_ptr    <= ref_group_pointer_flat[reg_ref_sel*UOD_GROUP_W+:UOD_GROUP_W];
-    end
-  end
+  // Read straight from the flops, so that a read in the cycle after a REF_SEL
+  // write shows the new bank as of the start of that cycle
+  assign ref_sel_credit = ref_credit_count_flat[reg_ref_sel*CREDIT_W+:CREDIT_W];
+  assign ref_sel_ptr    = ref_group_pointer_flat[reg_ref_sel*UOD_GROUP_W+:UOD_GROUP_W];
 
 endmodule

@@ -13,15 +13,29 @@ module uod_ref_tb;
   localparam longint WATCHDOG_CYCLES = 5_000_000;
   localparam longint NEVER = -100000;
 
+  // Overflow event, in the call of the model that applies its tick
+  localparam longint VIOL_DUE = 0;
+
   // Step and ECS stand-ins take the longest setup the scheduler allows
   localparam int STEP_SETUP = 2;
-  localparam int STEP_OPS = 10;
   localparam int ECS_SETUP = 2;
 
+  // Host cycles from a slot command to the decision of the k-th bank to get
+  // its REF, with nothing else on lane B, less k
+  localparam int REF_DECIDE = 18;
+
   // Admission rule of the specification, used by the expectation model
-  localparam int STEP_LEN = STEP_SETUP + 5 * (UOD_ARR_TRAS + UOD_ARR_TRP);
-  localparam int STEP_BASE = 1 + STEP_LEN + STEP_OPS;
-  localparam int STEP_DELAY = 2 * STEP_OPS;
+  function automatic int step_ops(input bit radius2);
+    return radius2 ? 10 : 6;
+  endfunction
+
+  function automatic int step_base(input bit radius2);
+    return 1 + STEP_SETUP + (step_ops(radius2) / 2) * (UOD_ARR_TRAS + UOD_ARR_TRP) + step_ops(radius2);
+  endfunction
+
+  function automatic int step_delay(input bit radius2);
+    return 2 * step_ops(radius2);
+  endfunction
 
   // Sweep length: every group of every bank, then the drain
   localparam int SWEEP_DRAIN = UOD_ARR_TREF + 2;
@@ -57,9 +71,11 @@ module uod_ref_tb;
   logic [         NB-1:0] mit_any;
   logic [         NB-1:0] mit_step_busy;
   logic [         NB-1:0] mit_held;
+  logic                   reg_mit_radius2 = 1'b1;
   logic                   ref_mit_go;
   logic [ UOD_BANK_W-1:0] ref_mit_go_bank;
   logic [            2:0] ref_mit_go_kind;
+  logic                   ref_mit_go_radius2;
   logic [         NB-1:0] ref_nrr_close;
   logic                   mit_lb_req;
   logic [            2:0] mit_lb_op;
@@ -127,9 +143,11 @@ module uod_ref_tb;
       .mit_any           (mit_any),
       .mit_step_busy     (mit_step_busy),
       .mit_held          (mit_held),
+      .reg_mit_radius2   (reg_mit_radius2),
       .ref_mit_go        (ref_mit_go),
       .ref_mit_go_bank   (ref_mit_go_bank),
       .ref_mit_go_kind   (ref_mit_go_kind),
+      .ref_mit_go_radius2(ref_mit_go_radius2),
       .ref_nrr_close     (ref_nrr_close),
       .mit_lb_req        (mit_lb_req),
       .mit_lb_op         (mit_lb_op),
@@ -230,6 +248,8 @@ module uod_ref_tb;
   int     refi_count_m;
   bit     tick_prev;
   int     viol_expect        [ $];
+  longint viol_due           [ $];
+  int     overflow_ticks;
   int     refs_done;
   int     refs_skipped;
   int     viols_seen;
@@ -245,6 +265,11 @@ module uod_ref_tb;
   longint step_end           [NB];
   longint step_go            [NB];
   int     step_kind          [NB];
+  bit     step_r2            [NB];
+  int     step_ops_m         [NB];
+  bit     radius_q1;
+  bit     radius_q2;
+  int     radius_runs        [ 2];
   bit     mit_hold;
   int     mit_cur;
   int     mit_rr;
@@ -319,6 +344,8 @@ module uod_ref_tb;
       step_ready[b]  = 0;
       step_end[b]    = 0;
       step_go[b]     = 0;
+      step_r2[b]     = 1;
+      step_ops_m[b]  = step_ops(1);
       step_in_period[b] = 0;
       ref_due_since[b] = -1;
       bank_jobs[b].delete();
@@ -326,12 +353,15 @@ module uod_ref_tb;
       sweep_seen[b].delete();
     end
     viol_expect.delete();
+    viol_due.delete();
     init_rise          = -1;
     refi_count_m       = 0;
     tick_prev          = 0;
     mit_hold           = 0;
     mit_cur            = 0;
     mit_rr             = 0;
+    radius_q1          = 1;
+    radius_q2          = 1;
     ecs_on             = 0;
     ecs_state          = 0;
     sweep_ops          = 0;
@@ -381,6 +411,7 @@ module uod_ref_tb;
     end else begin
       check_busy(t);
       check_lane_b(t);
+      check_go_radius(t);
       refresh_model(t);
       slot_ends(t);
       nrr_close_model(t);
@@ -461,10 +492,12 @@ module uod_ref_tb;
   endfunction
 
   // Credit and pointer model: ticks every tREFI cycles from init done, one
-  // credit per REF, lowest overflowing bank reported first
+  // credit per REF, one overflow event per tick naming the lowest bank
   function automatic void refresh_model(input longint t);
     bit exec [NB];
     bit tick;
+    int over_bank;
+    over_bank = -1;
     for (int b = 0; b < NB; b++) exec[b] = 0;
     if (init_rise < 0 && ref_init_done) init_rise = t;
     if (arr_b_valid && arr_b_op == UOD_AOP_REF) begin
@@ -493,8 +526,8 @@ module uod_ref_tb;
     refi_count_m = (!ref_init_done || tick_prev) ? 0 : refi_count_m + 1;
     for (int b = 0; b < NB; b++) begin
       if (tick && !exec[b]) begin
-        if (credit_m[b] == UOD_CREDIT_MAX) viol_expect.push_back(b);
-        else credit_m[b]++;
+        if (credit_m[b] != UOD_CREDIT_MAX) credit_m[b]++;
+        else if (over_bank < 0) over_bank = b;
         if (period_q && credit_m[b] == UOD_CREDIT_MAX) period_overflows++;
       end else if (exec[b] && !tick) begin
         credit_m[b]--;
@@ -505,10 +538,25 @@ module uod_ref_tb;
         if (credit_m[b] > 0 && ref_due_since[b] < 0) ref_due_since[b] = t;
       end
     end
+    if (over_bank >= 0) begin
+      viol_expect.push_back(over_bank);
+      viol_due.push_back(t + VIOL_DUE);
+      overflow_ticks++;
+    end
     if (ref_ref_viol_valid) begin
       viols_seen++;
-      if (viol_expect.size() == 0) fail("refresh violation not expected");
-      else if (viol_expect.pop_front() != ref_ref_viol_bank) fail("refresh violation bank");
+      if (viol_expect.size() == 0) begin
+        fail("refresh violation not expected");
+      end else begin
+        if (viol_due[0] != t) fail($sformatf("refresh violation due in cycle %0d", viol_due[0]));
+        if (viol_expect[0] != ref_ref_viol_bank) fail("refresh violation bank");
+        void'(viol_expect.pop_front());
+        void'(viol_due.pop_front());
+      end
+    end else if (viol_due.size() != 0 && viol_due[0] <= t) begin
+      fail("refresh violation missing");
+      void'(viol_expect.pop_front());
+      void'(viol_due.pop_front());
     end
   endfunction
 
@@ -555,33 +603,45 @@ module uod_ref_tb;
     end
   endfunction
 
-  function automatic int running_steps(input int except_bank);
+  // Two cycles for each lane B op of every running step, by its radius
+  function automatic int running_delay(input int except_bank);
     int n;
     n = 0;
-    for (int b = 0; b < NB; b++) if (b != except_bank && step_on[b]) n++;
+    for (int b = 0; b < NB; b++) if (b != except_bank && step_on[b]) n += step_delay(step_r2[b]);
     return n;
+  endfunction
+
+  // A go carries the radius in force two cycles earlier, the one its
+  // admission was sized for
+  function automatic void check_go_radius(input longint t);
+    if (ref_mit_go && ref_mit_go_radius2 !== radius_q2)
+      fail($sformatf("go for bank %0d with radius flag %b, MIT_CTL two cycles earlier %b",
+                     ref_mit_go_bank, ref_mit_go_radius2, radius_q2));
+    radius_q2 = radius_q1;
+    radius_q1 = reg_mit_radius2;
   endfunction
 
   // Every admitted job must meet the bound: its own length plus two cycles
   // for each lane B op of every other job, plus one per own op
   function automatic void check_step_admission(input int bank, input longint t);
-    int left, need;
-    left = int'(deadline(bank) - (t - 1));
-    need = STEP_BASE + STEP_DELAY * running_steps(bank) + (ecs_on ? 4 : 0);
+    int left, need, delay;
+    left  = int'(deadline(bank) - (t - 1));
+    need  = step_base(step_r2[bank]) + running_delay(bank) + (ecs_on ? 4 : 0);
+    delay = step_delay(step_r2[bank]);
     admit_checks++;
     if (left < need)
       fail($sformatf("step in bank %0d admitted with %0d cycles left, bound %0d", bank, left, need
            ));
     for (int b = 0; b < NB; b++) begin
       if (b != bank && step_on[b]) begin
-        if (job_slack[b] < STEP_DELAY)
+        if (job_slack[b] < delay)
           fail($sformatf("step admitted over the slack of bank %0d", b));
-        job_slack[b] -= STEP_DELAY;
+        job_slack[b] -= delay;
       end
     end
     if (ecs_on) begin
-      if (ecs_slack < STEP_DELAY) fail("step admitted over the slack of the ECS chunk");
-      ecs_slack -= STEP_DELAY;
+      if (ecs_slack < delay) fail("step admitted over the slack of the ECS chunk");
+      ecs_slack -= delay;
     end
     job_slack[bank] = left - need;
   endfunction
@@ -589,7 +649,7 @@ module uod_ref_tb;
   function automatic void check_ecs_admission(input int bank, input longint t);
     int left, limit;
     left  = int'(deadline(bank) - (t - 1));
-    limit = left - 3 - STEP_DELAY * running_steps(-1);
+    limit = left - 3 - running_delay(-1);
     admit_checks++;
     if (int'(ref_ecs_go_budget) > limit)
       fail($sformatf("ECS budget %0d above the bound %0d", ref_ecs_go_budget, limit));
@@ -602,7 +662,8 @@ module uod_ref_tb;
     ecs_slack = limit - int'(ref_ecs_go_budget);
   endfunction
 
-  // Radius-2 step: five ACT and PRE pairs, the last ACT resets the counter
+  // Step of the go's radius: three or five ACT and PRE pairs, the last ACT
+  // resets the counter
   function automatic void mit_model(input longint t);
     if (ref_lb_mit_gnt) begin
       int b;
@@ -612,7 +673,7 @@ module uod_ref_tb;
       if (step_idx[b] % 2 == 0) step_ready[b] = t + UOD_ARR_TRAS;
       else step_ready[b] = t + UOD_ARR_TRP;
       step_idx[b]++;
-      if (step_idx[b] == STEP_OPS) step_end[b] = t + UOD_ARR_TRP;
+      if (step_idx[b] == step_ops_m[b]) step_end[b] = t + UOD_ARR_TRP;
     end
     if (ref_mit_go) begin
       int b;
@@ -630,6 +691,9 @@ module uod_ref_tb;
       step_go[b]    = t;
       step_ready[b] = t + STEP_SETUP;
       step_kind[b]  = ref_mit_go_kind;
+      step_r2[b]    = ref_mit_go_radius2;
+      step_ops_m[b] = step_ops(ref_mit_go_radius2);
+      radius_runs[ref_mit_go_radius2]++;
       kind_count[ref_mit_go_kind]++;
       if (slot_kind[b] == UOD_SLOT_NRR && bank_jobs[b].size() != 0)
         fail($sformatf("second job in the NRR slot of bank %0d", b));
@@ -650,7 +714,7 @@ module uod_ref_tb;
       if (!period_q) check_step_admission(b, t);
     end
     for (int b = 0; b < NB; b++) begin
-      if (step_on[b] && step_idx[b] == STEP_OPS && t + 1 == step_end[b]) begin
+      if (step_on[b] && step_idx[b] == step_ops_m[b] && t + 1 == step_end[b]) begin
         step_on[b] = 0;
         step_busy_q[b] <= 1'b0;
         steps_done++;
@@ -664,7 +728,7 @@ module uod_ref_tb;
       for (int k = 1; k <= NB; k++) begin
         int b;
         b = (mit_rr + k) % NB;
-        if (!mit_hold && step_on[b] && step_idx[b] < STEP_OPS && step_ready[b] <= t + 1) begin
+        if (!mit_hold && step_on[b] && step_idx[b] < step_ops_m[b] && step_ready[b] <= t + 1) begin
           mit_hold = 1;
           mit_cur  = b;
           mit_rr   = b;
@@ -676,7 +740,7 @@ module uod_ref_tb;
     mit_lb_op    <= (step_idx[mit_cur] % 2 == 0) ? UOD_AOP_ACT : UOD_AOP_PRE;
     mit_lb_prow  <= 18'(1000 + step_idx[mit_cur] / 2);
     // The reset mark stays up on the final PRE, where it has no meaning
-    mit_lb_reset <= (step_idx[mit_cur] >= STEP_OPS - 2);
+    mit_lb_reset <= (step_idx[mit_cur] >= step_ops_m[mit_cur] - 2);
   endfunction
 
   // ECS chunk: ACT, reads, PRE. A manual chunk closes as soon as it can, an
@@ -1086,6 +1150,95 @@ module uod_ref_tb;
     reg_t_refi = UOD_TREFI_RST;
   endtask
 
+  // Readback seen in one cycle. The model holds the state from the start of
+  // that cycle only after the next edge.
+  typedef struct {
+    int sel;
+    int credit;
+    int ptr;
+  } sel_view_t;
+
+  function automatic sel_view_t sel_view();
+    return '{int'(reg_ref_sel), int'($signed(ref_sel_credit)), int'(ref_sel_ptr)};
+  endfunction
+
+  function automatic void sel_compare(input sel_view_t view, input string label);
+    if (view.credit != credit_m[view.sel] || view.ptr != ptr_m[view.sel]) begin
+      fail($sformatf("%s: bank %0d credit %0d ptr %0d, model %0d %0d", label, view.sel,
+                     view.credit, view.ptr, credit_m[view.sel], ptr_m[view.sel]));
+    end
+  endfunction
+
+  // Called just after an edge, checks the readback of every following cycle
+  task automatic track_readback(input int cycles, input string label);
+    sel_view_t view;
+    repeat (cycles) begin
+      view = sel_view();
+      @(posedge clk);
+      #1;
+      sel_compare(view, label);
+    end
+  endtask
+
+  // Every credit saturated at the tREFI floor: one overflow event per tick,
+  // and the readback of a new select in the cycle after it is written
+  task automatic test_credit_overflow();
+    localparam int SB_BA = 0;
+    localparam int OTHER_BA = 1;
+    int ticks0, viols0;
+    $display("overflow events and readback select at the tREFI floor");
+    reg_t_refi = UOD_TREFI_MIN;
+    do_reset(1, 0);
+    run_sweep(2, "sweep before the overflow case");
+    ticks0 = overflow_ticks;
+    viols0 = viols_seen;
+
+    // No REF for eight intervals, so the last ticks overflow every bank
+    @(posedge clk);
+    reg_ref_sel <= 5'(NB - 1);
+    #1;
+    track_readback(8 * int'(reg_t_refi), "credits rising");
+    if (overflow_ticks - ticks0 < 2) fail("fewer than two overflowing ticks");
+
+    // REFSB of one bank address, then a tick that overflows the other banks
+    slot(UOD_SLOT_REFSB, SB_BA);
+    wait_quiet();
+    for (int bg = 0; bg < NB / UOD_NUM_BA; bg++) begin
+      sel_view_t view;
+      @(posedge clk);
+      reg_ref_sel <= 5'(bg * UOD_NUM_BA + SB_BA);
+      #1;
+      view = sel_view();
+      @(posedge clk);
+      reg_ref_sel <= 5'(bg * UOD_NUM_BA + OTHER_BA);
+      #1;
+      sel_compare(view, "refreshed bank selected in the previous cycle");
+      view = sel_view();
+      @(posedge clk);
+      #1;
+      sel_compare(view, "other bank selected in the previous cycle");
+    end
+    track_readback(2 * int'(reg_t_refi), "after the REFsb");
+
+    // Credit and pointer change under a fixed select
+    @(posedge clk);
+    reg_ref_sel <= 5'(SB_BA);
+    #1;
+    fork
+      track_readback(int'(reg_t_refi), "REFsb under the select");
+      slot(UOD_SLOT_REFSB, SB_BA);
+    join
+    wait_quiet();
+    idle(4);
+    if (viol_expect.size() != 0) fail("refresh violations missing");
+    if (viols_seen - viols0 != overflow_ticks - ticks0)
+      fail($sformatf("%0d overflow events for %0d overflowing ticks", viols_seen - viols0,
+                     overflow_ticks - ticks0));
+    $display("  %0d overflow events for %0d overflowing ticks", viols_seen - viols0,
+             overflow_ticks - ticks0);
+    reg_t_refi = UOD_TREFI_RST;
+  endtask
+
   // RFM and ECSM at their floors, each followed at once by a host ACT
   task automatic test_floor_slots();
     int started, done, ecs0, manual0;
@@ -1123,50 +1276,63 @@ module uod_ref_tb;
     wait_quiet();
   endtask
 
-  // Admission model: consecutive single-bank slots of length L, a step each
-  function automatic int expected_admits(input int len, input int banks);
+  // Admission model: banks deciding one per cycle, in order, each with the
+  // given cycles left in its slot and one step to run
+  function automatic int expected_admits(input int lefts[$], input bit radius2);
     int slack[$];
     int admitted;
     admitted = 0;
-    for (int i = 0; i < banks; i++) begin
+    foreach (lefts[i]) begin
       bit ok;
       int thr;
-      thr = STEP_BASE + STEP_DELAY * slack.size();
-      ok  = len >= thr;
-      foreach (slack[j]) if (slack[j] < STEP_DELAY) ok = 0;
+      thr = step_base(radius2) + step_delay(radius2) * slack.size();
+      ok  = lefts[i] >= thr;
+      foreach (slack[j]) if (slack[j] < step_delay(radius2)) ok = 0;
       if (ok) begin
-        foreach (slack[j]) slack[j] -= STEP_DELAY;
-        slack.push_back(len - thr);
+        foreach (slack[j]) slack[j] -= step_delay(radius2);
+        slack.push_back(lefts[i] - thr);
         admitted++;
       end
     end
     return admitted;
   endfunction
 
-  // Beyond about 220 cycles a bank can still be admitted after the first
-  // steps end, which the static model does not cover, so long slots are
-  // checked for safety only.
-  task automatic rfm_burst(input int len, input bit use_model);
+  // Consecutive single-bank slots of length L
+  function automatic int expected_burst(input int len, input int banks, input bit radius2);
+    int lefts[$];
+    for (int i = 0; i < banks; i++) lefts.push_back(len);
+    return expected_admits(lefts, radius2);
+  endfunction
+
+  // Beyond about 220 cycles at radius 2, and already at the floor at radius
+  // 1, a bank can still be admitted after the first steps end. The static
+  // model counts only the first wave, so such bursts are checked for safety
+  // and for at least the first wave.
+  task automatic rfm_burst(input int len, input bit use_model, input bit radius2 = 1);
     int started, completed, expected, left_pending;
     reg_t_rfm = 12'(len);
+    reg_mit_radius2 = radius2;
     started   = steps_started;
     completed = steps_done;
     for (int b = 0; b < NB; b++) pend_steps[b] = 2;
     rfm_all_banks();
     idle(len + 20);
     wait_quiet();
-    expected = expected_admits(len, NB);
+    expected = expected_burst(len, NB, radius2);
     left_pending = 0;
     for (int b = 0; b < NB; b++) if (pend_steps[b] == 2) left_pending++;
-    $display("  tRFM %0d: %0d of 32 steps admitted (model %0d), %0d banks left pending", len,
-             steps_started - started, expected, left_pending);
+    $display("  tRFM %0d, radius %0d: %0d of 32 steps admitted (model %0d), %0d banks left pending",
+             len, radius2 ? 2 : 1, steps_started - started, expected, left_pending);
     if (use_model && steps_started - started != expected)
       fail("RFM burst admissions differ from the model");
+    if (!use_model && steps_started - started < expected)
+      fail("RFM burst admitted less than the first wave of the model");
     if (steps_done - completed != steps_started - started) fail("RFM burst steps not completed");
     for (int b = 0; b < NB; b++) if (pend_steps[b] < 0) fail("RFM burst pending work");
     if (steps_started == started) fail("RFM burst admitted no step");
     for (int b = 0; b < NB; b++) pend_steps[b] = 0;
     reg_t_rfm = UOD_TRFM_MIN;
+    reg_mit_radius2 = 1'b1;
   endtask
 
   task automatic test_rfm_burst();
@@ -1174,6 +1340,35 @@ module uod_ref_tb;
     rfm_burst(UOD_TRFM_MIN, 1);
     rfm_burst(160, 1);
     rfm_burst(400, 0);
+    rfm_burst(UOD_TRFM_MIN, 0, 0);
+    rfm_burst(160, 0, 0);
+  endtask
+
+  // MIT_CTL flipping in every cycle of an RFM burst. Each step runs with the
+  // radius that its go carries and is checked against the bound for it.
+  task automatic test_radius_flip();
+    int r1, r2;
+    $display("radius flipping in every cycle of an RFM burst");
+    reg_t_rfm = 12'd160;
+    r1 = radius_runs[0];
+    r2 = radius_runs[1];
+    for (int b = 0; b < NB; b++) pend_steps[b] = 1;
+    fork
+      repeat (220) begin
+        @(negedge clk);
+        reg_mit_radius2 = ~reg_mit_radius2;
+      end
+    join_none
+    rfm_all_banks();
+    idle(220);
+    wait_quiet();
+    r1 = radius_runs[0] - r1;
+    r2 = radius_runs[1] - r2;
+    $display("  %0d radius-1 and %0d radius-2 steps", r1, r2);
+    if (r1 == 0 || r2 == 0) fail("radius flip: steps of one radius only");
+    for (int b = 0; b < NB; b++) pend_steps[b] = 0;
+    reg_mit_radius2 = 1'b1;
+    reg_t_rfm = UOD_TRFM_MIN;
   endtask
 
   task automatic test_refab_pending();
@@ -1533,6 +1728,75 @@ module uod_ref_tb;
     reg_t_rfcsb = UOD_TRFCSB_MIN;
   endtask
 
+  // A REF slot with the given work and nothing else on lane B. The work banks
+  // get their REFs first, pending work ahead of held requests ahead of
+  // proactive candidates, and the k-th decides with L - REF_DECIDE - k left.
+  task automatic ref_order_case(input int op, input int bank, input int len, input bit radius2,
+                                input int pend_banks[$], input int held_banks[$],
+                                input int proact_banks[$], input int expect_held[$]);
+    int order[$], lefts[$];
+    int started, expected;
+    clear_work();
+    reg_mit_radius2 = radius2;
+    if (op == UOD_SLOT_REFAB) reg_t_rfcab = 12'(len);
+    else reg_t_rfcsb = 12'(len);
+    foreach (pend_banks[i]) pend_steps[pend_banks[i]] = 1;
+    foreach (held_banks[i]) held_m[held_banks[i]] = 1;
+    foreach (proact_banks[i]) proact_m[proact_banks[i]] = 1;
+    for (int b = 0; b < NB; b++) if (pend_steps[b] > 0) order.push_back(b);
+    for (int b = 0; b < NB; b++) if (held_m[b] && pend_steps[b] == 0) order.push_back(b);
+    for (int b = 0; b < NB; b++) if (proact_m[b] && !held_m[b] && pend_steps[b] == 0) order.push_back(b);
+    foreach (order[k]) begin
+      if (credit_m[order[k]] == UOD_CREDIT_MIN) fail("refresh order case: work bank skips its REF");
+      lefts.push_back(len - REF_DECIDE - (k + 1));
+    end
+    expected = expected_admits(lefts, radius2);
+    started  = steps_started;
+    slot(op, bank);
+    idle(len + 10);
+    wait_quiet();
+    $display("  %s %0d, radius %0d, %0d work banks, last bank %0d: %0d steps (model %0d)",
+             op == UOD_SLOT_REFAB ? "REFab" : "REFsb", len, radius2 ? 2 : 1, order.size(),
+             order[order.size()-1], steps_started - started, expected);
+    if (steps_started - started != expected)
+      fail("refresh order case: steps admitted differ from the model");
+    foreach (expect_held[i]) begin
+      int b;
+      b = expect_held[i];
+      if (held_m[b] || bank_jobs[b].size() == 0 || bank_jobs[b][0] != UOD_MJOB_HELD)
+        fail($sformatf("refresh order case: held request of bank %0d not run in its slot", b));
+    end
+    clear_work();
+  endtask
+
+  // Work of the last banks in refresh order at the slot floors and the reset
+  // lengths, both radii
+  task automatic test_ref_order();
+    $display("held and pending steps late in the refresh order");
+    reg_t_refi = 16'd200;
+    do_reset(1, 0);
+    run_sweep(2, "sweep before the refresh order test");
+    ref_order_case(UOD_SLOT_REFSB, 0, UOD_TRFCSB_MIN, 0, {}, {28}, {}, {28});
+    ref_order_case(UOD_SLOT_REFSB, 0, UOD_TRFCSB_MIN, 1, {}, {28}, {}, {28});
+    ref_order_case(UOD_SLOT_REFSB, 3, UOD_TRFCSB_MIN, 1, {}, {31}, {}, {31});
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 0, {}, {31}, {}, {31});
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 1, {}, {31}, {}, {31});
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_RST, 0, {}, {31}, {}, {31});
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_RST, 1, {}, {31}, {}, {31});
+    ref_order_case(UOD_SLOT_REFSB, 1, UOD_TRFCSB_RST, 1, {}, {29}, {}, {29});
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 1, {}, {30}, {2}, {30});
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 1, {}, {16, 21}, {}, {16});
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 1, {31}, {0}, {}, {});
+    ref_order_case(UOD_SLOT_REFSB, 3, UOD_TRFCSB_MIN, 0, {27, 31}, {}, {}, {});
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 0, {7, 15, 23, 31}, {}, {}, {});
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 0, {3, 7, 15, 23, 31}, {}, {}, {});
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 0, {}, {3, 31}, {}, {3, 31});
+    reg_mit_radius2 = 1'b1;
+    reg_t_rfcab = UOD_TRFCAB_MIN;
+    reg_t_rfcsb = UOD_TRFCSB_MIN;
+    reg_t_refi = UOD_TREFI_RST;
+  endtask
+
   // Random NRR slots beside RFM and REFsb slots, with random held requests
   task automatic test_random_nrr(input int slots);
     int bank, gap;
@@ -1755,6 +2019,7 @@ module uod_ref_tb;
       kind_count[k] = 0;
       held_runs[k]  = 0;
     end
+    radius_runs = '{0, 0};
 
     if (only == "ref_test") begin
       do_reset(1, 0);
@@ -1772,6 +2037,7 @@ module uod_ref_tb;
       test_nrr_close();
       test_held();
       test_random_nrr(300);
+      test_ref_order();
       $display("NRR closes %0d, held requests run %0d (REFsb %0d), steps %0d, ECS chunks %0d",
                closes_seen, kind_count[UOD_MJOB_HELD], held_runs[UOD_SLOT_REFSB], steps_done,
                ecs_started);
@@ -1791,10 +2057,12 @@ module uod_ref_tb;
     test_pointer_advance();
     test_floor_slots();
     test_rfm_burst();
+    test_radius_flip();
     test_refab_pending();
     test_refsb_overlap();
     test_share();
     test_credit();
+    test_credit_overflow();
     test_random(400);
     test_pointer_wrap();
     test_reset_mid_traffic();
