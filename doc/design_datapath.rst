@@ -280,11 +280,14 @@ Injection               the next host write gets bit ``reg_inj_pos0`` flipped af
 Bypass                  no correction on the read port, flags reported, no ECS write-back
 ======================  ==========================================================================
 
-Exactly one host write is injected per arming. ``enc_inj_done`` pulses in the
-cycle the injected write is on the array port, and the register file clears
-the arm bit on it. ``uod_enc`` injects nothing more until it has seen the arm
-bit low. A position above 135 flips nothing, but the write still counts as
-the injected one.
+Exactly one host write is injected per arming. ``enc_inj_done`` is the take
+itself, high in the encoder cycle of the injected write (its cycle 5), and
+the register file clears the arm bit at the end of that cycle unless ECC_CTL
+is written in it. The next host write in the encoder therefore sees the bit
+low, or set again by a write of ECC_CTL from that cycle on, and ``uod_enc``
+needs no hold-off of its own. Equal positions with two-bit injection set
+flip one bit. A position above 135 flips nothing, but the write still counts
+as the injected one.
 
 10 Self-checking trees
 ----------------------
@@ -393,7 +396,8 @@ uod_dec_sva      result three cycles after the read with its tag, flags exclusiv
                  one unknown half
 uod_enc_sva      write lane follows the merge stage, written codeword has syndrome
                  zero or the syndrome of its mark, override replaces the whole
-                 check byte, one injection per arming, ECS write-backs clean,
+                 check byte, every armed host write injected at its positions
+                 (one bit for equal positions), ECS write-backs clean,
                  expected syndrome and skip of the write check, raw writes
                  alone on the lane with their pattern, skipped and never
                  injected

@@ -25,7 +25,7 @@ module uod_enc (
     input  wire       reg_inj_two,
     input  wire [7:0] reg_inj_pos0,
     input  wire [7:0] reg_inj_pos1,
-    output reg        enc_inj_done,
+    output wire       enc_inj_done,
 
     // Array write lane
     output reg         arr_wr_en,
@@ -81,13 +81,13 @@ module uod_enc (
   // Error injection
   // ==========================================================================
 
-  // The arm bit stays high for a few cycles after enc_inj_done while the
-  // register file clears it, so hold off until it has been seen low.
-  reg                 enc_inj_wait_q;
+  // The register file clears the arm bit at the end of the take cycle, so
+  // the next host write in the encoder already sees it low.
   wire                enc_inj_take_p5;
   wire [UOD_CW_W-1:0] enc_flip_p5;
 
-  assign enc_inj_take_p5 = rmw_wr_valid & rmw_wr_host & reg_inj_arm & ~enc_inj_wait_q;
+  assign enc_inj_take_p5 = rmw_wr_valid & rmw_wr_host & reg_inj_arm;
+  assign enc_inj_done    = enc_inj_take_p5;
 
   genvar pos;
   generate
@@ -96,16 +96,6 @@ module uod_enc (
           ((reg_inj_pos0 == pos) | (reg_inj_two & (reg_inj_pos1 == pos)));
     end
   endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enc_inj_wait_q <= 1'b0;
-      enc_inj_done   <= 1'b0;
-    end else begin
-      enc_inj_wait_q <= enc_inj_take_p5 | (enc_inj_wait_q & reg_inj_arm);
-      enc_inj_done   <= enc_inj_take_p5;
-    end
-  end
 
   // ==========================================================================
   // Raw pattern

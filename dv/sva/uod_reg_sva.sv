@@ -30,6 +30,8 @@ module uod_reg_sva (
     input logic        reg_sppr_req,
     input logic        reg_hppr_req,
     input logic        reg_mit_nrr_clr,
+    input logic        reg_inj_arm,
+    input logic        enc_inj_done,
     input logic        cmd_org_x4,
     input logic [31:0] mit_held,
     input logic        mit_nrr_drop_flag,
@@ -201,6 +203,25 @@ module uod_reg_sva (
   assert property (reg_rvalid && addr_prev == UOD_REG_MIT_STAT |->
       reg_rdata[UOD_MIT_STAT_NRR_DROP] == $past(mit_nrr_drop_flag))
   else $error("MIT_STAT bit 1 differs from the drop flag");
+
+  // ==========================================================================
+  // Injection arm bit
+  // ==========================================================================
+
+  a_inj_arm_write :
+  assert property (write_prev && addr_prev == UOD_REG_ECC_CTL |->
+      reg_inj_arm == wdata_prev[UOD_ECC_CTL_INJ_ARM])
+  else $error("arm bit differs from the ECC_CTL write of the previous cycle");
+
+  a_inj_arm_clear :
+  assert property (enc_inj_done && !(reg_req && reg_wr && reg_addr == UOD_REG_ECC_CTL) |=>
+      !reg_inj_arm)
+  else $error("arm bit still set in the cycle after its injection");
+
+  a_inj_arm_held :
+  assert property (!enc_inj_done && !(reg_req && reg_wr && reg_addr == UOD_REG_ECC_CTL) |=>
+      reg_inj_arm == $past(reg_inj_arm))
+  else $error("arm bit changed without a write or an injection");
 
   // ==========================================================================
   // Log control and read latches

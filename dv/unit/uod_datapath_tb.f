@@ -4,6 +4,7 @@ rtl/uod_dec.v
 rtl/uod_rmw.v
 rtl/uod_eccchk.v
 rtl/uod_log.v
+rtl/uod_reg_ecc.v
 dv/sva/uod_enc_sva.sv
 dv/sva/uod_dec_sva.sv
 dv/sva/uod_rmw_sva.sv

@@ -18,6 +18,7 @@ module uod_datapath_tb;
   localparam longint READ_DUE = UOD_RL - UOD_COL_RD_OFS;
   localparam longint WDATA_DUE = UOD_WL - UOD_COL_RD_OFS;
   localparam longint WRITE_DUE = UOD_COL_WR_OFS - UOD_COL_RD_OFS;
+  localparam longint ENCODE_DUE = WRITE_DUE - 1;
 
   localparam int FWD_WINDOW = UOD_HIST_DEPTH;
 
@@ -126,6 +127,24 @@ module uod_datapath_tb;
   logic                   chk_wr_fail;
   logic                   chk_rd_fail;
 
+  // ECC register group, which drives the injection inputs while
+  // reg_file_on is set
+  logic                   reg_file_on = 1'b0;
+  logic                   reg_write = 1'b0;
+  logic  [           7:0] reg_addr = UOD_REG_ECC_CTL;
+  logic  [           7:0] reg_wdata = '0;
+  logic  [           7:0] reg_ecc_rdata;
+  logic                   file_inj_arm;
+  logic                   file_inj_two;
+  logic  [ UOD_CHK_W-1:0] file_inj_pos0;
+  logic  [ UOD_CHK_W-1:0] file_inj_pos1;
+  logic                   file_ecc_bypass;
+  logic                   file_chk_ovr_en;
+  logic  [ UOD_CHK_W-1:0] file_chk_ovr_val;
+  logic                   file_chk_test_wr;
+  logic                   file_chk_test_rd;
+  logic  [ UOD_CHK_W-1:0] file_chk_tpos;
+
   // Errant-address log, with no row lane traffic and no repair
   logic                   reg_log_clr = 1'b0;
   logic  [           3:0] reg_log_idx = '0;
@@ -226,10 +245,10 @@ module uod_datapath_tb;
       .rmw_raw_pat    (rmw_raw_pat),
       .reg_chk_ovr_en (reg_chk_ovr_en),
       .reg_chk_ovr_val(reg_chk_ovr_val),
-      .reg_inj_arm    (reg_inj_arm),
-      .reg_inj_two    (reg_inj_two),
-      .reg_inj_pos0   (reg_inj_pos0),
-      .reg_inj_pos1   (reg_inj_pos1),
+      .reg_inj_arm    (reg_file_on ? file_inj_arm : reg_inj_arm),
+      .reg_inj_two    (reg_file_on ? file_inj_two : reg_inj_two),
+      .reg_inj_pos0   (reg_file_on ? file_inj_pos0 : reg_inj_pos0),
+      .reg_inj_pos1   (reg_file_on ? file_inj_pos1 : reg_inj_pos1),
       .enc_inj_done   (enc_inj_done),
       .arr_wr_en      (arr_wr_en),
       .arr_wr_bank    (arr_wr_bank),
@@ -237,6 +256,33 @@ module uod_datapath_tb;
       .arr_wr_data    (arr_wr_data),
       .enc_wr_exp_syn (enc_wr_exp_syn),
       .enc_wr_skip    (enc_wr_skip)
+  );
+
+  uod_reg_ecc u_reg_ecc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_write      (reg_write),
+      .reg_read       (1'b0),
+      .reg_addr       (reg_addr),
+      .reg_wdata      (reg_wdata),
+      .reg_ecc_bypass (file_ecc_bypass),
+      .reg_chk_ovr_en (file_chk_ovr_en),
+      .reg_chk_ovr_val(file_chk_ovr_val),
+      .reg_inj_arm    (file_inj_arm),
+      .reg_inj_two    (file_inj_two),
+      .reg_inj_pos0   (file_inj_pos0),
+      .reg_inj_pos1   (file_inj_pos1),
+      .reg_chk_test_wr(file_chk_test_wr),
+      .reg_chk_test_rd(file_chk_test_rd),
+      .reg_chk_tpos   (file_chk_tpos),
+      .enc_inj_done   (enc_inj_done),
+      .dec_last_syn   (dec_last_syn),
+      .dec_last_chk   (dec_last_chk),
+      .dec_last_corr  (dec_last_corr),
+      .dec_last_ue    (dec_last_ue),
+      .chk_wr_fail    (chk_wr_fail),
+      .chk_rd_fail    (chk_rd_fail),
+      .reg_ecc_rdata  (reg_ecc_rdata)
   );
 
   // Tree checkers, wired as at the top level
@@ -501,8 +547,6 @@ module uod_datapath_tb;
   bit                                     model_ovr_once = 1'b0;
   longint                                 ovr_clear_at = -1;
   bit                                     model_inj = 1'b0;
-  longint                                 inj_clear_delay = 0;
-  longint                                 inj_clear_at = -1;
   int                                     ecs_grants = 0;
 
   // Tree checker pulses due in the next cycle, and the pulses seen
@@ -761,13 +805,12 @@ module uod_datapath_tb;
       if (enc_inj_done) begin
         if (inj_done_due.size() == 0 || inj_done_due[0] != cycle) fail("unexpected injection");
         else void'(inj_done_due.pop_front());
-        inj_clear_at = cycle + inj_clear_delay;
+        if (!reg_file_on) reg_inj_arm <= 1'b0;
       end
       if (inj_done_due.size() != 0 && inj_done_due[0] < cycle) begin
         fail("injection pulse missing");
         void'(inj_done_due.pop_front());
       end
-      if (cycle == inj_clear_at) reg_inj_arm <= 1'b0;
       if (cycle == ovr_clear_at) reg_chk_ovr_en <= 1'b0;
 
       // ECS grants
@@ -987,10 +1030,10 @@ module uod_datapath_tb;
       if (model_inj) begin
         if (int'(reg_inj_pos0) < UOD_CW_W)
           write.codeword[reg_inj_pos0] = ~write.codeword[reg_inj_pos0];
-        if (reg_inj_two && int'(reg_inj_pos1) < UOD_CW_W) begin
+        if (reg_inj_two && int'(reg_inj_pos1) < UOD_CW_W && reg_inj_pos1 != reg_inj_pos0) begin
           write.codeword[reg_inj_pos1] = ~write.codeword[reg_inj_pos1];
         end
-        inj_done_due.push_back(write.due);
+        inj_done_due.push_back(cycle + ENCODE_DUE);
         model_inj = 1'b0;
       end
       write_q.push_back(write);
@@ -1363,12 +1406,11 @@ module uod_datapath_tb;
   endtask
 
   // One- and two-bit injection on the next host write
-  task automatic arm_injection(input int pos0, input int pos1, input bit two, input int delay);
+  task automatic arm_injection(input int pos0, input int pos1, input bit two);
     idle(6);
     reg_inj_pos0    = pos0[7:0];
     reg_inj_pos1    = pos1[7:0];
     reg_inj_two     = two;
-    inj_clear_delay = delay;
     reg_inj_arm     = 1'b1;
     model_inj       = 1'b1;
   endtask
@@ -1387,7 +1429,7 @@ module uod_datapath_tb;
     start_phase("injection");
     for (int trial = 0; trial < 8; trial++) begin
       int bank = trial;
-      arm_injection(cases[trial][0], cases[trial][1], cases[trial][2], trial % 4);
+      arm_injection(cases[trial][0], cases[trial][1], cases[trial][2]);
       if (trial == 2) begin
         // An ECS write-back while armed is not injected
         cw_t codeword = model_encode(random_data(), MARK_NONE);
@@ -1407,6 +1449,99 @@ module uod_datapath_tb;
     drain();
     if (inj_done_due.size() != 0) fail("injection pulses missing at the end");
     $display("injection: %0d reads, %0d corrected, %0d flagged", host_reads, host_corr, host_ue);
+  endtask
+
+  // ECC register write in the next cycle
+  task automatic ecc_reg_write(input logic [7:0] addr, input logic [7:0] data);
+    @(negedge clk);
+    cmd_col_valid_p2 = 1'b0;
+    bist_col_req     = 1'b0;
+    reg_write        = 1'b1;
+    reg_addr         = addr;
+    reg_wdata        = data;
+    @(negedge clk);
+    cmd_col_valid_p2 = 1'b0;
+    reg_write        = 1'b0;
+    reg_addr         = UOD_REG_ECC_CTL;
+  endtask
+
+  // Write A in host cycle tA takes an arming in its cycle 5, and ECC_CTL is
+  // armed again in cycle c = tA + offset while a host write follows in every
+  // cycle. The first write whose cycle 0 is c-4 or later takes the new
+  // arming, and a read of ECC_CTL shows the arm bit clear from cycle 6 of
+  // each injected write.
+  task automatic rearm_case(input int offset, input bit two_same);
+    localparam int WRITES = 10;
+    localparam int READS = 16;
+    logic [7:0] ctl;
+    int         pos;
+    int         col;
+    int         second;
+    bit         expected;
+    pos = $urandom_range(UOD_CW_W - 1);
+    col = 40 + offset + (two_same ? 8 : 0);
+    ctl = 8'(1 << UOD_ECC_CTL_INJ_ARM) | (two_same ? 8'(1 << UOD_ECC_CTL_INJ_TWO) : 8'h00);
+    second = offset >= 5 ? offset - 4 : -1;
+    reg_inj_pos0 = pos[7:0];
+    reg_inj_pos1 = pos[7:0];
+    reg_inj_two  = two_same;
+    ecc_reg_write(UOD_REG_ECC_POS0, pos[7:0]);
+    ecc_reg_write(UOD_REG_ECC_POS1, pos[7:0]);
+    ecc_reg_write(UOD_REG_ECC_CTL, ctl);
+    idle(2);
+
+    // Iteration n issues the write whose cycle 0 is tA + n and reads ECC_CTL
+    // in cycle tA + n + 2
+    for (int n = 0; n < READS; n++) begin
+      int delta = n + UOD_COL_RD_OFS;
+      @(negedge clk);
+      bist_col_req     = 1'b0;
+      cmd_col_valid_p2 = 1'b0;
+      reg_write        = n + UOD_COL_RD_OFS == offset;
+      reg_wdata        = ctl;
+      if (n < WRITES) begin
+        model_inj = n == 0 || n == second;
+        issue(UOD_COP_WR, n, col, random_data(), '0);
+      end
+      if (delta <= 5) expected = 1'b1;
+      else if (second < 0) expected = 1'b0;
+      else expected = delta == offset + 1;
+      #1;
+      if (reg_ecc_rdata[UOD_ECC_CTL_INJ_ARM] !== expected) begin
+        fail($sformatf("re-arm at tA+%0d: ECC_CTL read in cycle tA+%0d shows arm %b", offset,
+                       delta, reg_ecc_rdata[UOD_ECC_CTL_INJ_ARM]));
+      end
+    end
+    @(negedge clk);
+    reg_write = 1'b0;
+    model_inj = 1'b0;
+
+    // No arming is left for a later write
+    idle(40);
+    host_cmd(UOD_COP_WR, 20, col, random_data(), '0);
+    idle(8);
+    #1;
+    if (reg_ecc_rdata[UOD_ECC_CTL_INJ_ARM]) fail($sformatf("re-arm at tA+%0d: arm bit left set",
+                                                            offset));
+    for (int n = 0; n < WRITES; n++) host_cmd(UOD_COP_RD, n, col, '0, '0);
+    host_cmd(UOD_COP_RD, 20, col, '0, '0);
+    drain();
+  endtask
+
+  task automatic test_injection_rearm();
+    start_phase("injection re-arm");
+    reg_file_on = 1'b1;
+    for (int offset = 3; offset <= 8; offset++) rearm_case(offset, 1'b0);
+    rearm_case(8, 1'b1);
+    ecc_reg_write(UOD_REG_ECC_CTL, 8'h00);
+    reg_file_on  = 1'b0;
+    reg_inj_two  = 1'b0;
+    reg_inj_pos0 = '0;
+    reg_inj_pos1 = '0;
+    drain();
+    if (inj_done_due.size() != 0) fail("injection pulses missing at the end");
+    $display("injection re-arm: %0d reads, %0d corrected, %0d flagged", host_reads, host_corr,
+             host_ue);
   endtask
 
   // Decoder bypass
@@ -2050,12 +2185,12 @@ module uod_datapath_tb;
               expected        = gap <= FWD_WINDOW ? MARK_NONE : kept_low_mark;
             end
             1: begin
-              arm_injection($urandom_range(UOD_HALF_W - 1), 0, 1'b0, gap % 3);
+              arm_injection($urandom_range(UOD_HALF_W - 1), 0, 1'b0);
               expected = MARK_NONE;
             end
             default: begin
               do void'(pick_flagged_pair(a, b)); while (a >= UOD_HALF_W || b >= UOD_HALF_W);
-              arm_injection(a, b, 1'b1, gap % 3);
+              arm_injection(a, b, 1'b1);
               expected = gap <= FWD_WINDOW ? MARK_NONE : kept_low_mark;
             end
           endcase
@@ -2443,7 +2578,7 @@ module uod_datapath_tb;
     end
 
     // Override set and an injection armed through a whole row
-    arm_injection(7, 0, 1'b0, 1);
+    arm_injection(7, 0, 1'b0);
     reg_chk_ovr_val = 8'hC3;
     reg_chk_ovr_en  = 1'b1;
     march_row(MARCH_BANK, 1'b0, 1'b0);
@@ -2544,6 +2679,7 @@ module uod_datapath_tb;
     test_read_after_write();
     test_override();
     test_injection();
+    test_injection_rearm();
     test_bypass();
     test_ecs(240);
     test_ecs_landing();
