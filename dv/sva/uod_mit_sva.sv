@@ -215,10 +215,11 @@ module uod_mit_sva (
     return 5'd0;
   endfunction
 
+  // The go of the previous cycle is compared with the bank of the row that
+  // arrives now, so an NRR to another bank one cycle earlier does not match.
   a_nrr_row_idle_bank :
-  assert property (row_nrr_valid_p4 |-> !mit_step_busy[row_nrr_bank_p4] && !$past(
-      ref_mit_go && ref_mit_go_bank == row_nrr_bank_p4
-  ))
+  assert property (row_nrr_valid_p4 |-> !mit_step_busy[row_nrr_bank_p4] &&
+      !($past(ref_mit_go) && $past(ref_mit_go_bank) == row_nrr_bank_p4))
   else $error("NRR row for bank %0d arrived after its step started", $sampled(row_nrr_bank_p4));
 
   a_request_kind_go :
