@@ -90,10 +90,6 @@ as stated, and a change of the specification changes the testbench.
   merged data and poison state. The testbench takes these as they were
   before check-bit override and injection, which act on the written
   codeword after the check bits are computed.
-* The cycle in which a read of ECC_CTL first shows the arm bit clear after
-  an injected write is not given. The model clears it at the end of the
-  write's encoder cycle (cycle 5), and leaves the bit out of the compare
-  while an armed write is in flight and for two cycles after the clear.
 * A repair reaches the log within a window (section 14.5 of the
   specification). The model marks the entries at the last cycle of the
   window and leaves their current bit out of the compare before then.
@@ -144,6 +140,15 @@ ecc_double_all         all 9,180 double-bit patterns through the top, against
                        the double table and the model
 ecc_test_modes         bypass, check-bit override, one- and two-bit injection,
                        positions above 135, capture registers
+inject_rearm           ECC_CTL armed again 1 to 10 cycles after a WR that takes
+                       the previous arming, a second WR at 4 and 3 cycles
+                       before, in and 40 cycles after the arming cycle, a
+                       third WR 40 cycles later: ECC_CTL read in each cycle
+                       from 1 to 10 cycles after the first WR but the arming
+                       cycle, array words and ECC_CTL after the writes
+                       drain. Two-bit injection with ECC_POS1 equal to
+                       ECC_POS0 at data and check-bit positions flips one
+                       bit. x8 and x4
 wrm_test_modes         WR then WRM to the same codeword at gaps 1 to 8, both with
                        check-bit override, or the WR with one-bit or two-bit
                        injection (flagged and miscorrected pairs), with the
@@ -159,6 +164,15 @@ violations             each of the 16 minima one cycle early (flag, executed),
 refresh_credit         five pulled-in REFABs refresh every bank and the sixth
                        skips, the timer takes the credit from -5 to +5 without
                        the refresh flag and sets it at the next tick
+ref_sel_readback       REF_SEL written twice 1 or 4 cycles apart over six bank
+                       pairs of different pointers, REF_CREDIT and both bytes
+                       of REF_PTR read 1 to 3 cycles after the second write
+                       with T_REFI 200 and with the timer stopped
+viol_refresh_clear     T_REFI 200 with every credit at +5, VIOL cleared from 2
+                       cycles before to 40 cycles after an overflowing tick,
+                       read 3 and 4 cycles after the clear and before the next
+                       tick, also with the banks of one ba below +5 and with
+                       no bank at +5
 refresh_phases         T_REFI 1,160 and T_RFCAB 136 from reset, REFABs ending
                        just before the timer tick or starting just after it
                        (one run a phase), 4, 5 and 6 postponed and pulled-in:
@@ -952,7 +966,8 @@ c_temp_window_kept                      a scaled window of 0 raised to 1
 
 The reference model treats NRR as a slot command of its bank with the checks
 of RFM, a slot of T_NRR and the spacing of section 9.1 of the
-specification, and it predicts T_NRR. It does not track pending work or the
+specification, and it predicts T_NRR and the rows of a directed step on the
+physical row that it maps for each NRR. It does not track pending work or the
 request holders, so NRR_PEND, NRR_DROP and MIT_STAT bit 1 are checked by the
 tests themselves against section 16.3 of the specification. Victim refreshes and counter values are
 taken from the array model, which records every lane B activation with its
@@ -1015,6 +1030,18 @@ nrr_choice_lowering      a lowering of T_eff committed from 8 cycles before to
                          when the rows were hot at the NRR, the directed step
                          when they turned hot after its first activation, the
                          alert in the cycle after the lower set is in force
+held_nrr_ref_slot        a request held behind a hot row in banks 28, 31, 16,
+                         21, 2, 5 and 7, run in the next REFSB at 136 or REFAB
+                         at 136 and 164 with radius 1 and 2: exactly the
+                         model's victims and the row on lane B inside the slot,
+                         every covered bank refreshed, the row's counter 1 and
+                         NRR_PEND clear (+held_slot and +held_radius run one
+                         kind)
+nrr_back_to_back         NRRs to two idle banks 1, 2 and 3 cycles apart over five
+                         bank pairs: the first slot's directed step, the second
+                         slot's whole step or none with its row held and run by
+                         the next REFAB, no drop and no pending work, with the
+                         bound checkers on
 =======================  ========================================================
 
 The mitigation unit testbench adds two tests for the step choice and the
@@ -1758,3 +1785,80 @@ that a real march also finds are not modelled. The stuck table uses one
 random codeword a run, not every codeword of a row. The throughput run has
 the alert quiet and no faults, so it does not measure the cost of
 mitigation steps or repairs inside the period.
+
+16 PRE and Slot Commands under the Array's Floors
+=================================================
+
+16.1 Method
+-----------
+
+A PRE reaches lane A in its cycle 4, ahead of the counter write-back of an
+ACT and of the array write of a WR or WRM, which both fall in their own
+cycle 6. A slot command soon after a PRE could let lane B open a row of the
+bank sooner than the array's PRE-to-ACT time. The reference model drops a
+PRE, a PREA and a slot command in the windows of section 9.5 of the
+specification, with the state flag and the first-violation bank given there.
+The host driver decides a PRE or PREA after the column command of the same
+cycle, so the model counts a RD of that cycle for tRTP and drops the PRE
+beside a write, as the block does.
+
+The array model takes the codeword write and the counter writes of a cycle
+before the row operations of that cycle. A write or counter write to a
+closed bank, a lane B ACT less than 7 cycles after a PRE of its bank on
+either lane, and two lanes addressing one bank in a cycle are errors of the
+run. The tests below keep every spacing minimum at its floor and turn off
+the array model's lane A timing check, because they break tRAS, tWR and tRP
+on lane A on purpose. The cover points pre_dropped_write_owed,
+prea_dropped_write_owed and slot_dropped_after_pre count the three drops.
+
+16.2 Tests
+----------
+
+The tests are listed below with what each checks.
+
+====================  ========================================================
+Test                  Checks
+====================  ========================================================
+pre_write_floor       WR and WRM to bank 21 row 9, 21 cycles after its ACT,
+                      then a PRE or a PREA (with bank 2 also open) at gaps 0
+                      to 4. Gaps 0 and 1 set the state flag with VIOL_FBANK
+                      21 and leave the banks open, so a RD returns the new
+                      data and a PRE at tWR closes the bank. Gap 2 sets the
+                      spacing flag and gaps 3 and 4 no flag, after which OPEN
+                      reads clear, a second PRE is no operation and a RD is
+                      dropped. The codeword is in row 9 of the array model
+                      after every case and reads back when the row is opened
+                      again. x8 and x4 lines
+pre_act_floor         PRE and PREA at gaps 1 to 4 after an ACT of bank 14
+                      row 37, twice. Gap 1 sets the state flag with
+                      VIOL_FBANK 14 and leaves the bank open, and gaps 2 to 4
+                      set the spacing flag and close it. The row's counter
+                      field in the array model equals the number of executed
+                      ACTs after every case. A PREA one cycle after an ACT of
+                      bank 20 latches bank 20, and one that also follows a WR
+                      to bank 14 by one cycle latches bank 14. x8 and x4 lines
+slot_after_pre        MIT_THR 40 with radius 2, bank 8 opened 15 cycles before
+                      a PRE or PREA, then an RFM, NRR, ECSM, REFSB or REFAB
+                      covering bank 8 at gaps 1, 2 and 3. Gap 1 sets the
+                      state flag with VIOL_FBANK 8 after a PRE and the lowest
+                      covered bank after a PREA, nothing reaches lane B, and
+                      the same command after tRP does the work. Gaps 2 and 3
+                      set the spacing flag, and lane B's first ACT of bank 8
+                      comes at least 7 cycles after the lane A PRE. The work
+                      is the mitigation step of the table entry of row 50
+                      (RFM), the directed step on the named row (NRR), one
+                      ECS codeword with ECS_POS one column on (ECSM), and a
+                      REF of bank 8 with REF_PTR one group on followed by the
+                      step of a row that the ACT made hot (REFSB, REFAB). A
+                      reset before each group of three cases gives the
+                      refresh credit back
+====================  ========================================================
+
+16.3 Limits
+-----------
+
+The first-violation bank is not read after a spacing violation of a PREA or
+of a slot command that covers several banks, which the specification does
+not give. Each case uses one bank, so the windows are not combined with
+slots of other banks, with ECS in automatic mode or with the self-test
+period.

@@ -554,6 +554,9 @@ module tb_top;
 `include "uod_tests_bist_period.sv"
 `include "uod_tests_bist_abort.sv"
 `include "uod_tests_bist_lost.sv"
+`include "uod_tests_floor.sv"
+`include "uod_tests_held_nrr.sv"
+`include "uod_tests_reg_timing.sv"
 
   // One process per test: Verilator builds every test into a single
   // coroutine when they share a case statement, and its memory then grows past
@@ -712,6 +715,14 @@ module tb_top;
   `UOD_TEST(bist_abort_grant)
   `UOD_TEST(bist_start_abort)
   `UOD_TEST(bist_lost_listed)
+  `UOD_TEST(pre_write_floor)
+  `UOD_TEST(pre_act_floor)
+  `UOD_TEST(slot_after_pre)
+  `UOD_TEST(held_nrr_ref_slot)
+  `UOD_TEST(nrr_back_to_back)
+  `UOD_TEST(inject_rearm)
+  `UOD_TEST(ref_sel_readback)
+  `UOD_TEST(viol_refresh_clear)
 `ifndef UOD_GLS
   `UOD_TEST(chk_forced_faults)
   `UOD_TEST(chk_sc1)

@@ -433,9 +433,9 @@ module uod_array_model (
   // --------------------------------------------------------------------------
   // Cycle behaviour
   // --------------------------------------------------------------------------
-  // Column operations see the banks as they were before this cycle's row
-  // operations, because a row and a column operation to one bank in the same
-  // cycle is itself an error.
+  // Column operations and counter writes see the banks as they were before
+  // this cycle's row operations, so a write to a bank that a PRE of the same
+  // cycle closes lands in the row being closed and is committed with it.
   // Nothing is taken while the block is in reset. Its outputs may hold any
   // value before the first edge, because rst_n is low from time zero and no
   // falling edge resets the flops before that edge.
@@ -470,6 +470,18 @@ module uod_array_model (
       end
     end else if (arr_wr_en !== 1'b0) fail("arr_wr_en unknown");
 
+    // Counter writes, like the codeword write, land before the row operations
+    if (arr_a_cnt_wvalid === 1'b1) begin
+      if (!bank_open[arr_a_cnt_wbank]) fail($sformatf("lane A counter write to closed bank %0d", arr_a_cnt_wbank));
+      field_wr_v[arr_a_cnt_wbank] = 1;
+      field_wr[arr_a_cnt_wbank]   = arr_a_cnt_wdata;
+    end
+    if (arr_b_cnt_wvalid === 1'b1) begin
+      if (!bank_open[arr_b_cnt_wbank]) fail($sformatf("lane B counter write to closed bank %0d", arr_b_cnt_wbank));
+      field_wr_v[arr_b_cnt_wbank] = 1;
+      field_wr[arr_b_cnt_wbank]   = arr_b_cnt_wdata;
+    end
+
     if (arr_a_valid === 1'b1 && arr_b_valid === 1'b1 && arr_a_bank == arr_b_bank &&
         arr_a_op != UOD_AOP_PREA)
       fail($sformatf("lanes A and B address bank %0d in one cycle", arr_a_bank));
@@ -491,17 +503,6 @@ module uod_array_model (
         void'(lane_b_row.pop_front());
         void'(lane_b_op.pop_front());
       end
-    end
-
-    if (arr_a_cnt_wvalid === 1'b1) begin
-      if (!bank_open[arr_a_cnt_wbank]) fail($sformatf("lane A counter write to closed bank %0d", arr_a_cnt_wbank));
-      field_wr_v[arr_a_cnt_wbank] = 1;
-      field_wr[arr_a_cnt_wbank]   = arr_a_cnt_wdata;
-    end
-    if (arr_b_cnt_wvalid === 1'b1) begin
-      if (!bank_open[arr_b_cnt_wbank]) fail($sformatf("lane B counter write to closed bank %0d", arr_b_cnt_wbank));
-      field_wr_v[arr_b_cnt_wbank] = 1;
-      field_wr[arr_b_cnt_wbank]   = arr_b_cnt_wdata;
     end
 
     arr_rd_data     <= read_value;

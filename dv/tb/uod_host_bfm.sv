@@ -41,6 +41,7 @@ module uod_host_bfm (
 `include "uod_timing.vh"
 
   localparam realtime RELEASE_DELAY = 0.2ns;
+  localparam realtime COLUMN_FIRST  = 1ps;
   localparam int      CLK_PS        = 2500;
 
   // Settings
@@ -155,8 +156,7 @@ module uod_host_bfm (
   function automatic bit col_legal(bit [1:0] op, bit [2:0] bg, bit [1:0] ba);
     int bank;
     bank = {bg, ba};
-    // A bank that a PRE closes in this same cycle is left alone, because the
-    // write would land after the PRE
+    // A bank that an ACT opens in this same cycle is still closed here
     return !tb_top.u_ref.in_slot(bank, cycle) && tb_top.u_ref.open_before(bank, cycle) && tb_top.u_ref.bank_open[bank] &&
            tb_top.u_ref.col_spacing(cycle, op, bank) == "";
   endfunction
@@ -283,10 +283,15 @@ module uod_host_bfm (
       wait (row_queue.size() != 0);
       r     = row_queue.pop_front();
       epoch = flushes;
+      // A PRE or PREA is decided after the column command of its cycle, which
+      // the block executes first: a RD counts for its tRTP and a write drops
+      // it (interface specification, section 9.3)
       @(negedge clk);
+      if (r.op == UOD_ROP_PRE || r.op == UOD_ROP_PREA) #COLUMN_FIRST;
       while (row_cycle == cycle || (rst_n !== 1'b1 && !drive_in_reset) || (!inject && !row_legal(r.op, r.bg, r.ba))) begin
         if (flushes != epoch) break;
         @(negedge clk);
+        if (r.op == UOD_ROP_PRE || r.op == UOD_ROP_PREA) #COLUMN_FIRST;
       end
       if (flushes != epoch) begin
         row_done++;

@@ -251,7 +251,6 @@ module uod_ref_model;
   bit          arm_clear_pending;
   longint      arm_clear_cycle;
   longint      ecc_ctl_write_cycle;
-  longint      last_arm_clear;
 
   function automatic bit [28:0] cell_key(bit [4:0] bank, bit [17:0] prow, bit [5:0] col);
     return {bank, prow, col};
@@ -419,6 +418,9 @@ module uod_ref_model;
     names.push_back("nrr_spare_row");
     names.push_back("nrr_hot_before_step_pending");
     names.push_back("nrr_hot_before_step_directed");
+    names.push_back("pre_dropped_write_owed");
+    names.push_back("prea_dropped_write_owed");
+    names.push_back("slot_dropped_after_pre");
     foreach (log_names[i]) names.push_back(log_names[i]);
     for (int cls = 0; cls < 5; cls++) names.push_back($sformatf("violation_class_%0d", cls));
     names.push_back("violation_class_6");
@@ -968,7 +970,6 @@ module uod_ref_model;
     arm_clear_pending   = 0;
     arm_clear_cycle     = -1000;
     ecc_ctl_write_cycle = -1000;
-    last_arm_clear      = -1000;
     chk_reset();
     log_reset();
     temp_reset();
@@ -1229,6 +1230,13 @@ module uod_ref_model;
     return map;
   endfunction
 
+  // A PRE in cycle t would reach lane A before the counter write-back of
+  // the bank's ACT or the array write of an executed WR or WRM (interface
+  // specification, section 9.5)
+  function automatic bit owes_write(int bank, longint t);
+    return bank_open[bank] && (t - last_act[bank] == 1 || (t - last_wr[bank] >= 0 && t - last_wr[bank] <= 1));
+  endfunction
+
   // ==========================================================================
   // Row commands
   // ==========================================================================
@@ -1312,6 +1320,12 @@ module uod_ref_model;
           note = "closed";
           return 0;
         end
+        if (owes_write(bank, t)) begin
+          violation(t, UOD_VIOL_STATE, 5'(bank), 1);
+          note = "state, a write is owed";
+          cover_hit("pre_dropped_write_owed");
+          return 0;
+        end
         broken = row_spacing(t, op, bank);
         if (broken != "") begin
           violation(t, UOD_VIOL_SPACING, 5'(bank), 1);
@@ -1332,6 +1346,13 @@ module uod_ref_model;
           note = "slot";
           return 0;
         end
+        for (int b = 0; b < 32; b++)
+          if (owes_write(b, t)) begin
+            violation(t, UOD_VIOL_STATE, 5'(b), 1);
+            note = "state, a write is owed";
+            cover_hit("prea_dropped_write_owed");
+            return 0;
+          end
         broken = "";
         for (int b = 0; b < 32; b++)
           if (bank_open[b]) broken = {broken, row_spacing(t, UOD_ROP_PRE, b)};
@@ -1372,6 +1393,15 @@ module uod_ref_model;
           note = "state";
           return 0;
         end
+        // Lane B would open a covered bank too soon after a PRE or PREA of
+        // the cycle before (section 9.5)
+        for (int b = 0; b < 32; b++)
+          if (covered[b] && last_pre[b] == t - 1) begin
+            violation(t, UOD_VIOL_STATE, 5'(b), 1);
+            note = "state, PRE one cycle before";
+            cover_hit("slot_dropped_after_pre");
+            return 0;
+          end
         if (op == UOD_ROP_NRR && rtab_row_refused(t, op, bank, note)) return 0;
         broken = "";
         for (int b = 0; b < 32; b++)
@@ -1443,6 +1473,28 @@ module uod_ref_model;
         return 1;
       end
     return 0;
+  endfunction
+
+  function automatic bit nrr_last_prow(int bank, output bit [17:0] prow);
+    nrr_request_t request;
+    prow = '0;
+    if (!nrr_last(bank, request)) return 0;
+    prow = request.prow;
+    return 1;
+  endfunction
+
+  // Rows that a directed step on prow activates: A-2, A-1, A+1, A+2 inside
+  // A's region (A-1, A+1 with radius 1), then A
+  function automatic void directed_step_rows(bit [17:0] prow, int radius, output int rows [$]);
+    int index;
+    int last;
+    rows.delete();
+    index = prow[UOD_PROW_SPARE] ? int'(prow[3:0]) : int'(prow[16:0]);
+    last  = prow[UOD_PROW_SPARE] ? UOD_NUM_SPARES - 1 : UOD_NUM_ROWS - 1;
+    for (int d = -radius; d <= radius; d++)
+      if (d != 0 && index + d >= 0 && index + d <= last)
+        rows.push_back(prow[UOD_PROW_SPARE] ? int'({1'b1, 13'd0, 4'(index + d)}) : index + d);
+    rows.push_back(int'(prow));
   endfunction
 
   // ==========================================================================
@@ -1669,7 +1721,9 @@ module uod_ref_model;
     end
     if (value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_ARM]) begin
       if (value[UOD_REG_ECC_POS0][7:0] < UOD_CW_W) new_word[value[UOD_REG_ECC_POS0][7:0]] ^= 1'b1;
-      if (value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_TWO] && value[UOD_REG_ECC_POS1][7:0] < UOD_CW_W)
+      // Equal positions flip that bit once
+      if (value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_TWO] && value[UOD_REG_ECC_POS1][7:0] < UOD_CW_W
+          && value[UOD_REG_ECC_POS1][7:0] != value[UOD_REG_ECC_POS0][7:0])
         new_word[value[UOD_REG_ECC_POS1][7:0]] ^= 1'b1;
       arm_clear_pending = 1;
       arm_clear_cycle   = pending.cycle + ENCODE_OFS;
@@ -1686,21 +1740,12 @@ module uod_ref_model;
     mem_settle_write(pending.seq, pending.key, new_word);
   endfunction
 
-  // The specification does not say in which cycle a read first sees the arm
-  // bit clear, so a read while an armed write is in flight, or within two
-  // cycles of the clear, leaves that bit out
-  function automatic bit arm_uncertain(longint r);
-    if (value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_ARM] && encoding.size() != 0) return 1;
-    if (arm_clear_pending) return 1;
-    return r - last_arm_clear <= 2;
-  endfunction
-
-  // The arm bit clears at the end of the injected write's encoder cycle,
-  // unless a write of ECC_CTL in that same cycle wins
+  // The arm bit clears at the end of the injected write's encoder cycle and
+  // reads clear from the next cycle, unless a write of ECC_CTL in that same
+  // cycle wins
   function automatic void clear_arm(longint now);
     if (!arm_clear_pending || arm_clear_cycle >= now) return;
     if (ecc_ctl_write_cycle != arm_clear_cycle) value[UOD_REG_ECC_CTL][UOD_ECC_CTL_INJ_ARM] = 1'b0;
-    last_arm_clear    = arm_clear_cycle;
     arm_clear_pending = 0;
   endfunction
 
@@ -2235,9 +2280,6 @@ module uod_ref_model;
           care = c[8*index +: 8];
         end else begin
           data = reg_value(base) >> (8 * index);
-          // A read near an injected write may see the arm bit either side
-          // of its clear
-          if (base == UOD_REG_ECC_CTL && arm_uncertain(t)) care[UOD_ECC_CTL_INJ_ARM] = 1'b0;
         end
       end
       KIND_RO, KIND_W1C, KIND_MIXED: begin

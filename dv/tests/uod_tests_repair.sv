@@ -59,8 +59,10 @@
     end
   endtask
 
-  // RFM to a bank whose only aggressor is prow, then exactly the expected
-  // victims in its region and the counter reset at prow
+  // RFM to a bank whose highest entry is prow, then exactly the expected
+  // victims in its region and the counter reset at prow. The slot may run
+  // further steps for lower entries after that reset, which are not checked
+  // here.
   task automatic rfm_expect(int bank, bit [17:0] prow, int victims [$], string where);
     longint    rfm_cycle;
     int        seen [$];
@@ -80,11 +82,11 @@
         check_fail($sformatf("%s: lane B ACT in bank %0d during an RFM of bank %0d", where, u_array.lane_b_bank[i], bank));
         continue;
       end
+      if (reset_seen) continue;
       if (u_array.lane_b_row[i] == prow) reset_seen = 1;
       else begin
         if (!u_array.lane_b_row[i][UOD_PROW_SPARE])
           check_fail($sformatf("%s: victim refresh of normal row %h for a spare aggressor", where, u_array.lane_b_row[i]));
-        if (reset_seen) check_fail($sformatf("%s: victim %h refreshed after the counter reset", where, u_array.lane_b_row[i]));
         seen.push_back(u_array.lane_b_row[i][3:0]);
       end
     end
