@@ -372,6 +372,21 @@ no row was drawn on them. Rows M05, M86, M87, M88 and M93 of
 ``uod_row_rpr.v`` moved two lines down with the named state widths, with
 their text unchanged, and only their line columns changed.
 
+The later mends of release 1.9 (the drops of a PRE and a slot command under
+the array's floors, the step admission by radius with the radius carried on
+the go, the refresh order, the REF_SEL readback, the refresh violation event
+and the injection take) removed the readback register of ``uod_ref_credit``,
+so M07 left the table (its line is gone). A draw limited to the lines changed
+since the release 1.9 commit (``--changed-since 4f8c510 --per-class 3``,
+seed 23) then added M98 to M103, three of each class, committed before they
+were run. Four were killed at their first run with ``--ids``. M100 loads the
+step timer of ``uod_mit_bank`` with all ones as a step enters its run state,
+which delays the step's first operation by 30 cycles, and the mitigation
+unit's bench does not time its steps against a slot. M103 (the held group of
+the refresh order made an ``|``) ran ``ref_unit``, which holds no NRR
+request. Their test columns now name ``top nrr_idle`` and ``uod_ref_tb
+ref_nrr``, which kill both.
+
 The figures come from ``scripts/mutants_run.py`` on the whole table, which
 is what ``make mutants`` runs. They are summarized by class in the following
 table.
@@ -379,9 +394,9 @@ table.
 =========  ====  ======  ==========  ======  ========
 Class      Rows  Killed  Equivalent  Waived  Survived
 =========  ====  ======  ==========  ======  ========
-control    46    43      2           1       0
-data       44    39      5           0       0
-all        90    82      7           1       0
+control    48    45      2           1       0
+data       47    42      5           0       0
+all        95    87      7           1       0
 =========  ====  ======  ==========  ======  ========
 
 The rows fell on the units as in the following table.
@@ -389,11 +404,12 @@ The rows fell on the units as in the following table.
 ==========  ========================  ====  ======  ======================
 Unit        Test                      Rows  Killed  Not killed
 ==========  ========================  ====  ======  ======================
-uod_mit     uod_mit_tb all            17    14      M14 (waived), M74, M77
+uod_mit     uod_mit_tb all            18    15      M14 (waived), M74, M77
                                                     (equivalent)
-uod_cmd     uod_cmd_tb cmd_unit       6     5       M16 (equivalent)
+uod_mit     top nrr_idle              1     1
+uod_cmd     uod_cmd_tb cmd_unit       8     7       M16 (equivalent)
 uod_ref     uod_ref_tb ref_unit       8     6       M21, M33 (equivalent)
-uod_ref     uod_ref_tb ref_nrr        3     3
+uod_ref     uod_ref_tb ref_nrr        4     4
 uod_ecs     uod_ecs_tb ecs_unit       5     4       M20
 uod_act     uod_row_tb row_unit       3     3
 uod_row     uod_row_tb row_unit       8     8
@@ -423,16 +439,11 @@ The rows that the first runs did not kill are listed in the following table.
 Rows M16, M20, M21, M33 and M80 are proved equal to the original module on
 every run, by the proof of section 3.1 (M16 inside ``uod_cmd``), and rows M74 and M77 by the sequential
 proof of section 3.2. Row M14 is the one waiver, and it is equal to the
-original by the reasoning given. Row M07 was a gap in the tests and is now
-killed.
+original by the reasoning given.
 
 ====  =================  ==========================================================
 Row   Handling           Reason
 ====  =================  ==========================================================
-M07   killed             ``ref_sel_ptr`` resets to all ones instead of zero. The
-                         register is overwritten in the next cycle, so the ref
-                         bench now compares the readback with its reset value
-                         while reset is asserted, which kills the row.
 M14   waived             ``mit_step_timer`` in ``uod_mit_bank`` is read only in
                          STEP_RUN and STEP_DONE, and the only entry to STEP_RUN
                          loads it with zero, so its reset value is never seen. The

@@ -1212,7 +1212,7 @@ one after another with two engines each, so it takes as long on eight cores
 as on two.
 
 12.5 Lines left to the simulator in CI
--------------------------------------
+--------------------------------------
 
 Release 1.9 added 25 top-level lines, among them the self-test's long
 runs, and its CI on two cores took 103 minutes for ``make lint``, ``make
