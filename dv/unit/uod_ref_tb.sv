@@ -1732,17 +1732,19 @@ module uod_ref_tb;
   // get their REFs first, pending work ahead of held requests ahead of
   // proactive candidates, and the k-th decides with L - REF_DECIDE - k left.
   task automatic ref_order_case(input int op, input int bank, input int len, input bit radius2,
-                                input int pend_banks[$], input int held_banks[$],
-                                input int proact_banks[$], input int expect_held[$]);
+                                input bit [NB-1:0] pend_banks, input bit [NB-1:0] held_banks,
+                                input bit [NB-1:0] proact_banks, input bit [NB-1:0] expect_held);
     int order[$], lefts[$];
     int started, expected;
     clear_work();
     reg_mit_radius2 = radius2;
     if (op == UOD_SLOT_REFAB) reg_t_rfcab = 12'(len);
     else reg_t_rfcsb = 12'(len);
-    foreach (pend_banks[i]) pend_steps[pend_banks[i]] = 1;
-    foreach (held_banks[i]) held_m[held_banks[i]] = 1;
-    foreach (proact_banks[i]) proact_m[proact_banks[i]] = 1;
+    for (int b = 0; b < NB; b++) begin
+      if (pend_banks[b]) pend_steps[b] = 1;
+      if (held_banks[b]) held_m[b] = 1;
+      if (proact_banks[b]) proact_m[b] = 1;
+    end
     for (int b = 0; b < NB; b++) if (pend_steps[b] > 0) order.push_back(b);
     for (int b = 0; b < NB; b++) if (held_m[b] && pend_steps[b] == 0) order.push_back(b);
     for (int b = 0; b < NB; b++) if (proact_m[b] && !held_m[b] && pend_steps[b] == 0) order.push_back(b);
@@ -1760,14 +1762,16 @@ module uod_ref_tb;
              order[order.size()-1], steps_started - started, expected);
     if (steps_started - started != expected)
       fail("refresh order case: steps admitted differ from the model");
-    foreach (expect_held[i]) begin
-      int b;
-      b = expect_held[i];
-      if (held_m[b] || bank_jobs[b].size() == 0 || bank_jobs[b][0] != UOD_MJOB_HELD)
+    for (int b = 0; b < NB; b++) begin
+      if (expect_held[b] && (held_m[b] || bank_jobs[b].size() == 0 || bank_jobs[b][0] != UOD_MJOB_HELD))
         fail($sformatf("refresh order case: held request of bank %0d not run in its slot", b));
     end
     clear_work();
   endtask
+
+  function automatic bit [NB-1:0] bank_bit(int b);
+    return {{(NB - 1) {1'b0}}, 1'b1} << b;
+  endfunction
 
   // Work of the last banks in refresh order at the slot floors and the reset
   // lengths, both radii
@@ -1776,21 +1780,21 @@ module uod_ref_tb;
     reg_t_refi = 16'd200;
     do_reset(1, 0);
     run_sweep(2, "sweep before the refresh order test");
-    ref_order_case(UOD_SLOT_REFSB, 0, UOD_TRFCSB_MIN, 0, {}, {28}, {}, {28});
-    ref_order_case(UOD_SLOT_REFSB, 0, UOD_TRFCSB_MIN, 1, {}, {28}, {}, {28});
-    ref_order_case(UOD_SLOT_REFSB, 3, UOD_TRFCSB_MIN, 1, {}, {31}, {}, {31});
-    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 0, {}, {31}, {}, {31});
-    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 1, {}, {31}, {}, {31});
-    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_RST, 0, {}, {31}, {}, {31});
-    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_RST, 1, {}, {31}, {}, {31});
-    ref_order_case(UOD_SLOT_REFSB, 1, UOD_TRFCSB_RST, 1, {}, {29}, {}, {29});
-    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 1, {}, {30}, {2}, {30});
-    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 1, {}, {16, 21}, {}, {16});
-    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 1, {31}, {0}, {}, {});
-    ref_order_case(UOD_SLOT_REFSB, 3, UOD_TRFCSB_MIN, 0, {27, 31}, {}, {}, {});
-    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 0, {7, 15, 23, 31}, {}, {}, {});
-    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 0, {3, 7, 15, 23, 31}, {}, {}, {});
-    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 0, {}, {3, 31}, {}, {3, 31});
+    ref_order_case(UOD_SLOT_REFSB, 0, UOD_TRFCSB_MIN, 0, '0, bank_bit(28), '0, bank_bit(28));
+    ref_order_case(UOD_SLOT_REFSB, 0, UOD_TRFCSB_MIN, 1, '0, bank_bit(28), '0, bank_bit(28));
+    ref_order_case(UOD_SLOT_REFSB, 3, UOD_TRFCSB_MIN, 1, '0, bank_bit(31), '0, bank_bit(31));
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 0, '0, bank_bit(31), '0, bank_bit(31));
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 1, '0, bank_bit(31), '0, bank_bit(31));
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_RST, 0, '0, bank_bit(31), '0, bank_bit(31));
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_RST, 1, '0, bank_bit(31), '0, bank_bit(31));
+    ref_order_case(UOD_SLOT_REFSB, 1, UOD_TRFCSB_RST, 1, '0, bank_bit(29), '0, bank_bit(29));
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 1, '0, bank_bit(30), bank_bit(2), bank_bit(30));
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 1, '0, bank_bit(16) | bank_bit(21), '0, bank_bit(16));
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 1, bank_bit(31), bank_bit(0), '0, '0);
+    ref_order_case(UOD_SLOT_REFSB, 3, UOD_TRFCSB_MIN, 0, bank_bit(27) | bank_bit(31), '0, '0, '0);
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 0, bank_bit(7) | bank_bit(15) | bank_bit(23) | bank_bit(31), '0, '0, '0);
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 0, bank_bit(3) | bank_bit(7) | bank_bit(15) | bank_bit(23) | bank_bit(31), '0, '0, '0);
+    ref_order_case(UOD_SLOT_REFAB, 0, UOD_TRFCAB_MIN, 0, '0, bank_bit(3) | bank_bit(31), '0, bank_bit(3) | bank_bit(31));
     reg_mit_radius2 = 1'b1;
     reg_t_rfcab = UOD_TRFCAB_MIN;
     reg_t_rfcsb = UOD_TRFCSB_MIN;
