@@ -14,15 +14,6 @@
     HELD_REFAB_RESET
   } held_slot_e;
 
-  // Lane B ACTs of a directed step on prow, by the array model's adjacency
-  function automatic void held_array_rows(bit [17:0] prow, int radius, output int rows [$]);
-    bit [17:0] victim;
-    rows.delete();
-    for (int d = -radius; d <= radius; d++)
-      if (d != 0 && u_array.neighbour(prow, d, victim)) rows.push_back(int'(victim));
-    rows.push_back(int'(prow));
-  endfunction
-
   // Rows of the step that the reference model predicts for the last NRR of
   // a bank, checked against the array model's adjacency
   task automatic held_predicted(int bank, int radius, output bit [17:0] prow, output int rows [$]);
@@ -33,7 +24,7 @@
       return;
     end
     u_ref.directed_step_rows(prow, radius, rows);
-    held_array_rows(prow, radius, adjacent);
+    nrr_step_rows(prow, radius, adjacent);
     if (rows != adjacent)
       check_fail($sformatf("model victims of bank %0d row %s are%s, the array's%s", bank, nrr_row_text(int'(prow)),
                            nrr_rows_text(rows), nrr_rows_text(adjacent)));
