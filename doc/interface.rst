@@ -418,9 +418,10 @@ Test modes are set in ECC_CTL (section 8).
 * Injection. Setting the arm bit makes the next host write flip codeword bit
   ECC_POS0, and also ECC_POS1 when the two-bit bit is set, after the check
   bits and the mark. The positions count over the 136-bit codeword in both
-  organizations. A position above 135 flips nothing. The arm bit clears
-  when the injected write is issued, and exactly one write is injected per
-  arming.
+  organizations. A position above 135 flips nothing. When ECC_POS1 equals
+  ECC_POS0, that bit is flipped once. The arm bit clears at the end of the
+  injected write's cycle 5, so a read of ECC_CTL returns it clear from that
+  write's cycle 6, and exactly one write is injected per arming.
 * Capture. Every host read loads ECC_SYN and ECC_LCHK with the syndrome and
   the received check byte of its codeword, whichever half it returned, and
   ECC_LFLAGS with the flags as returned on the port (in x4, ``host_rue`` of
@@ -431,7 +432,9 @@ encoder, in its cycle 5. A write of ECC_CTL, ECC_CHK, ECC_POS0 or ECC_POS1 in
 cycle c therefore applies to every host write whose cycle 0 is c-4 or later,
 and a host write whose cycle 0 is c-5 or earlier takes the old value. An
 injection armed in cycle c is taken by the first host write whose cycle 0 is
-c-4 or later, which can be a write issued before the register write.
+c-4 or later, which can be a write issued before the register write. This
+holds when c is the cycle 5 of the write that takes the previous arming,
+because the register write wins over the clear (section 17).
 
 Override and injection act on the codeword as it goes to the array, after the
 merge, the check bits and the mark. A write that takes an earlier write's
@@ -584,6 +587,11 @@ read and a write of the same codeword in one cycle return the old data. The
 block issues column operations only to open rows. The column of both lanes
 is the codeword index in both organizations.
 
+In one cycle the array takes the codeword write and the counter writes of
+both lanes before the row operations. A write to a bank that a PRE or PREA
+of the same cycle closes therefore lands in the row being closed, and the
+PRE commits the counter field written with it.
+
 7 Fuse Port
 ===========
 
@@ -620,10 +628,13 @@ An undefined address reads 0 and ignores writes. Unused bits read 0.
 
 Multi-byte registers are little-endian, with the low byte at the base
 address. A writable multi-byte register stages the bytes written to it and
-commits all of them when its highest byte is written. Reading it returns the
-committed value. Reading the low byte of a read-only multi-byte register
-latches the whole register, and its other bytes then read from the latch, so
-a value is read atomically when its bytes are read in ascending order.
+commits all of them when its highest byte is written. The staged bytes keep
+their values after a commit and reset to the low bytes of the register's
+reset value. Reading it returns the committed value. Reading the low byte of
+a read-only multi-byte register latches the whole register, and its other
+bytes then read from the latch, so a value is read atomically when its bytes
+are read in ascending order. The latch resets to 0. ECS_POS is read like a
+read-only register, and reading its low byte latches the whole register.
 
 A status bit that hardware sets in the same cycle as a write-1-to-clear of
 that bit stays set. The sticky bits of VIOL, MIT_STAT and RPR_STAT are held
@@ -783,7 +794,9 @@ snapshot of the last completed pass.
 The gap between two commands is the difference of their cycle-0 numbers. A
 command arriving earlier than a minimum after the earlier command named below
 sets the spacing flag and is still executed. The most recent earlier command
-of the named kind is used.
+of the named kind is used, and for tCCD_L, tCCD_L_WR, tCCD_M and tWTR_L that
+is the most recent one in the later command's bank group. A PREA counts for
+tRP in every bank, closed ones included.
 
 =============  ==================================  ==================================
 Minimum        Earlier command                     Later command
@@ -831,19 +844,30 @@ RD, WR or WRM to an untrusted open row (13.3)        table     dropped, no rvali
 Any host command during a self-test period (18)      slot      dropped, no rvalid
 RD, WRM, or a WR in x4, 1 or 2 cycles after the      state     dropped, no rvalid
 ACT to its bank (9.4)
+PRE or PREA that would close a row before a write    state     dropped
+it owes reaches the array (9.5)
+Slot command 1 cycle after a PRE to a covered        state     dropped
+bank, or after a PREA (9.5)
 PRE to a closed bank                                 none      no operation
 ===================================================  ========  =================
 
 A spacing, state, slot or init flag is set by the check in cycle 1 of the
 command and reads set from cycle 2, so a register read issued in cycle 2
 returns it. A command that meets several drop conditions sets one flag, the
-first of init, slot, state and table. Spacing is checked only between executed
-commands, so a dropped command neither sets the spacing flag nor counts as
-the earlier command of a minimum. Back-off violations (section 11) and
-refresh violations (section 10) are flagged and never drop a command. When several violations occur in one
-cycle, the first-violation latch takes the lowest class number, and the row
-lane before the column lane. It keeps the first violation seen while every
-flag was clear and re-arms once every flag is clear again.
+first of init, slot, state and table. Spacing is checked only between
+executed commands, so a dropped command neither sets the spacing flag nor
+counts as the earlier command of a minimum. A PRE to a closed bank puts
+nothing on lane A and is the earlier command of no minimum. Back-off
+violations (section 11) and refresh violations (section 10) are flagged and
+never drop a command. When several violations occur in one cycle, the
+first-violation latch takes the lowest class number, and the row lane before
+the column lane. It keeps the first violation seen while every flag was clear
+and re-arms once every flag is clear again. VIOL_FBANK of a PREA, REFAB,
+REFSB or ECSM holds the lowest covered bank that is inside a slot for the
+slot flag, the lowest covered bank that breaks a minimum for the spacing
+flag, and the lowest covered bank for the init flag. For the state flag it
+holds the lowest open covered bank of a REFAB, REFSB or ECSM that finds a
+covered bank open, and otherwise the bank given in section 9.5.
 
 9.3 Same-cycle commands
 -----------------------
@@ -852,9 +876,9 @@ When the row lane and the column lane address the same bank in one cycle,
 the column command sees the bank state before the row command. An ACT and a
 RD to a closed bank in one cycle therefore drop the RD, and a PRE and a RD to
 an open bank in one cycle execute both (the RD reads before the PRE reaches
-the array). The column command then counts as earlier than the PRE with a gap
-of 0, so that PRE sets the spacing flag through tRTP (after a RD) or tWR
-(after a write).
+the array). The RD then counts as earlier than the PRE with a gap of 0, so
+that PRE sets the spacing flag through tRTP. A PRE and a WR or WRM to an open
+bank in one cycle execute the write and drop the PRE (9.5).
 
 9.4 Column commands under the tRCD floor
 ----------------------------------------
@@ -870,6 +894,30 @@ the earlier command of a minimum (9.2). A column command in the same cycle
 as the ACT is dropped as a command to a closed bank (9.3), and one whose
 cycle 0 is 3 or more after the ACT is executed, with the spacing flag while
 it breaks the programmed tRCD.
+
+9.5 PRE and slot commands under the array's floors
+--------------------------------------------------
+
+A PRE reaches lane A in its cycle 4, while its bank can still owe the array
+the counter write-back of its ACT and the codeword write of a WR or WRM,
+both in their own cycle 6 (section 4.3). A PRE whose cycle 0 is 1 cycle after
+the ACT that opened its bank, or 0 or 1 cycles after an executed WR or WRM
+to its bank, would close the row before that write. It is dropped with the
+state flag, and the bank stays open. A PREA is dropped in the same way when
+any bank is in such a window, and its first-violation bank is the lowest
+such bank. A PRE 2 cycles after the ACT or the write reaches the array in
+the cycle of the write, which the array takes first (section 6.3), and is
+executed with the spacing flag through tRAS or tWR. Both windows lie below
+the floors of tRAS and tWR.
+
+A slot command whose cycle 0 is 1 cycle after an executed PRE to a bank
+that it covers, or after an executed PREA, would let lane B open a row of
+that bank sooner after the PRE on lane A than the array's PRE-to-ACT time
+of section 6.1. It is dropped with the state flag, and its first-violation
+bank is the bank of the PRE, or for a PREA the lowest covered bank. A slot
+command at a gap of 2 or more is executed, with the spacing flag while it
+breaks the programmed tRP, and lane B keeps the array's row timing after
+the PRE. A PRE to a closed bank is not executed and opens no such window.
 
 10 Maintenance Slots and Refresh
 ================================
@@ -892,11 +940,13 @@ Each bank has a refresh credit from -5 to +5 and a group pointer. An internal
 timer adds one to every bank's credit every T_REFI cycles. In a REFAB or
 REFSB slot every covered bank with a credit above -5 refreshes the group at
 its pointer, its credit drops by one and its pointer advances (wrapping from
-the spare group 8,192 to 0). A bank whose credit is -5 skips its refresh. A
-timer tick that would take a credit above +5 leaves it at +5 and sets the
-refresh flag. The credit range is one wider than the host's allowance of 4
-postponed or 4 pulled-in refreshes, because the host's refreshes and the
-timer run at an unknown phase. RFM and ECSM slots do not refresh.
+the spare group 8,192 to 0). REF_CREDIT and REF_PTR show the refresh of the
+bank in REF_SEL from a read in the cycle of its REF on lane B. A bank whose
+credit is -5 skips its refresh. A timer tick that would take a credit above
++5 leaves it at +5 and sets the refresh flag. The credit range is one wider
+than the host's allowance of 4 postponed or 4 pulled-in refreshes, because
+the host's refreshes and the timer run at an unknown phase. RFM and ECSM
+slots do not refresh.
 
 10.3 Maintenance work
 ---------------------
@@ -925,8 +975,27 @@ NRR     one step: a mitigation step when the bank has pending work, else the
 
 ECS never opens a row in a bank with pending work. Where a proactive step and
 ECS contend for the ECS bank, ECS gets at least one of every four such slots.
-A step that cannot finish inside its slot, because lane B is shared by every
-open slot, is not started, and its bank keeps its pending work.
+A step starts only when it can finish inside its slot while lane B is
+shared by every open slot. A bank decides on a step in every cycle d in
+which it has no job running: from cycle s+3 in an RFM, ECSM or NRR slot and
+in a bank that skips its refresh, and otherwise from cycle g+17, where g is
+the cycle of the bank's REF on lane B. In a REFAB or REFSB slot lane B
+issues the REFs one per free cycle from cycle s+5, first to the banks with
+pending work, then to the banks with a held request (section 16.3), then to
+the banks with a proactive candidate and then to the others, each group in
+ascending bank order. A step of blast radius r starts in cycle d only if
+
+    s + L + 3 - d >= 25 + 44r + 4e + (sum of 4 + 8r_i over the running steps)
+
+where r_i is the radius of running step i in any slot, and e is 1 while an
+ECS chunk runs and 0 otherwise. Each running step keeps as its slack the
+amount by which the left side exceeded the right side at its own start, and
+every later start takes 4 + 8r (a step of radius r) or 4 (an ECS chunk) from
+it. A start that would make a slack negative waits. One step starts per
+cycle, the lowest bank first, and it runs with the radius r for which it
+was admitted. A step that does not start leaves its bank's work in place.
+With nothing else on lane B, a lone step of any bank starts in every slot
+at every length at or above the floors.
 
 10.4 Counter initialization
 ---------------------------
@@ -962,7 +1031,10 @@ makes a row hot (cycle 0 of the ACT to the cycle in which ``alert`` is high),
 and also when a maintenance activation makes a row hot. It stays high for at
 least MIT_HOLD cycles and until no bank has pending work, which is a hot row
 or an unfinished step on one. MIT_PEND shows the banks with pending work, so
-that the host knows where to send RFM.
+that the host knows where to send RFM. A step stops counting as pending work
+in the seventh cycle after the PRE of its aggressor reaches the array. A read
+of MIT_PEND in that cycle shows the bank clear if it has no other pending
+work, and the alert can fall in the next cycle.
 
 A host ACT is counted for the back-off when the alert was high in the cycle
 before the ACT was on the host lane. The counts restart when the alert rises.
@@ -1012,7 +1084,9 @@ forwarding (section 5.3). The bytes of a host write are never lost to ECS.
 
 In automatic mode ECS earns credit at exactly 2^28 codewords per ECS_HOURS
 hours and runs chunks in REFAB slots and in REFSB slots that cover the ECS
-bank. STATUS bit 2 and ECS_STAT bit 0 report a pass behind schedule. In
+bank. STATUS bit 2 and ECS_STAT bit 0 report a pass behind schedule. They
+are set when 1,023 earned codewords wait to be checked and stay set until
+the credit has drained to zero. In
 manual mode each ECSM checks one codeword. ECS_TMODE limits a pass to the
 first 2^k rows of each bank and removes pacing, which is a test mode.
 
@@ -1158,8 +1232,8 @@ An NRR whose own lookup marks its bank lost has its row dropped. The drop is
 reported as an NRR drop (MIT_STAT bit 1 and NRR_DROP, section 16.4), the
 request holder is left as it was, and the NRR slot runs the bank's pending
 step if the bank has pending work and no step otherwise. Such a drop shows
-in MIT_STAT and NRR_DROP from the NRR's cycle 5, earlier than a drop at the
-end of a slot, and it is ranked with the other drops of its cycle by bank.
+in MIT_STAT and NRR_DROP from the NRR's cycle 5, earlier than any other drop,
+and it is ranked with the other drops of its cycle by bank.
 
 ECS starts no chunk while any bank is lost or a reload runs. An ECS lookup
 is answered as not served when a bank is lost or a reload runs in any cycle
@@ -1751,7 +1825,8 @@ the victims of A in the order A-2, A-1, A+1, A+2 (A-1, A+1 with blast radius
 1), leaving out rows outside A's region (normal rows 0 to 131,071, spare rows
 0 to 11), so nothing wraps at either end of either region. It then activates
 A once, writing 1 to A's counter field, and precharges it. The radius is
-MIT_CTL bit 0 at the start of the step. A table entry of A, if A has one, is
+MIT_CTL bit 0 as a read in cycle d-1 returns it, where d is the cycle in
+which the step starts (section 10.3). A table entry of A, if A has one, is
 removed, as for the aggressor of any mitigation step.
 
 Every activation is counted on its row (section 11.1). A victim whose count
@@ -1761,10 +1836,10 @@ for the bank's next slot, because an NRR slot runs exactly one step. The
 counter of A stays 1 until A is activated again.
 
 A directed step in an NRR slot starts by the rule of section 10.3. When no
-mitigation step of another slot is running as the NRR slot starts, it
-starts at once with T_NRR at its floor or above, and with blast radius r it
-refreshes exactly the victims of A within the slot and leaves A's counter at
-1, whatever the victims' counts.
+other slot is open as the NRR slot starts, it starts at once with T_NRR at
+its floor or above, and with blast radius r it refreshes exactly the victims
+of A within the slot and leaves A's counter at 1, whatever the victims'
+counts.
 
 16.3 Step order and request holder
 ----------------------------------
@@ -1797,9 +1872,11 @@ request of its own. An RFM therefore always mitigates the bank's highest
 table entry, whether or not a request is held.
 
 NRR_PEND bit b is 1 while bank b's holder is full. A held request is not
-pending work: it is not shown in MIT_PEND and does not hold the alert. From
-cycle s + L + 4 of an NRR slot that starts in cycle s with length L, NRR_PEND,
-MIT_STAT bit 1 and NRR_DROP show the outcome of that NRR. A holder released in
+pending work: it is not shown in MIT_PEND and does not hold the alert.
+NRR_PEND, MIT_STAT bit 1 and NRR_DROP show the outcome of an NRR from the
+choice of its step, or from the end of its slot when no step starts, and at
+the latest from cycle s + L + 4 of an NRR slot that starts in cycle s with
+length L. A holder released in
 a REFAB or REFSB slot reads empty from cycle s + L + 4 of that slot.
 
 16.4 Drop
@@ -2085,16 +2162,18 @@ one codeword per cycle on the array read and write lanes:
    P(c) to it after the read;
 3. read every codeword c and compare it with the inverse of P(c).
 
-Writes and compares are raw. All 136 bits of a codeword, check bits
-included, are written with the pattern, without check-bit generation,
-override or injection, and compared bit by bit with what the array returns.
-With BIST_CTL bit 1 clear the background P(c) is all zeros. With it set, bit
-i of P(c) is r[0] XOR c[0] XOR i[0], where r is the physical row. A row fails
-when any compared bit differs. Every cell of a tested row is thus written
-with 0 and with 1 and read back after each write, so a cell stuck at either
-value always fails its row. When the period ends, every codeword of every
-tested row holds the inverse of its background, except cells that do not
-hold a value.
+An element starts in the cycle after the last operation of the one before,
+while the last writes of that element have yet to land, and every codeword is
+still read after its own write. Writes and compares are raw. All 136 bits of
+a codeword, check bits included, are written with the pattern, without
+check-bit generation, override or injection, and compared bit by bit with
+what the array returns. With BIST_CTL bit 1 clear the background P(c) is all
+zeros. With it set, bit i of P(c) is r[0] XOR c[0] XOR i[0], where r is the
+physical row. A row fails when any compared bit differs. Every cell of a
+tested row is thus written with 0 and with 1 and read back after each write,
+so a cell stuck at either value always fails its row. When the period ends,
+every codeword of every tested row holds the inverse of its background,
+except cells that do not hold a value.
 
 The march never opens a row in a bank with pending mitigation work (section
 11) and waits for such a bank. Before it opens its next row in a bank whose
@@ -2192,7 +2271,8 @@ period does not wait for that work. A bank given in the cycle after the abort
 reaches the test is released at once with no row tested. An abort that
 reaches the test after the last row's three elements, up to and including
 the cycle in which the march has tested its last row, is taken in the same
-way and cancels every repair. During the repairs the repair in progress ends
+way and cancels every repair. The first repair is in progress from the next
+cycle. During the repairs the repair in progress ends
 as usual and no other starts, so the remaining entries stay failing. BIST_STAT
 bit 4 is set in each case. An abort that reaches the test in the cycle in
 which the last repair ends (its count in BIST_RPR or BIST_UNRPR reads from
@@ -2212,18 +2292,19 @@ count and every fail-list entry. A clear during the period is ignored.
 
 The period covers all 32 banks like one slot without an end. The refresh
 timer keeps running. A bank whose credit is above zero has its group
-refreshed on lane B before the march opens its next row in it and before
-its next mitigation step, and a refresh has priority over every other
-operation on lane B, so no credit leaves its range and the refresh flag is
-not set by the period. Banks with pending work get one mitigation step after
-another, as in a REFAB slot. Proactive steps, held NRR requests and ECS
-chunks wait for the period's end, so the ECS position and counts do not
-change, although automatic ECS keeps earning credit (section 12.1). The
-table scrub (section 13.4) goes on. Reloads and every register repair command
-(SPPR_ROW, HPPR_ROW and RPR_CMD) written in cycle t+1 or later are refused
-with RPR_STAT bit 1, as are those written during the period. The register
-port works as usual, and registers that change the block's behaviour, such
-as MIT_THR or the slot lengths, take effect at once.
+refreshed on lane B before the march opens its next row in it and before its
+next mitigation step, and a refresh has priority over every other operation
+on lane B, so no credit leaves its range. The period sets the refresh flag
+only for a bank at +5 whose timer tick falls before the period's first REF of
+that bank. Banks with pending work get one mitigation step after another, as
+in a REFAB slot. Proactive steps, held NRR requests and ECS chunks wait for
+the period's end, so the ECS position and counts do not change, although
+automatic ECS keeps earning credit (section 12.1). The table scrub (section
+13.4) goes on. Reloads and every register repair command (SPPR_ROW, HPPR_ROW
+and RPR_CMD) written in cycle t+1 or later are refused with RPR_STAT bit 1,
+as are those written during the period. The register port works as usual, and
+registers that change the block's behaviour, such as MIT_THR or the slot
+lengths, take effect at once.
 
 The march's ACTs and the mitigation steps count on their rows as in section
 11, so a tested row's counter field gains one for the march, and a row that
