@@ -40,99 +40,88 @@ reset.
 ==========================  ==================  ====================  ===============  ======  ======
 Property                    Unit                Engine                Depth            Result  Time
 ==========================  ==================  ====================  ===============  ======  ======
-fwd_no_byte_lost            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    6 s
-fwd_mark_kept               ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    6 s
-ecs_wb_not_stale            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    6 s
+fwd_no_byte_lost            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    3 s
+fwd_mark_kept               ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    3 s
+ecs_wb_not_stale            ``uod_rmw``         smtbmc bitwuzla       unbounded        PASS    3 s
 laneb_one_grant             ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_mit_gnt_requested     ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_ecs_gnt_requested     ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_mit_served            ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_ecs_served            ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
 laneb_no_idle               ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
-cmd_no_busy_dispatch        ``uod_cmd``         abc pdr               unbounded        PASS    6 s
-cmd_no_col_closed           ``uod_cmd``         abc pdr               unbounded        PASS    6 s
-cmd_no_act_open             ``uod_cmd``         abc pdr               unbounded        PASS    6 s
-cmd_slot_closed             ``uod_cmd``         abc pdr               unbounded        PASS    6 s
-cmd_one_row_dispatch        ``uod_cmd``         abc pdr               unbounded        PASS    6 s
-cmd_org_captured            ``uod_cmd``         abc pdr               unbounded        PASS    6 s
-cmd_half_x8                 ``uod_cmd``         abc pdr               unbounded        PASS    6 s
-cmd_no_col_untrusted        ``uod_cmd``         abc pdr               unbounded        PASS    14 s
-cmd_no_act_refused          ``uod_cmd``         abc pdr               unbounded        PASS    14 s
-cmd_no_nrr_refused          ``uod_cmd``         abc pdr               unbounded        PASS    14 s
-reg_rvalid_latency          ``uod_reg``         abc pdr               unbounded        PASS    2 s
-reg_rdata_idle              ``uod_reg``         abc pdr               unbounded        PASS    2 s
-reg_ec_low_now              ``uod_reg``         abc pdr               unbounded        PASS    2 s
-reg_ec_mid_latched          ``uod_reg``         abc pdr               unbounded        PASS    2 s
-reg_ec_high_latched         ``uod_reg``         abc pdr               unbounded        PASS    2 s
-reg_floors                  ``uod_reg``         abc pdr               unbounded        PASS    2 s
-reg_rtab_lost_latched       ``uod_reg``         abc pdr               unbounded        PASS    12 s
-reg_rtab_reload_pulse       ``uod_reg``         abc pdr               unbounded        PASS    12 s
-reg_rtab_clear_pulse        ``uod_reg``         abc pdr               unbounded        PASS    12 s
-reg_viol_clr_pulse          ``uod_reg``         abc pdr               unbounded        PASS    12 s
-ecs_checked_at_position     ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    51 s
-ecs_pos_step                ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    51 s
-wr_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    10 s
-rd_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    38 s
-temp_sync_two_flops         ``uod_temp``        abc pdr               unbounded        PASS    45 s
-temp_range_gray             ``uod_temp``        abc pdr               unbounded        PASS    45 s
-temp_filter_held            ``uod_temp``        abc pdr               unbounded        PASS    45 s
-temp_filter_accepts         ``uod_temp``        abc pdr               unbounded        PASS    45 s
-temp_range_select           ``uod_temp``        abc pdr               unbounded        PASS    45 s
-temp_no_rise_busy           ``uod_temp``        abc pdr               unbounded        PASS    45 s
-temp_no_rise_hot            ``uod_temp``        abc pdr               unbounded        PASS    191 s
-temp_change_to_candidate    ``uod_temp``        abc pdr               unbounded        PASS    45 s
-temp_lower_at_once          ``uod_temp``        abc pdr               unbounded        PASS    45 s
-temp_rise_when_quiet        ``uod_temp``        abc pdr               unbounded        PASS    45 s
-temp_rise_flag              ``uod_temp``        abc pdr               unbounded        PASS    45 s
-temp_hot_next               ``uod_temp``        abc pdr               unbounded        PASS    45 s
-temp_cand_t_eff             ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
-rtab_enc_code               ``uod_rtab_enc``    smtbmc bitwuzla       all inputs       PASS    9 s
-rtab_clean                  ``uod_rtab_dec``    smtbmc bitwuzla       all inputs       PASS    9 s
-rtab_single                 ``uod_rtab_dec``    smtbmc bitwuzla       all inputs       PASS    9 s
-rtab_double                 ``uod_rtab_dec``    smtbmc bitwuzla       all inputs       PASS    9 s
-rtab_table_single (24)      ``uod_rtab_dec``    smtbmc bitwuzla       all inputs       PASS    55 s
-rtab_table_double (276)     ``uod_rtab_dec``    smtbmc bitwuzla       all inputs       PASS    55 s
-temp_cand_hot               ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
-temp_cand_pro               ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
-temp_set_hot_margin         ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
-temp_set_t_eff_floor        ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
-temp_set_pro_below_hot      ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    18 s
-mit_nrr_one_outcome         ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
-mit_nrr_no_stray            ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
-mit_nrr_cold_directed       ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
-mit_held_release_own        ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
-mit_held_cold_runs          ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
-mit_nrr_kept_pending        ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
-mit_nrr_one_step            ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
-mit_nrr_step_starts         ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
-mit_nrr_pending_step        ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    3 s
+laneb_refresh_order         ``uod_ref_laneb``   abc pdr               unbounded        PASS    1 s
+cover_held_first            ``uod_ref_laneb``   smtbmc bitwuzla       12 (cover)       PASS    1 s
+cmd_no_busy_dispatch        ``uod_cmd``         abc pdr               unbounded        PASS    19 s
+cmd_no_col_closed           ``uod_cmd``         abc pdr               unbounded        PASS    19 s
+cmd_no_act_open             ``uod_cmd``         abc pdr               unbounded        PASS    19 s
+cmd_slot_closed             ``uod_cmd``         abc pdr               unbounded        PASS    19 s
+cmd_one_row_dispatch        ``uod_cmd``         abc pdr               unbounded        PASS    19 s
+cmd_org_captured            ``uod_cmd``         abc pdr               unbounded        PASS    19 s
+cmd_half_x8                 ``uod_cmd``         abc pdr               unbounded        PASS    19 s
+cmd_no_col_untrusted        ``uod_cmd``         abc pdr               unbounded        PASS    19 s
+cmd_no_act_refused          ``uod_cmd``         abc pdr               unbounded        PASS    19 s
+cmd_no_nrr_refused          ``uod_cmd``         abc pdr               unbounded        PASS    19 s
+reg_rvalid_latency          ``uod_reg``         abc pdr               unbounded        PASS    7 s
+reg_rdata_idle              ``uod_reg``         abc pdr               unbounded        PASS    7 s
+reg_ec_low_now              ``uod_reg``         abc pdr               unbounded        PASS    7 s
+reg_ec_mid_latched          ``uod_reg``         abc pdr               unbounded        PASS    7 s
+reg_ec_high_latched         ``uod_reg``         abc pdr               unbounded        PASS    7 s
+reg_floors                  ``uod_reg``         abc pdr               unbounded        PASS    7 s
+reg_rtab_lost_latched       ``uod_reg``         abc pdr               unbounded        PASS    7 s
+reg_rtab_reload_pulse       ``uod_reg``         abc pdr               unbounded        PASS    7 s
+reg_rtab_clear_pulse        ``uod_reg``         abc pdr               unbounded        PASS    7 s
+reg_viol_clr_pulse          ``uod_reg``         abc pdr               unbounded        PASS    7 s
+ecs_checked_at_position     ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    28 s
+ecs_pos_step                ``uod_ecs``         smtbmc bitwuzla       40 (bounded)     PASS    28 s
+wr_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    1 s
+rd_check_quiet              ``uod_eccchk``      smtbmc bitwuzla       unbounded        PASS    18 s
+temp_sync_two_flops         ``uod_temp``        abc pdr               unbounded        PASS    80 s
+temp_range_gray             ``uod_temp``        abc pdr               unbounded        PASS    80 s
+temp_filter_held            ``uod_temp``        abc pdr               unbounded        PASS    80 s
+temp_filter_accepts         ``uod_temp``        abc pdr               unbounded        PASS    80 s
+temp_range_select           ``uod_temp``        abc pdr               unbounded        PASS    80 s
+temp_no_rise_busy           ``uod_temp``        abc pdr               unbounded        PASS    80 s
+temp_no_rise_hot            ``uod_temp``        abc pdr               unbounded        PASS    80 s
+temp_change_to_candidate    ``uod_temp``        abc pdr               unbounded        PASS    80 s
+temp_lower_at_once          ``uod_temp``        abc pdr               unbounded        PASS    80 s
+temp_rise_when_quiet        ``uod_temp``        abc pdr               unbounded        PASS    80 s
+temp_rise_flag              ``uod_temp``        abc pdr               unbounded        PASS    80 s
+temp_hot_next               ``uod_temp``        abc pdr               unbounded        PASS    80 s
+temp_cand_t_eff             ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    12 s
+rtab_enc_code               ``uod_rtab_enc``    smtbmc bitwuzla       all inputs       PASS    4 s
+rtab_clean                  ``uod_rtab_dec``    smtbmc bitwuzla       all inputs       PASS    4 s
+rtab_single                 ``uod_rtab_dec``    smtbmc bitwuzla       all inputs       PASS    4 s
+rtab_double                 ``uod_rtab_dec``    smtbmc bitwuzla       all inputs       PASS    4 s
+rtab_table_single (24)      ``uod_rtab_dec``    smtbmc bitwuzla       all inputs       PASS    28 s
+rtab_table_double (276)     ``uod_rtab_dec``    smtbmc bitwuzla       all inputs       PASS    28 s
+temp_cand_hot               ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    12 s
+temp_cand_pro               ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    12 s
+temp_set_hot_margin         ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    12 s
+temp_set_t_eff_floor        ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    12 s
+temp_set_pro_below_hot      ``uod_temp``        smtbmc bitwuzla       unbounded        PASS    12 s
+mit_nrr_one_outcome         ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    20 s
+mit_nrr_no_stray            ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    20 s
+mit_nrr_cold_directed       ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    20 s
+mit_held_release_own        ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    20 s
+mit_held_cold_runs          ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    20 s
+mit_nrr_kept_pending        ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    20 s
+mit_nrr_one_step            ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    20 s
+mit_nrr_step_starts         ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    20 s
+mit_nrr_pending_step        ``uod_mit_bank``    smtbmc bitwuzla       unbounded        PASS    20 s
 ==========================  ==================  ====================  ===============  ======  ======
 
 The two tree-check proofs are
 k-inductions that closed within 5 and 7 cycles, the temperature
 arithmetic one with a depth of 6 and the holder proof with a depth of 8. The PDR proofs take no depth.
 Properties of one unit are proved in one job and share its time, except that
-the temperature job has two prove tasks with a time each (section 3.8). The
+the temperature and entry-code jobs have two prove tasks with a time each
+(sections 3.8 and 3.10). The
 unit of the two tree-check rows is the checker with the encoder or the decoder
-in front of it (section 3.7). The seven jobs before the temperature job, with
-their cover tasks, took about 2 min 15 s in one run of ``make formal``. The
-times of the temperature job come from a later run of ``make formal`` on a
-clean clone, in which its cover task took 19 s and all eight jobs about
-3 min 45 s. The holder job (section 3.9) was added later. In the run of ``make
-formal`` that gave its times, its cover task took 7 s and all nine jobs
-1 min 36 s. ``mit_nrr_pending_step`` joined the prove task afterwards, and a
-run of the holder job alone then took 25 s for the prove task and 19 s for
-the cover task on a loaded machine. The entry-code job (section 3.10) was
-added for the protected hard table. Its times come from a run of the job
-alone with ``sby`` on a loaded machine, not from ``make formal``, and its
-cover task took 5 s. After the table block and the served bit were added to
-``uod_ecs``, the ECS job was run alone again and its prove task passed in
-55 s. The holder job was also run alone after the lost NRR row was added to
-``uod_mit`` and passed, 65 s for the prove task and 52 s for the cover task
-(section 3.9). ``temp_no_rise_hot`` joined the prove
-task of the temperature job later, and a run of that job alone then took
-191 s for the prove task, 24 s for ``arith`` and 28 s for the cover task on
-a machine shared with other simulation work. The slot-window
+in front of it (section 3.7). The row of ``cover_held_first`` is a cover point
+of the lane B job, reached at step 3, and gives the time of its cover task.
+All times come from one run of ``make formal`` on the current RTL, in which
+the 26 tasks of the 12 jobs took 463 s together, 339 s of them in the prove
+tasks, and the whole run 6 min 9 s. The slot-window
 property is not in the table, because its job is not part of ``make formal``
 and has no proof. Its runs are given in section 3.6.
 
@@ -175,10 +164,15 @@ The arbiter of ``uod_ref_laneb`` grants at most one of the refresh engine,
 requests, and never leaves lane B idle while a requester waits. A request
 held by ``uod_mit`` or ``uod_ecs`` is granted no later than the third cycle
 of the request, the bound of the lane B section of the refresh scheduler
-description. The harness assumes that each requester holds its request with
-its operation and bank until the grant, as the requester contract states.
-The refresh needs, the pending vector, the group pointers and the sweep
-inputs are free.
+description. A refresh request loaded into the engine's register names the
+lowest bank of the first group that has a candidate, in the order pending
+work, a held request, a proactive candidate and the rest
+(``laneb_refresh_order``). The cover task reaches a load of bank 31 from the
+held group (``cover_held_first``). The harness assumes that each requester
+holds its request with its operation and bank until the grant, as the
+requester contract states. The refresh needs, the pending, held and
+proactive vectors (``mit_pending``, ``mit_holder_full`` and ``mit_proact``),
+the group pointers and the sweep inputs are free.
 
 3.3 Command dispatch
 --------------------
@@ -256,13 +250,17 @@ by one or two cycles, so the models allow all that the contract allows,
 except where the last item says otherwise.
 
 * A mitigation step starts at its go, raises ``mit_step_busy`` of its bank
-  in the next cycle and ends by itself. It has at most one ACT or PRE ready
-  at a time and at most 10 in all. Ready operations are presented one at a
-  time on ``mit_lb_*``, held with their fields until the grant, and a request
-  is presented whenever a step has one ready. Cycles with an operation ready
-  and not granted are waits. The last grant comes no later than 96 cycles
-  after the go and ``mit_step_busy`` falls no later than 104 cycles after
-  it, both not counting waits, where the contract gives 95 and 102.
+  in the next cycle and ends by itself. Its length is sized by the radius
+  that the go carries (``ref_mit_go_radius2``), 62 cycles without waits at
+  radius 1 and 102 at radius 2, and the radius register ``reg_mit_radius2``
+  is free in every cycle. A step has at most one ACT or PRE ready at a time
+  and at most 6 in all at radius 1 and 10 at radius 2. Ready operations are
+  presented one at a time on ``mit_lb_*``, held with their fields until the
+  grant, and a request is presented whenever a step has one ready. Cycles
+  with an operation ready and not granted are waits. The last grant comes no
+  later than 56 or 96 cycles after the go and ``mit_step_busy`` falls no
+  later than 64 or 104 cycles after it, both not counting waits, where the
+  contract gives 55 and 62 at radius 1 and 95 and 102 at radius 2.
 * An ECS chunk starts at its go in the bank that ``ecs_bank`` shows, keeps
   ``ecs_busy`` high until ``ecs_done`` and presents at most 2 operations in
   the same way. ``ecs_done`` comes no later than ``ref_ecs_go_budget`` + 1
@@ -284,7 +282,9 @@ after its slot command, in cycle 122 of the short tasks.
 
 The table below gives the runs of the job. They ran on 2 cores of a shared
 machine under heavy load, and the times are wall-clock times from the start
-of the task. No run proved the property.
+of the task. No run proved the property. These runs modelled every step at
+the length of radius 2, and no task of the job has been run with steps sized
+by the radius.
 
 ============  ===============  =============  ====================================  ======
 Task          Engine           Sweep          Result                                Time
@@ -515,7 +515,8 @@ Harness                Assumptions
 uod_rmw_fwd_fv         one reset at the start, valid column opcodes only, organization
                        constant over the trace (either value)
 uod_ref_laneb_fv       one reset at the start, requests held with operation and bank until
-                       the grant
+                       the grant, march requests only in the test period
+                       (``mit_holder_full`` and ``mit_proact`` free)
 uod_cmd_fv             one reset at the start
 uod_reg_fv             one reset at the start
 uod_ecs_fv             one reset at the start, grants only of requests, ECS results
@@ -570,7 +571,8 @@ harness only.
 
 All other inputs are free in every cycle, among them the lookups and count
 updates with their hit flags, indices and counts, the proactive threshold,
-the radius, the grants and skips of lane B and the rows. The unit also
+the radius that the go carries (``mit_go_radius2``), the grants and skips of
+lane B and the rows. The unit also
 tolerates a count update in the cycle after a go, which its own unit
 testbench drives in the test ``nrr_choice``, but the proof does not cover
 that case.
@@ -874,17 +876,16 @@ are listed with their simulation checkers in section 8.4.
 8.1 Jobs
 --------
 
-The jobs and their tasks are listed below. The times come from runs of each
-job alone with ``sby -f -j 2`` on two cores of a machine shared with other
-simulation work.
+The jobs and their tasks are listed below. The times come from the run of
+``make formal`` of section 2.
 
 =================  ========  ===================  ==========================  ======  ======
 Job                Task      Engine               Depth                       Result  Time
 =================  ========  ===================  ==========================  ======  ======
-``uod_bist_walk``  prove     smtbmc bitwuzla      k-induction, 4 cycles       PASS    148 s
-``uod_bist_walk``  cover     smtbmc bitwuzla      40 cycles                   PASS    10 s
-``uod_bist``       prove     smtbmc bitwuzla      k-induction, 4 cycles       PASS    3 s
-``uod_bist``       cover     smtbmc bitwuzla      40 cycles                   PASS    30 s
+``uod_bist_walk``  prove     smtbmc bitwuzla      k-induction, 4 cycles       PASS    112 s
+``uod_bist_walk``  cover     smtbmc bitwuzla      40 cycles                   PASS    17 s
+``uod_bist``       prove     smtbmc bitwuzla      k-induction, 4 cycles       PASS    6 s
+``uod_bist``       cover     smtbmc bitwuzla      40 cycles                   PASS    44 s
 =================  ========  ===================  ==========================  ======  ======
 
 Both prove tasks are unbounded. Each closes by induction because its harness

@@ -40,9 +40,13 @@ which keeps it from failing ``make test``.
        proved.
    * - Conservative slot admission
      - A step is admitted only when its worst case fits with lane B shared by
-       every running job, so a burst of 32 RFMs at the 120-cycle floor runs
-       one step. The others stay pending and the alert stays high until the
-       host repeats the RFM.
+       every running job, and each running step is charged for all of its
+       operations, whatever it has left. A burst of 32 RFMs at the 120-cycle
+       floor therefore runs one radius-2 step (six at radius 1), and a REFAB
+       or REFSB slot at 136 runs one radius-2 step even when two banks have
+       a step to run. Pending work stays pending and the alert stays high
+       until the host repeats the RFM, and a held request waits for the
+       bank's next REFAB or REFSB slot.
    * - Slot-window property not proved formally
      - That lane B never touches a bank outside its slot window is asserted
        in simulation by the bound checker. A formal harness around the slot
@@ -169,11 +173,6 @@ which keeps it from failing ``make test``.
        simulation only, and metastability of the synchronizer flops is not
        modelled. A pin change that the synchronizer takes after three edges
        instead of two does not occur in the zero-delay simulations.
-   * - Cycle of the arm-bit clear not specified
-     - The interface specification says that the ECC_CTL arm bit clears when
-       the injected write is issued, but not from which cycle a read of
-       ECC_CTL returns it clear. ``ecc_mode_offsets`` reads it only after the
-       writes have drained.
    * - ECS pass slowed by NRR traffic in REFSB slots
      - A held request runs ahead of ECS in its bank, and a directed step
        takes most of a REFSB slot at its floor length. In ``nrr_ecs_share``
@@ -197,23 +196,6 @@ which keeps it from failing ``make test``.
        highest entry among them, and both release 1.6 and the current design
        ran exactly one step at every offset from 8 cycles before to 24 after
        the NRR.
-   * - Counts lost after a PRE that breaks tRAS
-     - A host PRE one or two cycles after its ACT breaks tRAS, which sets the
-       spacing flag, and is executed (interface specification, section 9.1).
-       The PRE then reaches the array before the ACT's counter write-back,
-       which the array drops, so the activation is not counted in the array.
-       In a run outside the test list, ten such ACTs to one row left its
-       counter field at 0 with the PRE one or two cycles after the ACT, and
-       at 10 with the PRE three or four cycles after it. The specification does not give this outcome, and no
-       test in the list covers it.
-   * - Lane B row timing after a slot command that breaks tRP
-     - An NRR one cycle after a PRE of its bank breaks tRP, which sets the
-       spacing flag, and is executed. In a run outside the test list, the
-       slot's first lane B ACT then
-       reached the array 6 cycles after the lane A PRE, below the array's
-       minimum of 7, which the specification says the block keeps on lane B
-       (section 6.1). Other slot commands were not tried, and no test in the
-       list covers it.
    * - Row-lookup answer time of ECS argued
      - The row unit's checker requires an ECS lookup to be answered within
        64 cycles. NRRs share the lookup port with host ACTs, so up to 32 ACTs
@@ -280,11 +262,11 @@ which keeps it from failing ``make test``.
        period check their outcomes against expectations written in the tests
        from the specification instead.
    * - Credit at +5 when a self-test starts
-     - The period refreshes a bank whose credit is above zero from the end of
-       its 16-cycle drain on, one REF a cycle on lane B. A host that starts a
-       test with a bank at +5 and a timer tick due within about 50 cycles can
-       see the refresh flag set, as it would if it issued no REF. No test
-       starts a period with a credit at +5.
+     - A bank at +5 can set the refresh flag in a self-test period
+       (Ulysses-ODECC Interface Specification, section 18.6). The period's
+       REFs start at the end of its 16-cycle drain, one a cycle on lane B, so
+       a timer tick due within about 50 cycles of the start can do so. No
+       test starts a period with a credit at +5.
    * - Throughput of the full die by arithmetic
      - The self-test's cycles a row are measured on 512 rows of a row-limited
        run over all 32 banks, with the refresh timer at its reset value and
@@ -306,6 +288,22 @@ which keeps it from failing ``make test``.
        Their Verilator runs, and the coverage data that only they give (1
        line point and 5 branch points of the merged data), come from ``make
        regress`` alone, which CI does not run.
+   * - Lane B after a PRE kept by pipeline depth alone
+     - A slot command 2 cycles after a PRE of a covered bank is executed, and
+       its first lane B ACT of that bank comes 7 cycles after the PRE on lane
+       A, the array's minimum, with no cycle to spare (Ulysses-ODECC
+       Interface Specification, section 9.5). The margin rests on the depth
+       of the slot start in the scheduler, the mitigation unit and the ECS
+       unit. No bound checker of the block ties the two lanes together, and
+       only the array model's check, which runs in every top-level test,
+       would see a change that shortens that path.
+   * - Checks the reference model leaves to the tests
+     - The reference model does not drop the column commands under the tRCD
+       floor (section 9.4) itself. ``trcd_floor`` drives them and tells the
+       model. The first-violation bank of a spacing flag raised by a PREA or
+       by a slot command that covers several banks is not compared, and the
+       array model's check that the two row lanes never address one bank in
+       a cycle leaves out a PREA on lane A.
    * - Structural top above the line guide
      - ``rtl/uod_top.v`` holds about 1,250 lines that are neither blank nor
        comments, above the guide of about 600 lines of logic. It holds no

@@ -12,40 +12,44 @@ against a 2,500 ps clock (400 MHz). The table below gives the figures that
 =================================  ========================
 Figure                             Value
 =================================  ========================
-Cells                              233,758
-Registers                          37,633
-Area                               34,736.0 um\ :sup:`2`
-Worst setup slack, clock ``clk``   +82.0 ps
+Cells                              235,163
+Registers                          37,680
+Area                               34,888.9 um\ :sup:`2`
+Worst setup slack, clock ``clk``   +141.8 ps
 Total negative setup slack         0 ps
 =================================  ========================
 
 The constraints (``syn/uod_top.sdc``) define one clock, so every timed path
 falls in the single path group of ``clk``. This covers register to register
 paths as well as paths from the inputs and to the outputs, whose external
-delays are 30 % of the period. The worst path of release 1.9 starts at the
-lane B update valid of the activation counter unit (``act_b_upd_valid``,
-which also drives ``arr_b_cnt_wvalid``), runs through the forwarding of that
-update into the lookup of a mitigation bank and ends at the lane A hit
-register of the mitigation unit (``mit_a_track_hit``). The worst path of
-release 1.8, from the step state of a mitigation bank through the lane B pick
-of the mitigation unit into its row register (``mit_lb_prow``), had +111.3 ps
-and comes second here with +89.3 ps (from ``mit_step_state`` of bank 31).
+delays are 30 % of the period. The worst path starts at the registered
+step threshold of the slot scheduler (``ref_step_threshold``), runs through
+the admission compare and the choice of the admitted bank, and ends at the
+slack register of a running job (``ref_job_slack`` of bank 7), which every
+later admission reduces. The path into the lane A hit register of the
+mitigation unit (``mit_a_track_hit``), from the lane B update valid of the
+activation counter unit through the forwarding of that update, was the worst
+of the first release 1.9 synthesis with +82.0 ps and has +182.1 ps here. The
+worst path of release 1.8, from the step state of a mitigation bank through
+the lane B pick into the lane B row register of the mitigation unit
+(``mit_lb_prow``), had +111.3 ps and has +184.4 ps here.
 The lane B arbiter, whose grant feeds that pick, now also ranks the march and
 puts refresh first in the test period. The self-test unit is kept as a module
-of its own and holds 4,600 cells. Its worst path, +285.2 ps, runs from the
-ECS bank register of the slot scheduler (``ref_ecs_bank_q``) through the
+of its own and holds 4,627 cells. Its worst path, +226.6 ps, runs from the
+step threshold of the slot scheduler (``ref_step_threshold``) through the
 admission of a job and the march's bank grant, which answers in the cycle of
-the request, into the walker's bank register (``bist.rpt``).
+the request, into the march's row register (``bist.rpt``).
 Release 1.7's worst path, from the counter field input of lane A
 (``arr_a_cnt_rdata``) into the parity error counter, now has more slack, and
 such paths have traded places before when the RTL changed (see below). The
 lookup stage of the hard table, from the RAM's read data through the eight
 entry decoders, the row compares and the spare priority into the mapped-row
-registers, has a slack of +626.7 ps (section 7). The worst path into the log
-runs from its cycle-6 event key through the 16 address compares and the rank
-of the hit into ``log_rank``, which ``make synth`` reports on its own
-(``log.rpt``). Release 1.9 adds 1,163 registers and 8,588 cells to release
-1.8, most of them the self-test unit and its register group. Release 1.8
+registers, has a slack of +726.4 ps into ``row_nrr_prow_p4`` (section 7).
+The worst path into the log, +497.6 ps, runs from the released soft rows of
+the repair unit (``row_log_rel_rows``) through the retire compares of the
+entries and the rank update into ``log_rank``, which ``make synth`` reports on
+its own (``log.rpt``). Release 1.9 adds 1,210 registers and 9,993 cells to
+release 1.8, 4,627 of the cells in the self-test unit. Release 1.8
 added 403 registers and 2,003 cells to release 1.7, most of them the entry decoders and encoders of the hard table, its
 write-back slot, the lost vector and the untrusted marks. Release 1.7 added
 193 registers and 1,530 cells to release 1.6, and release 1.6 added 1,463
@@ -64,7 +68,7 @@ first synthesis.
 
 Slacks are setup slacks with ideal clocks and with wire loads estimated from
 fan-out, before placement. Synthesis also estimates the slack after layout,
-which ``make synth`` gave as met by 8 ps, on a path from the stage-5 bank of
+which ``make synth`` gave as met by 37 ps, on a path from the stage-5 bank of
 the column lane unit (``rmw_bank_p5``) into the array write data of the
 encoder (``arr_wr_data``). The routed slack of section 3 is far larger, so
 this estimate is pessimistic for this block.
@@ -96,14 +100,14 @@ parasitics extracted from the routing. The table below gives the figures that
 =============================  ==============  ==============
 Figure                         WC              BC
 =============================  ==============  ==============
-Cells, without fillers         269,913         269,913
-Area                           37,391.6 um2    37,391.6 um2
-Setup WNS                      +571.8 ps       +1,204.2 ps
+Cells, without fillers         270,460         270,460
+Area                           37,526.4 um2    37,526.4 um2
+Setup WNS                      +638.4 ps       +1,247.2 ps
 Setup TNS                      0 ps            0 ps
-Hold WNS                       +50.6 ps        +19.2 ps
+Hold WNS                       +45.4 ps        +18.3 ps
 Hold TNS                       0 ps            0 ps
-Recovery WNS                   +1,130.4 ps     +1,828.9 ps
-Removal WNS                    +245.7 ps       +116.8 ps
+Recovery WNS                   +1,202.9 ps     +1,867.8 ps
+Removal WNS                    +245.9 ps       +120.6 ps
 Unrouted nets                  0               0
 Router DRC violations          0               0
 =============================  ==============  ==============
@@ -149,7 +153,8 @@ are timed as usual.
 
 The layout of release 1.9 passed at the first attempt on the current RTL,
 on six threads of a machine that was also running simulations. ``make pnr``
-measured 473.5 s in the flow's own stages after synthesis.
+measured 252.7 s in the flow's own stages after synthesis and 5 min 36 s for
+the whole call, synthesis included.
 Release 1.8's layout had given WC setup +418.8 ps and hold +38.6 ps on
 258,634 cells. The kept checker modules are placed and routed with the rest
 of the block. The netlist is the one of section 1, which synthesis wrote in
@@ -161,9 +166,9 @@ the same ``make pnr`` call.
 ``make eqcheck`` proves two netlists equal to the RTL: the synthesized
 netlist of ``make synth`` and the routed netlist of a layout run, whose path
 is the make variable ``PNR_NETLIST``. The reference is written from the
-synthesis file list, so the four register-file macros are black boxes on both
-sides and are compared at their pins (five of them for the hard table). Each proof covers the whole block in
-one job, guided by the inner stages that synthesis writes beside the
+synthesis file list, so the five register-file macros of the hard table are
+black boxes on both sides and are compared at their pins. Each proof covers
+the whole block in one job, guided by the inner stages that synthesis writes beside the
 netlist. Only a proof passes. A difference, a proof left open and a budget
 that runs out all fail the target.
 
@@ -175,19 +180,20 @@ removed are allowed for. The results are given in the table below.
 ==============================  =======  =============  ==========  ==========
 Netlist                         Cells    Register bits  Result      Proof time
 ==============================  =======  =============  ==========  ==========
-Synthesized                     233,758  37,633         equivalent  107 s
-Routed                          269,913  see below      equivalent  191 s
+Synthesized                     235,163  37,680         equivalent  128 s
+Routed                          270,460  37,680         equivalent  147 s
 ==============================  =======  =============  ==========  ==========
 
 Both proofs ran on the release 1.9 RTL in the build folder of the layout of
 section 3, on a machine that was running the regression at the same time,
 with the job of ``make eqcheck`` (the proof script of ``tools/`` called on
-each netlist in turn) and its budget of 3,600 s. The cells of the routed
-netlist are those of section 3.1. The self-test unit is a kept module, like
+each netlist in turn) and its budget of 3,600 s. The routed row gives
+the cells of section 3.1, among them 5,931 tap and 2,622 end cells, which
+are physical only and are not written to the netlist. The self-test unit is a kept module, like
 the tree checkers and the entry decoders.
 
 Registers that synthesis merged into equal ones or removed make the
-reference hold more register bits than the netlists. Each proof compared
+reference hold 38,021 register bits, more than the netlists. Each proof compared
 every output bit and every macro pin on every clock.
 
 The checker's rule against pulses on clocks and clears is turned off. With
@@ -308,18 +314,18 @@ The figures that ``make synth`` measured are given in the table below.
 ============  =========  =====  =====  =====  ==========  ============
 Instance      Module     Cells  XOR2   XNOR2  Full adder  Weighted XOR
 ============  =========  =====  =====  =====  ==========  ============
-``u_chk_wr``  base       497    79     76     142         439
-``u_chk_rd``  variant    504    82     76     141         440
+``u_chk_wr``  base       500    91     69     140         440
+``u_chk_rd``  variant    497    74     81     142         439
 ============  =========  =====  =====  =====  ==========  ============
 
 The two instances came out unlike, so the netlist holds the module
 ``uod_eccchk`` for the write checker and a variant of it for the read
-checker. Together they hold 1,001 cells. They held 1,031 cells in release
+checker. Together they hold 997 cells. They held 1,031 cells in release
 1.3, when the block had 203,636 cells.
 
 The paths into the checkers are met with about 1 ns to spare. The worst
-ends at the fault register of ``u_chk_rd`` with a slack of +997.2 ps and the
-worst of ``u_chk_wr`` with +1,075.5 ps. Both start at ``CHK_TPOS`` in the
+ends at the fault register of ``u_chk_wr`` with a slack of +1,061.3 ps and
+the worst of ``u_chk_rd`` with +1,074.0 ps (``checkers.rpt``). Both start at ``CHK_TPOS`` in the
 register unit and pass through the decode of the test position.
 
 Sections 4 and 5 were run on the kept hierarchy: ``make eqcheck`` proved
@@ -341,24 +347,24 @@ table below gives what ``make synth`` measured.
 ==========  =====  ============
 Decoder     Cells  Weighted XOR
 ==========  =====  ============
-entry 0     87     61
-entry 1     90     64
-entry 2     85     64
-entry 3     88     64
-entry 4     90     63
-entry 5     86     63
-entry 6     91     62
-entry 7     84     64
-all eight   701
+entry 0     88     62
+entry 1     90     61
+entry 2     88     64
+entry 3     86     63
+entry 4     87     62
+entry 5     84     64
+entry 6     82     64
+entry 7     89     62
+all eight   694
 ==========  =====  ============
 
 The report ``lookup.rpt`` gives the three worst paths into the mapped-row
 registers of the lookup (``arr_a_prow``, ``row_nrr_prow_p4`` and
 ``row_ecs_map_prow``). The worst ends at ``row_nrr_prow_p4`` with a slack
-of +626.7 ps. It starts at the read-enable register of the RAM wrapper, whose
+of +726.4 ps. It starts at the read-enable register of the RAM wrapper, whose
 hold mux selects the macro's read data, and runs through the decoder of
-entry 4 (the parity and the syndrome in full adders, the position decode and
+entry 6 (the parity and the syndrome in full adders, the position decode and
 the correcting XOR), the 17-bit compare with the looked-up row, the priority
 of the spares and the output mux. The same report on the release 1.7 RTL,
 which compared the raw word, gave +1,512.9 ps, so the decode costs about
-890 ps of the stage and the word is still read in cycle 2.
+790 ps of the stage and the word is still read in cycle 2.
