@@ -1933,6 +1933,10 @@ Case                                             Outcome
 ===============================================  ================================
 Row and column command to one bank, one cycle    column command sees the state
                                                  before the row command (9.3)
+PRE or PREA and a write that its bank still      the PRE or PREA is dropped with
+owes the array                                   the state flag (9.5)
+Array write and a PRE of its bank on lane A in   the write lands in the row
+one cycle                                        being closed (6.3)
 Two writes to one codeword 1 to 4 cycles apart   a later write on the
                                                  masked-write path merges into
                                                  the earlier write's data and
