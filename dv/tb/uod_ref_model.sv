@@ -1320,6 +1320,8 @@ module uod_ref_model;
           note = "closed";
           return 0;
         end
+        // The host driver hands over the column command of a cycle first
+        if (last_rd[bank] == t || last_wr[bank] == t) cover_hit("row_and_column_same_bank_same_cycle");
         if (owes_write(bank, t)) begin
           violation(t, UOD_VIOL_STATE, 5'(bank), 1);
           note = "state, a write is owed";
