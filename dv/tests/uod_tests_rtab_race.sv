@@ -1169,6 +1169,18 @@
         race_columns();
       join
     end
+
+    // A run whose reloads refused most of its ACTs can end the two phases
+    // with no row at the hot threshold, so it hammers on, with no double
+    // flips in its own banks, until the alert has risen
+    race_doubles_anywhere = 0;
+    for (int extra = 0; extra < 4 && u_alert.rises == 0; extra++) begin
+      traffic_rows_done = 0;
+      fork
+        race_traffic_rows(1000, banks, rows);
+        race_columns();
+      join
+    end
     u_host.skip_closed = 0;
     u_host.drain();
     if (u_ref.viol[4:0] != 0) check_fail($sformatf("the model saw violations in legal traffic: %b", u_ref.viol));
