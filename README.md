@@ -78,7 +78,12 @@ rows to spares.
   for REFab, REFsb, RFM, manual ECS and NRR, and a second array row lane for
   maintenance.
 - Activation counting in the array's per-row counter fields, aggressor tables
-  and victim refresh of blast radius 1 or 2, and the alert to the host.
+  and victim refresh of blast radius 1 or 2, and the alert to the host. Each
+  bank tracks 12 rows and a pending list of 6 hot rows, where the
+  requirements ask for a top-4 table, because four entries cannot hold the
+  T+8 bound. A counter field with bad parity becomes the larger of T_eff and
+  the tracked count, plus one, where the requirements set it to the
+  threshold, because a count set to T could fall below the tracked one.
 - Error check and scrub over all 2^28 codewords in automatic or manual mode,
   with the corrected and uncorrectable counts, the worst row and a pass
   counter in snapshot registers.
@@ -135,7 +140,7 @@ the following targets in order:
 | `make coverage-report` | line, branch and checker cover-point coverage of the Verilator runs of `make test`, and the testbench cover points of its runs in both simulators |
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `formal/` |
-| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, 90 rows |
+| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, 95 rows |
 
 `make regress`, `make synth`, `make pnr`, `make eqcheck`, `make gls`,
 `make coverage` and `make ecs-full` run outside CI. `make regress` runs every
@@ -181,30 +186,32 @@ simulator and in Verilator.
 | Proactive window after scaling | never empty while MIT_PTHR is below the hot threshold | a row at P gets a proactive step at scales 7 and 3 of MIT_THR 64, MIT_PTHR 56, radius 2 (`temp_proactive`); P against the formula for every MIT_THR, MIT_PTHR, scale and radius (temperature proof) | `make test`, `make formal` |
 | Alert after the host ACT that makes a row hot | within 10 cycles | at most 7 cycles (`uod_mit_tb`) | `make test` |
 | Full ECS pass over 2^28 codewords | visits each codeword once | once each, 364,904,444 cycles in the ECS unit with ideal slots, 11 minutes of simulation | `make ecs-full` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 98.1 % lines, 97.4 % branches, 370 cover points: 354 hit, 16 excluded with reasons, 0 missed | `make coverage-report` after `make test` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 %, every cover point | 97.5 % lines, 97.3 % branches, 377 cover points: 361 hit, 16 excluded with reasons, 0 missed | `make coverage-report` after `make test` |
 | Stuck-at faults on the encoder's check bits, the decoder's syndrome bits, the array write register and the result bus | reported by a check on the first access that each alters | 576 of 576 in x8 and 576 of 576 in x4, each on its first altering access (`chk_forced_faults`) | `make test` |
-| Cells of the two tree checkers | about 1,500 | 1,001 (497 write check, 504 read check), kept as modules with 439 and 440 weighted XOR cells | `make synth` |
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +82.0 ps into `mit_a_track_hit` of the mitigation unit (release 1.8 +111.3 ps into `mit_lb_prow`), 233,758 cells, 37,633 flops, area 34,736.0 um2 | `make synth` |
+| Cells of the two tree checkers | about 1,500 | 997 (500 write check, 497 read check), kept as modules with 440 and 439 weighted XOR cells | `make synth` |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +141.8 ps into `ref_job_slack` of the slot scheduler (+82.0 ps into `mit_a_track_hit` at the first synthesis of release 1.9, release 1.8 +111.3 ps into `mit_lb_prow`), 235,163 cells, 37,680 flops, area 34,888.9 um2 | `make synth` |
 | Layout of the whole block at 2.5 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | all met, see the release table below | `make pnr` |
 | Errant-address log at full read rate across bank groups | one event per cycle, none lost, x8 and x4 | 52 errant reads issued in 52 cycles, all 52 logged, the 24 oldest of 40 addresses evicted and the 16 newest in rank order, in x8 and x4 (`log_full_rate`) | `make test` |
 | Log and its counters against the reference model | equal after every test that reads them | equal in every read of the 11 log tests, x8 and x4 lines | `make test` |
-| Flops of the errant-address log | about 1,000 (estimate) | 1,230 in the netlist (of 34,257), listed in the known issues | `make synth` |
+| Flops of the errant-address log | about 1,000 (estimate) | 1,230 in the netlist (of 37,680), listed in the known issues | `make synth` |
 | Formal proofs | pass | 12 jobs with 26 tasks, all pass on the release 1.9 tree, the two tree checks, the temperature unit's filter, change rule and arithmetic, the NRR request holder, the hard table's entry code, the self-test walker's order and the end of the test period after an abort among them | `make formal` |
-| One-line RTL mutants | at most 2 waived | 90 rows: 82 killed, 7 proved equivalent (M74 and M77 from reset, under the contract of the bank's inputs given in the mutation test document), 1 waived with its reason | `make mutants` |
+| One-line RTL mutants | at most 2 waived | 95 rows: 87 killed, 7 proved equivalent (M74 and M77 from reset, under the contract of the bank's inputs given in the mutation test document), 1 waived with its reason | `make mutants` |
 | Single flips in any of the 24 bits of a hard entry | every one corrected on the lookup path, mapping and lookup timing unchanged | 192 of 192 (24 bits in each of the 8 entry positions) corrected through the lookup, lane A row, RD data and count checked (`rtab_code_table`); every single flip of every entry value proved corrected (entry-code proof) | `make test`, `make formal` |
 | Double flips within one entry | every one detected, the bank lost before any column command reaches the row opened by the detecting ACT | 2,208 of 2,208 (276 in each of the 8 positions) detected, each bank lost and brought back by a reload (`rtab_code_table`); column commands 3 or more cycles after the detecting ACT dropped, 1 and 2 executed with the spacing flag at the tRCD floor (`rtab_act_double`); every double flip of every entry value proved detected | `make test`, `make formal` |
 | Refresh, RFM and PRE in lost banks and during a reload, and the ECS pass | go on, every codeword visited once | every REF executed with no refresh flag through a reload at one fuse bit every 4 cycles (416 refreshes for 7 REFAB and 24 REFSB, `rtab_reload_traffic`); PRE, REFAB, REFSB and RFM served in a lost bank (`rtab_act_double`); 2,048 codewords of a row-limited pass read once each across a reload and a lost bank (`rtab_ecs_lost`) | `make test` |
 | Single flip in a word that no command touches | written back within one scrub sweep | written back within 8,192 cycles, words 256 cycles apart (`rtab_scrub_sweep`) | `make test` |
 | Reload | every lost bank back with the fuse image's mapping, soft entries kept | mappings as the fuse image gives them after every reload, soft entries kept (`rtab_reload_traffic`, `rtab_reload_map`, `rtab_code_table`) | `make test` |
-| Lookup stage with the entry decoders, slow corner | met at 2.5 ns with the word read in cycle 2 | +626.7 ps into the mapped-row registers; the eight decoders hold 701 cells | `make synth` |
+| Lookup stage with the entry decoders, slow corner | met at 2.5 ns with the word read in cycle 2 | +726.4 ps into the mapped-row registers (`row_nrr_prow_p4`); the eight decoders hold 694 cells | `make synth` |
 | Self-test of the full die without repairs, alert quiet | at most 2^30 cycles, 256 cycles a row on average (interface specification, section 18.8) | 211.29 cycles a row, 512 rows in 108,183 cycles of a row-limited run over all 32 banks (`bist_throughput`, in the simulator, 108,181 in Verilator); full die by arithmetic 131,080 rows x 32 banks at that rate, 886,289,228 cycles (2.216 s at 400 MHz) against 1,073,741,824; the unit bench 208.1 cycles a row with immediate grants | `make test` |
 | Single stuck cells in a codeword of a tested row | every one detected, exactly that row listed | all 544 cases (136 bits stuck at 0 and at 1, each with the zero and the checkerboard background) in 34 test periods of 16 faults, x8 and x4: exactly the faulty row listed, nothing else, counts as the reference model predicts (`bist_stuck_table`, in both simulators) | `make test`, `make regress` |
 
 ## Release 1.9
 
 Release 1.9 adds the self-test and self-repair of the array (interface
-specification, section 18) and sets the outcome of column commands under the
-tRCD floor (section 9.4). No latency, rate or earlier register address
+specification, section 18), sets the outcome of column commands under the
+tRCD floor (section 9.4) and of PRE and slot commands under the array's
+floors (section 9.5), and sizes the admission of each maintenance step by
+its radius (section 10.3). No latency, rate or earlier register address
 changed.
 
 A write of BIST_CMD bit 0 in cycle t requests a test, which the block starts
@@ -253,6 +260,24 @@ A RD, a WRM or an x4 WR 1 or 2 cycles after the ACT of its bank would read
 the array before the row has opened, so it is now dropped with the state
 flag and no `host_rvalid`. An x8 WR there is executed with the spacing flag
 as before. Release 1.8 executed all of them with the spacing flag.
+
+A PRE 1 cycle after the ACT of its bank, or in the cycle of an executed WR
+or WRM to that bank or the next, would close the row before the counter
+write-back or the codeword write that the bank still owes. It is dropped
+with the state flag and the bank stays open, and so is a PREA while any bank
+is in such a window. A slot command 1 cycle after an executed PRE or PREA of
+a bank that it covers is dropped with the state flag as well, because lane B
+would otherwise open that bank sooner than the array's 7 cycles after the
+PRE. The array takes the writes of a cycle before its row operations
+(section 6.3).
+
+A maintenance step starts only when the rest of its slot holds the step's
+own row cycles at its radius, 25 + 44r cycles, and the worst delay that the
+jobs on lane B can cause it (section 10.3). It runs with the radius for which
+it was admitted. In REFab and REFsb slots lane B refreshes the banks with
+pending work first, then those with a held NRR request, then those with a
+proactive candidate, so with nothing else on lane B a lone step of any bank
+starts in every slot at or above the floors.
 
 The fuse load and the repair sequencer of the row unit moved into the new
 sub-module `uod_row_rpr`, and each entry decoder of the hard table now forms
@@ -317,6 +342,13 @@ sections 14 and 15).
 | `bist_lost_bank` | a bank lost by a double flip skipped and counted, 9 rows in BIST_SKIP, the 31 other banks tested |
 | `bist_regs` (x8 and x4) | the self-test registers read during and after the period as specified, also on the synthesized netlist (`make gls`) |
 | `trcd_floor` (3 lines, x8 and x4) | RD and WRM 1 and 2 cycles after an ACT dropped with the state flag and no `host_rvalid` |
+| `pre_write_floor` (x8 and x4), `pre_act_floor` (x8 and x4) | PRE and PREA 0 to 4 cycles after a WR or WRM and 1 to 4 cycles after an ACT: dropped with the state flag in the windows of section 9.5 with the bank left open, executed otherwise, every write read back from its row and every executed ACT counted in the row's counter field |
+| `slot_after_pre` | RFM, NRR, ECSM, REFSB and REFAB 1, 2 and 3 cycles after a PRE and after a PREA: dropped with the state flag at 1, executed at 2 and 3 with lane B's first ACT of the bank 7 and 8 cycles after the lane A PRE |
+| `held_nrr_ref_slot` | a held NRR request of banks 2, 5, 7, 16, 21, 28 and 31 run in the first REFSB or REFAB that covers it, at 136 and at the reset lengths, radius 1 and 2, 42 cases, on the victims that the reference model gives |
+| `nrr_back_to_back` | NRR pairs at gaps 1, 2 and 3 over five bank pairs: the first bank's directed step, the second request held and run later in a REFAB on the model's victims, and no checker failure |
+| `inject_rearm` (x8 and x4) | an arming written 1 to 10 cycles after the take of the previous one, ECC_CTL read in every cycle: the first host write whose cycle 0 is c-4 or later injected, the arm bit clear from the injected write's cycle 6, and equal positions flipping one bit |
+| `ref_sel_readback`, `viol_refresh_clear` | REF_CREDIT and REF_PTR of the new bank from the read in the cycle after a REF_SEL write; a VIOL clear 0 to 40 cycles after a tick that overflowed the credits clears the refresh flag until the next such tick |
+| unit `uod_cmd_tb cmd_unit`, `uod_ref_tb ref_unit` and `ref_nrr`, `uod_datapath_tb datapath` | the command unit's PRE and slot drops (22 cases), the scheduler's admission by radius, refresh order (15 cases) and one refresh violation event a tick, and the injection re-arm at every cycle from tA+3 to tA+8 |
 | `bist_abort_repair` (x8 and x4) | an abort 0 to 230 cycles after the repairing bit is seen, in 18 periods: BIST_STAT 1C, the repair in progress finished, no other started, the rest failing, counts and fuse programs matching the entries; an abort 3 cycles after the last repair ignored |
 | `bist_abort_grant` | an abort at 535 offsets over a march that waits for banks with mitigation waves: every tested row complete, at most the row in progress after the abort, the end at most 229 cycles after the abort; on the first RTL of this release the period waited up to 627 cycles for the bank's steps |
 | `bist_start_abort` (x8 and x4) | a BIST_CMD write of 0x03 runs a full test and ignores its abort; an abort in the next cycle stops the test before any row, which the first RTL of this release ignored |
@@ -328,35 +360,36 @@ The CI figures of this release are given below.
 
 | Check | Requirement | Result | Target that measured it |
 |---|---|---|---|
-| Every line of the test list in both simulators | every run passes | 472 runs passed in the eight-core run: the 252 lines in the simulator and the 220 not marked `ci=simulator` in Verilator; the 32 marked lines then passed in Verilator on the same build, from their own list | `.ci/run` (`make test`), then `make test` on the marked lines |
-| CI wall time on eight cores | within 120 minutes | 27.4 min (1,643 s), every step passed, on a clean clone with an empty HOME; the first run of the tree before the traffic guard's fix stopped after 21.8 min in `make test` on `x4_random_traffic` seed 4 | `.ci/run` |
-| CI wall time on two cores | within 120 minutes | 70.4 min (4,221 s), every step passed, 472 runs, on a clean clone pinned to two cores of an eight-core machine with an empty HOME; the tree before the changes of the test plan's section 12.5 took 103.0 min for `make lint`, `make test` and `make coverage-report` alone | `.ci/run` |
-| Line and branch coverage of the RTL, and the cover points | 90 %, every new cover point hit or excluded | 98.1 % lines, 97.4 % branches; 370 cover points, 354 hit, the 16 earlier exclusions, 0 missed, so every point added by this release is hit | `make coverage-report` |
-| Formal proofs | pass | all 12 jobs pass in the eight-core CI run, 26 tasks whose times add up to 373 s; the walker proof, in which every logical row and free spare of every bank is visited or skipped exactly once in a walk that is not stopped, in 85 s; the period ends at most 218 cycles after an abort is taken, under answer bounds of the refresh scheduler and the row unit that the harness assumes before the abort and the specification does not give (Ulysses-ODECC Formal Proofs, sections 8.2 and 8.3) | `make formal` |
-| One-line RTL mutants | every row killed, proved or waived | 90 rows: 82 killed, 7 proved equivalent, 1 waived (M14, an earlier row), in the eight-core CI run; M86 to M97 were drawn on the changed lines and committed before any run, and all are killed, M96 after its test became `uod_row_tb row_bist` and M91 after the self-test checker gained a row compare of its own (Mutation Tests, section 4) | `make mutants` |
+| Every line of the test list in both simulators | every run passes | 494 runs passed in the two-core run: the 263 lines in the simulator and the 231 not marked `ci=simulator` in Verilator; the 32 marked lines then ran in Verilator from their own list, where `rtab_random_flips` seed 3 failed the test's own check that the alert rose (its reloads had refused most of the traffic); with the test hammering on until the alert rises, its three lines pass in both simulators | `.ci/run` (`make test`), then `make test` on the marked lines |
+| CI wall time on eight cores | within 120 minutes | see the next row; `make test` alone took 26.8 min on six jobs of the eight-core machine while the sign-off ran beside it | `make test` |
+| CI wall time on two cores | within 120 minutes | 78.4 min (4,702 s), every step passed, 494 runs, on a clean clone pinned to two cores of an eight-core machine with an empty HOME, with other simulations on the remaining six cores for its first 45 minutes | `.ci/run` |
+| Line and branch coverage of the RTL, and the cover points | 90 %, every new cover point hit or excluded | 97.5 % lines, 97.3 % branches; 377 cover points, 361 hit, the 16 earlier exclusions, 0 missed, so every point added by this release is hit | `make coverage-report` |
+| Formal proofs | pass | all 12 jobs pass in the two-core CI run, 26 tasks whose times add up to 345 s; the walker proof, in which every logical row and free spare of every bank is visited or skipped exactly once in a walk that is not stopped, in 86 s; the period ends at most 218 cycles after an abort is taken, under answer bounds of the refresh scheduler and the row unit that the harness assumes before the abort and the specification does not give (Ulysses-ODECC Formal Proofs, sections 8.2 and 8.3) | `make formal` |
+| One-line RTL mutants | every row killed, proved or waived | 95 rows: 87 killed, 7 proved equivalent, 1 waived (M14, an earlier row), in the two-core CI run; M86 to M97 were drawn on the self-test's lines and M98 to M103 on the lines changed by the later mends of this release, each draw committed before any run, and all are killed, M100 and M103 after their tests became `top nrr_idle` and `uod_ref_tb ref_nrr` (Mutation Tests, section 4) | `make mutants` |
 
 The sign-off ran outside CI on the RTL of this release. Synthesis met the
 clock at its first run, and the layout of the whole block passed at its
-first attempt, in 473.5 s of the flow's stages after synthesis on six
-threads of a machine that was also running simulations.
+first attempt, in 252.7 s of the flow's stages after synthesis and 5 min
+36 s for the whole `make pnr` call, on six threads of a machine that was
+also running simulations.
 
 | Check | Requirement | WC (slow) | BC (fast) | Target that measured it |
 |---|---|---|---|---|
-| Setup slack at 2.5 ns after layout | not negative | +571.8 ps, TNS 0 | +1,204.2 ps, TNS 0 | `make pnr` |
-| Hold slack after layout | not negative | +50.6 ps, TNS 0 | +19.2 ps, TNS 0 | `make pnr` |
-| Recovery and removal of the synchronized reset | not negative | +1,130.4 ps and +245.7 ps | +1,828.9 ps and +116.8 ps | `make pnr` |
+| Setup slack at 2.5 ns after layout | not negative | +638.4 ps, TNS 0 | +1,247.2 ps, TNS 0 | `make pnr` |
+| Hold slack after layout | not negative | +45.4 ps, TNS 0 | +18.3 ps, TNS 0 | `make pnr` |
+| Recovery and removal of the synchronized reset | not negative | +1,202.9 ps and +245.9 ps | +1,867.8 ps and +120.6 ps | `make pnr` |
 | Unrouted nets and router DRC violations | none | 0 and 0 | 0 and 0 | `make pnr` |
-| Cells without fillers, and area with the five macros | | 269,913 cells, 37,391.6 um2 | same layout | `make pnr` |
+| Cells without fillers, and area with the five macros | | 270,460 cells, 37,526.4 um2 | same layout | `make pnr` |
 
 Synthesis, the equivalence proofs and the gate-level runs gave the figures
 below.
 
 | Check | Requirement | Result | Target that measured it |
 |---|---|---|---|
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +82.0 ps into `mit_a_track_hit` of the mitigation unit (release 1.8 +111.3 ps into `mit_lb_prow`), 233,758 cells, 37,633 flops, 34,736.0 um2 | `make synth` |
-| Self-test unit, kept as a module | | 4,600 cells, worst path into the unit +285.2 ps | `make synth` |
-| Synthesized netlist against the RTL | proved equal | equivalent, 107 s | `make eqcheck` |
-| Routed netlist against the RTL | proved equal | equivalent, 191 s | `make eqcheck` |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +141.8 ps into `ref_job_slack` of the slot scheduler (+82.0 ps into `mit_a_track_hit` at the first synthesis of release 1.9, release 1.8 +111.3 ps into `mit_lb_prow`), 235,163 cells, 37,680 flops, 34,888.9 um2 | `make synth` |
+| Self-test unit, kept as a module | | 4,627 cells, worst path into the unit +226.6 ps | `make synth` |
+| Synthesized netlist against the RTL | proved equal | equivalent, 128 s | `make eqcheck` |
+| Routed netlist against the RTL | proved equal | equivalent, 147 s | `make eqcheck` |
 | Synthesized netlist under top-level tests | passes its checks | the nine tests of release 1.8 and `bist_regs` pass | `make gls` |
 | Control outputs of the netlist started from unknown values | known from the first cycle after reset | known in every cycle of the ten runs | `make gls` |
 
