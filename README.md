@@ -361,8 +361,8 @@ The CI figures of this release are given below.
 | Check | Requirement | Result | Target that measured it |
 |---|---|---|---|
 | Every line of the test list in both simulators | every run passes | 494 runs passed in the two-core run: the 263 lines in the simulator and the 231 not marked `ci=simulator` in Verilator; the 32 marked lines then ran in Verilator from their own list, where `rtab_random_flips` seed 3 failed the test's own check that the alert rose (its reloads had refused most of the traffic); with the test hammering on until the alert rises, its three lines pass in both simulators | `.ci/run` (`make test`), then `make test` on the marked lines |
-| CI wall time on eight cores | within 120 minutes | see the next row; `make test` alone took 26.8 min on six jobs of the eight-core machine while the sign-off ran beside it | `make test` |
-| CI wall time on two cores | within 120 minutes | 78.4 min (4,702 s), every step passed, 494 runs, on a clean clone pinned to two cores of an eight-core machine with an empty HOME, with other simulations on the remaining six cores for its first 45 minutes | `.ci/run` |
+| CI wall time on eight cores | within 120 minutes | 26.3 min (1,580 s), every step passed, 494 runs, on a clean clone of the final tree with an empty HOME | `.ci/run` |
+| CI wall time on two cores | within 120 minutes | 78.4 min (4,702 s), every step passed, 494 runs, on a clean clone pinned to two cores of an eight-core machine with an empty HOME, with other simulations on the remaining six cores for its first 45 minutes; that tree lacked only the later change of `rtab_random_flips`, which CI runs in the simulator alone | `.ci/run` |
 | Line and branch coverage of the RTL, and the cover points | 90 %, every new cover point hit or excluded | 97.5 % lines, 97.3 % branches; 377 cover points, 361 hit, the 16 earlier exclusions, 0 missed, so every point added by this release is hit | `make coverage-report` |
 | Formal proofs | pass | all 12 jobs pass in the two-core CI run, 26 tasks whose times add up to 345 s; the walker proof, in which every logical row and free spare of every bank is visited or skipped exactly once in a walk that is not stopped, in 86 s; the period ends at most 218 cycles after an abort is taken, under answer bounds of the refresh scheduler and the row unit that the harness assumes before the abort and the specification does not give (Ulysses-ODECC Formal Proofs, sections 8.2 and 8.3) | `make formal` |
 | One-line RTL mutants | every row killed, proved or waived | 95 rows: 87 killed, 7 proved equivalent, 1 waived (M14, an earlier row), in the two-core CI run; M86 to M97 were drawn on the self-test's lines and M98 to M103 on the lines changed by the later mends of this release, each draw committed before any run, and all are killed, M100 and M103 after their tests became `top nrr_idle` and `uod_ref_tb ref_nrr` (Mutation Tests, section 4) | `make mutants` |
