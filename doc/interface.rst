@@ -943,7 +943,9 @@ its pointer, its credit drops by one and its pointer advances (wrapping from
 the spare group 8,192 to 0). REF_CREDIT and REF_PTR show the refresh of the
 bank in REF_SEL from a read in the cycle of its REF on lane B. A bank whose
 credit is -5 skips its refresh. A timer tick that would take a credit above
-+5 leaves it at +5 and sets the refresh flag. The credit range is one wider
++5 leaves it at +5 and sets the refresh flag. A timer tick and a REF of one
+bank that a read shows in the same cycle cancel: the credit keeps its value
+and the tick sets no refresh flag for that bank. The credit range is one wider
 than the host's allowance of 4 postponed or 4 pulled-in refreshes, because
 the host's refreshes and the timer run at an unknown phase. RFM and ECSM
 slots do not refresh.
@@ -1860,16 +1862,16 @@ If the slot ends before a step could start, because lane B is shared with
 other slots (section 10.3), the NRR's row goes into the holder if it is empty
 and is dropped if it is full, as if it had met pending work.
 
-A held request runs as the directed step of the next REFAB or REFSB slot that
-covers its bank, as the bank's maintenance work after its refresh, in a part
-of the slot where the bank has no pending work. Pending steps come first, the
-held request next, and a proactive step or an ECS chunk after it. The holder
-is released when the held step starts, and the slot can run further work
-after it. If the bank has pending work again when the held step would start,
-a pending step runs and the request stays held. RFM and ECSM slots never run
-a held request, and an NRR slot never does either, because it always has a
-request of its own. An RFM therefore always mitigates the bank's highest
-table entry, whether or not a request is held.
+A held request runs as the directed step of the first REFAB or REFSB slot that
+covers its bank and admits the step (section 10.3), as the bank's maintenance
+work after its refresh, in a part of the slot where the bank has no pending
+work. Pending steps come first, the held request next, and a proactive step or
+an ECS chunk after it. The holder is released when the held step starts, and
+the slot can run further work after it. If the bank has pending work again
+when the held step would start, a pending step runs and the request stays
+held. RFM and ECSM slots never run a held request, and an NRR slot never does
+either, because it always has a request of its own. An RFM therefore always
+mitigates the bank's highest table entry, whether or not a request is held.
 
 NRR_PEND bit b is 1 while bank b's holder is full. A held request is not
 pending work: it is not shown in MIT_PEND and does not hold the alert.
@@ -1964,6 +1966,10 @@ STATUS read in the first cycle after reset ends  bit 4 reads 0, the captured
                                                  value from the next cycle (2)
 Host command to a bank whose slot starts         slot command first, host
                                                  command in the slot dropped
+Timer tick and a REF of one bank that a read     they cancel: the credit keeps
+shows in the same cycle                          its value and the tick sets no
+                                                 refresh flag for that bank
+                                                 (10.2)
 Register write and a hardware update of a        W1C: the set wins. RW: the
 register in one cycle                            write wins
 Read of a latched register's low byte and a      the latch takes the value from
@@ -2025,7 +2031,8 @@ Held request and a REFAB or REFSB slot while     pending steps first, the held
 the bank's pending work ends                     request in the same slot once
                                                  the bank has none and the slot
                                                  has time for a step, else in
-                                                 the next such slot (16.3)
+                                                 the first later slot that
+                                                 admits it (16.3)
 NRR and a lowering of T_eff that makes rows of   order free: either the
 its bank hot before its step starts              mitigation step with the row
                                                  held or dropped, or the

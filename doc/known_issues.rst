@@ -45,8 +45,8 @@ which keeps it from failing ``make test``.
        floor therefore runs one radius-2 step (six at radius 1), and a REFAB
        or REFSB slot at 136 runs one radius-2 step even when two banks have
        a step to run. Pending work stays pending and the alert stays high
-       until the host repeats the RFM, and a held request waits for the
-       bank's next REFAB or REFSB slot.
+       until the host repeats the RFM, and a held request waits for a later
+       REFAB or REFSB slot that admits its step.
    * - Slot-window property not proved formally
      - That lane B never touches a bank outside its slot window is asserted
        in simulation by the bound checker. A formal harness around the slot
