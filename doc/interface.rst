@@ -2279,7 +2279,14 @@ closes, no further row is tested and no repair is made. A bank that the
 march has asked for and not yet been given, because of its refresh or its
 pending mitigation work, is given up within one cycle of the abort, so the
 period does not wait for that work. A bank given in the cycle after the abort
-reaches the test is released at once with no row tested. An abort that
+reaches the test is released at once with no row tested. The march asks for
+the bank of its next row 7 cycles after the PRE of the row before reaches
+the array, or later when rows between them are skipped in lost banks. The
+bank is given in that cycle unless it needs a refresh or its REF reached the
+array in one of the 17 cycles before, it has pending mitigation work, or a
+mitigation step starts in that cycle. The row's ACT reaches the array 2
+cycles after the bank is given, or later while refreshes or mitigation steps
+take lane B first. An abort that
 reaches the test after the last row's three elements, up to and including
 the cycle in which the march has tested its last row, is taken in the same
 way and cancels every repair. The first repair is in progress from the next
